@@ -3,15 +3,14 @@ rtl/wdw_pkg.sv
 rtl/wdw_dp_pkg.sv
 rtl/mem/wdw_ram_sp.sv
 rtl/mem/wdw_ram_1r1w.sv
-rtl/wdw_csr.sv
-rtl/wdw_fetch.sv
-rtl/wdw_dma.sv
-rtl/wdw_sched.sv
-rtl/wdw_keys.sv
-rtl/wdw_fwd.sv
-rtl/wdw_rev.sv
-rtl/wdw_mme.sv
-rtl/wdw_seq.sv
-rtl/wdw_lane.sv
-rtl/wdw_ring.sv
+-F rtl/f/csr.f
+-F rtl/f/fetch.f
+-F rtl/f/dma.f
+-F rtl/f/sched.f
+-F rtl/f/keys.f
+-F rtl/f/fwd.f
+-F rtl/f/rev.f
+-F rtl/f/lane.f
+-F rtl/f/seq.f
+-F rtl/f/ring.f
 rtl/wdw_top.sv

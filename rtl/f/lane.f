@@ -1,0 +1,2 @@
+../wdw_lane.sv
+../wdw_mme.sv

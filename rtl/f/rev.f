@@ -1,0 +1,1 @@
+../wdw_rev.sv

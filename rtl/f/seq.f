@@ -1,0 +1,1 @@
+../wdw_seq.sv
