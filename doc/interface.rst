@@ -1,0 +1,1079 @@
+Wadowice-PKE interface
+======================
+
+Wadowice-PKE is a public-key engine shared by 64 host queues. The host writes
+64-byte descriptors into a ring in its memory for each queue and writes the new
+producer index to the queue's doorbell. The engine fetches each descriptor,
+checks it, runs the operation on its residue-number-system lanes, writes the
+result to the output buffer and then writes a 16-byte completion record into
+the queue's completion ring. Operands, results, key blobs, descriptors and
+completion records all move over one AXI4 manager port. Registers are reached
+over an AXI4-Lite subordinate port.
+
+The block has one clock (``i_clk``, 320 MHz target) and one synchronous
+active-low reset (``i_rst_n``). All cycle counts in this document are cycles of
+``i_clk``.
+
+Ports
+-----
+
+The top level is ``wdw_top``. Two parameters select the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WDW_HAS_4096``
+     - 1
+     - 0 leaves out the 4096-bit class (class code 6)
+   * - ``WDW_HAS_X25519``
+     - 1
+     - 0 leaves out X25519 (operation 0x20, key type 5)
+
+.. list-table:: Clock, reset, entropy and interrupts
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, every flop samples on the rising edge
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, held low for at least 8 cycles
+   * - ``i_ent_valid``
+     - in
+     - 1
+     - entropy word valid
+   * - ``i_ent_data``
+     - in
+     - 64
+     - entropy word, taken when ``i_ent_valid`` and ``o_ent_ready`` are both high
+   * - ``o_ent_ready``
+     - out
+     - 1
+     - engine takes an entropy word
+   * - ``o_irq``
+     - out
+     - 64
+     - level interrupt of queue q on bit q
+
+.. list-table:: AXI4-Lite subordinate (registers)
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_axil_awvalid``, ``o_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``i_axil_awaddr``
+     - in
+     - 16
+     - byte address, bits 1:0 are ignored
+   * - ``i_axil_wvalid``, ``o_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``i_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``i_axil_wstrb``
+     - in
+     - 4
+     - byte strobes, must be 4'b1111
+   * - ``o_axil_bvalid``, ``i_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``o_axil_bresp``
+     - out
+     - 2
+     - OKAY (2'b00) or SLVERR (2'b10)
+   * - ``i_axil_arvalid``, ``o_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``i_axil_araddr``
+     - in
+     - 16
+     - byte address, bits 1:0 are ignored
+   * - ``o_axil_rvalid``, ``i_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+   * - ``o_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``o_axil_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+
+.. list-table:: AXI4 manager (memory)
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_axi_awvalid``, ``i_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``o_axi_awid``
+     - out
+     - 4
+     - write ID
+   * - ``o_axi_awaddr``
+     - out
+     - 64
+     - byte address, 16-byte aligned
+   * - ``o_axi_awlen``
+     - out
+     - 8
+     - beats minus one, at most 15
+   * - ``o_axi_awsize``
+     - out
+     - 3
+     - always 3'd4 (16 bytes)
+   * - ``o_axi_awburst``
+     - out
+     - 2
+     - always INCR (2'b01)
+   * - ``o_axi_awuser``
+     - out
+     - 16
+     - requester ID of the transfer
+   * - ``o_axi_wvalid``, ``i_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``o_axi_wdata``
+     - out
+     - 128
+     - write data, byte i of the beat on bits 8i+7:8i
+   * - ``o_axi_wstrb``
+     - out
+     - 16
+     - always all ones
+   * - ``o_axi_wlast``
+     - out
+     - 1
+     - last beat of the burst
+   * - ``i_axi_bvalid``, ``o_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``i_axi_bid``
+     - in
+     - 4
+     - write response ID
+   * - ``i_axi_bresp``
+     - in
+     - 2
+     - write response
+   * - ``o_axi_arvalid``, ``i_axi_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``o_axi_arid``
+     - out
+     - 4
+     - read ID
+   * - ``o_axi_araddr``
+     - out
+     - 64
+     - byte address, 16-byte aligned
+   * - ``o_axi_arlen``
+     - out
+     - 8
+     - beats minus one, at most 15
+   * - ``o_axi_arsize``
+     - out
+     - 3
+     - always 3'd4
+   * - ``o_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``o_axi_aruser``
+     - out
+     - 16
+     - requester ID of the transfer
+   * - ``i_axi_rvalid``, ``o_axi_rready``
+     - in, out
+     - 1
+     - read data handshake
+   * - ``i_axi_rid``
+     - in
+     - 4
+     - read data ID
+   * - ``i_axi_rdata``
+     - in
+     - 128
+     - read data, byte i of the beat on bits 8i+7:8i
+   * - ``i_axi_rresp``
+     - in
+     - 2
+     - read response of the beat
+   * - ``i_axi_rlast``
+     - in
+     - 1
+     - last beat of the burst
+
+Every AXI4 burst is INCR with 16-byte beats, at most 16 beats long, and never
+crosses a 4 KB boundary. How a transfer is split into bursts and which IDs are
+used is not specified. The engine accepts any response order that AXI4
+allows, including read data of different IDs interleaved. At most 16 reads are
+outstanding. A response of SLVERR or DECERR (``xRESP[1]`` set) on any beat is
+an error. The engine never issues exclusive accesses. The port has no AxPROT,
+AxCACHE, AxLOCK or AxQOS signals, and the integration ties them off.
+
+``o_axi_aruser`` and ``o_axi_awuser`` carry the 16-bit requester ID of the
+queue the transfer is for (TENANT bits 31:16), on descriptor, operand, result,
+key-blob and completion transfers, and SYS_RID on boot-table reads. The
+integration must place an IOMMU or an address checker that translates and
+checks every transfer by this ID, because the engine itself does not limit the
+addresses a tenant names.
+
+Size classes
+------------
+
+Every operation runs in one of seven size classes. B is the byte size of an
+operand in the class. A modulus of a class must have a bit length in the range
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 10 10 12 10 10 26
+
+   * - Code
+     - Class
+     - B (bytes)
+     - Channels h
+     - Segments
+     - Lanes L
+     - Slots F
+     - Modulus bit length
+   * - 0
+     - C256
+     - 32
+     - 9
+     - 1
+     - 16
+     - 1
+     - 129 to 256
+   * - 1
+     - C384
+     - 48
+     - 13
+     - 1
+     - 16
+     - 1
+     - 257 to 384
+   * - 2
+     - C1024
+     - 128
+     - 33
+     - 2
+     - 32
+     - 2
+     - 385 to 1024
+   * - 3
+     - C1536
+     - 192
+     - 49
+     - 2
+     - 32
+     - 2
+     - 1025 to 1536
+   * - 4
+     - C2048
+     - 256
+     - 65
+     - 4
+     - 64
+     - 2
+     - 1537 to 2048
+   * - 5
+     - C3072
+     - 384
+     - 97
+     - 4
+     - 64
+     - 2
+     - 2049 to 3072
+   * - 6
+     - C4096
+     - 512
+     - 129
+     - 4
+     - 64
+     - 3
+     - 3073 to 4096
+
+Code 7 is invalid. Class C4096 is present only when ``WDW_HAS_4096`` is 1.
+
+Register map
+------------
+
+Registers are 32 bits wide at byte addresses. Only full-word writes are
+supported. A write whose strobes are not all set is ignored and answered with
+SLVERR. A write to a read-only register, or to a read-only field, has no
+effect on it and is answered with OKAY. A write of a value outside the stated
+range of a field is ignored as a whole and answered with SLVERR. Reserved bits
+read as 0 and are ignored on write. An address outside every register
+(0x2000 to 0xFFFF and the holes of the global block) is answered with SLVERR
+and read data 0. The statistics window 0x0100 to 0x0FFF is reserved, reads
+return 0, writes are ignored, and both are answered with OKAY.
+
+A read returns the register value at some cycle between the address handshake
+and the data handshake. A read and a write that are outstanding together may
+be ordered either way. A read issued after the write response has arrived
+returns the written value.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5744_504B
+     - "WDPK"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - version 1.0
+   * - 0x008
+     - BUILD
+     - RO
+     - 0x0000_3F03
+     - bit 0 HAS_4096, bit 1 HAS_X25519, bits 15:8 number of queues minus one (63). The reset value is that of the default build
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0x0000_0000
+     - bit 0 ENABLE. Descriptors are fetched only while it is 1
+   * - 0x010
+     - STATUS
+     - RO
+     - 0x0000_0001
+     - bit 0 SCRUBBING, bit 1 BOOT_LOADED, bit 2 SYSKEYS_READY, bit 3 READY, bit 4 BOOT_ERROR, bit 5 SYSKEY_ERROR
+   * - 0x020
+     - BOOT_BASE_LO
+     - RW
+     - 0x0000_0000
+     - boot-table address bits 31:4. Bits 3:0 read as 0
+   * - 0x024
+     - BOOT_BASE_HI
+     - RW
+     - 0x0000_0000
+     - boot-table address bits 63:32
+   * - 0x028
+     - BOOT_LEN
+     - RW
+     - 0x0000_0000
+     - boot-table length in bytes
+   * - 0x02C
+     - BOOT_CTRL
+     - WO
+     - 0x0000_0000
+     - bit 0 START, write 1 to start a load. Reads return 0
+   * - 0x030
+     - BOOT_STATUS
+     - RO
+     - 0x0000_0000
+     - bit 0 BUSY, bit 1 DONE, bit 2 DMA_ERROR, bit 3 LEN_ERROR, bit 4 PARAM_ERROR
+   * - 0x034
+     - SYS_RID
+     - RW
+     - 0x0000_0000
+     - bits 15:0 requester ID of boot-table reads
+   * - 0x040
+     - SLICE
+     - RW
+     - 0x0000_1000
+     - bits 23:0 time slice in cycles. A value below 256 is stored as 256
+   * - 0x044
+     - QUANTUM
+     - RW
+     - 0x0001_0000
+     - bits 23:0 lane-cycles per weight unit at a refill. A value below 256 is stored as 256
+
+STATUS bit 3 READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
+equals BOOT_STATUS.DONE. BOOT_ERROR is set when any of BOOT_STATUS bits 4:2 is
+set. SYSKEY_ERROR is set when the start-up key setup fails, which can only
+happen with a wrong boot table.
+
+Writes to SLICE take effect at the next slice expiry. Writes to QUANTUM take
+effect at the next refill. BOOT_BASE, BOOT_LEN and SYS_RID are captured when a
+load starts, so writes during a load do not affect it.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 63) has 16 registers at 0x1000 + q * 0x40 + offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 14 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - RING_BASE_LO
+     - RW, idle
+     - 0x0000_0000
+     - descriptor ring address bits 31:6. Bits 5:0 read as 0
+   * - 0x04
+     - RING_BASE_HI
+     - RW, idle
+     - 0x0000_0000
+     - descriptor ring address bits 63:32
+   * - 0x08
+     - RING_SIZE
+     - RW, idle
+     - 0x0000_0002
+     - bits 3:0 log2 of the number of entries, 2 to 12
+   * - 0x0C
+     - TAIL
+     - RW
+     - 0x0000_0000
+     - bits 15:0 producer index (doorbell)
+   * - 0x10
+     - HEAD
+     - RO
+     - 0x0000_0000
+     - bits 15:0 consumer index
+   * - 0x14
+     - CPL_BASE_LO
+     - RW, idle
+     - 0x0000_0000
+     - completion ring address bits 31:4. Bits 3:0 read as 0
+   * - 0x18
+     - CPL_BASE_HI
+     - RW, idle
+     - 0x0000_0000
+     - completion ring address bits 63:32
+   * - 0x1C
+     - CPL_SIZE
+     - RW, idle
+     - 0x0000_0002
+     - bits 3:0 log2 of the number of entries, 2 to 12
+   * - 0x20
+     - CPL_TAIL
+     - RO
+     - 0x0000_0000
+     - bits 15:0 index of the next completion record the engine writes
+   * - 0x24
+     - CPL_HEAD
+     - RW
+     - 0x0000_0000
+     - bits 15:0 host consumer index of the completion ring
+   * - 0x28
+     - WEIGHT
+     - RW
+     - 0x0000_0001
+     - bits 7:0 scheduling weight, 1 to 255
+   * - 0x2C
+     - QUOTA
+     - RW
+     - 0x0000_0010
+     - bits 4:0 maximum outstanding jobs, 1 to 16
+   * - 0x30
+     - TENANT
+     - RW, idle
+     - 0x0000_0000
+     - bits 7:0 tenant ID, 0 to 254. Bits 31:16 requester ID
+   * - 0x34
+     - CTRL
+     - RW
+     - 0x0000_0000
+     - bit 0 ENABLE, bit 1 ABORT (write 1, reads 0), bit 2 IRQ_EN, bit 3 BUSY (RO)
+   * - 0x38
+     - IRQ_STATUS
+     - W1C
+     - 0x0000_0000
+     - bit 0 CPL, bit 1 ERROR
+   * - 0x3C
+     - ERROR
+     - RO
+     - 0x0000_0000
+     - bit 0 CPL_WRITE_FAIL, bit 1 FETCH_FAIL
+
+A register marked "idle" can only be written while the queue is idle, that is
+while CTRL.ENABLE is 0 and CTRL.BUSY is 0. A write at any other time is
+ignored and answered with SLVERR. CTRL.BUSY is 1 while the queue has a
+descriptor fetch in flight, a descriptor in its head buffer, or a job that has
+been taken and whose completion record has not been written or dropped.
+
+Writing CTRL.ENABLE from 0 to 1 is accepted only while BUSY is 0 (otherwise
+the whole write is ignored with SLVERR). It sets HEAD, TAIL, CPL_TAIL and
+CPL_HEAD to 0, clears ERROR, sets the queue's deficit to 0 and restarts the
+completion phase at 1. The driver therefore clears the completion ring before
+it enables a queue and writes TAIL after it. Writing ENABLE from 1 to 0 stops
+fetching and discards the head buffer, and the jobs already taken run to
+completion and write their records.
+
+IRQ_STATUS.CPL is set when a completion record of the queue has been written
+(its write response has arrived). IRQ_STATUS.ERROR is set when a bit of ERROR
+is set. A bit that is set by hardware and cleared by a write in the same cycle
+stays set. ``o_irq[q]`` is CTRL.IRQ_EN and (IRQ_STATUS.CPL or
+IRQ_STATUS.ERROR).
+
+TENANT bits 7:0 give the tenant ID that owns the queue's keys. 0xFF is the
+system tag and a write of it is ignored with SLVERR. Several queues may carry
+the same tenant ID. TENANT bits 31:16 give the requester ID that the queue's
+transfers carry on AxUSER.
+
+WEIGHT takes effect at the next refill and QUOTA at the next take. Lowering
+QUOTA below the number of outstanding jobs affects no job already taken.
+
+Descriptor ring
+---------------
+
+Entries are 64 bytes. Descriptor index i is at RING_BASE + (i mod
+2^RING_SIZE) * 64. HEAD, TAIL, CPL_TAIL and CPL_HEAD count modulo 2^16. The
+number of pending descriptors is P = (TAIL - HEAD) mod 2^16. The engine reads
+the descriptor at HEAD when 0 < P <= 2^RING_SIZE, the global and queue ENABLE
+are both 1, the queue is not halted, and its head buffer is empty. A TAIL with
+P > 2^RING_SIZE is a host error, and no descriptor is read until the host
+writes a TAIL that brings P back into range.
+
+Each queue holds one fetched descriptor in its head buffer. The descriptor is
+taken from the head buffer when it fails the take checks below, or when it is
+admitted to a bank. HEAD advances by one when a descriptor is taken, and the
+host may then reuse its ring entry. Every taken descriptor produces exactly
+one completion record, unless the queue halts on a completion write error. A
+descriptor is taken only while the queue has fewer outstanding jobs than QUOTA.
+A job is outstanding from its take until its completion record is written.
+
+The host must write a descriptor before the TAIL write that covers it and
+must not change an entry between its TAIL write and the HEAD advance past it.
+The engine may read an entry more than once.
+
+Descriptor
+~~~~~~~~~~
+
+Multi-byte fields are little-endian in host memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0
+     - opcode
+     - operation code
+   * - 1
+     - class
+     - bits 2:0 size class code, bits 7:3 reserved 0
+   * - 2
+     - flags
+     - bit 0 KEY_IN_BUFFER (ECDH and X25519 only), bits 3:1 reserved 0, bits 7:4 key type (KEY_SETUP only, otherwise 0)
+   * - 3
+     - reserved
+     - 0
+   * - 4 to 5
+     - key handle
+     - bits 6:0 index of the key's first granule, bits 15:7 reserved 0. Must be 0 for an operation that names no key
+   * - 6 to 7
+     - exponent length
+     - MODEXP: exponent bit length, 1 to 8B. Otherwise 0
+   * - 8 to 15
+     - input address
+     - input buffer, 16-byte aligned. Must be 0 when the input length is 0
+   * - 16 to 23
+     - output address
+     - output buffer, 16-byte aligned. Must be 0 when the output length is 0
+   * - 24 to 27
+     - input length
+     - bytes, must equal the length in the buffer table
+   * - 28 to 31
+     - output length
+     - bytes, must equal the length in the buffer table
+   * - 32 to 39
+     - cookie
+     - returned in the completion record
+   * - 40 to 63
+     - reserved
+     - 0
+
+.. list-table:: Operation codes
+   :header-rows: 1
+   :widths: 10 18 22 50
+
+   * - Code
+     - Name
+     - Classes
+     - Key named by the handle
+   * - 0x01
+     - MODEXP
+     - 0 to 6
+     - MOD of the descriptor class
+   * - 0x02
+     - RSA_PUB
+     - 4, 5, 6
+     - RSA_PUB of the descriptor class
+   * - 0x03
+     - RSA_SIGN
+     - 4, 5, 6
+     - RSA_CRT of the descriptor class
+   * - 0x10
+     - ECDSA_SIGN
+     - 0 (P-256), 1 (P-384)
+     - EC_PRIV of the descriptor class
+   * - 0x11
+     - ECDSA_VERIFY
+     - 0, 1
+     - none
+   * - 0x12
+     - ECDH
+     - 0, 1
+     - EC_PRIV of the descriptor class, none with KEY_IN_BUFFER
+   * - 0x20
+     - X25519
+     - 0
+     - X25519_PRIV, none with KEY_IN_BUFFER
+   * - 0x30
+     - KEY_SETUP
+     - by key type
+     - the target granules
+   * - 0x31
+     - KEY_DELETE
+     - class field 0
+     - the key to delete
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+Completion index j is written at CPL_BASE + (j mod 2^CPL_SIZE) * 16 as one
+16-byte beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0 to 7
+     - cookie
+     - cookie of the descriptor
+   * - 8
+     - status
+     - status code
+   * - 9
+     - queue
+     - queue number, 0 to 63
+   * - 10 to 11
+     - index
+     - 16-bit ring index of the descriptor (the HEAD value at its take)
+   * - 12
+     - phase
+     - bit 0 phase, bits 7:1 0
+   * - 13 to 15
+     - reserved
+     - 0
+
+The phase of record j is 1 when bit CPL_SIZE of j is 0, and 0 otherwise, so the
+first pass after enabling writes 1. The engine writes record j only when
+(j - CPL_HEAD) mod 2^16 < 2^CPL_SIZE. When the ring is full, finished jobs of
+the queue wait with their records, still counting as outstanding, and no
+record is lost. Records of one queue are written in the order the jobs
+retire, which may differ from descriptor order. A record is written only
+after every write response of the job's output has arrived. CPL_TAIL advances
+when the record's write response arrives.
+
+Status codes
+------------
+
+A descriptor is checked when it reaches the head buffer, in the order below.
+The first failing check gives the status, and the descriptor is taken at once
+and completes without being admitted.
+
+1. MALFORMED: unknown opcode, class code 7, a reserved bit or byte set, a flag
+   or field that the opcode does not use set, a key type outside 1 to 5, or an
+   address not 16-byte aligned.
+2. UNSUPPORTED: the class is not listed for the operation or key type, or the
+   class or operation is left out of the build.
+3. MALFORMED: an input or output length that differs from the buffer table,
+   or a MODEXP exponent length outside 1 to 8B.
+4. NOT_READY: STATUS.READY is 0.
+5. KEY_OWNER and KEY_INVALID, as given under Keys.
+
+A descriptor that passes these checks is admitted by the scheduler. The checks
+below happen while the job runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 76
+
+   * - Code
+     - Name
+     - Returned when
+   * - 0
+     - OK
+     - the operation finished and its output is written
+   * - 1
+     - MALFORMED
+     - take checks 1 and 3
+   * - 2
+     - UNSUPPORTED
+     - take check 2
+   * - 3
+     - NOT_READY
+     - take check 4
+   * - 4
+     - KEY_OWNER
+     - the named key or a target granule belongs to another tenant, or a KEY_SETUP or KEY_DELETE names a system granule
+   * - 5
+     - KEY_INVALID
+     - the handle is not the start of a key of the type and class the operation needs, the key is under change, a KEY_SETUP range overlaps a key other than one it replaces exactly, or a key blob fails its checks
+   * - 6
+     - RANGE
+     - an operand at or above its modulus, a MODEXP exponent at or above 2^(exponent length), or a nonce, private scalar or signature component outside [1, n-1]
+   * - 7
+     - POINT_INVALID
+     - an input point not on the curve, or an ECDH result at infinity
+   * - 8
+     - SIG_INVALID
+     - ECDSA verify found u1 G + u2 Q at infinity or x mod n not equal to r
+   * - 9
+     - RESULT_ZERO
+     - ECDSA sign produced r = 0 or s = 0, or X25519 produced an all-zero output
+   * - 10
+     - DMA_READ
+     - SLVERR or DECERR on a read of the job's input buffer or key blob
+   * - 11
+     - DMA_WRITE
+     - SLVERR or DECERR on a write of the job's output buffer
+   * - 12
+     - ABORTED
+     - the queue was aborted while the job was outstanding and before its status was fixed
+
+Within one operation the data checks are ordered: RANGE on any operand before
+POINT_INVALID, before SIG_INVALID and RESULT_ZERO. When a job meets a DMA error
+and a data failure, or is aborted while it meets a failure, either status may
+be reported. A job's status is fixed when it stops on a failure or when it
+starts writing its output. Later errors of its outstanding transfers are
+ignored.
+
+The output buffer is written only by a job that ends with OK. A job that ends
+with DMA_WRITE may leave part of its output written. Any other status leaves
+the output buffer untouched.
+
+Buffers
+-------
+
+Every operand is padded to B bytes of its class with leading zero bytes and is
+big-endian (byte 0 is the most significant), except for X25519, whose scalar
+and u-coordinate are little-endian 32-byte strings as in RFC 7748. Fields are
+placed one after another with no gaps, in the order listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 14 28
+
+   * - Operation
+     - Input
+     - Input bytes
+     - Output
+   * - MODEXP
+     - base, exponent
+     - 2B
+     - base^exponent mod N (B)
+   * - RSA_PUB
+     - x
+     - B
+     - x^e mod n (B)
+   * - RSA_SIGN
+     - m
+     - B
+     - s = m^d mod n (B)
+   * - ECDSA_SIGN
+     - digest z, nonce k
+     - 2B
+     - r, s (2B)
+   * - ECDSA_VERIFY
+     - digest z, r, s, Qx, Qy
+     - 5B
+     - none (0)
+   * - ECDH
+     - [d], Qx, Qy
+     - 2B, 3B with KEY_IN_BUFFER
+     - x of dQ (B)
+   * - X25519
+     - [scalar], u
+     - 32, 64 with KEY_IN_BUFFER
+     - u of the product (32)
+   * - KEY_SETUP
+     - key blob
+     - blob size
+     - none (0)
+   * - KEY_DELETE
+     - none
+     - 0
+     - none (0)
+
+Every result is fully reduced. MODEXP defines 0^0 as 1. The ECDSA digest z is
+the B-byte string as an integer, reduced mod n, so the host truncates the hash
+to the curve size before it submits it. RSA_SIGN reports RANGE for m >= n.
+X25519 clamps the scalar, clears bit 255 of u and accepts u at or above
+2^255 - 19.
+
+The engine reads the input buffer at least once and may read it more than once
+(the two halves of an RSA CRT sign each read m). The host must not change the
+input buffer or touch the output buffer until the completion record arrives.
+
+Keys
+----
+
+The key store has 96 granules of 512 bytes. Each granule is either free or
+belongs to one key and carries that key's 8-bit owner tag (the tenant ID of the
+queue that set it up, or 0xFF for the system). A key occupies consecutive
+granules starting at its handle. Granules 89 to 95 are system granules. At
+start-up the engine sets up these system keys in them, each of type MOD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Granules
+     - Class
+     - Key
+   * - 89
+     - C256
+     - P-256 field prime p
+   * - 90
+     - C256
+     - P-256 group order n
+   * - 91 to 92
+     - C384
+     - P-384 field prime p
+   * - 93 to 94
+     - C384
+     - P-384 group order n
+   * - 95
+     - C256
+     - 2^255 - 19 (absent without X25519, granule 95 then stays empty)
+
+The curve operations use the system keys of their class without naming them.
+A tenant may name a system key in a MODEXP, since its owner tag 0xFF is
+accepted for use by every tenant.
+
+.. list-table:: Key types, blobs and granule counts
+   :header-rows: 1
+   :widths: 6 14 10 36 34
+
+   * - Type
+     - Name
+     - Classes
+     - Blob (big-endian unless stated)
+     - Granules per class
+   * - 1
+     - MOD
+     - 0 to 6
+     - N (B)
+     - C256 1, C384 2, C1024 4, C1536 5, C2048 7, C3072 10, C4096 14
+   * - 2
+     - RSA_PUB
+     - 4, 5, 6
+     - n (B), e (8)
+     - C2048 7, C3072 10, C4096 14
+   * - 3
+     - RSA_CRT
+     - 4, 5, 6
+     - n (B), e (8), p (B/2), q (B/2), dp (B/2), dq (B/2), qinv (B/2)
+     - C2048 11, C3072 15, C4096 20
+   * - 4
+     - EC_PRIV
+     - 0 (P-256), 1 (P-384)
+     - d (B)
+     - 1
+   * - 5
+     - X25519_PRIV
+     - 0
+     - scalar (32, little-endian)
+     - 1
+
+The blob size, which the KEY_SETUP input length must equal, is B for MOD and
+EC_PRIV, B + 8 for RSA_PUB, 7B/2 + 8 for RSA_CRT and 32 for X25519_PRIV. In
+RSA_CRT, dp = d mod (p - 1), dq = d mod (q - 1) and qinv = q^-1 mod p.
+
+Key checks
+~~~~~~~~~~
+
+An operation that names a key with handle h needs a key of type T and class C
+from the operation table, which occupies g granules. The take checks are, in
+order:
+
+1. KEY_OWNER if granule h is in use and its owner tag is neither the queue's
+   tenant ID nor 0xFF.
+2. KEY_INVALID if h is above 95, if granule h is not the first granule of a key
+   of type T and class C, or if that key is under change.
+
+KEY_SETUP of type T and class C at handle h targets granules h to h + g - 1.
+KEY_DELETE targets the key that starts at h. Their take checks are, in order:
+
+1. KEY_OWNER if a target granule is a system granule, or is in use with an
+   owner tag other than the queue's tenant ID.
+2. KEY_INVALID if the range passes granule 95 or h is above 95. For KEY_SETUP,
+   KEY_INVALID if a target granule is in use and the range is not exactly the
+   granules of one existing key (which the setup then replaces). For
+   KEY_DELETE, KEY_INVALID if granule h is not the first granule of a key.
+   Both give KEY_INVALID if the key is under change.
+
+A key is under change from the cycle a KEY_SETUP or KEY_DELETE naming it
+passes its take checks at the head of its queue until that job retires. A
+KEY_SETUP or KEY_DELETE whose key has a nonzero use count passes its checks,
+marks the key as under change and then waits at the head of its queue until
+the use count is zero. Jobs that name the key after that fail with
+KEY_INVALID, so the wait ends. The use count of a key is the number of
+admitted jobs that name it and have not retired.
+
+KEY_SETUP checks the blob while it runs and reports KEY_INVALID for any of:
+
+* N, n, p or q even, or with a bit length outside its class (p and q use the
+  half class, C1024 for C2048, C1536 for C3072, C2048 for C4096),
+* a modulus whose residue is zero in any channel of its class,
+* e even or below 3,
+* dp >= p, dq >= q or qinv >= p,
+* EC_PRIV d outside [1, n - 1].
+
+The engine does not check that n = p q or that e, dp, dq and qinv agree, and
+an inconsistent key gives wrong signatures. A failed setup leaves every target
+granule free and zeroized, including those of a key it was replacing. A
+successful setup writes the owner tag, type and class, derives the key's
+constants on the engine and, for RSA_CRT, forms the first blinding pair of each
+half from entropy words. KEY_DELETE zeroizes its granules and frees them.
+
+Boot table
+----------
+
+The driver builds the boot table in host memory, writes BOOT_BASE and BOOT_LEN
+and writes BOOT_CTRL.START. The table is a sequence of 32-bit little-endian
+words, word k at byte offset 4k. It holds all seven classes in every build, in
+class order, 70,012 words (280,048 bytes) in all. BOOT_LEN must be 280,048. A
+build without C4096 reads its part of the table and ignores it.
+
+The primes are the 258 largest primes below 2^32, written 2^32 - c with c
+ascending (p_0 = 2^32 - 5). Channel e of a class uses m1_e = p_2e in basis B1 and
+m2_e = p_(2e+1) in basis B2, for e = 0 to h - 1. M1 is the product of the h B1
+primes of the class and M2 that of the h B2 primes. Each class section holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Part
+     - Words
+     - Word at offset e*h + j (matrices) or e*5 + i (constants)
+   * - matrix A
+     - h*h
+     - \|M1/m1_j\| mod m2_e
+   * - matrix B
+     - h*h
+     - \|M2/m2_j\| mod m1_e
+   * - channel constants
+     - 5h
+     - i = 0 \|(M1/m1_e)^-1\| mod m1_e, i = 1 \|M2\| mod m1_e, i = 2 \|M1^-1\| mod m2_e, i = 3 \|(M2/m2_e)^-1\| mod m2_e, i = 4 \|M1\| mod m2_e
+   * - parameter
+     - 1
+     - 0x0200_000A (bits 4:0 t = 10, bits 31:16 B2-to-B1 offset 512)
+
+.. list-table:: Section word offsets
+   :header-rows: 1
+   :widths: 16 16 16 16 18 18
+
+   * - Class
+     - Section
+     - Matrix B
+     - Constants
+     - Parameter
+     - Words
+   * - C256
+     - 0
+     - 81
+     - 162
+     - 207
+     - 208
+   * - C384
+     - 208
+     - 377
+     - 546
+     - 611
+     - 404
+   * - C1024
+     - 612
+     - 1,701
+     - 2,790
+     - 2,955
+     - 2,344
+   * - C1536
+     - 2,956
+     - 5,357
+     - 7,758
+     - 8,003
+     - 5,048
+   * - C2048
+     - 8,004
+     - 12,229
+     - 16,454
+     - 16,779
+     - 8,776
+   * - C3072
+     - 16,780
+     - 26,189
+     - 35,598
+     - 36,083
+     - 19,304
+   * - C4096
+     - 36,084
+     - 52,725
+     - 69,366
+     - 70,011
+     - 33,928
+
+A START write is ignored while BOOT_STATUS.BUSY is 1 or BOOT_STATUS.DONE is 1,
+because the constant memories cannot change under running jobs. Otherwise it
+clears BOOT_STATUS and STATUS bits 5:4, sets BUSY and captures BOOT_BASE,
+BOOT_LEN and SYS_RID. If BOOT_LEN is not 280,048 the load ends at once with
+LEN_ERROR and no read. Otherwise the engine reads the whole table with SYS_RID
+on AxUSER. An error response on any beat ends the load with DMA_ERROR once
+every read of the load has returned. A parameter word other than 0x0200_000A
+ends it with PARAM_ERROR. A load that ends with an error leaves DONE at 0, and
+the driver may start another. When the load succeeds, DONE is set and the
+engine sets up the system keys, which sets SYSKEYS_READY (or SYSKEY_ERROR)
+within 1,000,000 cycles. STATUS.READY then becomes 1 and jobs other than
+those already failed with NOT_READY are accepted.
