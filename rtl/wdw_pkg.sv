@@ -413,13 +413,15 @@ package wdw_pkg;
     MO_CHINV = 4'd8,
     MO_TSEL  = 4'd9,
     MO_LDC   = 4'd10,
+    MO_PMUL  = 4'd11,
     MO_NOP   = 4'd15
   } mac_opcode_e;
 
   // MO_MM dst = MM(a, b); MO_ADD/SUB dst = a +/- b (SUB adds imm * N);
   // MO_MULC dst = a * imm; MO_CSWAP swaps a and b when bit; MO_CSEL dst = bit ? b : a;
   // MO_TSEL dst = table[a + imm] with imm secret; MO_CHINV dst = a^-1 per channel;
-  // MO_LDC dst = channel constant imm (boot-table constant) in both bases
+  // MO_LDC dst = channel constants {imm[15:8] in B2, imm[7:0] in B1} from the constant slice;
+  // MO_PMUL dst = a * b per channel in both bases, without reduction mod N
   typedef struct packed {
     mac_opcode_e      op;
     logic [VAR_W-1:0] dst;
