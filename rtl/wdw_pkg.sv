@@ -419,6 +419,7 @@ package wdw_pkg;
 
   // MO_MM dst = MM(a, b); MO_ADD/SUB dst = a +/- b (SUB adds imm * N);
   // MO_MULC dst = a * imm; MO_CSWAP swaps a and b when bit; MO_CSEL dst = bit ? b : a;
+  // MO_MOV dst = a, imm[1:0] selects the halves written (1 B1, 2 B2, 0 or 3 both);
   // MO_TSEL dst = table[a + imm] with imm secret; MO_CHINV dst = a^-1 per channel;
   // MO_LDC dst = channel constants {imm[15:8] in B2, imm[7:0] in B1} from the constant slice;
   // MO_PMUL dst = a * b per channel in both bases, without reduction mod N
