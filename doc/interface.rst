@@ -408,7 +408,7 @@ Global registers
      - BOOT_STATUS
      - RO
      - 0x0000_0000
-     - bit 0 BUSY, bit 1 DONE, bit 2 DMA_ERROR, bit 3 LEN_ERROR, bit 4 PARAM_ERROR
+     - bit 0 BUSY, bit 1 DONE, bit 2 DMA_ERROR, bit 3 LEN_ERROR
    * - 0x034
      - SYS_RID
      - RW
@@ -426,11 +426,12 @@ Global registers
      - bits 23:0 lane-cycles per weight unit at a refill. A value below 256 is stored as 256
 
 STATUS bit 3 READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
-equals BOOT_STATUS.DONE. BOOT_ERROR is set when any of BOOT_STATUS bits 4:2 is
-set. SYSKEY_ERROR is set when the start-up key setup fails, which can only
+equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR or LEN_ERROR is set. SYSKEY_ERROR is set when the start-up key setup fails, which can only
 happen with a wrong boot table.
 
-Writes to SLICE take effect at the next slice expiry. Writes to QUANTUM take
+Clearing CTRL.ENABLE stops descriptor reads, while descriptors already in head
+buffers and jobs already taken proceed. Writes to SLICE take effect at the
+next slice expiry. Writes to QUANTUM take
 effect at the next refill. BOOT_BASE, BOOT_LEN and SYS_RID are captured when a
 load starts, so writes during a load do not affect it.
 
@@ -718,13 +719,17 @@ when the record's write response arrives.
 Status codes
 ------------
 
-A descriptor is checked when it reaches the head buffer, in the order below.
-The first failing check gives the status, and the descriptor is taken at once
-and completes without being admitted.
+A descriptor in the head buffer is checked in the order below. The first
+failing check gives the status, and the descriptor is taken at once and
+completes without being admitted. Checks 1 to 3 depend only on the
+descriptor. Checks 4 and 5 depend on the engine state and are made again in
+every cycle in which the descriptor waits for admission, so the state in the
+cycle of its take decides.
 
 1. MALFORMED: unknown opcode, class code 7, a reserved bit or byte set, a flag
-   or field that the opcode does not use set, a key type outside 1 to 5, or an
-   address not 16-byte aligned.
+   or field that the opcode does not use set (a key handle, exponent length,
+   class field or key type, or an address of a buffer the operation does not
+   have), a key type outside 1 to 5, or an address not 16-byte aligned.
 2. UNSUPPORTED: the class is not listed for the operation or key type, or the
    class or operation is left out of the build.
 3. MALFORMED: an input or output length that differs from the buffer table,
@@ -732,8 +737,10 @@ and completes without being admitted.
 4. NOT_READY: STATUS.READY is 0.
 5. KEY_OWNER and KEY_INVALID, as given under Keys.
 
-A descriptor that passes these checks is admitted by the scheduler. The checks
-below happen while the job runs.
+A descriptor that passes these checks is admitted by the scheduler into a bank
+set, except KEY_DELETE, which needs no bank and is taken as soon as it passes
+its checks and the use count of its key is 0. The checks below happen while
+the job runs.
 
 .. list-table::
    :header-rows: 1
@@ -956,6 +963,7 @@ KEY_DELETE targets the key that starts at h. Their take checks are, in order:
 
 A key is under change from the cycle a KEY_SETUP or KEY_DELETE naming it
 passes its take checks at the head of its queue until that job retires. A
+KEY_SETUP into free granules claims them in that cycle with its tenant ID. A
 KEY_SETUP or KEY_DELETE whose key has a nonzero use count passes its checks,
 marks the key as under change and then waits at the head of its queue until
 the use count is zero. Jobs that name the key after that fail with
@@ -1071,9 +1079,343 @@ clears BOOT_STATUS and STATUS bits 5:4, sets BUSY and captures BOOT_BASE,
 BOOT_LEN and SYS_RID. If BOOT_LEN is not 280,048 the load ends at once with
 LEN_ERROR and no read. Otherwise the engine reads the whole table with SYS_RID
 on AxUSER. An error response on any beat ends the load with DMA_ERROR once
-every read of the load has returned. A parameter word other than 0x0200_000A
-ends it with PARAM_ERROR. A load that ends with an error leaves DONE at 0, and
+every read of the load has returned. The engine does not check the content
+of the table. A load that ends with an error leaves DONE at 0, and
 the driver may start another. When the load succeeds, DONE is set and the
 engine sets up the system keys, which sets SYSKEYS_READY (or SYSKEY_ERROR)
 within 1,000,000 cycles. STATUS.READY then becomes 1 and jobs other than
 those already failed with NOT_READY are accepted.
+
+Start-up
+--------
+
+After reset the engine scrubs its memories (STATUS.SCRUBBING is 1) and then
+waits for the boot table. The driver brings it up as follows:
+
+1. Wait until STATUS.SCRUBBING is 0.
+2. Build the boot table, write BOOT_BASE, BOOT_LEN and SYS_RID, and write
+   BOOT_CTRL.START.
+3. Wait until STATUS.READY is 1, or STATUS.BOOT_ERROR or SYSKEY_ERROR is 1.
+4. Write CTRL.ENABLE = 1.
+5. For each queue, clear its completion ring, write its ring, completion ring,
+   WEIGHT, QUOTA and TENANT registers, write its CTRL with ENABLE set, and then
+   write TAIL as descriptors are added.
+
+Queues may be configured and enabled before READY. Descriptors taken before
+READY complete with NOT_READY.
+
+Job flow
+--------
+
+A descriptor that passes the take checks waits in the head buffer until the
+scheduler admits it into a bank set. At admission the job gets a slot, its
+generation number, its key use (use count and, for RSA_SIGN, the key lock)
+and a copy of its queue's tenant ID and requester ID. The job then reads its
+key constants and operands, runs its program, converts the result, writes the
+output buffer and waits for every write response. It then retires: its bank
+is zeroized, its key use is released and its completion record is queued for
+the completion ring.
+
+RSA_SIGN runs its two CRT halves as two sub-jobs of one job. For C2048 and
+C3072 they run at the same time on the two segment pairs (two banks). For
+C4096 both halves are C2048 work and run one after the other in one bank set
+of the whole ring. Each half blinds its base with the key's blinding pair
+(A = r^e and B = r^-1 mod p, or mod q for the q half), multiplies the result
+by B and squares both members of the pair. Each half writes its squared pair
+back to the key store after its exponentiation and before the job's output is
+written. The key is locked from admission to retirement, so one RSA_CRT key
+serves one job at a time.
+
+ECDSA_SIGN adds rho n to the nonce with a 64-bit rho from the entropy port and
+inverts the nonce as (k beta)^-1 beta with a random beta. Entropy values never
+change a result. A drawn value that is zero modulo its modulus is discarded
+and drawn again. A job that needs an entropy word waits while ``i_ent_valid``
+is low, and jobs that need entropy at the same time take words in a free
+order.
+
+For each operation, class and flag setting, the number of cycles from
+admission to retirement of a job that runs alone, with a fixed memory latency
+and ``i_ent_valid`` held high, is the same for every key, scalar, nonce,
+message and operand. It depends only on public values: the MODEXP exponent
+length and the RSA public exponent e.
+
+Scheduling
+----------
+
+The scheduler shares the ring between queues by deficit round robin on
+lane-cycles. A job on s segments holds 16s lanes. It is charged 16s
+lane-cycles for every cycle in which it is the active context of its segments,
+from the cycle its swap-in starts to the cycle its swap-out or retirement
+ends. Resident jobs that are not active are not charged.
+
+Each queue has a signed deficit D, which is 0 after reset and after the queue
+is enabled and saturates at plus and minus 2^39. The charge that an active job
+has gathered is subtracted from its queue's D at every slice expiry, before
+eligibility and refill are evaluated for that cycle, and when the job leaves
+its segments.
+
+A waiting head is a descriptor in a head buffer that has passed its take
+checks, whose queue is below QUOTA and whose key is not held. A key is held
+for a job when the job's RSA_CRT key is locked by another job, or when the
+job is a KEY_SETUP or KEY_DELETE that waits for the use count of its key. A
+held head is left out of the admission pointer, the reservation and the refill
+test until the key is released. A queue is backlogged while it is enabled and
+has a waiting head or a resident job. A queue that is not backlogged and has a
+positive D has it set to 0, while a negative D is kept.
+
+Refill
+~~~~~~
+
+The refill adds WEIGHT * QUANTUM to D of every backlogged queue at once. It
+happens in a cycle in which some queue is backlogged, no waiting head has
+D > 0, and either some waiting head fits into a free bank set that is not
+reserved, or no resident job has D > 0. The deficits of resident jobs
+therefore never block a refill when a waiting job could start in an idle bank.
+
+Admission
+~~~~~~~~~
+
+The admission pointer moves over the queues in rotating order. It stops at the
+next queue that has a waiting head with D > 0. If a bank set for the head's
+class is free, the head is admitted and the pointer moves on to the next
+queue. Otherwise the scheduler reserves one bank set that the head can use
+and admits nothing else into it, and the pointer stays. Among the bank sets
+that can serve the head, the one reserved is the one whose most overdrawn
+resident queue has the highest D (a free bank counts as D = +infinity), with
+ties going to the lowest slot number. While the pointer waits, other waiting
+heads with D > 0 are admitted into free bank sets that are not reserved, in
+rotating order from the pointer.
+
+A bank set is a bank index b and the segments of the class: any one segment
+for C256 and C384, segments {0, 1} or {2, 3} for C1024 and C1536, and all four
+for C2048 to C4096. A bank is free when no job is resident in it and it has
+been zeroized. Which free bank set a head is admitted to is not specified.
+
+Admission bound: a head that has reserved a bank set is admitted no later than
+512 cycles after the last job resident in that set retires. The jobs resident
+in a reserved set keep running when nothing eligible needs their segments,
+even with D <= 0, so the reservation always drains.
+
+Slices and swaps
+~~~~~~~~~~~~~~~~
+
+Each segment has one active context and may have a standby job in its other
+bank. A resident job is ready when the operands of its next instruction have
+arrived, and eligible when it is ready and its queue has D > 0. A segment with
+no active job starts a ready job resident on it at once, an eligible one
+first. A multi-segment job is always active on all of its segments or on
+none, so on idle segments it starts only when all of them are idle.
+
+One global timer expires every SLICE cycles. At each expiry, every eligible
+standby job takes over all of its segments, and every active job that loses
+one of its segments leaves all of them. On each affected segment the
+sequencer stops issuing, the multiplications in flight complete, the lane
+temporaries are zeroized, the ring is reconfigured, and the new job starts
+when all of its segments are ready. An active job with D <= 0 keeps its
+segments when no eligible job needs them. A job whose last Montgomery
+multiplication is in flight at the expiry finishes and retires instead of
+swapping.
+
+Bounded wait: a resident job that stays eligible becomes active no later than
+SLICE + L_MM + 40 cycles after it first becomes eligible, where L_MM is the
+Montgomery-multiplication latency of the largest class among the jobs active
+on its segments at that time.
+
+.. list-table:: Montgomery-multiplication latency L_MM
+   :header-rows: 1
+
+   * - Class
+     - C256
+     - C384
+     - C1024
+     - C1536
+     - C2048
+     - C3072
+     - C4096
+   * - Cycles
+     - 90
+     - 100
+     - 185
+     - 250
+     - 315
+     - 445
+     - 835
+
+Fair share: with every queue backlogged, the lane-cycles each queue receives
+over 2,000,000 cycles are within 5% of WEIGHT / (sum of WEIGHT) of the
+lane-cycles used.
+
+Isolation
+---------
+
+* A job may use a key only when granule h is owned by its queue's tenant ID or
+  by the system. KEY_SETUP and KEY_DELETE reach only granules that are free or
+  owned by the same tenant, and never a system granule.
+* Every transfer carries the requester ID of its queue on AxUSER, and
+  boot-table reads carry SYS_RID.
+* A bank is zeroized after every job before it is freed. The lane temporaries
+  (pipeline registers, accumulators, forwarding registers, ring registers and
+  the alpha accumulator) are zeroized at every swap. The working state of the
+  forward and reverse converters is flushed when a job retires, and the
+  key-setup working area of the reverse converter is zeroized when the setup
+  ends.
+* A job retires only when none of its reads or writes is outstanding. Read
+  data that arrives for a retired generation is dropped.
+* A failure of one job changes the status of no other job. The queue halts of
+  the next section affect only that queue.
+
+Errors and aborts
+-----------------
+
+A failure found while a job runs (a DMA error on its reads or writes, or a
+failed check on its data) stops the job. A job that is loading stops issuing
+reads at once. An active job stops at its next Montgomery-multiplication
+boundary, and a standby job stops without becoming active again. In every
+case the other bank of the segment goes on. The stopped job waits until none
+of its transfers is outstanding and then retires with its status. A DMA_WRITE
+error stops further writes of the output buffer.
+
+RSA_SIGN blinding pairs: once a half starts writing its pair back to the key
+store, both members are stored completely before an abort or an error takes
+effect, and the key lock is released only after that. A pair is therefore
+either the old pair or the new pair, never a mix.
+
+Writing 1 to a queue's CTRL.ABORT aborts every job of the queue that has been
+taken and whose status is not yet fixed. The descriptor in the head buffer
+and the descriptors still in the ring are not affected, and fetching goes on
+if ENABLE is 1. The effect depends on the job's state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job state at the abort
+     - Outcome
+   * - failed at take, record not yet written
+     - status already fixed, record written with it
+   * - admitted, loading key constants or operands
+     - stops issuing reads, waits for those outstanding, retires with ABORTED
+   * - active
+     - stops at its next Montgomery-multiplication boundary, retires with ABORTED
+   * - standby (preempted)
+     - stops without running again, retires with ABORTED
+   * - writing a blinding pair back
+     - finishes both members of the pair, then retires with ABORTED
+   * - writing its output, or stopped by a failure
+     - status already fixed, no effect
+   * - KEY_SETUP before its key is stored
+     - retires with ABORTED, target granules left free and zeroized
+   * - KEY_DELETE after admission
+     - no effect, the delete completes with OK
+
+Queue halts:
+
+* A SLVERR or DECERR on a descriptor read sets ERROR.FETCH_FAIL. The queue
+  reads no further descriptors and HEAD does not advance past the failed
+  entry. Jobs already taken complete and write their records.
+* A SLVERR or DECERR on a completion record write sets ERROR.CPL_WRITE_FAIL.
+  CPL_TAIL does not advance, the queue reads no further descriptors, its head
+  buffer is discarded, every other outstanding job of the queue is stopped as
+  by an abort, and no further record of the queue is written.
+
+Both set IRQ_STATUS.ERROR. The host clears a halt by writing ENABLE = 0,
+waiting for BUSY = 0, and enabling the queue again.
+
+Reset and scrub
+---------------
+
+The block has one clock domain and one reset. ``i_rst_n`` resets the whole
+block. Every register returns to its reset value, every queue is disabled with
+its indices at 0, every job is lost without a completion record, the
+deficits and the slice timer restart, and BOOT_LOADED and SYSKEYS_READY are
+cleared, so the driver loads the boot table again. The contents of the RAMs
+survive a reset, so after it the engine zeroizes every bank, the whole key
+store, the reverse converter's working RAM and the head-descriptor buffers
+before it reports ready. Every key, including the system keys, is gone after
+a reset.
+
+While ``i_rst_n`` is low, every valid and ready output of the three ports
+(``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid``,
+``o_axil_rvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``,
+``o_axi_bready``, ``o_axi_rready``, ``o_ent_ready``) and ``o_irq`` are 0 from
+the first rising edge that samples it low. No port accepts a transfer while
+the logic behind it is in reset or scrubbing. The AXI4-Lite port answers from
+the first cycle after reset, including during the scrub, and STATUS.SCRUBBING
+shows the scrub. During the scrub the AXI4 manager issues nothing and holds
+``o_axi_rready`` and ``o_axi_bready`` low, and ``o_ent_ready`` is 0. The scrub
+ends within 16,384 cycles of the end of reset.
+
+Register writes during the scrub are accepted and stored as at any other
+time. A BOOT_CTRL.START written during the scrub sets BUSY and the load begins
+when the scrub ends. Descriptor fetch also begins only when the scrub ends.
+
+The AXI4 interconnect and the memory behind it must be reset together with the
+engine, because responses to transfers issued before the reset would
+otherwise arrive afterwards and meet new transfers with the same IDs. A
+response that arrives with no transfer outstanding is a protocol error whose
+outcome is not defined.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - TAIL written while the queue's descriptor read is in flight
+     - the read completes, the new TAIL decides the next read. A fetched descriptor is taken only while its index is still HEAD and 0 < P <= 2^RING_SIZE, otherwise the copy is discarded and read again later
+   * - TAIL more than 2^RING_SIZE ahead of HEAD, or behind it
+     - host error. No descriptor is read or taken until a TAIL in range is written. None is lost or taken twice
+   * - completion ring full
+     - finished jobs wait with their records and still count against QUOTA. Other queues are not affected. No record is lost
+   * - QUOTA reached
+     - the head descriptor stays in the head buffer and is taken when a record is written
+   * - abort against loading, active, preempted and retiring jobs
+     - as in the abort table
+   * - KEY_SETUP or KEY_DELETE against jobs that use the key
+     - the setup or delete marks the key as under change and waits until the use count is 0. Later jobs naming the key fail with KEY_INVALID. Jobs already admitted finish with the old key
+   * - two jobs naming one RSA_CRT key
+     - the second waits at its head, held, until the first retires. Which of two waiting jobs goes first follows the admission pointer
+   * - two KEY_SETUP jobs on overlapping granules
+     - the first to pass its take checks wins. The other fails with KEY_INVALID (same tenant) or KEY_OWNER (other tenant). Which is first is free
+   * - two queues with the same tenant ID
+     - scheduled as separate queues with their own D and QUOTA. Both may use and change the tenant's keys under the rules above
+   * - write to an idle-only queue register while the queue is enabled or busy
+     - ignored, SLVERR
+   * - write to WEIGHT, QUOTA, TAIL, CPL_HEAD, CTRL or IRQ_STATUS while enabled
+     - accepted. WEIGHT applies at the next refill, QUOTA at the next take
+   * - head buffer discarded (ENABLE cleared, queue halted, TAIL out of range) while it holds a KEY_SETUP or KEY_DELETE that marked its key
+     - the mark is removed and the key, or the claimed free granules, return to their state before the mark
+   * - BOOT_CTRL.START while BUSY or DONE
+     - ignored, OKAY
+   * - register writes during the scrub
+     - stored. START and descriptor fetch wait for the end of the scrub
+   * - AXI4-Lite read and write of one register outstanding together
+     - either order
+   * - hardware sets an IRQ_STATUS bit in the cycle a write clears it
+     - the bit stays set
+   * - DMA error and data failure in one job, or abort against a failing job
+     - either status
+   * - reset while jobs are resident in both banks of a segment
+     - all jobs are lost without records, every bank is zeroized by the scrub
+
+Performance
+-----------
+
+The figures below are cycles from the TAIL write to the completion record,
+for a job that runs alone with a memory latency of at most 100 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Operation
+     - Limit
+   * - RSA_SIGN C2048, halves concurrent
+     - 300,000 cycles
+   * - ECDSA_SIGN P-256 on one segment
+     - 450,000 cycles
+   * - four ECDSA_SIGN P-256 from four queues at once
+     - each at most 5% slower than alone
