@@ -1,0 +1,36 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+FILES := -f rtl/wdw.f
+TOP := wdw_top
+FULL := WDW_HAS_4096=1 WDW_HAS_X25519=1
+REDUCED := WDW_HAS_4096=0 WDW_HAS_X25519=0
+BUILDS := full reduced
+params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
+
+.PHONY: all lint elab test ci clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt $(FILES) \
+	  $(addprefix -G,$(call params,$*))
+	slang --quiet --top $(TOP) $(FILES) $(foreach p,$(call params,$*),-G $(p))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS --top $(TOP) $(FILES) \
+	  $(foreach p,$(call params,$*),-G $(p)); script syn/elab.ys"
+
+test:
+	bash dv/run_suite.sh $(BUILD)/test $(JOBS)
+
+ci: lint elab test
+
+clean:
+	rm -rf $(BUILD)
