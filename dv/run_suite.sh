@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# usage: dv/run_suite.sh BUILD_DIR [JOBS]
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "$1/unit"
+out=$(cd "$1" && pwd)
+jobs=${2:-$(nproc)}
+known_list="$root/dv/tests/known_issues.txt"
+
+# unit testbenches, one verdict each
+ls -d "$root"/dv/unit/*/ 2>/dev/null | xargs -r -P "$(( jobs > 1 ? jobs / 2 : 1 ))" -I{} sh -c \
+  'name=$(basename "$1"); log="$2/unit/$name.log"
+   if timeout 1200 bash "$1/run.sh" "$2/unit/$name" >"$log" 2>&1; then echo "PASS unit/$name"
+   else echo "FAIL unit/$name (see $log)"; fi' _ {} "$out" >"$out/unit.txt"
+
+# top-level tests
+bash "$root/dv/run_tests.sh" "$out/top" >"$out/top.txt" 2>&1
+top_rc=$?
+
+passed=0 failed=0 known=0
+while read -r verdict name rest; do
+  case "$verdict" in
+    PASS) passed=$((passed + 1)) ;;
+    KNOWN) known=$((known + 1)) ;;
+    FAIL)
+      if grep -qE "^${name}( |$)" "$known_list" 2>/dev/null; then
+        verdict=KNOWN
+        known=$((known + 1))
+      else
+        failed=$((failed + 1))
+      fi ;;
+    *) continue ;;
+  esac
+  echo "$verdict $name $rest"
+done < <(cat "$out/unit.txt"; grep -E '^(PASS|FAIL|KNOWN) ' "$out/top.txt")
+
+# a top-level runner that failed without reporting tests is a failure
+if [ "$top_rc" -ne 0 ] && ! grep -qE '^(PASS|FAIL|KNOWN) ' "$out/top.txt"; then
+  tail -n 20 "$out/top.txt"
+  echo "FAIL top-level build"
+  failed=$((failed + 1))
+fi
+
+echo "known: $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
