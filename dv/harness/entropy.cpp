@@ -1,0 +1,26 @@
+#include "entropy.h"
+
+#include "Vwdw_top.h"
+
+namespace wdw {
+
+void EntropySource::drive(Vwdw_top& top) {
+  if (!valid_ && rng_.percent(valid_percent)) {
+    valid_ = true;
+    data_ = rng_.next();
+  }
+  top.i_ent_valid = valid_;
+  top.i_ent_data = valid_ ? data_ : 0;
+}
+
+void EntropySource::sample(Vwdw_top& top, bool in_reset) {
+  if (!valid_ || !top.o_ent_ready) return;
+  if (in_reset) {
+    if (violations.size() < 8) violations.push_back("entropy word taken during reset");
+    return;
+  }
+  taken.push_back(data_);
+  valid_ = false;
+}
+
+}  // namespace wdw

@@ -1,0 +1,31 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "rng.h"
+
+class Vwdw_top;
+
+namespace wdw {
+
+class EntropySource {
+ public:
+  explicit EntropySource(Rng& rng) : rng_(rng) {}
+
+  void drive(Vwdw_top& top);
+  void sample(Vwdw_top& top, bool in_reset);
+  void reset() { valid_ = false; }
+
+  uint32_t valid_percent = 60;
+  std::vector<uint64_t> taken;
+  std::vector<std::string> violations;
+
+ private:
+  Rng& rng_;
+  bool valid_ = false;
+  uint64_t data_ = 0;
+};
+
+}  // namespace wdw

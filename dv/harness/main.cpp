@@ -1,0 +1,49 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "Vwdw_top.h"
+#include "test.h"
+#include "verilated.h"
+
+namespace wdw {
+
+std::map<std::string, TestBody>& test_registry() {
+  static std::map<std::string, TestBody> registry;
+  return registry;
+}
+
+}  // namespace wdw
+
+double sc_time_stamp() { return 0; }
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) name = argv[++i];
+    else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[++i], nullptr, 0);
+    else if (!std::strcmp(argv[i], "--list")) {
+      for (const auto& entry : wdw::test_registry()) std::printf("%s\n", entry.first.c_str());
+      return 0;
+    }
+  }
+
+  auto test = wdw::test_registry().find(name);
+  if (test == wdw::test_registry().end()) {
+    std::printf("FAIL %s seed=%llu: no such test\n", name.c_str(), static_cast<unsigned long long>(seed));
+    return 2;
+  }
+
+  wdw::Bench bench(seed, argc, argv);
+  try {
+    test->second(bench);
+    std::printf("PASS %s seed=%llu\n", name.c_str(), static_cast<unsigned long long>(seed));
+    return 0;
+  } catch (const std::exception& error) {
+    std::printf("FAIL %s seed=%llu: %s (cycle %llu)\n", name.c_str(), static_cast<unsigned long long>(seed),
+                error.what(), static_cast<unsigned long long>(bench.cycle()));
+    return 1;
+  }
+}

@@ -1,0 +1,27 @@
+#pragma once
+
+#include <cstdint>
+#include <unordered_map>
+#include <vector>
+
+#include "bn.h"
+
+namespace wdw {
+
+// sparse host memory, unwritten bytes read as an address pattern
+class HostMemory {
+ public:
+  uint8_t read8(uint64_t address) const;
+  void write8(uint64_t address, uint8_t value);
+  Bytes read(uint64_t address, size_t length) const;
+  void write(uint64_t address, const Bytes& data);
+  void fill(uint64_t address, size_t length, uint8_t value);
+  uint64_t read64(uint64_t address) const;
+  void clear() { pages_.clear(); }
+
+ private:
+  static constexpr uint64_t kPageBits = 12;
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
+};
+
+}  // namespace wdw

@@ -1,0 +1,235 @@
+#include "common.h"
+
+#include <openssl/core_names.h>
+#include <openssl/ec.h>
+#include <openssl/evp.h>
+#include <openssl/obj_mac.h>
+#include <openssl/param_build.h>
+
+#include <cstdio>
+
+namespace wdw {
+
+Bytes concat(const std::vector<Bytes>& parts) {
+  Bytes out;
+  for (const Bytes& part : parts) out.insert(out.end(), part.begin(), part.end());
+  return out;
+}
+
+std::string to_hex(const Bytes& data) {
+  std::string out;
+  char text[3];
+  for (uint8_t byte : data) {
+    std::snprintf(text, sizeof text, "%02x", byte);
+    out += text;
+  }
+  return out;
+}
+
+void expect_status(const Done& done, uint8_t expected) {
+  if (done.record.status != expected)
+    fail(std::string(opcode_name(done.desc.opcode)) + " index " + std::to_string(done.record.index) + " on queue " +
+         std::to_string(done.queue) + " ended with " + status_name(done.record.status) + ", expected " +
+         status_name(expected));
+}
+
+World::World(Bench& bench_ref)
+    : bench(bench_ref), host(bench_ref), model(kHas4096, kHasX25519), next_cookie(bench_ref.rng.next()) {}
+
+void World::start(bool with_boot) {
+  bench.reset(8);
+  if (with_boot) boot();
+  host.enable_engine(true);
+}
+
+void World::boot() {
+  host.boot();
+  model.set_ready(true);
+}
+
+QueueConfig World::queue(int index, uint8_t tenant, int quota, int log2) {
+  QueueConfig config;
+  config.index = index;
+  config.tenant = tenant;
+  config.requester = static_cast<uint16_t>(0x1000 + index * 0x11 + tenant);
+  config.quota = quota;
+  config.ring_log2 = log2;
+  config.cpl_log2 = log2;
+  host.configure(config);
+  return config;
+}
+
+Descriptor World::job(uint8_t opcode, int class_code, const Bytes& input, size_t output_bytes) {
+  Descriptor desc;
+  desc.opcode = opcode;
+  desc.class_byte = static_cast<uint8_t>(class_code);
+  desc.in_len = static_cast<uint32_t>(input.size());
+  desc.out_len = static_cast<uint32_t>(output_bytes);
+  if (!input.empty()) desc.in_addr = host.place(input);
+  if (output_bytes) {
+    Bytes pattern = bench.rng.bytes(output_bytes);
+    desc.out_addr = host.place(pattern);
+  }
+  desc.cookie = next_cookie++;
+  return desc;
+}
+
+Descriptor World::key_setup(int type, int class_code, int handle, const Bytes& blob) {
+  Descriptor desc = job(OP_KEY_SETUP, class_code, blob, 0);
+  desc.flags = static_cast<uint8_t>(type << 4);
+  desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+Descriptor World::key_delete(int handle) {
+  Descriptor desc = job(OP_KEY_DELETE, 0, {}, 0);
+  desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+uint16_t World::submit(int queue, const Descriptor& desc) {
+  if (desc.out_len) guard[desc.out_addr] = bench.memory.read(desc.out_addr, desc.out_len);
+  return host.submit(queue, desc);
+}
+
+HostView World::view() const {
+  HostView view;
+  view.read = [this](uint64_t address, size_t length) { return bench.memory.read(address, length); };
+  view.faulted = [this](uint64_t address, size_t length, bool write) {
+    for (const FaultRange& range : bench.axi.faults) {
+      if ((write && !range.writes) || (!write && !range.reads)) continue;
+      if (address < range.high && address + length > range.low) return true;
+    }
+    return false;
+  };
+  return view;
+}
+
+Bytes World::output_of(const Descriptor& desc) const { return bench.memory.read(desc.out_addr, desc.out_len); }
+
+// status and output against the model, in completion order
+void World::check(const Done& done) {
+  const Descriptor& desc = done.desc;
+  Prediction expected = model.execute(desc, host.config(done.queue).tenant, view());
+  const std::string what = std::string(opcode_name(desc.opcode)) + " index " + std::to_string(done.record.index) +
+                           " on queue " + std::to_string(done.queue);
+  if (done.record.status != expected.status)
+    fail(what + " ended with " + status_name(done.record.status) + ", model says " + status_name(expected.status));
+  if (!desc.out_len) return;
+  Bytes seen = output_of(desc);
+  if (expected.status == ST_OK && seen != expected.output)
+    fail(what + " output " + to_hex(seen) + ", model says " + to_hex(expected.output));
+  if (expected.status != ST_OK && expected.status != ST_DMA_WRITE && seen != guard[desc.out_addr])
+    fail(what + " ended with " + status_name(expected.status) + " but wrote its output buffer");
+}
+
+Done World::finish(int queue, uint64_t limit) {
+  Done done = host.wait(queue, limit);
+  check(done);
+  return done;
+}
+
+Done World::run(int queue, const Descriptor& desc, uint8_t expected_status) {
+  submit(queue, desc);
+  Done done = finish(queue);
+  expect_status(done, expected_status);
+  return done;
+}
+
+namespace {
+
+const char* group_name(int class_code) { return class_code == C256 ? "prime256v1" : "secp384r1"; }
+int group_nid(int class_code) { return class_code == C256 ? NID_X9_62_prime256v1 : NID_secp384r1; }
+
+Bytes encode_point(int class_code, const BIGNUM* x, const BIGNUM* y) {
+  const size_t b = class_info(class_code).bytes;
+  Bytes out{0x04};
+  Bytes bx = bn_to_be(x, b), by = bn_to_be(y, b);
+  out.insert(out.end(), bx.begin(), bx.end());
+  out.insert(out.end(), by.begin(), by.end());
+  return out;
+}
+
+EVP_PKEY* ec_key(int class_code, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y) {
+  OSSL_PARAM_BLD* build = OSSL_PARAM_BLD_new();
+  OSSL_PARAM_BLD_push_utf8_string(build, OSSL_PKEY_PARAM_GROUP_NAME, group_name(class_code), 0);
+  Bytes pub;
+  if (d) {
+    EC_GROUP* group = EC_GROUP_new_by_curve_name(group_nid(class_code));
+    EC_POINT* point = EC_POINT_new(group);
+    EC_POINT_mul(group, point, d, nullptr, nullptr, bn_ctx());
+    Bn px = bn_new(), py = bn_new();
+    EC_POINT_get_affine_coordinates(group, point, px.get(), py.get(), bn_ctx());
+    pub = encode_point(class_code, px.get(), py.get());
+    EC_POINT_free(point);
+    EC_GROUP_free(group);
+    OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_PRIV_KEY, d);
+  } else {
+    pub = encode_point(class_code, x, y);
+  }
+  OSSL_PARAM_BLD_push_octet_string(build, OSSL_PKEY_PARAM_PUB_KEY, pub.data(), pub.size());
+  OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(build);
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new_from_name(nullptr, "EC", nullptr);
+  EVP_PKEY* key = nullptr;
+  EVP_PKEY_fromdata_init(ctx);
+  if (EVP_PKEY_fromdata(ctx, &key, d ? EVP_PKEY_KEYPAIR : EVP_PKEY_PUBLIC_KEY, params) <= 0) key = nullptr;
+  EVP_PKEY_CTX_free(ctx);
+  OSSL_PARAM_free(params);
+  OSSL_PARAM_BLD_free(build);
+  if (!key) fail("OpenSSL refused an EC key");
+  return key;
+}
+
+Bytes derive(EVP_PKEY* own, EVP_PKEY* peer) {
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new(own, nullptr);
+  size_t length = 0;
+  Bytes out;
+  if (EVP_PKEY_derive_init(ctx) > 0 && EVP_PKEY_derive_set_peer(ctx, peer) > 0 &&
+      EVP_PKEY_derive(ctx, nullptr, &length) > 0) {
+    out.resize(length);
+    if (EVP_PKEY_derive(ctx, out.data(), &length) <= 0) out.clear();
+  }
+  EVP_PKEY_CTX_free(ctx);
+  if (out.empty()) fail("OpenSSL derive failed");
+  return out;
+}
+
+}  // namespace
+
+Bytes evp_ecdh(int class_code, const BIGNUM* d, const BIGNUM* peer_x, const BIGNUM* peer_y) {
+  EVP_PKEY* own = ec_key(class_code, d, nullptr, nullptr);
+  EVP_PKEY* peer = ec_key(class_code, nullptr, peer_x, peer_y);
+  Bytes out = derive(own, peer);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
+  return out;
+}
+
+Bytes evp_x25519(const Bytes& scalar, const Bytes& u) {
+  EVP_PKEY* own = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, scalar.data(), scalar.size());
+  EVP_PKEY* peer = EVP_PKEY_new_raw_public_key(EVP_PKEY_X25519, nullptr, u.data(), u.size());
+  if (!own || !peer) fail("OpenSSL refused an X25519 key");
+  Bytes out = derive(own, peer);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
+  return out;
+}
+
+bool evp_ecdsa_verify(int class_code, const Bytes& digest, const Bytes& r, const Bytes& s, const Point& key) {
+  EVP_PKEY* pub = ec_key(class_code, nullptr, key.x.get(), key.y.get());
+  ECDSA_SIG* sig = ECDSA_SIG_new();
+  ECDSA_SIG_set0(sig, BN_bin2bn(r.data(), static_cast<int>(r.size()), nullptr),
+                 BN_bin2bn(s.data(), static_cast<int>(s.size()), nullptr));
+  unsigned char* der = nullptr;
+  int der_length = i2d_ECDSA_SIG(sig, &der);
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new(pub, nullptr);
+  bool ok = EVP_PKEY_verify_init(ctx) > 0 &&
+            EVP_PKEY_verify(ctx, der, static_cast<size_t>(der_length), digest.data(), digest.size()) == 1;
+  EVP_PKEY_CTX_free(ctx);
+  OPENSSL_free(der);
+  ECDSA_SIG_free(sig);
+  EVP_PKEY_free(pub);
+  return ok;
+}
+
+}  // namespace wdw
