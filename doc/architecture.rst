@@ -1,0 +1,418 @@
+Wadowice-PKE architecture
+=========================
+
+The engine is built around 64 lanes, each a 32-bit residue channel element
+with its own multiplier, reducer and register banks. The lanes sit on a ring
+that passes values from lane to lane, and the ring splits into four segments
+of 16 lanes. A job holds one, two or four adjacent segments, chosen by its
+size class, and runs a microcode program on them. Host-visible behaviour is
+specified in the interface document. This document describes how the design
+meets it.
+
+The arithmetic is the residue-number-system Montgomery multiplication of
+"Computing with the Residue Number System" (CRNS) article, Appendix A.1
+(conversions and the offset alpha) and Appendix A.3 (reduction), with k = 32,
+prime moduli 2^32 - c, lazy results below 3N and no control flow that depends
+on data.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Role
+   * - wdw_csr
+     - AXI4-Lite subordinate. Global control, boot-table load control, slice and quantum, and the registers of the 64 queues
+   * - wdw_fetch
+     - descriptor reads into one head buffer per queue, the take checks that need only the descriptor, completion records, per-queue interrupts and halts
+   * - wdw_dma
+     - AXI4 manager with 64-bit addresses, 128-bit data and 16 reads in flight. Serves descriptor, operand, key-blob, boot-table, result and completion transfers. Tags every request with its job and generation and reports each error to that job
+   * - wdw_sched
+     - deficit round robin on lane-cycles, admission and reservation, bank and segment allocation, ring configuration, slice timer, swaps, zeroize control, abort and retirement
+   * - wdw_keys
+     - 48 KB key store in 96 granules of 512 bytes with an owner tag each, key checks, use counts and locks, key setup and delete, blinding pairs, start-up system keys, scrub
+   * - wdw_fwd
+     - binary-to-RNS converter for operands, entropy words and values returned by wdw_rev, and the boot-table loader into the constant slices
+   * - wdw_lane
+     - one ring element, 64 instances. Multiply-accumulate pipeline, folding reducer, modular add and subtract, two banks, a constant slice and forwarding
+   * - wdw_ring
+     - ring registers, segment join multiplexers, one alpha accumulator per segment and the alpha broadcast
+   * - wdw_seq
+     - four sequencers, one per segment, with two job contexts each, the ROM programs and a Montgomery-multiplication engine per sequencer
+   * - wdw_rev
+     - CRT reverse converter, constant-time final reduction, range, zero and on-curve checks, the verify compare and the multi-word binary steps of key setup, scalar blinding and CRT recombination
+
+Data path
+---------
+
+Descriptors and operand bytes enter through wdw_dma. wdw_fwd turns each
+operand into residues and writes them into the job's bank over the transfer
+bus of each of its segments, while wdw_rev receives the same words and checks
+their range. Key constants move from wdw_keys into the bank over the same
+buses. At the end of a program the lanes compute the CRT weights of the
+result, the transfer bus reads them out to wdw_rev, and wdw_rev hands binary
+result words to wdw_dma. wdw_fetch then writes the completion record.
+
+Each segment has one transfer bus, and its sequencer arbitrates it among
+wdw_fwd, wdw_keys, wdw_rev and zeroize. Entropy words join the operand stream
+of wdw_fwd, so a program loads random values like operands. Values that
+wdw_rev forms in binary (r = x mod n in ECDSA, A = M1 mod N in key setup, s_q
+for the Garner step and blinded scalars) go back into the bank through
+wdw_fwd's input, tagged with their job, and the program takes them with a
+load-from-rev instruction. wdw_rev reads the binary key components it needs
+(n, p, q, d) from wdw_keys over its own read port.
+
+Size classes and channel placement
+----------------------------------
+
+A class with h channels uses the first 2h primes of a fixed list of 258
+primes 2^32 - c with c ascending and below 2^13. The list is a generated
+constant table in ``wdw_primes_pkg``, committed together with its generator.
+Channel e takes prime 2e for basis B1 and prime 2e + 1 for B2. Channel e sits
+in lane (e mod L) of the job's lanes at slot (e div L), and its two residues
+share one 64-bit bank word, B2 in bits 63:32 and B1 in bits 31:0. Variable v
+of a job uses bank addresses v F + f for slot f. With 256 words per bank, a
+C4096 job has 85 variables and a C256 job 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - h
+     - Segments
+     - Lanes L
+     - Slots F
+   * - C256
+     - 9
+     - 1
+     - 16
+     - 1
+   * - C384
+     - 13
+     - 1
+     - 16
+     - 1
+   * - C1024
+     - 33
+     - 2
+     - 32
+     - 2
+   * - C1536
+     - 49
+     - 2
+     - 32
+     - 2
+   * - C2048
+     - 65
+     - 4
+     - 64
+     - 2
+   * - C3072
+     - 97
+     - 4
+     - 64
+     - 2
+   * - C4096
+     - 129
+     - 4
+     - 64
+     - 3
+
+Two-segment jobs use the aligned pairs {0, 1} and {2, 3}. Every M1 and M2
+exceeds 2^(32h - 1), which leaves at least 27 bits above 9N in every class.
+
+Montgomery multiplication
+-------------------------
+
+MM(a, b) returns U with U = a b M1^-1 mod N and 0 <= U < 3N whenever
+a b < M1 N. Because every M1 exceeds 2^27 times 9N, a program may add several
+lazy values before a multiplication. An operand longer than the class, such
+as the 2048-bit message of a C1024 CRT half, is still exact in B1 and B2
+because it is below M1 M2. The program brings it in with MM(m, 1), which
+gives m M1^-1 mod N, followed by an MM with R3 = M1^3 mod N.
+
+The steps use merged constants, in the manner of Algorithm 1 of the CRNS
+article.
+
+1. r = a b in both bases. In B1, xi_e = r_e lambda1_e with
+   lambda1_e = \|-N^-1 (M1/m1_e)^-1\| mod m1_e.
+2. Extension of q from B1 to B2 over the ring. Each lane accumulates
+   xi_j \|M1/m1_j\| mod m2_e for its B2 channels as the xi values pass, and
+   subtracts alpha1 \|M1\| mod m2_e.
+3. In B2, u_e = r_e \|M1^-1\| + q_e \|N M1^-1\| + \|N\|, which is
+   (r + q N)/M1 + N, and sigma_e = u_e \|(M2/m2_e)^-1\|.
+4. Extension from B2 to B1 with sigma_j, \|M2/m2_j\| mod m1_e and the exact
+   alpha2. The result is U in B1, and u_e is U in B2.
+
+The per-key constants (the residues of N, lambda1, \|N M1^-1\| mod m2_e,
+R2 = M1^2 mod N and R3) are derived by key setup. The basis constants come
+from the boot table.
+
+Basis extension offsets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both extensions compute alpha from truncated fixed-point sums with t = 10 for
+every class. As the xi (or sigma) values travel the ring, the alpha
+accumulator of the job's lead segment adds up the top t bits of each value and
+forms
+
+  alpha = (sum of the top t bits of every value + offset) >> t.
+
+From B1 to B2 the offset is 2^t, exactly 1 in fixed point. Truncation and
+m_j < 2^32 both lower each term, so the plain sum is at most the true value,
+and it is below it by less than h (2^-t + max c / 2^32), which is below 0.13
+for h = 129. With the offset of 1, alpha1 is therefore the true alpha or
+alpha + 1, and the extended q is Q or Q - M1. With q = Q the step 3 result is
+(r + Q N)/M1 + N < 3N, and with q = Q - M1 it is (r + Q N)/M1, which is at
+least 0 and below 2N. Both are congruent to a b M1^-1 mod N.
+
+From B2 to B1 the offset is 2^(t-1), beta = 1/2, under Theorem A.1 of the
+CRNS article (Appendix A.1). U < 3N is far below (1 - beta) M2 and the
+truncation error is below beta, so alpha2 is exact and U reaches B1 without
+an extra multiple of M2.
+
+Reverse conversion uses the same sums. wdw_rev takes the CRT weights
+sigma_e from the lanes, accumulates sigma_e M2/m2_e in binary, subtracts
+alpha2 M2 with the exact alpha2, and reduces the result below N with a
+constant-time sequence of conditional subtractions.
+
+Lanes and ring
+--------------
+
+Each lane has one 32x32 multiplier in two pipeline stages, an accumulator wide
+enough for 2h + 8 products, a folding reducer mod 2^32 - c in two stages
+(three folds and a conditional subtraction, with c taken from the package
+table), a modular add and subtract unit, and forwarding from the reducer back
+to the operand registers. Each lane has two banks of 256 x 64 bits, one per
+resident job, each made of two 1R1W 128 x 64 register files. The compute port
+serves the active bank, and the transfer port loads, reads out or zeroizes
+either bank while the other computes.
+
+The constant slice of a lane is 2048 x 32 in both builds and holds, for every
+class and every slot f of the lane, its row of matrix A, its row of matrix B
+and its five channel constants (2h + 5 words per slot). Lane 0 needs the most,
+1,859 words with C4096 and 1,070 without it. An elaboration-time assertion
+computes this need from the package tables. One-segment classes are
+replicated in all four segments and two-segment classes in both pairs, and
+the loader writes each boot-table word into every lane that needs it in one
+cycle.
+
+The ring has one register per lane. A q value moves one lane per cycle, so a
+tour of L lanes takes L cycles and every lane sees every value of its job once
+per tour. The segment inputs are multiplexed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment input
+     - Sources
+   * - segment 1
+     - own last lane, last lane of segment 0
+   * - segment 3
+     - own last lane, last lane of segment 2
+   * - segment 0
+     - own last lane, last lane of segment 1 (registered return path), last lane of segment 3
+   * - segment 2
+     - own last lane, last lane of segment 3 (registered return path), last lane of segment 1
+
+This gives the four ring configurations: four 16-lane rings, two 32-lane rings,
+one 32-lane ring beside two 16-lane rings, and one 64-lane ring. The return
+path register adds one cycle to the tour and alpha latencies of a 32-lane
+ring. The configuration of a segment changes only while it is drained at a
+swap. The alpha accumulator of the lead segment sums the truncated values as
+they pass and broadcasts alpha to every lane of the job through a fixed-latency
+registered pipeline.
+
+Sequencers and programs
+-----------------------
+
+A program is a list of macro-instructions on the variables of its bank: MM,
+square, modular add and subtract (the subtraction adds a multiple of N so the
+value stays positive), multiply by a small constant, per-channel inversion,
+conditional swap and conditional select on a secret bit, table read at a
+secret window index, loads and stores on the operand, key, result and
+key-setup streams, bit fetch, counted loops, call and return, and end. Loop
+counts come from the class and the descriptor, never from data. Secret bits
+only steer masked swaps, masked selects and fixed-latency table reads.
+
+Each sequencer keeps two contexts, one per bank. The sequencer of a job's
+lowest segment drives all its segments, and the other sequencers leave that
+bank's context unused. Exponent and scalar bits reach the context's bit buffer
+from wdw_keys (secret exponents and scalars) or from wdw_rev (exponents and
+nonces from the input buffer, after blinding). The MM engine issues in order
+with a scoreboard on variables and can start an independent MM every II
+cycles while earlier ones are in flight. The lane pipeline, the ring slots and
+the bank ports follow one reservation pattern per class, so overlapping MMs
+never collide. Without this overlap the P-256 signature budget fails by about
+60%.
+
+The ROM programs are written by hand in a package:
+
+* window-5 modular exponentiation with a 32-entry table, in which every window
+  multiplies, a zero window by the Montgomery one,
+* scalar multiplication with the complete formulas of Renes, Costello and
+  Batina for a = -3, run as a Montgomery ladder with a conditional swap per
+  scalar bit,
+* the X25519 ladder of RFC 7748,
+* Fermat inversion, point validation, ECDSA sign and verify, RSA CRT sign with
+  blinding and Garner recombination, the RSA public operation and key setup.
+
+Jobs
+----
+
+An RSA CRT sign runs as two halves. For C2048 and C3072 the halves run at the
+same time in the two segment pairs, and for C4096 they run one after the other
+in one bank set of the whole ring, so the other bank set stays free. Each half
+brings in m as above, blinds it with the key's pair, exponentiates with a
+fixed window, multiplies by B and squares the pair. The Garner step runs its
+modular multiplication on the p half and the final q h + s_q in wdw_rev.
+
+ECDSA sign forms k + rho n with 64 random bits rho, so the ladder runs over
+bitlen(n) + 64 bits, and inverts the nonce as (k beta)^-1 beta with a random
+beta. wdw_rev forms r = x mod n and brings it back for s = k^-1 (z + r d).
+
+Key setup derives every per-modulus constant on the engine. The lanes compute
+N^-1 in each channel by a per-channel Fermat power whose exponent bits come
+from the lane's own modulus. wdw_rev computes A = M1 mod N in binary by a
+constant-time shift and subtract with a fixed step count per class, in a
+working area of its own that it serves between word passes of other jobs by
+round robin. The lanes then build R2 by a Horner loop over the bits of A
+(t = 2t + a_i A, with an MM by A every 16 steps), using masked additions
+because A is secret for a private prime, and R3 = MM(R2, R2). For an RSA_CRT
+key, setup also forms the Montgomery form of qinv and the first blinding pair
+of each half from entropy words with a Fermat inversion. At start-up the
+engine runs the same key setup on the P-256 and P-384 primes and group orders
+and on 2^255 - 19, whose values are constants of the design.
+
+Scheduling and swaps
+--------------------
+
+wdw_sched keeps per queue the deficit, the outstanding count against QUOTA and
+the head summary from wdw_fetch. Eligibility, backlog and head-ready state are
+64-bit vectors in flops, and every choice (admission pointer, out-of-order
+admission, refill test) is a rotating priority encoder over them, so nothing
+scans a RAM. Each active job has a lane-cycle counter that is added to its
+queue's deficit at every slice expiry and when it leaves its segments.
+
+Swaps are decided per job. At a slice expiry every eligible standby job takes
+all of its segments at once, and an active job that loses one segment leaves
+all of them, so a multi-segment job never runs out of step. A swap drains the
+in-flight MMs, zeroizes the lane temporaries, sets the ring configuration and
+starts the new context when all of its segments are ready, in under 40
+cycles. Reservation lets a large job reach a bank set that small jobs would
+otherwise keep busy, and the jobs resident in a reserved set keep running with
+a non-positive deficit when nothing eligible wants their segments, so the
+reservation always drains.
+
+Every DMA request carries its job's slot and 4-bit generation. A job retires
+only when wdw_dma counts none of its transfers outstanding, and read beats of
+an older generation are dropped. Retirement zeroizes the bank through the
+transfer port, flushes the job's state in wdw_fwd and wdw_rev, and releases
+its key use before the completion record is queued.
+
+Isolation
+---------
+
+Isolation rests on four mechanisms: owner tags on granules checked at every
+take, zeroize of the bank after every job and of the lane temporaries at every
+swap, generation tags that drop late read data, and the requester ID on AxUSER
+so that the system IOMMU checks every address a tenant names. After reset
+the scrub clears every bank, the key store, the wdw_rev working RAM and the
+head buffers, because RAM contents survive reset.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Count
+     - Organization
+     - Wrapper
+   * - lane bank
+     - 2 per lane
+     - 256 x 64
+     - two 1R1W 128 x 64 register files
+   * - lane constant slice
+     - 1 per lane
+     - 2048 x 32
+     - single-port SRAM
+   * - key store
+     - 1
+     - 12,288 x 32, tags and key headers in flops
+     - single-port SRAMs
+   * - wdw_rev working RAM
+     - 1
+     - accumulator, product, recombination and key-setup words of the largest class
+     - register file
+   * - head descriptors
+     - 1
+     - 64 x 512
+     - single-port SRAM
+
+Budgets
+-------
+
+P, the dependent-operation latency of the MM engine, is about 8 cycles at
+320 MHz. The MM figures are the limits the MM engine must meet. The latency
+column is L_MM of the bounded wait in the interface document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - II for independent MMs (cycles)
+     - MM latency (cycles)
+   * - C256
+     - 24
+     - 90
+   * - C384
+     - 32
+     - 100
+   * - C1024
+     - 144
+     - 185
+   * - C1536
+     - 208
+     - 250
+   * - C2048
+     - 272
+     - 315
+   * - C3072
+     - 400
+     - 445
+   * - C4096
+     - 792
+     - 835
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Estimate
+   * - RSA-2048 CRT sign, at most 300,000 cycles
+     - 1,271 MMs per half at 185 cycles with the halves concurrent, plus about 6,000 cycles of conversion and recombination, about 241,000 cycles
+   * - P-256 ECDSA sign on one segment, at most 450,000 cycles
+     - 320 ladder steps of 27 MMs at 720 to 800 cycles each (bound by II, since addition and doubling have an MM depth of about 3), and two Fermat inversions of about 25,000 cycles, about 300,000 cycles
+   * - four concurrent P-256 signs, each at most 5% slower
+     - only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared, and a sign keeps them busy for under 1% of its time
+   * - bounded wait
+     - slice (default 4,096) plus 835 plus the swap (under 40 cycles)
+   * - fair share within 5% over 2 million cycles
+     - charge by measured lane occupancy at every slice expiry, admission by DRR with reservation. The default slice on 64 lanes is 1.6% of the smallest share in the fairness mix
+   * - 320 MHz in ASAP7 at the slow corner
+     - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment
+
+Build options
+-------------
+
+``WDW_HAS_4096`` and ``WDW_HAS_X25519`` default to 1. Without the 4096 class
+the constant slices keep 2,048 words, C4096 reports UNSUPPORTED and RSA CRT
+sign is offered at C2048 and C3072. Without X25519 its program and system key
+are left out and the operation reports UNSUPPORTED. CI builds the full default
+and the build without both.
