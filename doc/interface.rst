@@ -425,15 +425,16 @@ Global registers
      - 0x0001_0000
      - bits 23:0 lane-cycles per weight unit at a refill. A value below 256 is stored as 256
 
-STATUS bit 3 READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
-equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR or LEN_ERROR is set. SYSKEY_ERROR is set when the start-up key setup fails, which can only
-happen with a wrong boot table.
+STATUS.READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
+equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR or
+LEN_ERROR is set. SYSKEY_ERROR is set when the start-up key setup fails, which
+can only happen with a wrong boot table.
 
 Clearing CTRL.ENABLE stops descriptor reads, while descriptors already in head
 buffers and jobs already taken proceed. Writes to SLICE take effect at the
-next slice expiry. Writes to QUANTUM take
-effect at the next refill. BOOT_BASE, BOOT_LEN and SYS_RID are captured when a
-load starts, so writes during a load do not affect it.
+next slice expiry and writes to QUANTUM at the next refill. BOOT_BASE,
+BOOT_LEN and SYS_RID are captured when a load starts, so writes during a load
+do not affect it.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -1206,7 +1207,8 @@ no active job starts a ready job resident on it at once, an eligible one
 first. A multi-segment job is always active on all of its segments or on
 none, so on idle segments it starts only when all of them are idle.
 
-One global timer expires every SLICE cycles. At each expiry, every eligible
+One global timer expires every SLICE cycles, counting from the end of the
+scrub. At each expiry, every eligible
 standby job takes over all of its segments, and every active job that loses
 one of its segments leaves all of them. On each affected segment the
 sequencer stops issuing, the multiplications in flight complete, the lane
