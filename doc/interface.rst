@@ -572,7 +572,7 @@ writes a TAIL that brings P back into range.
 
 Each queue holds one fetched descriptor in its head buffer. The descriptor is
 taken from the head buffer when it fails the take checks below, or when it is
-admitted to a bank. HEAD advances by one when a descriptor is taken, and the
+admitted. HEAD advances by one when a descriptor is taken, and the
 host may then reuse its ring entry. Every taken descriptor produces exactly
 one completion record, unless the queue halts on a completion write error. A
 descriptor is taken only while the queue has fewer outstanding jobs than QUOTA.
