@@ -208,6 +208,7 @@ package wdw_pkg;
     logic [15:0] cpl_tail;
     logic        cpl_write_fail;
     logic        fetch_fail;
+    logic        busy;
   } queue_state_t;
 
   // global configuration from the register file
