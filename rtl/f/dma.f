@@ -1,1 +1,4 @@
+../wdw_dma_fifo.sv
+../wdw_dma_rd.sv
+../wdw_dma_wr.sv
 ../wdw_dma.sv

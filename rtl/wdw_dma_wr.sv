@@ -1,0 +1,390 @@
+module wdw_dma_wr
+  import wdw_pkg::*;
+#(
+    parameter int unsigned MAX_BURST  = 16,
+    parameter int unsigned MAX_WRITES = 8,
+    parameter int unsigned BUF_BEATS  = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [    ADDR_W-1:0] o_axi_awaddr,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic [     RID_W-1:0] o_axi_awuser,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [    DATA_W-1:0] o_axi_wdata,
+    output logic [BEAT_BYTES-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+
+    input  logic       [NUM_WR-1:0] i_req_valid,
+    output logic       [NUM_WR-1:0] o_req_ready,
+    input  dma_req_t   [NUM_WR-1:0] i_req,
+    input  logic       [NUM_WR-1:0] i_valid,
+    output logic       [NUM_WR-1:0] o_ready,
+    input  dma_wdata_t [NUM_WR-1:0] i_data,
+    output logic       [NUM_WR-1:0] o_rsp_valid,
+    output dma_wrsp_t  [NUM_WR-1:0] o_rsp,
+
+    input  logic     i_hold,
+    output logic     o_err_valid,
+    output job_tag_t o_err_tag
+);
+
+  localparam int unsigned BEATS_W = DMA_LEN_W - 4 + 1;
+  localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
+  localparam int unsigned STORE_W = $clog2(BUF_BEATS + 1);
+  localparam int unsigned CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
+  localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned INFO_W = $bits(job_tag_t) + 1;
+  localparam int unsigned ORDER_W = CLIENT_W + BURST_W;
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned INFO_COUNT_W = $clog2(MAX_WRITES + 1);
+
+  typedef struct packed {
+    job_tag_t tag;
+    logic     req_last;
+  } burst_info_t;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    logic [BURST_W-1:0]  beats;
+  } order_t;
+
+  // request splitting
+  logic        [       NUM_WR-1:0]              active_r;
+  logic        [       NUM_WR-1:0][ ADDR_W-1:0] addr_r;
+  logic        [       NUM_WR-1:0][BEATS_W-1:0] beats_left_r;
+  logic        [       NUM_WR-1:0][BEATS_W-1:0] collect_left_r;
+  job_tag_t    [       NUM_WR-1:0]              tag_r;
+  logic        [       NUM_WR-1:0][  RID_W-1:0] rid_r;
+  logic        [       NUM_WR-1:0][STORE_W-1:0] loose_r;
+  logic        [       NUM_WR-1:0][BURST_W-1:0] burst_beats;
+  logic        [       NUM_WR-1:0]              eligible;
+  logic        [       NUM_WR-1:0]              grant;
+  logic        [     CLIENT_W-1:0]              grant_index;
+  logic        [     CLIENT_W-1:0]              rr_last_r;
+  logic                                         aw_load;
+
+  // write data buffers
+  logic        [       NUM_WR-1:0]              data_push;
+  logic        [       NUM_WR-1:0]              data_pop;
+  logic        [       NUM_WR-1:0][ DATA_W-1:0] data_head;
+  logic        [       NUM_WR-1:0]              data_empty;
+  logic        [       NUM_WR-1:0]              data_full;
+
+  // W order follows AW order
+  logic                                         order_push;
+  logic                                         order_pop;
+  order_t                                       order_head;
+  logic                                         order_empty;
+  logic                                         order_full;
+  logic        [ORDER_COUNT_W-1:0]              order_count;
+  logic        [      BURST_W-1:0]              w_beat_r;
+  logic                                         w_load;
+  logic                                         w_take;
+
+  // responses
+  logic        [       NUM_WR-1:0]              info_pop;
+  burst_info_t [       NUM_WR-1:0]              info_head;
+  logic        [       NUM_WR-1:0]              info_empty;
+  logic        [       NUM_WR-1:0]              info_full;
+  logic                                         b_valid_r;
+  logic        [     CLIENT_W-1:0]              b_client_r;
+  logic                                         b_err_r;
+  burst_info_t                                  b_info;
+  logic        [       NUM_WR-1:0]              req_err_r;
+
+  // an AW goes out only once its whole burst is buffered, so a slow client never holds W
+  for (genvar c = 0; c < NUM_WR; c++) begin : g_split
+    logic [BEATS_W-1:0] to_page;
+    logic [BEATS_W-1:0] limit;
+
+    assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr_r[c][11:4]);
+    assign limit = (to_page < BEATS_W'(MAX_BURST)) ? to_page : BEATS_W'(MAX_BURST);
+    assign burst_beats[c] = (beats_left_r[c] < limit) ? BURST_W'(beats_left_r[c]) : BURST_W'(limit);
+    assign eligible[c] = active_r[c] && !info_full[c] && !order_full
+        && (loose_r[c] >= STORE_W'(burst_beats[c]));
+  end
+
+  assign aw_load = !o_axi_awvalid || i_axi_awready;
+
+  always_comb begin
+    grant = '0;
+    grant_index = '0;
+    for (int step = 1; step <= NUM_WR; step++) begin
+      logic [CLIENT_W-1:0] c;
+      c = rr_last_r + CLIENT_W'(step);
+      if (aw_load && eligible[c] && grant == '0) begin
+        grant[c] = 1'b1;
+        grant_index = CLIENT_W'(c);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_WR; c++) begin : g_request
+    logic [STORE_W-1:0] data_count;
+    logic [INFO_COUNT_W-1:0] info_count;
+
+    assign o_req_ready[c] = !active_r[c];
+    assign o_ready[c] = (collect_left_r[c] != '0) && !data_full[c];
+    assign data_push[c] = i_valid[c] && o_ready[c];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_r[c]     <= 1'b0;
+        addr_r[c]       <= '0;
+        beats_left_r[c] <= '0;
+        tag_r[c]        <= '0;
+        rid_r[c]        <= '0;
+      end else if (i_req_valid[c] && o_req_ready[c]) begin
+        active_r[c]     <= 1'b1;
+        addr_r[c]       <= i_req[c].addr;
+        beats_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
+        tag_r[c]        <= i_req[c].tag;
+        rid_r[c]        <= i_req[c].rid;
+      end else if (grant[c]) begin
+        active_r[c]     <= (beats_left_r[c] != BEATS_W'(burst_beats[c]));
+        addr_r[c]       <= addr_r[c] + (ADDR_W'(burst_beats[c]) << 4);
+        beats_left_r[c] <= beats_left_r[c] - BEATS_W'(burst_beats[c]);
+      end
+    end
+
+    // beats still owed by the client, and buffered beats not yet given to a burst
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        collect_left_r[c] <= '0;
+        loose_r[c] <= '0;
+      end else begin
+        if (i_req_valid[c] && o_req_ready[c]) begin
+          collect_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
+        end else if (data_push[c]) begin
+          collect_left_r[c] <= collect_left_r[c] - 1'b1;
+        end
+        loose_r[c] <= loose_r[c] + STORE_W'(data_push[c])
+            - (grant[c] ? STORE_W'(burst_beats[c]) : '0);
+      end
+    end
+
+    wdw_dma_fifo #(
+        .WIDTH(DATA_W),
+        .DEPTH(BUF_BEATS)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (data_push[c]),
+        .i_data (i_data[c].data),
+        .i_pop  (data_pop[c]),
+        .o_data (data_head[c]),
+        .o_count(data_count)
+    );
+
+    assign data_empty[c] = (data_count == '0);
+    assign data_full[c]  = (data_count == STORE_W'(BUF_BEATS));
+
+    wdw_dma_fifo #(
+        .WIDTH(INFO_W),
+        .DEPTH(MAX_WRITES)
+    ) u_info (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (grant[c]),
+        .i_data ({tag_r[c], beats_left_r[c] == BEATS_W'(burst_beats[c])}),
+        .i_pop  (info_pop[c]),
+        .o_data (info_head[c]),
+        .o_count(info_count)
+    );
+
+    assign info_empty[c] = (info_count == '0);
+    assign info_full[c]  = (info_count == INFO_COUNT_W'(MAX_WRITES));
+
+`ifndef SYNTHESIS
+    a_request_shape :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[c] && o_req_ready[c] |-> i_req[c].addr[3:0] == 4'd0
+        && i_req[c].nbytes[3:0] == 4'd0 && i_req[c].nbytes != '0)
+    else $error("wdw_dma_wr: client %0d request not in whole beats", c);
+
+    a_last_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        data_push[c] |-> i_data[c].last == (collect_left_r[c] == BEATS_W'(1)))
+    else $error("wdw_dma_wr: client %0d last flag does not match the request length", c);
+
+    a_data_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[c] && !o_ready[c] |=> i_valid[c] && $stable(
+        i_data[c]
+    ))
+    else $error("wdw_dma_wr: client %0d data changed while stalled", c);
+`endif
+  end
+
+  // address channel register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_axi_awvalid <= 1'b0;
+      o_axi_awid    <= '0;
+      o_axi_awaddr  <= '0;
+      o_axi_awlen   <= '0;
+      o_axi_awuser  <= '0;
+      rr_last_r     <= '0;
+    end else if (aw_load) begin
+      o_axi_awvalid <= (grant != '0);
+      if (grant != '0) begin
+        o_axi_awid   <= AXI_ID_W'(grant_index);
+        o_axi_awaddr <= addr_r[grant_index];
+        o_axi_awlen  <= 8'(burst_beats[grant_index] - 1'b1);
+        o_axi_awuser <= rid_r[grant_index];
+        rr_last_r    <= grant_index;
+      end
+    end
+  end
+
+  assign o_axi_awsize  = 3'd4;
+  assign o_axi_awburst = 2'b01;
+
+  assign order_push    = (grant != '0);
+
+  wdw_dma_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (order_push),
+      .i_data ({grant_index, burst_beats[grant_index]}),
+      .i_pop  (order_pop),
+      .o_data (order_head),
+      .o_count(order_count)
+  );
+
+  assign order_empty = (order_count == '0);
+  assign order_full = (order_count == ORDER_COUNT_W'(ORDER_DEPTH));
+
+  // write data register
+  assign w_load = !o_axi_wvalid || i_axi_wready;
+  assign w_take = w_load && !order_empty && !data_empty[order_head.client];
+  assign order_pop = w_take && (w_beat_r == order_head.beats - 1'b1);
+
+  always_comb begin
+    for (int c = 0; c < NUM_WR; c++) begin
+      data_pop[c] = w_take && (order_head.client == CLIENT_W'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_axi_wvalid <= 1'b0;
+      o_axi_wlast  <= 1'b0;
+      w_beat_r     <= '0;
+    end else if (w_load) begin
+      o_axi_wvalid <= w_take;
+      o_axi_wlast  <= order_pop;
+      if (w_take) w_beat_r <= order_pop ? '0 : w_beat_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_take) o_axi_wdata <= data_head[order_head.client];
+  end
+
+  assign o_axi_wstrb  = '1;
+
+  // write responses
+  assign o_axi_bready = !i_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_bvalid && o_axi_bready) begin
+      b_client_r <= CLIENT_W'(i_axi_bid);
+      b_err_r    <= i_axi_bresp[1];
+    end
+  end
+
+  assign b_info = info_head[b_client_r];
+
+  always_comb begin
+    for (int c = 0; c < NUM_WR; c++) begin
+      info_pop[c] = b_valid_r && (b_client_r == CLIENT_W'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_err_r   <= '0;
+      o_rsp_valid <= '0;
+      o_rsp       <= '0;
+      o_err_valid <= 1'b0;
+      o_err_tag   <= '0;
+    end else begin
+      o_rsp_valid <= '0;
+      o_err_valid <= 1'b0;
+      if (b_valid_r) begin
+        if (b_info.req_last) begin
+          req_err_r[b_client_r] <= 1'b0;
+          o_rsp_valid[b_client_r] <= 1'b1;
+          o_rsp[b_client_r].err <= req_err_r[b_client_r] || b_err_r;
+          o_rsp[b_client_r].tag <= b_info.tag;
+          o_err_valid <= (req_err_r[b_client_r] || b_err_r) && b_info.tag.is_job;
+          o_err_tag <= b_info.tag;
+        end else if (b_err_r) begin
+          req_err_r[b_client_r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_bid_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_bvalid |-> i_axi_bid < AXI_ID_W'(NUM_WR) && i_axi_bresp != 2'b01)
+  else $error("wdw_dma_wr: write response with an unused ID or EXOKAY");
+
+  a_b_known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !info_empty[b_client_r])
+  else $error("wdw_dma_wr: write response for an ID with no burst outstanding");
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awlen
+  ) && $stable(
+      o_axi_awid
+  ))
+  else $error("wdw_dma_wr: AW changed while stalled");
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wlast
+  ))
+  else $error("wdw_dma_wr: W changed while stalled");
+
+  a_aw_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> 13'(o_axi_awaddr[11:0]) + ((13'(o_axi_awlen) + 13'd1) << 4) <= 13'd4096)
+  else $error("wdw_dma_wr: burst crosses a 4 KB boundary");
+`endif
+
+endmodule
