@@ -47,6 +47,7 @@ uint8_t AxiMemory::fault_for(uint64_t address, size_t length, bool write) const 
 void AxiMemory::check_request(const char* channel, uint64_t address, uint8_t len, uint8_t size,
                               uint8_t burst) {
   std::string where = std::string(channel) + " at " + hex(address);
+  if (len > 15) violation(where + ": burst of " + std::to_string(len + 1) + " beats");
   if (burst != 1) violation(where + ": burst type " + std::to_string(burst) + " is not INCR");
   if (size != 4) violation(where + ": size " + std::to_string(size) + " is not 4");
   if (address & 15) violation(where + ": address not aligned to 16 bytes");
@@ -77,8 +78,8 @@ void AxiMemory::drive(Vwdw_top& top, uint64_t cycle) {
   top.i_axi_awready = aw_ready_;
   top.i_axi_wready = w_ready_;
 
-  // read data, one burst at a time
-  if (read_current_ < 0) read_current_ = pick(reads_, cycle);
+  // read data, interleaved across ids beat by beat
+  if (!r_valid_) read_current_ = pick(reads_, cycle);
   if (!r_valid_ && read_current_ >= 0 && rng_.percent(timing.valid_percent)) r_valid_ = true;
   top.i_axi_rvalid = r_valid_;
   if (r_valid_) {
@@ -90,7 +91,7 @@ void AxiMemory::drive(Vwdw_top& top, uint64_t cycle) {
       top.i_axi_rdata[word] = value;
     }
     top.i_axi_rid = burst.id;
-    top.i_axi_rresp = burst.resp;
+    top.i_axi_rresp = fault_for(address, 16, false);
     top.i_axi_rlast = burst.done + 1 == burst.beats;
   } else {
     top.i_axi_rid = 0;
@@ -165,10 +166,8 @@ void AxiMemory::sample(Vwdw_top& top, uint64_t cycle, bool in_reset) {
     Burst& burst = reads_[read_current_];
     burst.done++;
     r_valid_ = false;
-    if (burst.done == burst.beats) {
-      reads_.erase(reads_.begin() + read_current_);
-      read_current_ = -1;
-    }
+    if (burst.done == burst.beats) reads_.erase(reads_.begin() + read_current_);
+    read_current_ = -1;
   }
 
   // write address and data
@@ -187,6 +186,7 @@ void AxiMemory::sample(Vwdw_top& top, uint64_t cycle, bool in_reset) {
     Beat beat{};
     for (int i = 0; i < 4; i++) beat.data[i] = top.o_axi_wdata[i];
     beat.strobe = top.o_axi_wstrb;
+    if (beat.strobe != 0xFFFF) violation("WSTRB " + hex(beat.strobe) + " is not all ones");
     beat.last = top.o_axi_wlast;
     beats_.push_back(beat);
   }

@@ -67,6 +67,10 @@ void Bench::tick(uint64_t count) {
     top->eval();
 
     // outputs are unknown until the first edge in reset
+    if (in_reset && reset_edges_ > 0 &&
+        (top->o_axi_bready || top->o_axi_rready || top->o_ent_ready || top->o_irq || top->o_axil_awready ||
+         top->o_axil_wready || top->o_axil_arready))
+      fail("a ready output or o_irq is high during reset");
     if (!in_reset || reset_edges_ > 0) {
       axi.sample(*top, cycle_, in_reset);
       lite.sample(*top, in_reset);

@@ -69,6 +69,8 @@ void Host::configure(const QueueConfig& given) {
   queue.submitted.clear();
 
   bench.write(reg::queue(q, reg::Q_CTRL), 0);
+  bench.wait_until([&] { return !(bench.read(reg::queue(q, reg::Q_CTRL)) & reg::QCTRL_BUSY); }, 2000000,
+                   "queue " + std::to_string(q) + " to go idle");
   bench.write(reg::queue(q, reg::Q_RING_BASE_LO), static_cast<uint32_t>(config.ring_base));
   bench.write(reg::queue(q, reg::Q_RING_BASE_HI), static_cast<uint32_t>(config.ring_base >> 32));
   bench.write(reg::queue(q, reg::Q_RING_SIZE), config.ring_log2);
@@ -79,11 +81,9 @@ void Host::configure(const QueueConfig& given) {
   bench.write(reg::queue(q, reg::Q_QUOTA), config.quota);
   bench.write(reg::queue(q, reg::Q_TENANT), config.tenant | (static_cast<uint32_t>(config.requester) << 16));
 
-  // the rings restart where the engine left them
-  queue.tail = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_HEAD)));
-  queue.cpl_head = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_CPL_TAIL)));
-  bench.write(reg::queue(q, reg::Q_TAIL), queue.tail);
-  bench.write(reg::queue(q, reg::Q_CPL_HEAD), queue.cpl_head);
+  // enabling zeroes every index, so TAIL is written after it
+  queue.tail = 0;
+  queue.cpl_head = 0;
   bench.write(reg::queue(q, reg::Q_CTRL), reg::QCTRL_ENABLE | (config.irq ? reg::QCTRL_IRQ_EN : 0));
 }
 
@@ -99,6 +99,8 @@ uint16_t Host::submit(int q, Descriptor desc, bool ring_doorbell) {
   if (ring_doorbell) doorbell(q);
   return index;
 }
+
+void Host::release(int q) { bench.write(reg::queue(q, reg::Q_CPL_HEAD), queues_.at(q).cpl_head); }
 
 void Host::doorbell(int q) { bench.write(reg::queue(q, reg::Q_TAIL), queues_.at(q).tail); }
 
@@ -132,7 +134,7 @@ bool Host::poll(int q, Done& out) {
   if (!found) fail("completion on queue " + std::to_string(q) + " for unknown index " + std::to_string(out.record.index));
 
   queue.cpl_head = static_cast<uint16_t>(queue.cpl_head + 1);
-  bench.write(reg::queue(q, reg::Q_CPL_HEAD), queue.cpl_head);
+  if (release_records) release(q);
   return true;
 }
 

@@ -52,6 +52,7 @@ class Host {
 
   uint16_t submit(int queue, Descriptor desc, bool ring_doorbell = true);
   void doorbell(int queue);
+  void release(int queue);
   bool poll(int queue, Done& out);
   Done wait(int queue, uint64_t limit = 1500000);
   std::vector<Done> wait_all(const std::vector<int>& queues, size_t count, uint64_t limit = 3000000);
@@ -59,9 +60,11 @@ class Host {
 
   const QueueConfig& config(int queue) const { return queues_.at(queue).config; }
   uint16_t tail(int queue) const { return queues_.at(queue).tail; }
+  uint16_t cpl_head(int queue) const { return queues_.at(queue).cpl_head; }
 
   Bench& bench;
   uint16_t system_requester = 0xFFF0;
+  bool release_records = true;
 
  private:
   struct Queue {

@@ -60,6 +60,7 @@ constexpr uint32_t BOOT_LEN_ERROR = 1u << 3;
 constexpr uint32_t QCTRL_ENABLE = 1u << 0;
 constexpr uint32_t QCTRL_ABORT = 1u << 1;
 constexpr uint32_t QCTRL_IRQ_EN = 1u << 2;
+constexpr uint32_t QCTRL_BUSY = 1u << 3;
 constexpr uint32_t QIRQ_CPL = 1u << 0;
 constexpr uint32_t QIRQ_ERROR = 1u << 1;
 constexpr uint32_t QERR_CPL_WRITE = 1u << 0;

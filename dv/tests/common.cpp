@@ -43,7 +43,8 @@ void World::start(bool with_boot) {
 }
 
 void World::boot() {
-  host.boot();
+  claim(0x40000000ull, reg::BOOT_TABLE_BYTES, 0xFFF0);
+  host.boot(0x40000000ull, 0xFFF0);
   model.set_ready(true);
 }
 
@@ -56,6 +57,9 @@ QueueConfig World::queue(int index, uint8_t tenant, int quota, int log2) {
   config.ring_log2 = log2;
   config.cpl_log2 = log2;
   host.configure(config);
+  config = host.config(index);
+  claim(config.ring_base, 64u << config.ring_log2, config.requester);
+  claim(config.cpl_base, 16u << config.cpl_log2, config.requester);
   return config;
 }
 
@@ -87,9 +91,12 @@ Descriptor World::key_delete(int handle) {
   return desc;
 }
 
-uint16_t World::submit(int queue, const Descriptor& desc) {
+uint16_t World::submit(int queue, const Descriptor& desc, bool ring_doorbell) {
   if (desc.out_len) guard[desc.out_addr] = bench.memory.read(desc.out_addr, desc.out_len);
-  return host.submit(queue, desc);
+  const uint16_t requester = host.config(queue).requester;
+  if (desc.in_len) claim(desc.in_addr, desc.in_len, requester);
+  if (desc.out_len) claim(desc.out_addr, desc.out_len, requester);
+  return host.submit(queue, desc, ring_doorbell);
 }
 
 HostView World::view() const {
@@ -103,6 +110,35 @@ HostView World::view() const {
     return false;
   };
   return view;
+}
+
+void World::claim(uint64_t address, size_t length, uint16_t requester) {
+  regions_.push_back(Region{address, address + length, requester});
+}
+
+// every transfer stays inside a buffer the host handed out and carries its owner's requester id
+void World::check_requesters() const {
+  for (const Transfer& transfer : bench.axi.log) {
+    const uint64_t end = transfer.address + 16ull * transfer.beats;
+    const Region* owner = nullptr;
+    for (auto it = regions_.rbegin(); it != regions_.rend(); ++it)
+      if (transfer.address < it->high && end > it->low) {
+        owner = &*it;
+        break;
+      }
+    const std::string what = std::string(transfer.write ? "write" : "read") + " at " + hex(transfer.address) +
+                             " in cycle " + std::to_string(transfer.cycle);
+    if (!owner) fail(what + " is outside every buffer");
+    if (transfer.address < (owner->low & ~15ull) || end > ((owner->high + 15) & ~15ull))
+      fail(what + " of " + std::to_string(transfer.beats) + " beats runs past its buffer");
+    if (transfer.user != owner->requester)
+      fail(what + " carries AxUSER " + hex(transfer.user) + ", expected " + hex(owner->requester));
+  }
+}
+
+void World::finish_test() {
+  check_requesters();
+  bench.check_protocol();
 }
 
 Bytes World::output_of(const Descriptor& desc) const { return bench.memory.read(desc.out_addr, desc.out_len); }

@@ -27,12 +27,15 @@ class World {
   Descriptor key_setup(int type, int class_code, int handle, const Bytes& blob);
   Descriptor key_delete(int handle);
 
-  uint16_t submit(int queue, const Descriptor& desc);
+  uint16_t submit(int queue, const Descriptor& desc, bool ring_doorbell = true);
   Done finish(int queue, uint64_t limit = 1500000);
   void check(const Done& done);
   Done run(int queue, const Descriptor& desc, uint8_t expected_status);
 
   HostView view() const;
+  void claim(uint64_t address, size_t length, uint16_t requester);
+  void check_requesters() const;
+  void finish_test();
   Bytes output_of(const Descriptor& desc) const;
 
   Bench& bench;
@@ -40,6 +43,14 @@ class World {
   Model model;
   std::map<uint64_t, Bytes> guard;  // output address to the pattern placed before the job
   uint64_t next_cookie;
+
+ private:
+  struct Region {
+    uint64_t low;
+    uint64_t high;
+    uint16_t requester;
+  };
+  std::vector<Region> regions_;
 };
 
 Bytes concat(const std::vector<Bytes>& parts);

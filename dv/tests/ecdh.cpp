@@ -1,0 +1,386 @@
+#include "common.h"
+
+namespace wdw {
+namespace {
+
+const char* curve_label(int class_code) { return class_code == C256 ? "P-256" : "P-384"; }
+
+Point random_point(Bench& bench, int class_code) {
+  const Curve& curve = curve_for_class(class_code);
+  Bn k = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
+  return scalar_mult(curve, k.get(), generator(curve));
+}
+
+Bn random_scalar(Bench& bench, int class_code) {
+  return bn_random_range(bench.rng, bn_word(1).get(), curve_for_class(class_code).n.get());
+}
+
+Descriptor ecdh_job(World& world, int class_code, const BIGNUM* scalar, int handle, const BIGNUM* x,
+                    const BIGNUM* y) {
+  const size_t b = class_info(class_code).bytes;
+  Bytes input = concat({bn_to_be(x, b), bn_to_be(y, b)});
+  if (scalar) input = concat({bn_to_be(scalar, b), input});
+  Descriptor desc = world.job(OP_ECDH, class_code, input, b);
+  if (scalar) desc.flags = kFlagKeyInBuffer;
+  else desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+// model and OpenSSL agree with the engine
+void expect_shared(World& world, const Done& done, int class_code, const BIGNUM* d, const Point& peer) {
+  expect_status(done, ST_OK);
+  Bytes reference = evp_ecdh(class_code, d, peer.x.get(), peer.y.get());
+  Bytes seen = world.output_of(done.desc);
+  if (seen != reference)
+    fail(std::string(curve_label(class_code)) + " ECDH gave " + to_hex(seen) + ", OpenSSL gives " + to_hex(reference));
+}
+
+int random_handle(Bench& bench) { return static_cast<int>(bench.rng.below(kFirstSystemGranule)); }
+
+void setup_key(World& world, int q, int class_code, int handle, const BIGNUM* d, uint8_t expected = ST_OK) {
+  world.run(q, world.key_setup(KEY_EC_PRIV, class_code, handle, bn_to_be(d, class_info(class_code).bytes)), expected);
+}
+
+void ecdh_buffer_case(Bench& bench, int class_code) {
+  World world(bench);
+  world.start();
+  world.queue(2, 11);
+  for (int i = 0; i < 3; i++) {
+    Bn d = random_scalar(bench, class_code);
+    Point peer = random_point(bench, class_code);
+    Done done = world.run(2, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, d.get(), peer);
+  }
+  world.finish_test();
+}
+
+void ecdh_slot_case(Bench& bench, int class_code) {
+  World world(bench);
+  world.start();
+  world.queue(7, 21);
+  const int handle = random_handle(bench);
+  Bn d = random_scalar(bench, class_code);
+  setup_key(world, 7, class_code, handle, d.get());
+  for (int i = 0; i < 2; i++) {
+    Point peer = random_point(bench, class_code);
+    Done done = world.run(7, ecdh_job(world, class_code, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, d.get(), peer);
+  }
+  world.run(7, world.key_delete(handle), ST_OK);
+  world.finish_test();
+}
+
+}  // namespace
+
+WDW_TEST(ecdh_p256_buffer) { ecdh_buffer_case(bench, C256); }
+WDW_TEST(ecdh_p384_buffer) { ecdh_buffer_case(bench, C384); }
+WDW_TEST(ecdh_p256_slot) { ecdh_slot_case(bench, C256); }
+WDW_TEST(ecdh_p384_slot) { ecdh_slot_case(bench, C384); }
+
+WDW_TEST(ecdh_scalar_edges) {
+  World world(bench);
+  world.start();
+  world.queue(1, 30);
+  for (int class_code : {C256, C384}) {
+    const Curve& curve = curve_for_class(class_code);
+    Point peer = random_point(bench, class_code);
+    Bn last = bn_copy(curve.n.get());
+    BN_sub_word(last.get(), 1);
+
+    // scalar in the buffer
+    Done done = world.run(1, ecdh_job(world, class_code, last.get(), 0, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, last.get(), peer);
+    done = world.run(1, ecdh_job(world, class_code, bn_word(1).get(), 0, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, bn_word(1).get(), peer);
+    world.run(1, ecdh_job(world, class_code, bn_word(0).get(), 0, peer.x.get(), peer.y.get()), ST_RANGE);
+    world.run(1, ecdh_job(world, class_code, curve.n.get(), 0, peer.x.get(), peer.y.get()), ST_RANGE);
+
+    // scalar in a key slot, where setup rejects 0 and n
+    const int handle = random_handle(bench);
+    setup_key(world, 1, class_code, handle, bn_word(0).get(), ST_KEY_INVALID);
+    setup_key(world, 1, class_code, handle, curve.n.get(), ST_KEY_INVALID);
+    setup_key(world, 1, class_code, handle, last.get());
+    done = world.run(1, ecdh_job(world, class_code, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, last.get(), peer);
+    world.run(1, world.key_delete(handle), ST_OK);
+  }
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_point_invalid) {
+  World world(bench);
+  world.start();
+  world.queue(4, 12);
+  for (int class_code : {C256, C384}) {
+    const Curve& curve = curve_for_class(class_code);
+    Point peer = random_point(bench, class_code);
+    Bn d = random_scalar(bench, class_code);
+    Bn y = bn_copy(peer.y.get());
+    BN_mod_add(y.get(), y.get(), bn_word(1).get(), curve.p.get(), bn_ctx());
+    world.run(4, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), y.get()), ST_POINT_INVALID);
+    world.run(4, ecdh_job(world, class_code, d.get(), 0, bn_word(0).get(), bn_word(0).get()), ST_POINT_INVALID);
+    world.run(4, ecdh_job(world, class_code, d.get(), 0, curve.gx.get(), bn_word(0).get()), ST_POINT_INVALID);
+
+    // the same scalar still works on the next valid point
+    Done done = world.run(4, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get()), ST_OK);
+    expect_shared(world, done, class_code, d.get(), peer);
+  }
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_range) {
+  World world(bench);
+  world.start();
+  world.queue(8, 13);
+  for (int class_code : {C256, C384}) {
+    const Curve& curve = curve_for_class(class_code);
+    const size_t b = class_info(class_code).bytes;
+    Point peer = random_point(bench, class_code);
+    Bn d = random_scalar(bench, class_code);
+    Bn above = bn_copy(curve.p.get());
+    BN_add_word(above.get(), 1);
+    Bn top = bn_new();
+    BN_set_bit(top.get(), static_cast<int>(8 * b));
+    BN_sub_word(top.get(), 1);
+
+    // RANGE comes before the on-curve test
+    world.run(8, ecdh_job(world, class_code, d.get(), 0, curve.p.get(), peer.y.get()), ST_RANGE);
+    world.run(8, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), above.get()), ST_RANGE);
+    world.run(8, ecdh_job(world, class_code, d.get(), 0, top.get(), top.get()), ST_RANGE);
+    Bn wrapped = bn_new();
+    BN_add(wrapped.get(), peer.x.get(), curve.p.get());
+    if (BN_num_bytes(wrapped.get()) <= static_cast<int>(b))
+      world.run(8, ecdh_job(world, class_code, d.get(), 0, wrapped.get(), peer.y.get()), ST_RANGE);
+  }
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_key_owner) {
+  World world(bench);
+  world.start();
+  world.queue(10, 0x21);
+  world.queue(11, 0x22);
+  world.queue(12, 0x21);
+  const int handle = 40 + static_cast<int>(bench.rng.below(40));
+  Bn d = random_scalar(bench, C256);
+  Point peer = random_point(bench, C256);
+  setup_key(world, 10, C256, handle, d.get());
+
+  // the other tenant can neither use, replace nor delete it
+  world.run(11, ecdh_job(world, C256, nullptr, handle, peer.x.get(), peer.y.get()), ST_KEY_OWNER);
+  world.run(11, world.key_delete(handle), ST_KEY_OWNER);
+  setup_key(world, 11, C256, handle, d.get(), ST_KEY_OWNER);
+  world.run(11, world.key_setup(KEY_MOD, C384, handle - 1, bn_to_be(curve_for_class(C384).p.get(), 48)),
+            ST_KEY_OWNER);
+
+  // a second queue of the owner may use it
+  Done done = world.run(12, ecdh_job(world, C256, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
+  expect_shared(world, done, C256, d.get(), peer);
+
+  // system granules
+  world.run(11, ecdh_job(world, C256, nullptr, 89, peer.x.get(), peer.y.get()), ST_KEY_INVALID);
+  world.run(11, world.key_delete(89), ST_KEY_OWNER);
+  world.run(11, world.key_delete(95), ST_KEY_OWNER);
+  setup_key(world, 11, C256, 90, d.get(), ST_KEY_OWNER);
+  world.run(11, world.key_setup(KEY_MOD, C384, 88, bn_to_be(curve_for_class(C384).p.get(), 48)), ST_KEY_OWNER);
+  world.run(10, world.key_delete(handle), ST_OK);
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_key_deleted) {
+  World world(bench);
+  world.start();
+  world.queue(14, 0x31);
+  const int handle = random_handle(bench);
+  Bn d = random_scalar(bench, C384);
+  Point peer = random_point(bench, C384);
+  Point other = random_point(bench, C256);
+  setup_key(world, 14, C384, handle, d.get());
+  Done done = world.run(14, ecdh_job(world, C384, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
+  expect_shared(world, done, C384, d.get(), peer);
+
+  // wrong class, then gone
+  world.run(14, ecdh_job(world, C256, nullptr, handle, other.x.get(), other.y.get()), ST_KEY_INVALID);
+  world.run(14, world.key_delete(handle), ST_OK);
+  world.run(14, ecdh_job(world, C384, nullptr, handle, peer.x.get(), peer.y.get()), ST_KEY_INVALID);
+  world.run(14, world.key_delete(handle), ST_KEY_INVALID);
+  world.run(14, ecdh_job(world, C384, nullptr, 96 + bench.rng.below(32), peer.x.get(), peer.y.get()), ST_KEY_INVALID);
+
+  // a fresh key in the same slot
+  Bn fresh = random_scalar(bench, C384);
+  setup_key(world, 14, C384, handle, fresh.get());
+  done = world.run(14, ecdh_job(world, C384, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
+  expect_shared(world, done, C384, fresh.get(), peer);
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_dma_errors) {
+  World world(bench);
+  world.start();
+  world.queue(50, 0x41);
+  world.queue(51, 0x42);
+  for (int class_code : {C256, C384}) {
+    Bn d = random_scalar(bench, class_code);
+    Point peer = random_point(bench, class_code);
+    const size_t b = class_info(class_code).bytes;
+
+    // SLVERR on one beat of the operand, DECERR on the result, and a clean job beside them
+    Descriptor read_fault = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
+    const uint64_t beat = read_fault.in_addr + 16 * bench.rng.below(static_cast<uint32_t>(3 * b / 16));
+    bench.axi.faults.push_back(FaultRange{beat, beat + 16, kRespSlverr, true, false});
+    Descriptor write_fault = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
+    bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + b, kRespDecerr, false, true});
+    Descriptor clean = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
+
+    world.submit(50, read_fault);
+    world.submit(50, write_fault);
+    world.submit(51, clean);
+    std::vector<Done> dones = world.host.wait_all({50, 51}, 3);
+    for (const Done& done : dones) {
+      world.check(done);
+      if (done.desc.cookie == clean.cookie) expect_shared(world, done, class_code, d.get(), peer);
+    }
+    bench.axi.faults.clear();
+  }
+  expect(bench.read(reg::queue(50, reg::Q_ERROR)) == 0, "a job error halted the queue");
+  world.finish_test();
+}
+
+WDW_TEST(ecdh_multi_tenant) {
+  World world(bench);
+  world.start();
+  struct Tenant {
+    int queue;
+    int class_code;
+    int handle;
+    Bn d;
+  };
+  std::vector<Tenant> tenants;
+  for (int i = 0; i < 4; i++) {
+    const int q = 8 * i + 3;
+    const int class_code = i % 2 ? C384 : C256;
+    world.queue(q, static_cast<uint8_t>(0x50 + i), 4);
+    Tenant tenant{q, class_code, 10 * i + 2, random_scalar(bench, class_code)};
+    setup_key(world, q, class_code, tenant.handle, tenant.d.get());
+    tenants.push_back(std::move(tenant));
+  }
+
+  // every tenant runs two jobs at once while tenant 3 also names the keys of the others
+  std::map<uint64_t, std::pair<int, Point>> expected;
+  size_t total = 0;
+  for (Tenant& tenant : tenants) {
+    for (int j = 0; j < 2; j++) {
+      Point peer = random_point(bench, tenant.class_code);
+      const bool in_buffer = j == 1;
+      Descriptor desc = ecdh_job(world, tenant.class_code, in_buffer ? tenant.d.get() : nullptr, tenant.handle,
+                                 peer.x.get(), peer.y.get());
+      world.submit(tenant.queue, desc);
+      expected.emplace(desc.cookie, std::make_pair(static_cast<int>(&tenant - &tenants[0]), std::move(peer)));
+      total++;
+    }
+  }
+  for (int i = 0; i < 3; i++) {
+    Point peer = random_point(bench, tenants[i].class_code);
+    world.submit(tenants[3].queue, ecdh_job(world, tenants[i].class_code, nullptr, tenants[i].handle, peer.x.get(),
+                                            peer.y.get()));
+    total++;
+  }
+  std::vector<int> queues;
+  for (const Tenant& tenant : tenants) queues.push_back(tenant.queue);
+  for (const Done& done : world.host.wait_all(queues, total, 6000000)) {
+    world.check(done);
+    auto it = expected.find(done.desc.cookie);
+    if (it != expected.end()) {
+      const Tenant& tenant = tenants[it->second.first];
+      expect_shared(world, done, tenant.class_code, tenant.d.get(), it->second.second);
+    } else if (done.record.status != ST_KEY_OWNER) {
+      fail("a foreign key use ended with " + std::string(status_name(done.record.status)));
+    }
+  }
+  world.finish_test();
+}
+
+namespace {
+
+// cycles from the TAIL write to the completion record for a job that runs alone
+uint64_t timed_job(World& world, int q, const Descriptor& desc) {
+  world.submit(q, desc);
+  const uint64_t start = world.bench.cycle();
+  Done done = world.host.wait(q);
+  world.check(done);
+  expect_status(done, ST_OK);
+  return done.done_cycle - start;
+}
+
+void fixed_timing(Bench& bench) {
+  bench.axi.timing.min_latency = 20;
+  bench.axi.timing.max_latency = 20;
+  bench.axi.timing.ready_percent = 100;
+  bench.axi.timing.valid_percent = 100;
+  bench.axi.timing.reorder = false;
+  bench.lite.timing.max_valid_delay = 0;
+  bench.lite.timing.ready_percent = 100;
+  bench.entropy.valid_percent = 100;
+}
+
+}  // namespace
+
+WDW_TEST(ecdh_constant_time) {
+  fixed_timing(bench);
+  World world(bench);
+  world.start();
+  world.queue(0, 1);
+  for (int class_code : {C256, C384}) {
+    const Curve& curve = curve_for_class(class_code);
+    Point peer = random_point(bench, class_code);
+    Bn last = bn_copy(curve.n.get());
+    BN_sub_word(last.get(), 1);
+    Bn high = bn_new();
+    BN_set_bit(high.get(), BN_num_bits(curve.n.get()) - 2);
+    std::vector<Bn> scalars;
+    scalars.push_back(bn_word(1));
+    scalars.push_back(std::move(last));
+    scalars.push_back(std::move(high));
+    scalars.push_back(random_scalar(bench, class_code));
+
+    uint64_t reference = 0;
+    for (const Bn& scalar : scalars) {
+      uint64_t cycles = timed_job(world, 0, ecdh_job(world, class_code, scalar.get(), 0, peer.x.get(), peer.y.get()));
+      if (!reference) reference = cycles;
+      else if (cycles != reference)
+        fail(std::string(curve_label(class_code)) + " ECDH took " + std::to_string(cycles) + " cycles for scalar " +
+             bn_to_hex(scalar.get()) + ", " + std::to_string(reference) + " for scalar 1");
+    }
+
+    // key-slot scalars against each other
+    reference = 0;
+    for (int i = 0; i < 2; i++) {
+      Bn d = i ? bn_word(2) : random_scalar(bench, class_code);
+      setup_key(world, 0, class_code, 5, d.get());
+      uint64_t cycles = timed_job(world, 0, ecdh_job(world, class_code, nullptr, 5, peer.x.get(), peer.y.get()));
+      if (!reference) reference = cycles;
+      else if (cycles != reference)
+        fail(std::string(curve_label(class_code)) + " ECDH with a key slot took " + std::to_string(cycles) + " and " +
+             std::to_string(reference) + " cycles");
+      world.run(0, world.key_delete(5), ST_OK);
+    }
+  }
+  world.finish_test();
+}
+
+WDW_TEST(measure_ecdh) {
+  fixed_timing(bench);
+  World world(bench);
+  world.start();
+  world.queue(0, 1);
+  for (int class_code : {C256, C384}) {
+    Point peer = random_point(bench, class_code);
+    Bn d = random_scalar(bench, class_code);
+    uint64_t cycles = timed_job(world, 0, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get()));
+    std::printf("%s ECDH: %llu cycles from TAIL write to completion record\n", curve_label(class_code),
+                static_cast<unsigned long long>(cycles));
+  }
+  world.finish_test();
+}
+
+}  // namespace wdw
