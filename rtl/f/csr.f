@@ -1,1 +1,2 @@
+../wdw_csr_pkg.sv
 ../wdw_csr.sv

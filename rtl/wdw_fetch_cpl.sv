@@ -1,0 +1,246 @@
+module wdw_fetch_cpl
+  import wdw_pkg::*;
+  import wdw_fetch_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input queue_cfg_t [NUM_QUEUES-1:0] i_queue_cfg,
+    input logic       [NUM_QUEUES-1:0] i_enable_rise,
+    input logic       [NUM_QUEUES-1:0] i_drop,
+
+    // records of descriptors that fetch completes itself
+    input  logic    [NUM_QUEUES-1:0]              i_local_pending,
+    input  status_e [NUM_QUEUES-1:0]              i_local_status,
+    input  logic    [NUM_QUEUES-1:0][INDEX_W-1:0] i_head,
+    output logic    [NUM_QUEUES-1:0]              o_local_taken,
+
+    // cookie read from the head buffer
+    output logic               o_ram_req,
+    output logic [QUEUE_W-1:0] o_ram_queue,
+    input  logic               i_ram_grant,
+    input  logic [       63:0] i_ram_cookie,
+
+    // records from the scheduler
+    input  logic     i_cpl_valid,
+    output logic     o_cpl_ready,
+    input  cpl_req_t i_cpl,
+
+    // completion writes
+    output logic       o_wr_req_valid,
+    input  logic       i_wr_req_ready,
+    output dma_req_t   o_wr_req,
+    output logic       o_wr_valid,
+    input  logic       i_wr_ready,
+    output dma_wdata_t o_wr_data,
+    input  logic       i_wr_rsp_valid,
+    input  dma_wrsp_t  i_wr_rsp,
+
+    output logic [NUM_QUEUES-1:0][INDEX_W-1:0] o_cpl_tail,
+    output logic [NUM_QUEUES-1:0]              o_record_done,
+    output logic [NUM_QUEUES-1:0]              o_write_fail,
+    output logic [NUM_QUEUES-1:0]              o_irq_cpl
+);
+
+  typedef enum logic [2:0] {
+    CPL_IDLE,
+    CPL_READ,
+    CPL_COOKIE,
+    CPL_ADDR,
+    CPL_REQ,
+    CPL_DATA
+  } cpl_state_e;
+
+  cpl_state_e                               state_r;
+  logic       [NUM_QUEUES-1:0]              busy_r;
+  logic       [NUM_QUEUES-1:0]              full_r;
+  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] tail_r;
+  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] tail_nxt;
+  logic       [NUM_QUEUES-1:0]              local_go;
+  logic                                     local_valid;
+  logic       [   QUEUE_W-1:0]              local_queue;
+  logic                                     sched_go;
+  logic                                     take_sched;
+  logic                                     take_local;
+  logic                                     prefer_local_r;
+  logic       [   QUEUE_W-1:0]              rsp_queue;
+  logic                                     rsp_fail;
+
+  // record under way
+  logic       [   QUEUE_W-1:0]              queue_r;
+  logic       [   INDEX_W-1:0]              index_r;
+  logic       [          63:0]              cookie_r;
+  status_e                                  status_r;
+  logic       [    ADDR_W-1:0]              addr_r;
+  logic                                     phase_r;
+  logic       [NUM_QUEUES-1:0]              taken;
+  logic       [NUM_QUEUES-1:0]              dropped;
+  logic       [NUM_QUEUES-1:0]              answered;
+  cpl_rec_t                                 record;
+
+  assign rsp_queue = {i_wr_rsp.tag.slot[1:0], i_wr_rsp.tag.gen};
+  assign rsp_fail  = i_wr_rsp_valid && i_wr_rsp.err;
+
+  // ring occupancy against the tail it will have next cycle
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_ring
+    logic [INDEX_W-1:0] used;
+    logic [  INDEX_W:0] entries;
+
+    assign answered[q] = i_wr_rsp_valid && rsp_queue == QUEUE_W'(q);
+    assign tail_nxt[q] = i_enable_rise[q] ? '0 : tail_r[q] + INDEX_W'(answered[q] && !i_wr_rsp.err);
+    assign used = tail_nxt[q] - i_queue_cfg[q].cpl_head;
+    assign entries = (INDEX_W + 1)'(1) << i_queue_cfg[q].cpl_size;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tail_r[q] <= '0;
+        full_r[q] <= 1'b0;
+        busy_r[q] <= 1'b0;
+      end else begin
+        tail_r[q] <= tail_nxt[q];
+        full_r[q] <= {1'b0, used} >= entries;
+        if (answered[q]) busy_r[q] <= 1'b0;
+        else if (taken[q]) busy_r[q] <= 1'b1;
+      end
+    end
+
+    assign local_go[q] = i_local_pending[q] && !busy_r[q] && (!full_r[q] || i_drop[q]);
+  end
+
+  assign o_cpl_tail = tail_r;
+
+  // pick between the scheduler and the queues' own records
+  wdw_fetch_rr #(
+      .WIDTH(NUM_QUEUES)
+  ) u_local_rr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(local_go),
+      .i_advance(take_local),
+      .o_valid  (local_valid),
+      .o_index  (local_queue)
+  );
+
+  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] &&
+      (!full_r[i_cpl.queue] || i_drop[i_cpl.queue]);
+  assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
+  assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;
+  assign o_cpl_ready = take_sched;
+
+  always_comb begin
+    taken = '0;
+    if (take_sched && !i_drop[i_cpl.queue]) taken[i_cpl.queue] = 1'b1;
+    if (take_local) taken[local_queue] = 1'b1;
+  end
+
+  // record sequencing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= CPL_IDLE;
+      prefer_local_r <= 1'b0;
+    end else begin
+      case (state_r)
+        CPL_IDLE: begin
+          if (take_sched) begin
+            prefer_local_r <= 1'b1;
+            if (!i_drop[i_cpl.queue]) state_r <= CPL_ADDR;
+          end else if (take_local) begin
+            prefer_local_r <= 1'b0;
+            state_r        <= CPL_READ;
+          end
+        end
+        CPL_READ:   if (i_ram_grant) state_r <= CPL_COOKIE;
+        CPL_COOKIE: state_r <= i_drop[queue_r] ? CPL_IDLE : CPL_ADDR;
+        CPL_ADDR:   state_r <= CPL_REQ;
+        CPL_REQ:    if (i_wr_req_ready) state_r <= CPL_DATA;
+        CPL_DATA:   if (i_wr_ready) state_r <= CPL_IDLE;
+        default:    state_r <= CPL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_sched) begin
+      queue_r  <= i_cpl.queue;
+      index_r  <= i_cpl.index;
+      cookie_r <= i_cpl.cookie;
+      status_r <= i_cpl.status;
+    end else if (take_local) begin
+      queue_r  <= local_queue;
+      index_r  <= i_head[local_queue] - INDEX_W'(1);
+      status_r <= i_local_status[local_queue];
+    end
+    if (state_r == CPL_COOKIE) cookie_r <= i_ram_cookie;
+    if (state_r == CPL_ADDR) begin
+      addr_r <= i_queue_cfg[queue_r].cpl_base +
+          ADDR_W'({tail_r[queue_r] & ~(INDEX_W'(16'hffff) << i_queue_cfg[queue_r].cpl_size), 4'd0});
+      phase_r <= !tail_r[queue_r][i_queue_cfg[queue_r].cpl_size];
+    end
+  end
+
+  assign o_ram_req   = state_r == CPL_READ;
+  assign o_ram_queue = queue_r;
+
+  // a record for a queue halted by a failed completion write is dropped
+  always_comb begin
+    dropped       = '0;
+    o_local_taken = '0;
+    if (take_sched && i_drop[i_cpl.queue]) dropped[i_cpl.queue] = 1'b1;
+    if (state_r == CPL_COOKIE) begin
+      o_local_taken[queue_r] = 1'b1;
+      if (i_drop[queue_r]) dropped[queue_r] = 1'b1;
+    end
+  end
+
+  assign o_record_done = dropped | answered;
+  assign o_write_fail  = rsp_fail ? answered : '0;
+  assign o_irq_cpl     = (i_wr_rsp_valid && !i_wr_rsp.err) ? answered : '0;
+
+  // completion write
+  always_comb begin
+    record          = '0;
+    record.cookie   = cookie_r;
+    record.status   = status_r;
+    record.queue    = 8'(queue_r);
+    record.index    = index_r;
+    record.phase    = {7'd0, phase_r};
+
+    o_wr_req.addr   = addr_r;
+    o_wr_req.nbytes = DMA_LEN_W'(CPL_BYTES);
+    o_wr_req.rid    = i_queue_cfg[queue_r].rid;
+    o_wr_req.tag    = '{is_job: 1'b0, slot: {1'b0, queue_r[5:4]}, gen: queue_r[3:0]};
+
+    o_wr_data.data  = record;
+    o_wr_data.last  = 1'b1;
+  end
+
+  assign o_wr_req_valid = state_r == CPL_REQ;
+  assign o_wr_valid     = state_r == CPL_DATA;
+
+`ifndef SYNTHESIS
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_rsp_valid |-> busy_r[rsp_queue] && !i_wr_rsp.tag.is_job)
+  else $error("wdw_fetch_cpl: completion write response without a record in flight");
+
+  a_no_write_to_full_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CPL_ADDR) |-> !full_r[queue_r])
+  else $error("wdw_fetch_cpl: record written into a full completion ring");
+
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ))
+  else $error("wdw_fetch_cpl: write request changed before its handshake");
+
+  a_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_data
+  ))
+  else $error("wdw_fetch_cpl: record beat changed before its handshake");
+`endif
+
+endmodule
