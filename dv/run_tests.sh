@@ -9,7 +9,7 @@ seeds=${WDW_SEEDS:-1}
 
 build() {
   local name=$1 has_4096=$2 has_x25519=$3
-  (cd "$root" && verilator --cc --exe --build -j "$(nproc)" --top-module wdw_top -f rtl/wdw.f \
+  (cd "$root" && verilator --cc --exe --build -j "$(nproc)" --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
     --assert --x-assign unique --x-initial unique -O3 \
     -GWDW_HAS_4096=$has_4096 -GWDW_HAS_X25519=$has_x25519 \
     -CFLAGS "-std=c++17 -O1 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
@@ -38,7 +38,7 @@ passed=0 failed=0 known_count=0
 while read -r build_name verdict test rest; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-  elif grep -qx "$test" <<<"$known"; then
+  elif grep -qx -e "$test" -e "$build_name/$test" <<<"$known"; then
     verdict=KNOWN
     known_count=$((known_count + 1))
   else
