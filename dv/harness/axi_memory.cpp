@@ -3,18 +3,9 @@
 #include <cstdio>
 
 #include "Vwdw_top.h"
+#include "bench.h"
 
 namespace wdw {
-
-namespace {
-
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-}  // namespace
 
 void AxiMemory::violation(const std::string& text) {
   if (violations.size() < 32) violations.push_back(text);

@@ -56,10 +56,7 @@ class AxiMemory {
   std::vector<Transfer> log;
   std::vector<std::string> violations;
 
-  size_t reads_in_flight() const { return reads_.size(); }
-  size_t writes_in_flight() const { return writes_.size() + responses_.size(); }
   uint32_t peak_reads() const { return peak_reads_; }
-  bool idle() const { return reads_.empty() && writes_.empty() && responses_.empty() && beats_.empty(); }
 
  private:
   struct Beat {

@@ -28,6 +28,12 @@ namespace wdw {
 
 void fail(const std::string& reason) { throw TestFailure(reason); }
 
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
 void expect(bool condition, const std::string& reason) {
   if (!condition) fail(reason);
 }
@@ -130,7 +136,7 @@ uint32_t Bench::read(uint16_t address, uint8_t* resp) {
   lite.start_read(address);
   uint32_t data = finish_read(&local);
   if (resp) *resp = local;
-  else if (local != 0) fail("read of 0x" + std::to_string(address) + " answered with response " + std::to_string(local));
+  else if (local != 0) fail("read of " + hex(address) + " answered with response " + std::to_string(local));
   return data;
 }
 
@@ -138,7 +144,7 @@ void Bench::write(uint16_t address, uint32_t data, uint8_t* resp, uint8_t strobe
   lite.start_write(address, data, strobe);
   uint8_t local = finish_write();
   if (resp) *resp = local;
-  else if (local != 0) fail("write of 0x" + std::to_string(address) + " answered with response " + std::to_string(local));
+  else if (local != 0) fail("write of " + hex(address) + " answered with response " + std::to_string(local));
 }
 
 uint64_t Bench::irq() const { return top->o_irq; }

@@ -32,6 +32,7 @@ struct TestFailure : std::runtime_error {
 };
 
 [[noreturn]] void fail(const std::string& reason);
+std::string hex(uint64_t value);
 void expect(bool condition, const std::string& reason);
 
 class Bench {

@@ -1,17 +1,9 @@
 #include "host.h"
 
-#include <cstdio>
-
 #include "registers.h"
 #include "rns.h"
 
 namespace wdw {
-
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 Host::Host(Bench& bench_ref) : bench(bench_ref) {}
 

@@ -78,6 +78,4 @@ class Host {
   uint64_t next_free_ = 0x10000000ull;
 };
 
-std::string hex(uint64_t value);
-
 }  // namespace wdw

@@ -285,37 +285,26 @@ Prediction Model::execute(const Descriptor& desc, uint8_t tenant, const HostView
   if (result.status != ST_OK) return result;
 
   Bytes input;
-  if (desc.in_len) {
-    if (host.faulted && host.faulted(desc.in_addr, desc.in_len, false)) {
-      result.status = ST_DMA_READ;
-      return result;
-    }
-    input = host.read(desc.in_addr, desc.in_len);
+  const bool read_failed = desc.in_len && host.faulted && host.faulted(desc.in_addr, desc.in_len, false);
+  if (read_failed) result.status = ST_DMA_READ;
+  else {
+    if (desc.in_len) input = host.read(desc.in_addr, desc.in_len);
+    result = compute(desc, input);
   }
-
-  result = compute(desc, input);
-  if (result.status == ST_OK && desc.out_len && host.faulted &&
-      host.faulted(desc.out_addr, desc.out_len, true)) {
+  if (result.status == ST_OK && desc.out_len && host.faulted && host.faulted(desc.out_addr, desc.out_len, true))
     result.status = ST_DMA_WRITE;
-    result.output.clear();
-    return result;
-  }
-  if (result.status != ST_OK) {
-    result.output.clear();
-    if (desc.opcode == OP_KEY_SETUP) release(desc.handle, key_granules(desc.key_type(), desc.class_code()));
-    return result;
-  }
+  if (result.status != ST_OK) result.output.clear();
 
-  // key store effects
-  if (desc.opcode == OP_KEY_SETUP) {
-    const int count = key_granules(desc.key_type(), desc.class_code());
+  // key store effects, where a failed setup frees every target granule
+  const int count = desc.opcode == OP_KEY_SETUP ? key_granules(desc.key_type(), desc.class_code()) : 0;
+  if (desc.opcode == OP_KEY_SETUP) release(desc.handle, count);
+  if (desc.opcode == OP_KEY_SETUP && result.status == ST_OK) {
     for (int g = desc.handle; g < desc.handle + count; g++)
       granules_[g] = Granule{true, tenant, static_cast<uint8_t>(desc.key_type()),
                              static_cast<uint8_t>(desc.class_code()), desc.handle, count};
     keys_[desc.handle].blob = input;
-  } else if (desc.opcode == OP_KEY_DELETE) {
-    release(desc.handle, granules_[desc.handle].count);
   }
+  if (desc.opcode == OP_KEY_DELETE && result.status == ST_OK) release(desc.handle, granules_[desc.handle].count);
   return result;
 }
 

@@ -380,6 +380,7 @@ WDW_TEST(measure_ecdh) {
     std::printf("%s ECDH: %llu cycles from TAIL write to completion record\n", curve_label(class_code),
                 static_cast<unsigned long long>(cycles));
   }
+  std::printf("reads in flight at most: %u\n", bench.axi.peak_reads());
   world.finish_test();
 }
 
