@@ -1,0 +1,376 @@
+module wdw_fwd
+  import wdw_pkg::*;
+#(
+    parameter bit WDW_HAS_4096 = 1'b1,
+    parameter int unsigned UNITS = 8,
+    parameter int unsigned LD_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // boot table
+    input  global_cfg_t  i_global_cfg,
+    input  logic         i_boot_start,
+    output boot_status_t o_boot_status,
+
+    // dma read clients
+    output logic       o_op_req_valid,
+    input  logic       i_op_req_ready,
+    output dma_req_t   o_op_req,
+    input  logic       i_op_valid,
+    output logic       o_op_ready,
+    input  dma_rdata_t i_op_data,
+    output logic       o_boot_req_valid,
+    input  logic       i_boot_req_ready,
+    output dma_req_t   o_boot_req,
+    input  logic       i_boot_valid,
+    output logic       o_boot_ready,
+    input  dma_rdata_t i_boot_data,
+
+    // entropy source
+    input  logic        i_ent_valid,
+    input  logic [63:0] i_ent_data,
+    output logic        o_ent_ready,
+
+    // loads from the sequencers
+    input  logic     i_ld_valid,
+    output logic     o_ld_ready,
+    input  ld_req_t  i_ld,
+    output logic     o_ld_done_valid,
+    output ld_done_t o_ld_done,
+
+    // reverse converter
+    input  logic      i_rev_word_valid,
+    output logic      o_rev_word_ready,
+    input  rev_word_t i_rev_word,
+    output logic      o_fwd_word_valid,
+    input  logic      i_fwd_word_ready,
+    output fwd_word_t o_fwd_word,
+    input  logic      i_chk_valid,
+    // the reverse converter does not know the destination, so only slot and result are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ld_done_t  i_chk,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // transfer bus
+    output logic      o_xfer_valid,
+    input  logic      i_xfer_ready,
+    output xfer_req_t o_xfer,
+
+    input logic              i_flush_valid,
+    input logic [SLOT_W-1:0] i_flush_slot
+);
+
+  localparam int unsigned PTR_W = $clog2(LD_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(LD_DEPTH + 1);
+  localparam int unsigned BEATS_W = DMA_LEN_W - 4;
+
+  typedef enum logic [1:0] {
+    LD_IDLE,
+    LD_RUN,
+    LD_CHECK
+  } load_state_e;
+
+  // load queue
+  ld_req_t                    entry_r         [LD_DEPTH];
+  logic        [LD_DEPTH-1:0] dead_r;
+  logic        [LD_DEPTH-1:0] fetched_r;
+  logic        [   PTR_W-1:0] head_r;
+  logic        [   PTR_W-1:0] issue_r;
+  logic        [   PTR_W-1:0] tail_r;
+  logic        [ COUNT_W-1:0] count_r;
+  logic        [ COUNT_W-1:0] unissued_r;
+  logic                       push;
+  logic                       pop;
+  // the issue stage and the converter each read their own fields of a queued request
+  /* verilator lint_off UNUSEDSIGNAL */
+  ld_req_t                    head;
+  ld_req_t                    next_issue;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // operand requests
+  logic                       issuing_r;
+  logic        [ BEATS_W-1:0] issue_left_r;
+  logic        [  ADDR_W-1:0] issue_addr_r;
+  logic                       issue_step;
+  logic                       issue_skip;
+  logic                       issue_finish;
+
+  // load in progress
+  load_state_e                state_r;
+  logic                       head_dead;
+  logic                       kill;
+  logic                       start;
+  logic                       feed_busy;
+  logic                       feed_done;
+  logic                       conv_busy;
+  logic                       conv_done;
+  logic                       feed_finished_r;
+  logic                       conv_finished_r;
+  logic                       chk_seen_r;
+  logic                       range_fail_r;
+  logic                       needs_chk;
+
+  logic                       word_valid;
+  logic                       word_take;
+  logic        [  WORD_W-1:0] word;
+  logic                       word_last;
+  logic                       conv_xfer_valid;
+  logic                       conv_xfer_ready;
+  xfer_req_t                  conv_xfer;
+  logic                       conv_flushed;
+  logic                       boot_xfer_valid;
+  logic                       boot_xfer_ready;
+  xfer_req_t                  boot_xfer;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(LD_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // queue
+  assign o_ld_ready = (count_r != COUNT_W'(LD_DEPTH));
+  assign push = i_ld_valid && o_ld_ready;
+  assign head = entry_r[head_r];
+  assign next_issue = entry_r[issue_r];
+  assign head_dead = dead_r[head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (push) entry_r[tail_r] <= i_ld;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+      dead_r  <= '0;
+    end else begin
+      if (push) tail_r <= next_ptr(tail_r);
+      if (pop) head_r <= next_ptr(head_r);
+      count_r <= count_r + COUNT_W'(push) - COUNT_W'(pop);
+
+      // a flush kills every queued load of the slot
+      for (int i = 0; i < LD_DEPTH; i++) begin
+        if (i_flush_valid && entry_r[i].slot == i_flush_slot) dead_r[i] <= 1'b1;
+      end
+      if (push) dead_r[tail_r] <= 1'b0;
+    end
+  end
+
+  // operand requests run ahead of the conversion; a little-endian operand is read one beat at
+  // a time from its top, so its words arrive most significant first
+  assign issue_step = o_op_req_valid && i_op_req_ready;
+
+  assign issue_skip = !issuing_r && (unissued_r != '0)
+      && (next_issue.src != LS_INPUT || dead_r[issue_r]);
+  assign issue_finish = issuing_r && (!o_op_req_valid || issue_step) && (issue_left_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r        <= '0;
+      unissued_r     <= '0;
+      issuing_r      <= 1'b0;
+      issue_left_r   <= '0;
+      issue_addr_r   <= '0;
+      fetched_r      <= '0;
+      o_op_req_valid <= 1'b0;
+      o_op_req       <= '0;
+    end else begin
+      unissued_r <= unissued_r + COUNT_W'(push) - COUNT_W'(issue_skip || issue_finish);
+      if (issue_step) o_op_req_valid <= 1'b0;
+
+      if (issue_skip) begin
+        fetched_r[issue_r] <= 1'b0;
+        issue_r            <= next_ptr(issue_r);
+      end else if (!issuing_r && unissued_r != '0) begin
+        issuing_r <= 1'b1;
+        fetched_r[issue_r] <= 1'b1;
+        issue_addr_r <= next_issue.addr;
+        issue_left_r <= next_issue.little_endian ? BEATS_W'(next_issue.nbytes >> 4) : BEATS_W'(1);
+      end else if (issue_finish) begin
+        issuing_r <= 1'b0;
+        issue_r   <= next_ptr(issue_r);
+      end else if (issuing_r && (!o_op_req_valid || issue_step)) begin
+        o_op_req_valid <= 1'b1;
+        o_op_req.rid   <= next_issue.rid;
+        o_op_req.tag   <= '{is_job: 1'b1, slot: next_issue.slot, gen: next_issue.gen};
+        if (next_issue.little_endian) begin
+          o_op_req.addr   <= issue_addr_r + ADDR_W'(next_issue.nbytes) - ADDR_W'(BEAT_BYTES);
+          o_op_req.nbytes <= DMA_LEN_W'(BEAT_BYTES);
+          issue_addr_r    <= issue_addr_r - ADDR_W'(BEAT_BYTES);
+        end else begin
+          o_op_req.addr   <= issue_addr_r;
+          o_op_req.nbytes <= next_issue.nbytes;
+        end
+        issue_left_r <= issue_left_r - 1'b1;
+      end
+    end
+  end
+
+  // one load at a time through feed, conversion and check
+  assign needs_chk = (head.src == LS_INPUT) && (head.check != CHK_NONE);
+  assign start = (state_r == LD_IDLE) && (count_r != '0) && (head_r != issue_r
+      || unissued_r == '0) && !(i_flush_valid && head.slot == i_flush_slot && !head_dead);
+  assign kill = i_flush_valid && (head.slot == i_flush_slot) && (state_r != LD_IDLE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= LD_IDLE;
+      feed_finished_r <= 1'b0;
+      conv_finished_r <= 1'b0;
+      chk_seen_r      <= 1'b0;
+      range_fail_r    <= 1'b0;
+    end else begin
+      case (state_r)
+        LD_IDLE: begin
+          if (start) begin
+            state_r         <= LD_RUN;
+            feed_finished_r <= 1'b0;
+            conv_finished_r <= head.to_bits || head_dead;
+            chk_seen_r      <= 1'b0;
+            range_fail_r    <= 1'b0;
+          end
+        end
+        LD_RUN: begin
+          if (feed_done) feed_finished_r <= 1'b1;
+          if (conv_done || kill) conv_finished_r <= 1'b1;
+          if ((feed_finished_r || feed_done) && (conv_finished_r || conv_done || kill)) begin
+            state_r <= LD_CHECK;
+          end
+        end
+        LD_CHECK: begin
+          if (head_dead || !needs_chk || chk_seen_r) state_r <= LD_IDLE;
+        end
+        default: state_r <= LD_IDLE;
+      endcase
+
+      if (i_chk_valid && state_r != LD_IDLE && i_chk.slot == head.slot) begin
+        chk_seen_r   <= 1'b1;
+        range_fail_r <= i_chk.range_fail;
+      end
+    end
+  end
+
+  // a dead head with no beats in flight leaves at once
+  assign pop = (state_r == LD_CHECK) && (head_dead || !needs_chk || chk_seen_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ld_done_valid <= 1'b0;
+      o_ld_done       <= '0;
+    end else begin
+      o_ld_done_valid <= pop && !head_dead && !kill;
+      o_ld_done.slot <= head.slot;
+      o_ld_done.dst <= head.dst;
+      o_ld_done.range_fail <= range_fail_r;
+    end
+  end
+
+  wdw_fwd_feed u_feed (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start),
+      .i_src           ((head_dead && !fetched_r[head_r]) ? LS_ENTROPY : head.src),
+      .i_little_endian (head.little_endian),
+      .i_to_bits       (head.to_bits),
+      .i_nbytes        (head.nbytes),
+      .i_slot          (head.slot),
+      .i_cls           (head.cls),
+      .i_check         (head.check),
+      .i_check_key     (head.check_key),
+      .i_check_comp    (head.check_comp),
+      .i_kill          (kill || (start && head_dead)),
+      .o_busy          (feed_busy),
+      .o_done          (feed_done),
+      .i_op_valid      (i_op_valid),
+      .o_op_ready      (o_op_ready),
+      .i_op_data       (i_op_data),
+      .i_ent_valid     (i_ent_valid),
+      .o_ent_ready     (o_ent_ready),
+      .i_ent_data      (i_ent_data),
+      .i_rev_word_valid(i_rev_word_valid),
+      .o_rev_word_ready(o_rev_word_ready),
+      .i_rev_word      (i_rev_word),
+      .o_fwd_word_valid(o_fwd_word_valid),
+      .i_fwd_word_ready(i_fwd_word_ready),
+      .o_fwd_word      (o_fwd_word),
+      .o_word_valid    (word_valid),
+      .i_word_take     (word_take),
+      .o_word          (word),
+      .o_word_last     (word_last)
+  );
+
+  wdw_fwd_conv #(
+      .UNITS(UNITS)
+  ) u_conv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (start && !head.to_bits && !head_dead),
+      .i_cls       (head.cls),
+      .i_slot      (head.slot),
+      .i_dst       (head.dst),
+      .i_kill      (kill),
+      .o_busy      (conv_busy),
+      .o_done      (conv_done),
+      .i_word_valid(word_valid),
+      .o_word_take (word_take),
+      .i_word      (word),
+      .i_word_last (word_last),
+      .o_xfer_valid(conv_xfer_valid),
+      .i_xfer_ready(conv_xfer_ready),
+      .o_xfer      (conv_xfer)
+  );
+
+  wdw_fwd_boot #(
+      .WDW_HAS_4096(WDW_HAS_4096)
+  ) u_boot (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_global_cfg(i_global_cfg),
+      .i_start     (i_boot_start),
+      .o_status    (o_boot_status),
+      .o_req_valid (o_boot_req_valid),
+      .i_req_ready (i_boot_req_ready),
+      .o_req       (o_boot_req),
+      .i_valid     (i_boot_valid),
+      .o_ready     (o_boot_ready),
+      .i_data      (i_boot_data),
+      .o_xfer_valid(boot_xfer_valid),
+      .i_xfer_ready(boot_xfer_ready),
+      .o_xfer      (boot_xfer)
+  );
+
+  // transfer bus: the boot table and loads never overlap; a bank write of a slot being flushed
+  // is withdrawn in the flush cycle, so nothing lands after the bank zeroize starts
+  assign conv_flushed = kill;
+  assign o_xfer_valid = boot_xfer_valid || (conv_xfer_valid && !conv_flushed);
+  assign o_xfer = boot_xfer_valid ? boot_xfer : conv_xfer;
+  assign boot_xfer_ready = i_xfer_ready;
+  assign conv_xfer_ready = i_xfer_ready && !boot_xfer_valid && !conv_flushed;
+
+`ifndef SYNTHESIS
+  a_boot_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(boot_xfer_valid && conv_xfer_valid))
+  else $error("wdw_fwd: boot-table write during a load");
+
+  a_ld_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ld_valid && !o_ld_ready |=> i_ld_valid && $stable(
+      i_ld
+  ))
+  else $error("wdw_fwd: load request changed while stalled");
+
+  a_op_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_req_valid && !i_op_req_ready |=> o_op_req_valid && $stable(
+      o_op_req
+  ))
+  else $error("wdw_fwd: operand request changed while stalled");
+
+  a_idle_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LD_IDLE |-> !feed_busy && !conv_busy)
+  else $error("wdw_fwd: converter busy without a load");
+`endif
+
+endmodule

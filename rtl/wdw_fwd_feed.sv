@@ -1,0 +1,228 @@
+module wdw_fwd_feed
+  import wdw_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // load context, taken on i_start
+    input  logic                      i_start,
+    input  ld_src_e                   i_src,
+    input  logic                      i_little_endian,
+    input  logic                      i_to_bits,
+    input  logic      [DMA_LEN_W-1:0] i_nbytes,
+    input  logic      [   SLOT_W-1:0] i_slot,
+    input  cls_e                      i_cls,
+    input  chk_e                      i_check,
+    input  logic      [GRANULE_W-1:0] i_check_key,
+    input  key_comp_e                 i_check_comp,
+    input  logic                      i_kill,
+    output logic                      o_busy,
+    output logic                      o_done,
+
+    // sources
+    input  logic              i_op_valid,
+    output logic              o_op_ready,
+    // read errors reach the scheduler from the dma, so the beat's err flag is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rdata_t        i_op_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              i_ent_valid,
+    output logic              o_ent_ready,
+    input  logic       [63:0] i_ent_data,
+    input  logic              i_rev_word_valid,
+    output logic              o_rev_word_ready,
+    input  rev_word_t         i_rev_word,
+
+    // operand beats copied to the reverse converter
+    output logic      o_fwd_word_valid,
+    input  logic      i_fwd_word_ready,
+    output fwd_word_t o_fwd_word,
+
+    // words to the converter, most significant first
+    output logic              o_word_valid,
+    input  logic              i_word_take,
+    output logic [WORD_W-1:0] o_word,
+    output logic              o_word_last
+);
+
+  localparam int unsigned BEATS_W = DMA_LEN_W - 4;
+  localparam int unsigned WORDS_W = DMA_LEN_W - 2;
+
+  logic                      active_r;
+  ld_src_e                   src_r;
+  logic                      little_endian_r;
+  logic                      to_bits_r;
+  logic                      dead_r;
+  logic      [   SLOT_W-1:0] slot_r;
+  chk_e                      check_r;
+  cls_e                      cls_r;
+  logic      [GRANULE_W-1:0] key_r;
+  key_comp_e                 comp_r;
+  logic      [  BEATS_W-1:0] beats_left_r;
+  logic      [  WORDS_W-1:0] words_left_r;
+  logic                      rev_last_r;
+  logic                      first_beat_r;
+
+  logic      [   DATA_W-1:0] beat_r;
+  logic      [          2:0] beat_words_r;
+  logic                      copy_pending_r;
+  logic                      copy_first_r;
+  logic                      copy_last_r;
+
+  logic                      empty;
+  logic                      take_op;
+  logic                      take_ent;
+  logic                      take_rev;
+  logic                      finished;
+  logic      [   DATA_W-1:0] op_numeric;
+  logic      [          1:0] word_index;
+
+  assign o_busy = active_r;
+  assign empty  = (beat_words_r == '0) && !copy_pending_r;
+
+  // big-endian beats are byte-reversed so that bit 127 is the most significant
+  always_comb begin
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      op_numeric[8*b+:8] = i_op_data.data[8*(BEAT_BYTES-1-b)+:8];
+    end
+    if (little_endian_r) op_numeric = i_op_data.data;
+  end
+
+  assign o_op_ready = active_r && (src_r == LS_INPUT) && empty && (beats_left_r != '0);
+  assign o_ent_ready = active_r && (src_r == LS_ENTROPY) && empty && !dead_r
+      && (words_left_r != '0);
+  assign o_rev_word_ready = active_r && (src_r == LS_REV) && empty && !dead_r && !rev_last_r;
+  assign take_op = o_op_ready && i_op_valid;
+  assign take_ent = o_ent_ready && i_ent_valid;
+  assign take_rev = o_rev_word_ready && i_rev_word_valid;
+
+  always_comb begin
+    finished = 1'b0;
+    case (src_r)
+      LS_INPUT: finished = (beats_left_r == '0) && empty;
+      LS_ENTROPY: finished = dead_r || ((words_left_r == '0) && empty);
+      default: finished = dead_r || (rev_last_r && empty);
+    endcase
+  end
+
+  assign o_done = active_r && finished && !i_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r        <= 1'b0;
+      src_r           <= LS_INPUT;
+      little_endian_r <= 1'b0;
+      to_bits_r       <= 1'b0;
+      dead_r          <= 1'b0;
+      slot_r          <= '0;
+      check_r         <= CHK_NONE;
+      cls_r           <= CLS_256;
+      key_r           <= '0;
+      comp_r          <= KC_N;
+      beats_left_r    <= '0;
+      words_left_r    <= '0;
+      rev_last_r      <= 1'b0;
+      first_beat_r    <= 1'b0;
+      beat_words_r    <= '0;
+      copy_pending_r  <= 1'b0;
+      copy_first_r    <= 1'b0;
+      copy_last_r     <= 1'b0;
+    end else if (i_start) begin
+      active_r        <= 1'b1;
+      src_r           <= i_src;
+      little_endian_r <= i_little_endian;
+      to_bits_r       <= i_to_bits;
+      dead_r          <= i_kill;
+      slot_r          <= i_slot;
+      check_r         <= i_check;
+      cls_r           <= i_cls;
+      key_r           <= i_check_key;
+      comp_r          <= i_check_comp;
+      beats_left_r    <= (i_src == LS_INPUT) ? BEATS_W'(i_nbytes >> 4) : '0;
+      words_left_r    <= WORDS_W'(i_nbytes >> 2);
+      rev_last_r      <= 1'b0;
+      first_beat_r    <= 1'b1;
+      beat_words_r    <= '0;
+      copy_pending_r  <= 1'b0;
+    end else begin
+      if (o_done) active_r <= 1'b0;
+
+      // a killed load still takes its operand beats from the dma, and drops them
+      if (i_kill) begin
+        dead_r         <= 1'b1;
+        beat_words_r   <= '0;
+        copy_pending_r <= 1'b0;
+      end else if (take_op) begin
+        beats_left_r   <= beats_left_r - 1'b1;
+        first_beat_r   <= 1'b0;
+        beat_words_r   <= (to_bits_r || dead_r) ? 3'd0 : 3'd4;
+        copy_pending_r <= !dead_r;
+        copy_first_r   <= first_beat_r;
+        copy_last_r    <= (beats_left_r == BEATS_W'(1));
+      end else if (take_ent) begin
+        beat_words_r <= (words_left_r == WORDS_W'(1)) ? 3'd1 : 3'd2;
+      end else if (take_rev) begin
+        beat_words_r <= 3'd1;
+        rev_last_r   <= i_rev_word.last;
+      end else begin
+        if (i_word_take) begin
+          beat_words_r <= beat_words_r - 1'b1;
+          words_left_r <= words_left_r - 1'b1;
+        end
+        if (o_fwd_word_valid && i_fwd_word_ready) copy_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_op) beat_r <= op_numeric;
+    else if (take_ent) beat_r[63:0] <= i_ent_data;
+    else if (take_rev) beat_r[WORD_W-1:0] <= i_rev_word.data;
+  end
+
+  // words leave from the top of what is left in the beat
+  assign o_word_valid = active_r && !dead_r && (beat_words_r != '0) && !i_kill;
+  assign word_index = 2'(beat_words_r - 3'd1);
+  assign o_word = beat_r[WORD_W*word_index+:WORD_W];
+  assign o_word_last = (src_r == LS_REV) ? (rev_last_r && beat_words_r == 3'd1)
+      : (words_left_r == WORDS_W'(1));
+
+  assign o_fwd_word_valid = copy_pending_r && !i_kill;
+  assign o_fwd_word.slot = slot_r;
+  assign o_fwd_word.data = beat_r;
+  assign o_fwd_word.first = copy_first_r;
+  assign o_fwd_word.last = copy_last_r;
+  assign o_fwd_word.check = check_r;
+  assign o_fwd_word.cls = cls_r;
+  assign o_fwd_word.key = key_r;
+  assign o_fwd_word.comp = comp_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r)
+  else $error("wdw_fwd_feed: start while busy");
+
+  a_op_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_op |-> i_op_data.tag.is_job && i_op_data.tag.slot == slot_r
+      && (i_op_data.last || (!little_endian_r && beats_left_r != BEATS_W'(1))))
+  else $error("wdw_fwd_feed: operand beat does not belong to the load");
+
+  a_rev_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_rev |-> i_rev_word.slot == slot_r)
+  else $error("wdw_fwd_feed: reverse-converter word for another slot");
+
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_take |-> o_word_valid)
+  else $error("wdw_fwd_feed: word taken while none is offered");
+
+  a_copy_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fwd_word_valid && !i_fwd_word_ready && !i_kill |=> o_fwd_word_valid
+      && $stable(
+      o_fwd_word
+  ))
+  else $error("wdw_fwd_feed: copy to the reverse converter changed while stalled");
+`endif
+
+endmodule
