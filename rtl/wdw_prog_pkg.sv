@@ -1,0 +1,723 @@
+package wdw_prog_pkg;
+
+  import wdw_pkg::*;
+
+  localparam int unsigned PC_W = 10;
+  localparam int unsigned COUNT_W = 13;
+  localparam int unsigned LOOP_DEPTH = 2;
+  localparam int unsigned LOOP_DEPTH_W = 2;
+  localparam int unsigned CALL_DEPTH = 2;
+  localparam int unsigned CALL_DEPTH_W = 2;
+
+  // instruction kinds
+  typedef enum logic [3:0] {
+    IK_MAC  = 4'd0,
+    IK_LD   = 4'd1,
+    IK_KEY  = 4'd2,
+    IK_REV  = 4'd3,
+    IK_BITS = 4'd4,
+    IK_LOOP = 4'd5,
+    IK_NEXT = 4'd6,
+    IK_CALL = 4'd7,
+    IK_RET  = 4'd8,
+    IK_JUMP = 4'd9,
+    IK_FAIL = 4'd10,
+    IK_END  = 4'd11
+  } ikind_e;
+
+  // source of the bit that steers a swap or select
+  typedef enum logic [1:0] {
+    BS_NONE = 2'd0,
+    BS_CUR  = 2'd1,
+    BS_XOR  = 2'd2,
+    BS_PREV = 2'd3
+  } bitsel_e;
+
+  // key named by a request
+  typedef enum logic [1:0] {
+    KS_DESC  = 2'd0,
+    KS_SYS_P = 2'd1,
+    KS_SYS_N = 2'd2
+  } keysel_e;
+
+  // loop counts, all public
+  typedef enum logic [3:0] {
+    CNT_IMM      = 4'd0,
+    CNT_CLS_BITS = 4'd1,
+    CNT_CLS_B16  = 4'd2,
+    CNT_EXP_BITS = 4'd3
+  } count_e;
+
+  // where a bit fetch takes its bits
+  typedef enum logic [3:0] {
+    BSRC_BUFFER = 4'd0,
+    BSRC_CONST  = 4'd1,
+    BSRC_RESET  = 4'd2
+  } bitsrc_e;
+
+  // constant public exponents
+  typedef enum logic [1:0] {
+    CE_P_MINUS_2 = 2'd0,
+    CE_N_MINUS_2 = 2'd1
+  } const_exp_e;
+
+  typedef enum logic [3:0] {
+    JC_ALWAYS        = 4'd0,
+    JC_KEY_IN_BUFFER = 4'd1
+  } jump_cond_e;
+
+  localparam logic [1:0] HALF_BOTH = 2'd0;
+  localparam logic [1:0] HALF_B1 = 2'd1;
+  localparam logic [1:0] HALF_B2 = 2'd2;
+
+  // Fields are shared between kinds: sub holds the macro opcode, rev_op_e, key_req_op_e,
+  // ld_src_e, count_e, bitsrc_e or jump_cond_e. imm holds the macro immediate, the loop count,
+  // the jump or call target, the bit count and table, or the status.
+  typedef struct packed {
+    ikind_e           kind;
+    logic [3:0]       sub;
+    logic [VAR_W-1:0] dst;
+    logic [VAR_W-1:0] src_a;
+    logic [VAR_W-1:0] src_b;
+    logic [15:0]      imm;
+    bitsel_e          bitsel;
+    logic             imm_window;
+    logic             pred;
+    logic             pingpong;
+    logic             last;
+    keysel_e          key;
+    key_comp_e        comp;
+    chk_e             check;
+    logic             to_bits;
+    logic [2:0]       field;
+  } instr_t;
+
+  localparam instr_t NOP = '{
+      kind: IK_MAC,
+      sub: MO_NOP,
+      bitsel: BS_NONE,
+      key: KS_DESC,
+      comp: KC_N,
+      check: CHK_NONE,
+      default: '0
+  };
+
+  // variables shared by the programs
+  localparam logic [VAR_W-1:0] V_ONE = 7'd4;
+  localparam logic [VAR_W-1:0] V_ONEM = 7'd5;
+  localparam logic [VAR_W-1:0] V_CW = 7'd6;
+  localparam logic [VAR_W-1:0] V_ZERO = 7'd7;
+  localparam logic [VAR_W-1:0] V_B = 7'd8;
+  localparam logic [VAR_W-1:0] V_QX = 7'd9;
+  localparam logic [VAR_W-1:0] V_QY = 7'd10;
+  localparam logic [VAR_W-1:0] V_T0 = 7'd11;
+  localparam logic [VAR_W-1:0] V_T1 = 7'd12;
+  localparam logic [VAR_W-1:0] V_T2 = 7'd13;
+  localparam logic [VAR_W-1:0] V_T3 = 7'd14;
+  localparam logic [VAR_W-1:0] V_NINV = 7'd15;
+  localparam logic [VAR_W-1:0] V_NONE = 7'd127;
+
+  // ladder points, renamed by loop parity (the index bit 3 flips in 16..31)
+  localparam logic [VAR_W-1:0] L_X0 = 7'd16;
+  localparam logic [VAR_W-1:0] L_Y0 = 7'd17;
+  localparam logic [VAR_W-1:0] L_Z0 = 7'd18;
+  localparam logic [VAR_W-1:0] L_X1 = 7'd19;
+  localparam logic [VAR_W-1:0] L_Y1 = 7'd20;
+  localparam logic [VAR_W-1:0] L_Z1 = 7'd21;
+  localparam logic [VAR_W-1:0] L_X0N = 7'd24;
+  localparam logic [VAR_W-1:0] L_Y0N = 7'd25;
+  localparam logic [VAR_W-1:0] L_Z0N = 7'd26;
+  localparam logic [VAR_W-1:0] L_X1N = 7'd27;
+  localparam logic [VAR_W-1:0] L_Y1N = 7'd28;
+  localparam logic [VAR_W-1:0] L_Z1N = 7'd29;
+  localparam logic [VAR_W-1:0] LADDER_TEMP = 7'd32;
+
+  // key setup
+  localparam logic [VAR_W-1:0] V_A = 7'd9;
+  localparam logic [VAR_W-1:0] V_ACC = 7'd10;
+  localparam logic [VAR_W-1:0] V_MASKED = 7'd11;
+
+  // public exponents for Fermat inversion, most significant bit first
+  localparam logic [255:0] P256_P_MINUS_2 =
+      256'hFFFFFFFF00000001000000000000000000000000FFFFFFFFFFFFFFFFFFFFFFFD;
+  localparam logic [383:0] P384_P_MINUS_2 = {
+    128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF,
+    128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFE,
+    128'hFFFFFFFF0000000000000000FFFFFFFD
+  };
+  localparam logic [255:0] P256_N_MINUS_2 =
+      256'hFFFFFFFF00000000FFFFFFFFFFFFFFFFBCE6FAADA7179E84F3B9CAC2FC63254F;
+  localparam logic [383:0] P384_N_MINUS_2 = {
+    128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF,
+    128'hFFFFFFFFFFFFFFFFC7634D81F4372DDF,
+    128'h581A0DB248B0A77AECEC196ACCC52971
+  };
+
+  function automatic logic const_exp_bit(cls_e cls, const_exp_e table_index, logic [8:0] index);
+    if (cls == CLS_384) begin
+      if (table_index == CE_N_MINUS_2) return P384_N_MINUS_2[9'd383-index];
+      return P384_P_MINUS_2[9'd383-index];
+    end
+    if (table_index == CE_N_MINUS_2) return P256_N_MINUS_2[8'd255-index[7:0]];
+    return P256_P_MINUS_2[8'd255-index[7:0]];
+  endfunction
+
+  // instruction builders
+  function automatic instr_t mac(mac_opcode_e op, logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a,
+                                 logic [VAR_W-1:0] b, logic [15:0] imm);
+    instr_t word;
+    word = NOP;
+    word.sub = op;
+    word.dst = dst;
+    word.src_a = a;
+    word.src_b = b;
+    word.imm = imm;
+    return word;
+  endfunction
+
+  function automatic instr_t mm(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [VAR_W-1:0] b);
+    return mac(MO_MM, dst, a, b, '0);
+  endfunction
+
+  function automatic instr_t add(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [VAR_W-1:0] b);
+    return mac(MO_ADD, dst, a, b, '0);
+  endfunction
+
+  function automatic instr_t sub(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [VAR_W-1:0] b,
+                                 logic [15:0] multiple);
+    return mac(MO_SUB, dst, a, b, multiple);
+  endfunction
+
+  function automatic instr_t mulc(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [15:0] c);
+    return mac(MO_MULC, dst, a, '0, c);
+  endfunction
+
+  function automatic instr_t pmul(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [VAR_W-1:0] b);
+    return mac(MO_PMUL, dst, a, b, '0);
+  endfunction
+
+  function automatic instr_t chinv(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a);
+    return mac(MO_CHINV, dst, a, '0, '0);
+  endfunction
+
+  function automatic instr_t ldc(logic [VAR_W-1:0] dst, logic [7:0] b2_index, logic [7:0] b1_index);
+    return mac(MO_LDC, dst, '0, '0, {b2_index, b1_index});
+  endfunction
+
+  function automatic instr_t zero(logic [VAR_W-1:0] dst);
+    return mac(MO_ZERO, dst, '0, '0, '0);
+  endfunction
+
+  function automatic instr_t mov(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [1:0] half);
+    return mac(MO_MOV, dst, a, '0, {14'd0, half});
+  endfunction
+
+  function automatic instr_t cswap(logic [VAR_W-1:0] a, logic [VAR_W-1:0] b, bitsel_e bitsel);
+    instr_t word;
+    word = mac(MO_CSWAP, '0, a, b, '0);
+    word.bitsel = bitsel;
+    return word;
+  endfunction
+
+  // dst = bit ? b : a
+  function automatic instr_t csel(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] a, logic [VAR_W-1:0] b,
+                                  bitsel_e bitsel);
+    instr_t word;
+    word = mac(MO_CSEL, dst, a, b, '0);
+    word.bitsel = bitsel;
+    return word;
+  endfunction
+
+  // dst = table[base + window], the window taken from the bit register
+  function automatic instr_t tsel(logic [VAR_W-1:0] dst, logic [VAR_W-1:0] base);
+    instr_t word;
+    word = mac(MO_TSEL, dst, base, '0, '0);
+    word.imm_window = 1'b1;
+    return word;
+  endfunction
+
+  function automatic instr_t pp(instr_t word);
+    instr_t renamed;
+    renamed = word;
+    renamed.pingpong = 1'b1;
+    return renamed;
+  endfunction
+
+  function automatic instr_t when_bit(instr_t word);
+    instr_t predicated;
+    predicated = word;
+    predicated.pred = 1'b1;
+    return predicated;
+  endfunction
+
+  function automatic instr_t last(instr_t word);
+    instr_t marked;
+    marked = word;
+    marked.last = 1'b1;
+    return marked;
+  endfunction
+
+  function automatic instr_t ld_input(logic [VAR_W-1:0] dst, logic [2:0] field, chk_e check,
+                                      keysel_e key, key_comp_e comp);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_LD;
+    word.sub = {2'b00, LS_INPUT};
+    word.dst = dst;
+    word.field = field;
+    word.check = check;
+    word.key = key;
+    word.comp = comp;
+    return word;
+  endfunction
+
+  function automatic instr_t ld_bits(logic [2:0] field, chk_e check, keysel_e key, key_comp_e comp);
+    instr_t word;
+    word = ld_input(V_NONE, field, check, key, comp);
+    word.to_bits = 1'b1;
+    return word;
+  endfunction
+
+  function automatic instr_t ld_rev(logic [VAR_W-1:0] dst);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_LD;
+    word.sub = {2'b00, LS_REV};
+    word.dst = dst;
+    return word;
+  endfunction
+
+  function automatic instr_t ld_rev_bits();
+    instr_t word;
+    word = ld_rev(V_NONE);
+    word.to_bits = 1'b1;
+    return word;
+  endfunction
+
+  function automatic instr_t ld_entropy(logic [VAR_W-1:0] dst);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_LD;
+    word.sub = {2'b00, LS_ENTROPY};
+    word.dst = dst;
+    return word;
+  endfunction
+
+  function automatic instr_t key_load(logic [VAR_W-1:0] dst, key_vec_e vec, keysel_e key);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_KEY;
+    word.sub = {2'b00, KR_LOAD};
+    word.dst = dst;
+    word.imm = {13'd0, vec};
+    word.key = key;
+    return word;
+  endfunction
+
+  function automatic instr_t key_store(logic [VAR_W-1:0] src, key_vec_e vec);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_KEY;
+    word.sub = {2'b00, KR_STORE};
+    word.src_a = src;
+    word.imm = {13'd0, vec};
+    word.key = KS_DESC;
+    return word;
+  endfunction
+
+  function automatic instr_t key_bits(key_comp_e comp, keysel_e key);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_KEY;
+    word.sub = {2'b00, KR_BITS};
+    word.comp = comp;
+    word.key = key;
+    return word;
+  endfunction
+
+  function automatic instr_t rev(rev_op_e op, logic [VAR_W-1:0] src, logic [2:0] field,
+                                 keysel_e key, key_comp_e comp);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_REV;
+    word.sub = op;
+    word.src_a = src;
+    word.field = field;
+    word.key = key;
+    word.comp = comp;
+    return word;
+  endfunction
+
+  function automatic instr_t bits(logic [2:0] count);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_BITS;
+    word.sub = BSRC_BUFFER;
+    word.imm = {13'd0, count};
+    return word;
+  endfunction
+
+  function automatic instr_t const_bit(const_exp_e table_index);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_BITS;
+    word.sub = BSRC_CONST;
+    word.imm = {11'd0, table_index, 3'd1};
+    return word;
+  endfunction
+
+  function automatic instr_t const_rewind();
+    instr_t word;
+    word = NOP;
+    word.kind = IK_BITS;
+    word.sub = BSRC_RESET;
+    return word;
+  endfunction
+
+  function automatic instr_t loop(count_e count, logic [15:0] imm);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_LOOP;
+    word.sub = count;
+    word.imm = imm;
+    return word;
+  endfunction
+
+  function automatic instr_t next();
+    instr_t word;
+    word = NOP;
+    word.kind = IK_NEXT;
+    return word;
+  endfunction
+
+  function automatic instr_t jump(jump_cond_e cond, logic [PC_W-1:0] target);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_JUMP;
+    word.sub = cond;
+    word.imm = 16'(target);
+    return word;
+  endfunction
+
+  function automatic instr_t call(logic [PC_W-1:0] target);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_CALL;
+    word.imm = 16'(target);
+    return word;
+  endfunction
+
+  function automatic instr_t ret();
+    instr_t word;
+    word = NOP;
+    word.kind = IK_RET;
+    return word;
+  endfunction
+
+  // record status when the last rev flag equals flag; the program does not branch
+  function automatic instr_t fail_if(logic flag, status_e status);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_FAIL;
+    word.sub = {3'd0, flag};
+    word.imm = {8'd0, status};
+    return word;
+  endfunction
+
+  function automatic instr_t finish(status_e status);
+    instr_t word;
+    word = NOP;
+    word.kind = IK_END;
+    word.imm = {8'd0, status};
+    return word;
+  endfunction
+
+  function automatic logic [VAR_W-1:0] lt(logic [VAR_W-1:0] index);
+    return LADDER_TEMP + index;
+  endfunction
+
+  // program layout
+  localparam int unsigned SETUP_LEN = 32;
+  localparam int unsigned ECDH_HEAD_LEN = 4;
+  localparam int unsigned ECDH_SLOT_LEN = 4;
+  localparam int unsigned ECDH_BUFFER_LEN = 4;
+  localparam int unsigned ECDH_BODY_LEN = 125;
+  localparam int unsigned REFUSE_LEN = 1;
+
+  localparam int unsigned SETUP_PC = 0;
+  localparam int unsigned ECDH_PC = SETUP_PC + SETUP_LEN;
+  localparam int unsigned ECDH_SLOT_PC = ECDH_PC + ECDH_HEAD_LEN;
+  localparam int unsigned ECDH_BUFFER_PC = ECDH_SLOT_PC + ECDH_SLOT_LEN;
+  localparam int unsigned ECDH_BODY_PC = ECDH_BUFFER_PC + ECDH_BUFFER_LEN;
+  localparam int unsigned REFUSE_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
+
+  // key setup of an odd modulus N (MOD keys and the system keys)
+  localparam instr_t SETUP[SETUP_LEN] = '{
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_DESC, KC_N),
+      ld_rev(VAR_N),
+
+      // lambda1 in B1, N M1^-1 in B2
+      chinv
+      (
+          V_NINV, VAR_N
+      ),
+      ldc(V_T0, 8'd2, 8'd0),
+      pmul(V_T1, V_NINV, V_T0),
+      pmul(V_T2, VAR_N, V_T0),
+      zero(V_ZERO),
+      sub(V_T1, V_ZERO, V_T1, 16'd0),
+      mov(VAR_MMK, V_T2, HALF_B2),
+      mov(VAR_MMK, V_T1, HALF_B1),
+
+      // A = M1 mod N, as a value and as bits
+      rev
+      (
+          RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N
+      ),
+      ld_rev(V_A),
+      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
+      ld_rev_bits(),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+
+      // R2 = A * A by Horner over the bits of A, masked because A is secret for a private prime
+      zero
+      (
+          V_ACC
+      ),
+      loop(CNT_CLS_B16, 16'd0),
+      loop(CNT_IMM, 16'd16),
+      bits(3'd1),
+      add(V_ACC, V_ACC, V_ACC),
+      csel(V_MASKED, V_ZERO, V_A, BS_CUR),
+      add(V_ACC, V_ACC, V_MASKED),
+      next(),
+      mm(V_ACC, V_ACC, V_A),
+      next(),
+      mov(VAR_R2, V_ACC, HALF_BOTH),
+      last(mm(VAR_R3, VAR_R2, VAR_R2)),
+
+      // store
+      key_store
+      (
+          VAR_N, KV_N
+      ),
+      key_store(VAR_MMK, KV_MMK),
+      key_store(VAR_R2, KV_R2),
+      key_store(VAR_R3, KV_R3),
+      finish(ST_OK)
+  };
+
+  // ECDH on P-256 and P-384: curve constants, then the scalar from the key slot or the buffer
+  localparam instr_t ECDH_HEAD[ECDH_HEAD_LEN] = '{
+      key_load(VAR_N, KV_N, KS_SYS_P),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_P),
+      key_load(VAR_R2, KV_R2, KS_SYS_P),
+      jump(JC_KEY_IN_BUFFER, PC_W'(ECDH_BUFFER_PC))
+  };
+
+  localparam instr_t ECDH_SLOT[ECDH_SLOT_LEN] = '{
+      ld_input(V_QX, 3'd0, CHK_BELOW, KS_SYS_P, KC_N),
+      ld_input(V_QY, 3'd1, CHK_BELOW, KS_SYS_P, KC_N),
+      key_bits(KC_D, KS_DESC),
+      jump(JC_ALWAYS, PC_W'(ECDH_BODY_PC))
+  };
+
+  localparam instr_t ECDH_BUFFER[ECDH_BUFFER_LEN] = '{
+      ld_bits(3'd0, CHK_SCALAR, KS_SYS_N, KC_N),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+      ld_input(V_QX, 3'd1, CHK_BELOW, KS_SYS_P, KC_N),
+      ld_input(V_QY, 3'd2, CHK_BELOW, KS_SYS_P, KC_N)
+  };
+
+  localparam instr_t ECDH_BODY[ECDH_BODY_LEN] = '{
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
+      ld_rev(V_T0),
+
+      // integer one, its Montgomery form and the CRT weight constants
+      chinv
+      (
+          V_NINV, VAR_N
+      ),
+      pmul(V_ONE, VAR_N, V_NINV),
+      ldc(V_CW, 8'd3, 8'd0),
+      mm(V_ONEM, VAR_R2, V_ONE),
+
+      // Q and b in Montgomery form
+      mm
+      (
+          L_X1, V_QX, VAR_R2
+      ),
+      mm(L_Y1, V_QY, VAR_R2),
+      mm(V_B, V_T0, VAR_R2),
+
+      // on-curve test of y^2 + 3x - x^3 - b
+      mm
+      (
+          V_T1, L_Y1, L_Y1
+      ),
+      mm(V_T2, L_X1, L_X1),
+      mulc(V_T3, L_X1, 16'd3),
+      mm(V_T2, V_T2, L_X1),
+      add(V_T1, V_T1, V_T3),
+      sub(V_T1, V_T1, V_T2, 16'd3),
+      sub(V_T1, V_T1, V_B, 16'd3),
+      mm(V_T1, V_T1, V_ONE),
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
+      fail_if(1'b0, ST_POINT_INVALID),
+
+      // R0 at infinity, R1 = Q
+      zero
+      (
+          L_X0
+      ),
+      mov(L_Y0, V_ONEM, HALF_BOTH),
+      zero(L_Z0),
+      mov(L_Z1, V_ONEM, HALF_BOTH),
+
+      // ladder step: swap on a bit change, then R1 = R0 + R1 and R0 = 2 R0 into the other set
+      loop
+      (
+          CNT_CLS_BITS, 16'd0
+      ),
+      bits(3'd1),
+      pp(cswap(L_X0, L_X1, BS_XOR)),
+      pp(cswap(L_Y0, L_Y1, BS_XOR)),
+      pp(cswap(L_Z0, L_Z1, BS_XOR)),
+      pp(mm(lt(0), L_X0, L_X1)),
+      pp(add(lt(1), L_X0, L_Z0)),
+      pp(add(lt(2), L_X1, L_Z1)),
+      pp(add(lt(3), L_X0, L_Y0)),
+      pp(add(lt(4), L_X1, L_Y1)),
+      pp(add(lt(5), L_Y0, L_Z0)),
+      pp(add(lt(6), L_Y1, L_Z1)),
+      pp(mm(lt(7), L_Z0, L_Z1)),
+      pp(mm(lt(8), lt(1), lt(2))),
+      pp(mm(lt(9), L_X0, L_Z0)),
+      pp(add(lt(10), lt(0), lt(0))),
+      pp(mm(lt(11), L_Z0, L_Z0)),
+      pp(add(lt(12), lt(10), lt(0))),
+      pp(add(lt(13), lt(0), lt(7))),
+      pp(add(lt(14), lt(7), lt(7))),
+      pp(mm(lt(15), V_B, lt(7))),
+      pp(add(lt(16), lt(14), lt(7))),
+      pp(sub(lt(17), lt(12), lt(16), 16'd9)),
+      pp(sub(lt(18), lt(8), lt(13), 16'd6)),
+      pp(mm(lt(19), L_X0, L_X0)),
+      pp(add(lt(20), lt(9), lt(9))),
+      pp(mm(lt(21), V_B, lt(18))),
+      pp(add(lt(22), lt(11), lt(11))),
+      pp(mm(lt(23), V_B, lt(11))),
+      pp(add(lt(24), lt(11), lt(22))),
+      pp(sub(lt(25), lt(18), lt(15), 16'd3)),
+      pp(mm(lt(26), V_B, lt(20))),
+      pp(add(lt(27), lt(25), lt(25))),
+      pp(add(lt(28), lt(25), lt(27))),
+      pp(add(lt(29), lt(19), lt(19))),
+      pp(mm(lt(30), L_Y0, L_Y1)),
+      pp(add(lt(31), lt(29), lt(19))),
+      pp(sub(lt(32), lt(31), lt(24), 16'd9)),
+      pp(sub(lt(33), lt(21), lt(16), 16'd9)),
+      pp(mm(lt(34), L_Y0, L_Z0)),
+      pp(sub(lt(35), lt(33), lt(0), 16'd3)),
+      pp(add(lt(36), lt(35), lt(35))),
+      pp(sub(lt(37), lt(23), lt(20), 16'd6)),
+      pp(add(lt(38), lt(36), lt(35))),
+      pp(mm(lt(39), lt(3), lt(4))),
+      pp(add(lt(40), lt(37), lt(37))),
+      pp(add(lt(41), lt(40), lt(37))),
+      pp(sub(lt(42), lt(26), lt(24), 16'd9)),
+      pp(mm(lt(43), lt(5), lt(6))),
+      pp(sub(lt(44), lt(42), lt(19), 16'd3)),
+      pp(add(lt(45), lt(44), lt(44))),
+      pp(add(lt(46), lt(0), lt(30))),
+      pp(add(lt(47), lt(30), lt(7))),
+      pp(sub(lt(48), lt(30), lt(28), 16'd36)),
+      pp(add(lt(49), lt(30), lt(28))),
+      pp(mm(lt(50), L_Y0, L_Y0)),
+      pp(add(lt(51), lt(44), lt(45))),
+      pp(add(lt(52), lt(34), lt(34))),
+      pp(mm(lt(53), L_X0, L_Y0)),
+      pp(sub(lt(54), lt(39), lt(46), 16'd6)),
+      pp(mm(lt(55), lt(17), lt(38))),
+      pp(sub(lt(56), lt(43), lt(47), 16'd6)),
+      pp(mm(lt(57), lt(49), lt(48))),
+      pp(sub(lt(58), lt(50), lt(41), 16'd27)),
+      pp(add(lt(59), lt(50), lt(41))),
+      pp(mm(lt(60), lt(52), lt(50))),
+      pp(add(lt(61), lt(53), lt(53))),
+      pp(mm(lt(62), lt(56), lt(38))),
+      pp(mm(lt(63), lt(54), lt(49))),
+      pp(add(L_Y1N, lt(57), lt(55))),
+      pp(mm(lt(64), lt(56), lt(48))),
+      pp(add(lt(65), lt(60), lt(60))),
+      pp(mm(lt(66), lt(54), lt(17))),
+      pp(add(L_Z0N, lt(65), lt(65))),
+      pp(mm(lt(67), lt(58), lt(59))),
+      pp(sub(L_X1N, lt(63), lt(62), 16'd3)),
+      pp(mm(lt(68), lt(58), lt(61))),
+      pp(mm(lt(69), lt(32), lt(51))),
+      pp(add(L_Z1N, lt(64), lt(66))),
+      pp(mm(lt(70), lt(52), lt(51))),
+      pp(add(L_Y0N, lt(67), lt(69))),
+      pp(sub(L_X0N, lt(68), lt(70), 16'd3)),
+      next(),
+      cswap(L_X0, L_X1, BS_CUR),
+      cswap(L_Z0, L_Z1, BS_CUR),
+
+      // result at infinity
+      mm
+      (
+          V_T1, L_Z0, V_ONE
+      ),
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
+      fail_if(1'b1, ST_POINT_INVALID),
+
+      // Z^(p-2)
+      mov
+      (
+          V_T2, V_ONEM, HALF_BOTH
+      ),
+      const_rewind(),
+      loop(CNT_CLS_BITS, 16'd0),
+      const_bit(CE_P_MINUS_2),
+      mm(V_T2, V_T2, V_T2),
+      when_bit(mm(V_T2, V_T2, L_Z0)),
+      next(),
+
+      // affine x out of Montgomery form, as CRT weights
+      mm
+      (
+          V_T1, L_X0, V_T2
+      ),
+      mm(V_T1, V_T1, V_ONE),
+      last(pmul(V_T1, V_T1, V_CW)),
+      rev(RV_STORE, V_T1, 3'd0, KS_SYS_P, KC_N),
+      finish(ST_OK)
+  };
+
+  localparam instr_t REFUSE[REFUSE_LEN] = '{finish(ST_UNSUPPORTED)};
+
+  // the fetch unit refuses operations that are not built, this is a second line
+  function automatic logic [PC_W-1:0] entry_pc(op_e op, cls_e cls, bit has_4096, bit has_x25519);
+    if ((cls == CLS_4096 && !has_4096) || (op == OP_X25519 && !has_x25519)) return PC_W'(REFUSE_PC);
+    case (op)
+      OP_KEY_SETUP, OP_SYS_SETUP: return PC_W'(SETUP_PC);
+      OP_ECDH:                    return PC_W'(ECDH_PC);
+      default:                    return PC_W'(REFUSE_PC);
+    endcase
+  endfunction
+
+  function automatic instr_t fetch(logic [PC_W-1:0] pc);
+    int unsigned address;
+    address = int'(pc);
+    if (address < ECDH_PC) return SETUP[address-SETUP_PC];
+    if (address < ECDH_SLOT_PC) return ECDH_HEAD[address-ECDH_PC];
+    if (address < ECDH_BUFFER_PC) return ECDH_SLOT[address-ECDH_SLOT_PC];
+    if (address < ECDH_BODY_PC) return ECDH_BUFFER[address-ECDH_BUFFER_PC];
+    if (address < REFUSE_PC) return ECDH_BODY[address-ECDH_BODY_PC];
+    return REFUSE[0];
+  endfunction
+
+endpackage

@@ -1,0 +1,356 @@
+module wdw_seq
+  import wdw_pkg::*;
+  import wdw_dp_pkg::*;
+#(
+    parameter bit WDW_HAS_4096   = 1'b1,
+    parameter bit WDW_HAS_X25519 = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic o_scrubbing,
+
+    // scheduler
+    input  logic                    i_job_start_valid,
+    input  job_t                    i_job_start,
+    input  logic    [NUM_SLOTS-1:0] i_ctx_run,
+    input  logic    [NUM_SLOTS-1:0] i_ctx_stop,
+    input  logic    [NUM_SLOTS-1:0] i_ctx_retire,
+    output logic    [NUM_SLOTS-1:0] o_ctx_done,
+    output status_e [NUM_SLOTS-1:0] o_ctx_status,
+    output logic    [NUM_SLOTS-1:0] o_ctx_drained,
+    output logic    [NUM_SLOTS-1:0] o_ctx_ready,
+    output logic    [NUM_SLOTS-1:0] o_ctx_last,
+    output logic    [NUM_SLOTS-1:0] o_ctx_free,
+
+    // forward converter
+    output logic     o_ld_valid,
+    input  logic     i_ld_ready,
+    output ld_req_t  o_ld,
+    input  logic     i_ld_done_valid,
+    input  ld_done_t i_ld_done,
+
+    // reverse converter
+    output logic      o_rev_valid,
+    input  logic      i_rev_ready,
+    output rev_req_t  o_rev,
+    input  logic      i_rev_done_valid,
+    input  rev_done_t i_rev_done,
+    input  logic      i_rev_bits_valid,
+    output logic      o_rev_bits_ready,
+    input  bit_word_t i_rev_bits,
+
+    // key store
+    output logic                   o_key_valid,
+    input  logic                   i_key_ready,
+    output key_req_t               o_key,
+    input  logic                   i_key_done_valid,
+    input  logic      [SLOT_W-1:0] i_key_done_slot,
+    input  logic                   i_key_bits_valid,
+    output logic                   o_key_bits_ready,
+    input  bit_word_t              i_key_bits,
+
+    // transfer buses
+    input  logic                     i_fwd_xfer_valid,
+    output logic                     o_fwd_xfer_ready,
+    input  xfer_req_t                i_fwd_xfer,
+    input  logic                     i_keys_xfer_valid,
+    output logic                     o_keys_xfer_ready,
+    input  xfer_req_t                i_keys_xfer,
+    input  logic                     i_rev_xfer_valid,
+    output logic                     o_rev_xfer_ready,
+    input  xfer_req_t                i_rev_xfer,
+    output logic      [NUM_SEGS-1:0] o_seg_xfer_valid,
+    output xfer_req_t [NUM_SEGS-1:0] o_seg_xfer,
+
+    // lanes
+    output dp_uop_t     [NUM_SEGS-1:0] o_seg_uop,
+    output dp_ringctl_t [NUM_SEGS-1:0] o_ring_ctl
+);
+
+  logic        [NUM_SLOTS-1:0]                start;
+  logic        [NUM_SLOTS-1:0]                resident;
+  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
+  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
+  logic        [ NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
+  logic                                       scrubbing;
+
+  logic        [NUM_SLOTS-1:0]                ld_valid;
+  ld_req_t     [NUM_SLOTS-1:0]                ld;
+  logic        [NUM_SLOTS-1:0]                ld_grant;
+  logic        [NUM_SLOTS-1:0]                rev_valid;
+  rev_req_t    [NUM_SLOTS-1:0]                rev;
+  logic        [NUM_SLOTS-1:0]                rev_grant;
+  logic        [NUM_SLOTS-1:0]                key_valid;
+  key_req_t    [NUM_SLOTS-1:0]                key;
+  logic        [NUM_SLOTS-1:0]                key_grant;
+
+  logic        [NUM_SLOTS-1:0]                ld_done_valid;
+  logic        [NUM_SLOTS-1:0]                key_done_valid;
+  logic        [NUM_SLOTS-1:0]                rev_done_valid;
+  logic        [NUM_SLOTS-1:0]                bits_valid;
+  logic        [NUM_SLOTS-1:0][   WORD_W-1:0] bits_data;
+  logic        [NUM_SLOTS-1:0]                bits_last;
+  logic                                       key_bits_take;
+  logic                                       rev_bits_take;
+
+  dp_uop_t     [ NUM_SEGS-1:0]                core_uop;
+  dp_ringctl_t [ NUM_SEGS-1:0]                core_ring_ctl;
+  logic        [ NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
+  logic        [ NUM_SEGS-1:0]                active_bank;
+  logic        [ NUM_SEGS-1:0]                core_port_free;
+  logic        [ NUM_SEGS-1:0]                seg_active;
+  logic        [ NUM_SEGS-1:0]                seg_bank;
+  logic        [ NUM_SEGS-1:0]                seg_port_free;
+  dp_uop_t     [ NUM_SEGS-1:0]                seg_uop_r;
+  dp_ringctl_t [ NUM_SEGS-1:0]                ring_ctl_r;
+
+  // job start and completions by slot
+  always_comb begin
+    start = '0;
+    if (i_job_start_valid) start[i_job_start.slot] = 1'b1;
+  end
+
+  always_comb begin
+    ld_done_valid  = '0;
+    key_done_valid = '0;
+    rev_done_valid = '0;
+    if (i_ld_done_valid) ld_done_valid[i_ld_done.slot] = 1'b1;
+    if (i_key_done_valid) key_done_valid[i_key_done_slot] = 1'b1;
+    if (i_rev_done_valid) rev_done_valid[i_rev_done.slot] = 1'b1;
+  end
+
+  // bit words; the two streams only meet on one slot if a program asks for both at once
+  assign o_key_bits_ready = 1'b1;
+  assign o_rev_bits_ready = !(i_key_bits_valid && i_key_bits.slot == i_rev_bits.slot);
+  assign key_bits_take = i_key_bits_valid;
+  assign rev_bits_take = i_rev_bits_valid && o_rev_bits_ready;
+
+  always_comb begin
+    bits_valid = '0;
+    bits_data  = '0;
+    bits_last  = '0;
+    if (rev_bits_take) begin
+      bits_valid[i_rev_bits.slot] = 1'b1;
+      bits_data[i_rev_bits.slot]  = i_rev_bits.data;
+      bits_last[i_rev_bits.slot]  = i_rev_bits.last;
+    end
+    if (key_bits_take) begin
+      bits_valid[i_key_bits.slot] = 1'b1;
+      bits_data[i_key_bits.slot]  = i_key_bits.data;
+      bits_last[i_key_bits.slot]  = i_key_bits.last;
+    end
+  end
+
+  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_core
+    localparam int unsigned BASE = seg * NUM_BANKS;
+
+    wdw_seq_core #(
+        .SEGMENT       (seg),
+        .WDW_HAS_4096  (WDW_HAS_4096),
+        .WDW_HAS_X25519(WDW_HAS_X25519)
+    ) u_core (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_start          (start[BASE+:NUM_BANKS]),
+        .i_job            (i_job_start),
+        .i_run            (i_ctx_run[BASE+:NUM_BANKS]),
+        .i_stop           (i_ctx_stop[BASE+:NUM_BANKS]),
+        .i_retire         (i_ctx_retire[BASE+:NUM_BANKS]),
+        .o_resident       (resident[BASE+:NUM_BANKS]),
+        .o_done           (o_ctx_done[BASE+:NUM_BANKS]),
+        .o_status         (o_ctx_status[BASE+:NUM_BANKS]),
+        .o_drained        (o_ctx_drained[BASE+:NUM_BANKS]),
+        .o_ready          (o_ctx_ready[BASE+:NUM_BANKS]),
+        .o_last           (o_ctx_last[BASE+:NUM_BANKS]),
+        .o_seg_mask       (seg_mask[BASE+:NUM_BANKS]),
+        .o_ld_valid       (ld_valid[BASE+:NUM_BANKS]),
+        .o_ld             (ld[BASE+:NUM_BANKS]),
+        .i_ld_grant       (ld_grant[BASE+:NUM_BANKS]),
+        .o_rev_valid      (rev_valid[BASE+:NUM_BANKS]),
+        .o_rev            (rev[BASE+:NUM_BANKS]),
+        .i_rev_grant      (rev_grant[BASE+:NUM_BANKS]),
+        .o_key_valid      (key_valid[BASE+:NUM_BANKS]),
+        .o_key            (key[BASE+:NUM_BANKS]),
+        .i_key_grant      (key_grant[BASE+:NUM_BANKS]),
+        .i_ld_done_valid  (ld_done_valid[BASE+:NUM_BANKS]),
+        .i_ld_done_dst    (i_ld_done.dst),
+        .i_ld_done_fail   (i_ld_done.range_fail),
+        .i_key_done_valid (key_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_valid (rev_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_flag  (i_rev_done.flag),
+        .i_rev_done_status(i_rev_done.status),
+        .i_bits_valid     (bits_valid[BASE+:NUM_BANKS]),
+        .i_bits_data      (bits_data[BASE+:NUM_BANKS]),
+        .i_bits_last      (bits_last[BASE+:NUM_BANKS]),
+        .o_uop            (core_uop[seg]),
+        .o_ring_ctl       (core_ring_ctl[seg]),
+        .o_active_mask    (active_mask[seg]),
+        .o_active_bank    (active_bank[seg]),
+        .o_bank_port_free (core_port_free[seg])
+    );
+  end
+
+  // request ports
+  wdw_seq_arb #(
+      .PAYLOAD_T (ld_req_t),
+      .REQUESTERS(NUM_SLOTS)
+  ) u_ld_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (ld_valid),
+      .i_payload(ld),
+      .o_grant  (ld_grant),
+      .o_valid  (o_ld_valid),
+      .i_ready  (i_ld_ready),
+      .o_payload(o_ld)
+  );
+
+  wdw_seq_arb #(
+      .PAYLOAD_T (rev_req_t),
+      .REQUESTERS(NUM_SLOTS)
+  ) u_rev_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (rev_valid),
+      .i_payload(rev),
+      .o_grant  (rev_grant),
+      .o_valid  (o_rev_valid),
+      .i_ready  (i_rev_ready),
+      .o_payload(o_rev)
+  );
+
+  wdw_seq_arb #(
+      .PAYLOAD_T (key_req_t),
+      .REQUESTERS(NUM_SLOTS)
+  ) u_key_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (key_valid),
+      .i_payload(key),
+      .o_grant  (key_grant),
+      .o_valid  (o_key_valid),
+      .i_ready  (i_key_ready),
+      .o_payload(o_key)
+  );
+
+  // each segment takes the engine of the job active on it
+  always_comb begin
+    seg_active    = '0;
+    seg_bank      = '0;
+    seg_port_free = '1;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int core = 0; core < NUM_SEGS; core++) begin
+        if (active_mask[core][seg]) begin
+          seg_active[seg]    = 1'b1;
+          seg_bank[seg]      = active_bank[core];
+          seg_port_free[seg] = core_port_free[core];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_uop_r  <= '0;
+      ring_ctl_r <= '0;
+    end else begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        seg_uop_r[seg]  <= '0;
+        ring_ctl_r[seg] <= '0;
+        for (int core = 0; core < NUM_SEGS; core++) begin
+          if (active_mask[core][seg]) begin
+            seg_uop_r[seg]  <= core_uop[core];
+            ring_ctl_r[seg] <= core_ring_ctl[core];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_seg_uop  = seg_uop_r;
+  assign o_ring_ctl = ring_ctl_r;
+
+  // bank zeroize at retirement and after reset
+  wdw_seq_xfer u_xfer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fwd_valid     (i_fwd_xfer_valid),
+      .o_fwd_ready     (o_fwd_xfer_ready),
+      .i_fwd           (i_fwd_xfer),
+      .i_keys_valid    (i_keys_xfer_valid),
+      .o_keys_ready    (o_keys_xfer_ready),
+      .i_keys          (i_keys_xfer),
+      .i_rev_valid     (i_rev_xfer_valid),
+      .o_rev_ready     (o_rev_xfer_ready),
+      .i_rev           (i_rev_xfer),
+      .i_zero_start    (i_ctx_retire),
+      .i_zero_mask     (seg_mask),
+      .i_active        (seg_active),
+      .i_active_bank   (seg_bank),
+      .i_port_free     (seg_port_free),
+      .o_seg_xfer_valid(o_seg_xfer_valid),
+      .o_seg_xfer      (o_seg_xfer),
+      .o_zero_pending  (zero_pending),
+      .o_scrubbing     (scrubbing)
+  );
+
+  // a slot is free once its bank is clean on every segment it held
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_mask_r <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (i_ctx_retire[slot]) zero_mask_r[slot] <= seg_mask[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      o_ctx_free[slot] = !resident[slot] && !scrubbing;
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        if ((zero_mask_r[slot][seg] || seg == slot / NUM_BANKS)
+            && zero_pending[seg][slot%NUM_BANKS])
+          o_ctx_free[slot] = 1'b0;
+      end
+    end
+  end
+
+  assign o_scrubbing = scrubbing;
+
+`ifndef SYNTHESIS
+  a_start_into_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_start_valid |-> o_ctx_free[i_job_start.slot])
+  else $error("wdw_seq: job started into a slot that is not free");
+
+  a_start_lead_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_start_valid |-> i_job_start.seg_mask[i_job_start.slot[SLOT_W-1:1]])
+  else $error("wdw_seq: job does not hold its lead segment");
+
+  a_one_engine_per_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {active_mask[3][0], active_mask[2][0], active_mask[1][0], active_mask[0][0]}
+  ) && $onehot0(
+      {active_mask[3][1], active_mask[2][1], active_mask[1][1], active_mask[0][1]}
+  ) && $onehot0(
+      {active_mask[3][2], active_mask[2][2], active_mask[1][2], active_mask[0][2]}
+  ) && $onehot0(
+      {active_mask[3][3], active_mask[2][3], active_mask[1][3], active_mask[0][3]}
+  ))
+  else $error("wdw_seq: two engines drive one segment");
+
+  a_class_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_start_valid |-> (WDW_HAS_4096 || i_job_start.cls != CLS_4096)
+      && (WDW_HAS_X25519 || i_job_start.op != OP_X25519))
+  else $error("wdw_seq: job of a class or operation left out of the build");
+
+  a_no_start_while_scrubbing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrubbing |-> !i_job_start_valid)
+  else $error("wdw_seq: job started during the scrub");
+`endif
+
+endmodule

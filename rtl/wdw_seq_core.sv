@@ -1,0 +1,248 @@
+module wdw_seq_core
+  import wdw_pkg::*;
+  import wdw_dp_pkg::*;
+  import wdw_prog_pkg::*;
+#(
+    parameter int unsigned SEGMENT        = 0,
+    parameter bit          WDW_HAS_4096   = 1'b1,
+    parameter bit          WDW_HAS_X25519 = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // scheduler, one entry per bank
+    input  logic    [NUM_BANKS-1:0]               i_start,
+    input  job_t                                  i_job,
+    input  logic    [NUM_BANKS-1:0]               i_run,
+    input  logic    [NUM_BANKS-1:0]               i_stop,
+    input  logic    [NUM_BANKS-1:0]               i_retire,
+    output logic    [NUM_BANKS-1:0]               o_resident,
+    output logic    [NUM_BANKS-1:0]               o_done,
+    output status_e [NUM_BANKS-1:0]               o_status,
+    output logic    [NUM_BANKS-1:0]               o_drained,
+    output logic    [NUM_BANKS-1:0]               o_ready,
+    output logic    [NUM_BANKS-1:0]               o_last,
+    output logic    [NUM_BANKS-1:0][NUM_SEGS-1:0] o_seg_mask,
+
+    // request ports
+    output logic     [NUM_BANKS-1:0] o_ld_valid,
+    output ld_req_t  [NUM_BANKS-1:0] o_ld,
+    input  logic     [NUM_BANKS-1:0] i_ld_grant,
+    output logic     [NUM_BANKS-1:0] o_rev_valid,
+    output rev_req_t [NUM_BANKS-1:0] o_rev,
+    input  logic     [NUM_BANKS-1:0] i_rev_grant,
+    output logic     [NUM_BANKS-1:0] o_key_valid,
+    output key_req_t [NUM_BANKS-1:0] o_key,
+    input  logic     [NUM_BANKS-1:0] i_key_grant,
+
+    // completions
+    input logic    [NUM_BANKS-1:0]             i_ld_done_valid,
+    input logic    [    VAR_W-1:0]             i_ld_done_dst,
+    input logic                                i_ld_done_fail,
+    input logic    [NUM_BANKS-1:0]             i_key_done_valid,
+    input logic    [NUM_BANKS-1:0]             i_rev_done_valid,
+    input logic                                i_rev_done_flag,
+    input status_e                             i_rev_done_status,
+    input logic    [NUM_BANKS-1:0]             i_bits_valid,
+    input logic    [NUM_BANKS-1:0][WORD_W-1:0] i_bits_data,
+    input logic    [NUM_BANKS-1:0]             i_bits_last,
+
+    // engine outputs for the segments of the active job
+    output dp_uop_t                    o_uop,
+    output dp_ringctl_t                o_ring_ctl,
+    output logic        [NUM_SEGS-1:0] o_active_mask,
+    output logic                       o_active_bank,
+    output logic                       o_bank_port_free
+);
+
+  typedef enum logic [1:0] {
+    ENG_IDLE  = 2'd0,
+    ENG_RUN   = 2'd1,
+    ENG_DRAIN = 2'd2,
+    ENG_ZERO  = 2'd3
+  } engine_state_e;
+
+  engine_state_e                           state_r;
+  logic                                    owner_r;
+  logic                                    mac_valid_r;
+  mac_op_t                                 mac_op_r;
+  logic                                    zero_temps_r;
+  logic                                    fetch_turn_r;
+
+  logic          [NUM_BANKS-1:0]           wants_run;
+  logic          [NUM_BANKS-1:0]           owner_run;
+  logic          [NUM_BANKS-1:0]           engine_quiet;
+  logic          [NUM_BANKS-1:0]           mac_valid;
+  mac_op_t       [NUM_BANKS-1:0]           mac_op;
+  logic          [NUM_BANKS-1:0]           fetch_req;
+  logic          [NUM_BANKS-1:0][PC_W-1:0] fetch_pc;
+  logic          [NUM_BANKS-1:0]           fetch_grant;
+  cls_e          [NUM_BANKS-1:0]           cls;
+  instr_t                                  fetch_word;
+  logic                                    fetch_sel;
+  logic                                    mac_take;
+  logic                                    mme_ready;
+  logic                                    mme_idle;
+  logic                                    zero_done;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ctx
+    wdw_seq_ctx #(
+        .SLOT          (SLOT_W'(SEGMENT * NUM_BANKS + bank)),
+        .WDW_HAS_4096  (WDW_HAS_4096),
+        .WDW_HAS_X25519(WDW_HAS_X25519)
+    ) u_ctx (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_start          (i_start[bank]),
+        .i_job            (i_job),
+        .i_run            (i_run[bank]),
+        .i_stop           (i_stop[bank]),
+        .i_retire         (i_retire[bank]),
+        .o_resident       (o_resident[bank]),
+        .o_done           (o_done[bank]),
+        .o_status         (o_status[bank]),
+        .o_ready          (o_ready[bank]),
+        .o_last           (o_last[bank]),
+        .o_wants_run      (wants_run[bank]),
+        .o_seg_mask       (o_seg_mask[bank]),
+        .o_cls            (cls[bank]),
+        .o_fetch_req      (fetch_req[bank]),
+        .o_fetch_pc       (fetch_pc[bank]),
+        .i_fetch_grant    (fetch_grant[bank]),
+        .i_fetch_word     (fetch_word),
+        .i_owner_run      (owner_run[bank]),
+        .i_engine_quiet   (engine_quiet[bank]),
+        .i_drained        (o_drained[bank]),
+        .i_mac_take       (mac_take),
+        .o_mac_valid      (mac_valid[bank]),
+        .o_mac_op         (mac_op[bank]),
+        .o_ld_valid       (o_ld_valid[bank]),
+        .o_ld             (o_ld[bank]),
+        .i_ld_grant       (i_ld_grant[bank]),
+        .o_rev_valid      (o_rev_valid[bank]),
+        .o_rev            (o_rev[bank]),
+        .i_rev_grant      (i_rev_grant[bank]),
+        .o_key_valid      (o_key_valid[bank]),
+        .o_key            (o_key[bank]),
+        .i_key_grant      (i_key_grant[bank]),
+        .i_ld_done_valid  (i_ld_done_valid[bank]),
+        .i_ld_done_dst    (i_ld_done_dst),
+        .i_ld_done_fail   (i_ld_done_fail),
+        .i_key_done_valid (i_key_done_valid[bank]),
+        .i_rev_done_valid (i_rev_done_valid[bank]),
+        .i_rev_done_flag  (i_rev_done_flag),
+        .i_rev_done_status(i_rev_done_status),
+        .i_bits_valid     (i_bits_valid[bank]),
+        .i_bits_data      (i_bits_data[bank]),
+        .i_bits_last      (i_bits_last[bank])
+    );
+
+    assign owner_run[bank] = (state_r == ENG_RUN) && (owner_r == bank[0]);
+    assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
+    assign engine_quiet[bank] = o_drained[bank] || (!mac_valid_r && mme_idle);
+  end
+
+  // instruction fetch, the running context first
+  always_comb begin
+    if (fetch_req[0] && fetch_req[1]) begin
+      if (state_r == ENG_RUN) fetch_sel = owner_r;
+      else fetch_sel = fetch_turn_r;
+    end else begin
+      fetch_sel = fetch_req[1];
+    end
+  end
+
+  assign fetch_word = fetch(fetch_pc[fetch_sel]);
+  assign fetch_grant = fetch_req & (fetch_sel ? 2'b10 : 2'b01);
+
+  // macro-instruction register
+  assign mac_take = (state_r == ENG_RUN) && (!mac_valid_r || mme_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_valid_r <= 1'b0;
+      mac_op_r    <= '0;
+    end else if (mac_take && mac_valid[owner_r]) begin
+      mac_valid_r <= 1'b1;
+      mac_op_r    <= mac_op[owner_r];
+    end else if (mme_ready) begin
+      mac_valid_r <= 1'b0;
+    end
+  end
+
+  // engine ownership and drain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ENG_IDLE;
+      owner_r      <= 1'b0;
+      zero_temps_r <= 1'b0;
+      fetch_turn_r <= 1'b0;
+    end else begin
+      zero_temps_r <= 1'b0;
+      fetch_turn_r <= !fetch_turn_r;
+      case (state_r)
+        ENG_IDLE: begin
+          if (wants_run[0]) begin
+            state_r <= ENG_RUN;
+            owner_r <= 1'b0;
+          end else if (wants_run[1]) begin
+            state_r <= ENG_RUN;
+            owner_r <= 1'b1;
+          end
+        end
+        ENG_RUN: if (!wants_run[owner_r]) state_r <= ENG_DRAIN;
+        ENG_DRAIN: begin
+          if (!mac_valid_r && mme_idle) begin
+            state_r      <= ENG_ZERO;
+            zero_temps_r <= 1'b1;
+          end
+        end
+        default: if (zero_done) state_r <= ENG_IDLE;
+      endcase
+    end
+  end
+
+  wdw_mme #(
+      .SEGMENT(SEGMENT)
+  ) u_mme (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_op_valid      (mac_valid_r),
+      .o_op_ready      (mme_ready),
+      .i_op            (mac_op_r),
+      .i_cls           (cls[owner_r]),
+      .i_bank          (owner_r),
+      .o_uop           (o_uop),
+      .o_ring_ctl      (o_ring_ctl),
+      .o_idle          (mme_idle),
+      .o_bank_port_free(o_bank_port_free),
+      .i_zero_temps    (zero_temps_r),
+      .o_zero_done     (zero_done)
+  );
+
+  assign o_active_mask = (state_r == ENG_IDLE) ? '0 : o_seg_mask[owner_r];
+  assign o_active_bank = owner_r;
+
+`ifndef SYNTHESIS
+  a_one_run_per_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_run[0] && i_run[1]))
+  else $error("wdw_seq_core: both banks of segment %0d told to run", SEGMENT);
+
+  a_zero_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_temps_r |-> mme_idle)
+  else $error("wdw_seq_core: lane temporaries zeroized with work in flight");
+
+  a_mac_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mac_valid_r && !mme_ready |=> mac_valid_r && $stable(
+      mac_op_r
+  ))
+  else $error("wdw_seq_core: macro-instruction changed before it was taken");
+
+  a_lead_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ENG_IDLE |-> o_seg_mask[owner_r][SEGMENT])
+  else $error("wdw_seq_core: active job does not hold its own segment");
+`endif
+
+endmodule

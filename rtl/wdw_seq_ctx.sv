@@ -1,0 +1,596 @@
+module wdw_seq_ctx
+  import wdw_pkg::*;
+  import wdw_prog_pkg::*;
+#(
+    parameter logic [SLOT_W-1:0] SLOT           = '0,
+    parameter bit                WDW_HAS_4096   = 1'b1,
+    parameter bit                WDW_HAS_X25519 = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // scheduler
+    input  logic    i_start,
+    input  job_t    i_job,
+    input  logic    i_run,
+    input  logic    i_stop,
+    input  logic    i_retire,
+    output logic    o_resident,
+    output logic    o_done,
+    output status_e o_status,
+    output logic    o_ready,
+    output logic    o_last,
+    output logic    o_wants_run,
+    output logic [NUM_SEGS-1:0] o_seg_mask,
+    output cls_e    o_cls,
+
+    // instruction fetch
+    output logic              o_fetch_req,
+    output logic   [PC_W-1:0] o_fetch_pc,
+    input  logic              i_fetch_grant,
+    input  instr_t            i_fetch_word,
+
+    // engine, through the core
+    input  logic    i_owner_run,
+    input  logic    i_engine_quiet,
+    input  logic    i_drained,
+    input  logic    i_mac_take,
+    output logic    o_mac_valid,
+    output mac_op_t o_mac_op,
+
+    // request ports
+    output logic     o_ld_valid,
+    output ld_req_t  o_ld,
+    input  logic     i_ld_grant,
+    output logic     o_rev_valid,
+    output rev_req_t o_rev,
+    input  logic     i_rev_grant,
+    output logic     o_key_valid,
+    output key_req_t o_key,
+    input  logic     i_key_grant,
+
+    // completions
+    input logic                i_ld_done_valid,
+    input logic    [VAR_W-1:0] i_ld_done_dst,
+    input logic                i_ld_done_fail,
+    input logic                i_key_done_valid,
+    input logic                i_rev_done_valid,
+    input logic                i_rev_done_flag,
+    input status_e             i_rev_done_status,
+
+    // bit stream
+    input logic              i_bits_valid,
+    input logic [WORD_W-1:0] i_bits_data,
+    input logic              i_bits_last
+);
+
+  localparam int unsigned NUM_VARS = 2 ** VAR_W;
+  localparam int unsigned OUTSTANDING_W = 3;
+  localparam int unsigned KEY_QUEUE = 4;
+  localparam int unsigned BIT_WORDS = 64;
+  localparam int unsigned BIT_ADDR_W = 6;
+  localparam int unsigned BIT_POS_W = 12;
+
+  // job; the slot is fixed by the instance, and queue, tenant and sys belong to the scheduler
+  logic                        resident_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t                        job_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        done_r;
+  status_e                     status_r;
+  logic                        ended_r;
+  status_e                     end_status_r;
+  logic                        failed_r;
+  status_e                     fail_status_r;
+  logic                        last_r;
+
+  // program state
+  logic    [         PC_W-1:0] pc_r;
+  instr_t                      ir_r;
+  logic                        ir_valid_r;
+  logic    [ LOOP_DEPTH_W-1:0] loop_sp_r;
+  logic    [         PC_W-1:0] loop_start_r    [LOOP_DEPTH];
+  logic    [      COUNT_W-1:0] loop_count_r    [LOOP_DEPTH];
+  logic    [ CALL_DEPTH_W-1:0] call_sp_r;
+  logic    [         PC_W-1:0] call_return_r   [CALL_DEPTH];
+
+  // bit register
+  logic    [              4:0] bitreg_r;
+  logic                        prev_bit_r;
+  logic                        bit_public_r;
+  logic    [              2:0] bit_step_r;
+  logic    [      COUNT_W-1:0] const_pos_r;
+
+  // scoreboard
+  logic    [     NUM_VARS-1:0] pending_r;
+  logic    [OUTSTANDING_W-1:0] ld_count_r;
+  logic    [OUTSTANDING_W-1:0] rev_count_r;
+  logic    [OUTSTANDING_W-1:0] key_count_r;
+  logic    [        VAR_W-1:0] key_var_r       [ KEY_QUEUE];
+  logic    [    KEY_QUEUE-1:0] key_has_var_r;
+  logic    [              1:0] key_head_r;
+  logic    [              1:0] key_tail_r;
+  logic                        flag_r;
+
+  // bit buffer
+  logic    [     BIT_ADDR_W:0] wr_words_r;
+  logic    [     BIT_ADDR_W:0] ram_words_r;
+  logic                        half_r;
+  logic    [       WORD_W-1:0] hold_r;
+  logic    [      BIT_POS_W:0] rd_pos_r;
+  logic    [             63:0] cur_r;
+  logic                        cur_valid_r;
+  logic                        rd_pending_r;
+  logic                        ram_wr_en;
+  logic    [   BIT_ADDR_W-1:0] ram_wr_addr;
+  logic    [             63:0] ram_wr_data;
+  logic                        ram_rd_en;
+  logic    [             63:0] ram_rd_data;
+
+  // decode
+  logic                        loop_top;
+  logic                        call_top;
+  logic                        halted;
+  logic                        active;
+  logic                        parity;
+  logic    [        VAR_W-1:0] dst;
+  logic    [        VAR_W-1:0] src_a;
+  logic    [        VAR_W-1:0] src_b;
+  logic                        bit_value;
+  logic                        pred_skip;
+  logic                        mac_operands;
+  logic                        reads_bank;
+  logic                        bit_available;
+  logic                        operands_ready;
+  logic                        go;
+  logic    [         PC_W-1:0] pc_nxt;
+  logic    [      COUNT_W-1:0] count_value;
+  logic                        outstanding;
+  logic    [    GRANULE_W-1:0] key_handle;
+  logic    [       ADDR_W-1:0] field_offset;
+  logic                        bits_instr_done;
+  logic                        shift_bit;
+  logic                        new_bit;
+  logic                        cur_bit;
+  logic                        key_push;
+  logic                        key_pop;
+
+  assign halted = failed_r || (i_stop && !ended_r);
+  assign active = resident_r && !done_r && !ended_r && !halted;
+  assign outstanding = (ld_count_r != '0) || (rev_count_r != '0) || (key_count_r != '0);
+
+  // loop parity renames the two ladder point sets
+  assign loop_top = loop_sp_r[1];
+  assign call_top = call_sp_r[1];
+  assign parity = (loop_sp_r != '0) && loop_count_r[loop_top][0];
+
+  function automatic logic [VAR_W-1:0] rename(logic [VAR_W-1:0] index, logic enable);
+    if (enable && index[VAR_W-1:4] == 3'b001) return index ^ VAR_W'(8);
+    return index;
+  endfunction
+
+  assign dst   = rename(ir_r.dst, ir_r.pingpong && parity);
+  assign src_a = rename(ir_r.src_a, ir_r.pingpong && parity);
+  assign src_b = rename(ir_r.src_b, ir_r.pingpong && parity);
+
+  always_comb begin
+    case (ir_r.bitsel)
+      BS_CUR:  bit_value = bitreg_r[0];
+      BS_XOR:  bit_value = bitreg_r[0] ^ prev_bit_r;
+      BS_PREV: bit_value = prev_bit_r;
+      default: bit_value = 1'b0;
+    endcase
+  end
+
+  // a skipped predicated macro needs a public bit
+  assign pred_skip = ir_r.pred && bit_public_r && !bitreg_r[0];
+
+  always_comb begin
+    mac_operands = !pending_r[dst] && !pending_r[src_a] && !pending_r[src_b]
+        && !pending_r[VAR_N] && !pending_r[VAR_MMK];
+    if (ir_r.sub == MO_TSEL) mac_operands = (pending_r == '0);
+  end
+
+  always_comb begin
+    case (rev_op_e'(ir_r.sub))
+      RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_MOD_N, RV_GARNER: reads_bank = 1'b1;
+      default: reads_bank = 1'b0;
+    endcase
+  end
+
+  assign cur_bit = cur_r[6'd63-rd_pos_r[5:0]];
+  assign bit_available = cur_valid_r;
+
+  always_comb begin
+    case (ir_r.kind)
+      IK_MAC:  operands_ready = mac_operands || pred_skip;
+      IK_KEY:  operands_ready = (ir_r.sub[1:0] != KR_STORE) || !pending_r[src_a];
+      IK_REV:  operands_ready = !reads_bank || !pending_r[src_a];
+      IK_BITS: operands_ready = (ir_r.sub != BSRC_BUFFER) || bit_available;
+      IK_FAIL: operands_ready = (rev_count_r == '0);
+      default: operands_ready = 1'b1;
+    endcase
+  end
+
+  // loop counts come from the class and the descriptor only
+  always_comb begin
+    case (count_e'(ir_r.sub))
+      CNT_CLS_BITS: count_value = COUNT_W'(cls_bytes(job_r.cls) * 8);
+      CNT_CLS_B16:  count_value = COUNT_W'(cls_bytes(job_r.cls) / 2);
+      CNT_EXP_BITS: count_value = job_r.exp_bits[COUNT_W-1:0];
+      default:      count_value = ir_r.imm[COUNT_W-1:0];
+    endcase
+  end
+
+  always_comb begin
+    case (ir_r.key)
+      KS_SYS_P: begin
+        if (job_r.op == OP_X25519) key_handle = GRANULE_W'(95);
+        else if (job_r.cls == CLS_384) key_handle = GRANULE_W'(91);
+        else key_handle = GRANULE_W'(89);
+      end
+      KS_SYS_N: key_handle = (job_r.cls == CLS_384) ? GRANULE_W'(93) : GRANULE_W'(90);
+      default:  key_handle = job_r.key_handle;
+    endcase
+  end
+
+  assign field_offset = ADDR_W'(ir_r.field) * ADDR_W'(cls_bytes(job_r.cls));
+
+  // macro-instruction
+  always_comb begin
+    o_mac_op = '0;
+    o_mac_op.op = mac_opcode_e'(ir_r.sub);
+    o_mac_op.dst = dst;
+    o_mac_op.src_a = src_a;
+    o_mac_op.src_b = src_b;
+    o_mac_op.imm = ir_r.imm_window ? {11'd0, bitreg_r} : ir_r.imm;
+    o_mac_op.bit_value = bit_value;
+  end
+
+  assign o_mac_valid = active && ir_valid_r && ir_r.kind == IK_MAC && i_owner_run && mac_operands
+      && !pred_skip;
+
+  // loads
+  always_comb begin
+    o_ld = '0;
+    o_ld.slot = SLOT;
+    o_ld.gen = job_r.gen;
+    o_ld.cls = job_r.cls;
+    o_ld.seg_mask = job_r.seg_mask;
+    o_ld.dst = dst;
+    o_ld.src = ld_src_e'(ir_r.sub[1:0]);
+    o_ld.little_endian = (job_r.op == OP_X25519);
+    o_ld.addr = job_r.in_addr + field_offset;
+    o_ld.nbytes = (ir_r.sub[1:0] == LS_REV) ? '0 : DMA_LEN_W'(cls_bytes(job_r.cls));
+    o_ld.rid = job_r.rid;
+    o_ld.check = ir_r.check;
+    o_ld.check_key = key_handle;
+    o_ld.check_comp = ir_r.comp;
+    o_ld.to_bits = ir_r.to_bits;
+  end
+
+  assign o_ld_valid = active && ir_valid_r && ir_r.kind == IK_LD && i_engine_quiet
+      && (ld_count_r != '1);
+
+  // reverse converter
+  always_comb begin
+    o_rev = '0;
+    o_rev.op = rev_op_e'(ir_r.sub);
+    o_rev.slot = SLOT;
+    o_rev.gen = job_r.gen;
+    o_rev.cls = job_r.cls;
+    o_rev.seg_mask = job_r.seg_mask;
+    o_rev.src = src_a;
+    o_rev.addr = job_r.out_addr + field_offset;
+    o_rev.rid = job_r.rid;
+    o_rev.little_endian = (job_r.op == OP_X25519);
+    o_rev.key = key_handle;
+    o_rev.comp = ir_r.comp;
+  end
+
+  assign o_rev_valid = active && ir_valid_r && ir_r.kind == IK_REV && operands_ready
+      && (i_engine_quiet || !reads_bank) && (rev_count_r != '1);
+
+  // key store
+  always_comb begin
+    o_key = '0;
+    o_key.op = key_req_op_e'(ir_r.sub[1:0]);
+    o_key.slot = SLOT;
+    o_key.gen = job_r.gen;
+    o_key.cls = job_r.cls;
+    o_key.seg_mask = job_r.seg_mask;
+    o_key.handle = key_handle;
+    o_key.vec = key_vec_e'(ir_r.imm[2:0]);
+    o_key.comp = ir_r.comp;
+    o_key.var_index = (ir_r.sub[1:0] == KR_STORE) ? src_a : dst;
+  end
+
+  assign o_key_valid = active && ir_valid_r && ir_r.kind == IK_KEY && operands_ready
+      && (i_engine_quiet || ir_r.sub[1:0] == KR_BITS) && (key_count_r != 3'(KEY_QUEUE));
+
+  // one bit per cycle from the buffer or the constant table
+  assign shift_bit = active && ir_valid_r && ir_r.kind == IK_BITS
+      && (ir_r.sub == BSRC_CONST || (ir_r.sub == BSRC_BUFFER && bit_available));
+  assign new_bit = (ir_r.sub == BSRC_CONST) ? const_exp_bit(
+      job_r.cls, const_exp_e'(ir_r.imm[4:3]), const_pos_r[8:0]
+  ) : cur_bit;
+  assign bits_instr_done = (ir_r.sub == BSRC_RESET) || (bit_step_r + 3'd1 >= ir_r.imm[2:0]);
+
+  always_comb begin
+    go = 1'b0;
+    if (active && ir_valid_r) begin
+      case (ir_r.kind)
+        IK_MAC:  go = pred_skip || (o_mac_valid && i_mac_take);
+        IK_LD:   go = i_ld_grant;
+        IK_REV:  go = i_rev_grant;
+        IK_KEY:  go = i_key_grant;
+        IK_BITS: go = (ir_r.sub == BSRC_RESET) || (shift_bit && bits_instr_done);
+        IK_LOOP: go = (loop_sp_r != LOOP_DEPTH_W'(LOOP_DEPTH));
+        IK_CALL: go = (call_sp_r != CALL_DEPTH_W'(CALL_DEPTH));
+        IK_FAIL: go = operands_ready;
+        default: go = 1'b1;
+      endcase
+    end
+  end
+
+  always_comb begin
+    pc_nxt = pc_r + 1'b1;
+    case (ir_r.kind)
+      IK_NEXT: begin
+        if (loop_count_r[loop_top] != COUNT_W'(1)) pc_nxt = loop_start_r[loop_top];
+      end
+      IK_CALL: pc_nxt = ir_r.imm[PC_W-1:0];
+      IK_RET:  pc_nxt = call_return_r[call_top];
+      IK_JUMP: begin
+        if (ir_r.sub == JC_ALWAYS) pc_nxt = ir_r.imm[PC_W-1:0];
+        else if (ir_r.sub == JC_KEY_IN_BUFFER && job_r.flags[FLAG_KEY_IN_BUFFER])
+          pc_nxt = ir_r.imm[PC_W-1:0];
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_fetch_req = active && !ir_valid_r;
+  assign o_fetch_pc  = pc_r;
+
+  // job and program
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_retire) begin
+      resident_r    <= 1'b0;
+      job_r         <= '0;
+      done_r        <= 1'b0;
+      status_r      <= ST_OK;
+      ended_r       <= 1'b0;
+      end_status_r  <= ST_OK;
+      failed_r      <= 1'b0;
+      fail_status_r <= ST_OK;
+      last_r        <= 1'b0;
+      pc_r          <= '0;
+      ir_r          <= NOP;
+      ir_valid_r    <= 1'b0;
+      loop_sp_r     <= '0;
+      call_sp_r     <= '0;
+      bitreg_r      <= '0;
+      prev_bit_r    <= 1'b0;
+      bit_public_r  <= 1'b0;
+      bit_step_r    <= '0;
+      const_pos_r   <= '0;
+      flag_r        <= 1'b0;
+      for (int level = 0; level < LOOP_DEPTH; level++) begin
+        loop_start_r[level] <= '0;
+        loop_count_r[level] <= '0;
+      end
+      for (int level = 0; level < CALL_DEPTH; level++) call_return_r[level] <= '0;
+    end else if (i_start) begin
+      resident_r   <= 1'b1;
+      job_r        <= i_job;
+      done_r       <= 1'b0;
+      ended_r      <= 1'b0;
+      failed_r     <= 1'b0;
+      last_r       <= 1'b0;
+      pc_r         <= entry_pc(i_job.op, i_job.cls, WDW_HAS_4096, WDW_HAS_X25519);
+      ir_valid_r   <= 1'b0;
+      loop_sp_r    <= '0;
+      call_sp_r    <= '0;
+      bitreg_r     <= '0;
+      prev_bit_r   <= 1'b0;
+      bit_public_r <= 1'b0;
+      bit_step_r   <= '0;
+      const_pos_r  <= '0;
+      flag_r       <= 1'b0;
+    end else begin
+      if (i_fetch_grant) begin
+        ir_r       <= i_fetch_word;
+        ir_valid_r <= 1'b1;
+      end
+
+      if (go) begin
+        ir_valid_r <= 1'b0;
+        pc_r       <= pc_nxt;
+        case (ir_r.kind)
+          IK_MAC:  if (ir_r.last && !pred_skip) last_r <= 1'b1;
+          IK_LOOP: begin
+            loop_start_r[loop_sp_r[0]] <= pc_r + 1'b1;
+            loop_count_r[loop_sp_r[0]] <= count_value;
+            loop_sp_r                  <= loop_sp_r + 1'b1;
+          end
+          IK_NEXT: begin
+            if (loop_count_r[loop_top] == COUNT_W'(1)) loop_sp_r <= loop_sp_r - 1'b1;
+            else loop_count_r[loop_top] <= loop_count_r[loop_top] - 1'b1;
+          end
+          IK_CALL: begin
+            call_return_r[call_sp_r[0]] <= pc_r + 1'b1;
+            call_sp_r                   <= call_sp_r + 1'b1;
+          end
+          IK_RET:  call_sp_r <= call_sp_r - 1'b1;
+          IK_FAIL: begin
+            if (flag_r == ir_r.sub[0] && !failed_r) begin
+              failed_r      <= 1'b1;
+              fail_status_r <= status_e'(ir_r.imm[7:0]);
+            end
+          end
+          IK_END: begin
+            ended_r      <= 1'b1;
+            end_status_r <= status_e'(ir_r.imm[7:0]);
+          end
+          IK_BITS: if (ir_r.sub == BSRC_RESET) const_pos_r <= '0;
+          default: ;
+        endcase
+      end
+
+      // bit fetch, one bit per cycle
+      if (shift_bit) begin
+        bitreg_r     <= {bitreg_r[3:0], new_bit};
+        bit_public_r <= (ir_r.sub == BSRC_CONST);
+        if (bit_step_r == '0) prev_bit_r <= bitreg_r[0];
+        bit_step_r <= bits_instr_done ? '0 : bit_step_r + 1'b1;
+        if (ir_r.sub == BSRC_CONST) const_pos_r <= const_pos_r + 1'b1;
+      end
+
+      // failures found outside the program
+      if (i_ld_done_valid && i_ld_done_fail && !failed_r) begin
+        failed_r      <= 1'b1;
+        fail_status_r <= ST_RANGE;
+      end else if (i_rev_done_valid && i_rev_done_status != ST_OK && !failed_r) begin
+        failed_r      <= 1'b1;
+        fail_status_r <= i_rev_done_status;
+      end
+      if (i_rev_done_valid) flag_r <= i_rev_done_flag;
+
+      if (resident_r && !done_r && (ended_r || halted) && !outstanding && i_drained) begin
+        done_r <= 1'b1;
+        if (failed_r) status_r <= fail_status_r;
+        else if (ended_r) status_r <= end_status_r;
+        else status_r <= ST_ABORTED;
+      end
+      if (halted) last_r <= 1'b1;
+    end
+  end
+
+  // scoreboard
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_retire || i_start) begin
+      pending_r     <= '0;
+      ld_count_r    <= '0;
+      rev_count_r   <= '0;
+      key_count_r   <= '0;
+      key_has_var_r <= '0;
+      key_head_r    <= '0;
+      key_tail_r    <= '0;
+      for (int entry = 0; entry < KEY_QUEUE; entry++) key_var_r[entry] <= '0;
+    end else begin
+      if (i_ld_done_valid) pending_r[i_ld_done_dst] <= 1'b0;
+      if (key_pop && key_has_var_r[key_head_r]) pending_r[key_var_r[key_head_r]] <= 1'b0;
+      if (i_ld_grant && !ir_r.to_bits) pending_r[dst] <= 1'b1;
+      if (key_push && ir_r.sub[1:0] == KR_LOAD) pending_r[dst] <= 1'b1;
+
+      ld_count_r  <= ld_count_r + OUTSTANDING_W'(i_ld_grant) - OUTSTANDING_W'(i_ld_done_valid);
+      rev_count_r <= rev_count_r + OUTSTANDING_W'(i_rev_grant) - OUTSTANDING_W'(i_rev_done_valid);
+      key_count_r <= key_count_r + OUTSTANDING_W'(key_push) - OUTSTANDING_W'(key_pop);
+
+      if (key_push) begin
+        key_var_r[key_tail_r]     <= dst;
+        key_has_var_r[key_tail_r] <= (ir_r.sub[1:0] == KR_LOAD);
+        key_tail_r                <= key_tail_r + 1'b1;
+      end
+      if (key_pop) key_head_r <= key_head_r + 1'b1;
+    end
+  end
+
+  assign key_push = i_key_grant;
+  assign key_pop  = i_key_done_valid;
+
+  // bit buffer, two words per entry, most significant word first
+  always_comb begin
+    ram_wr_en   = i_bits_valid && (half_r || i_bits_last);
+    ram_wr_addr = wr_words_r[BIT_ADDR_W:1];
+    ram_wr_data = half_r ? {hold_r, i_bits_data} : {i_bits_data, {WORD_W{1'b0}}};
+  end
+
+  assign ram_rd_en = active && !cur_valid_r && !rd_pending_r
+      && (rd_pos_r[BIT_POS_W:6] < ram_words_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_retire || i_start) begin
+      wr_words_r   <= '0;
+      ram_words_r  <= '0;
+      half_r       <= 1'b0;
+      hold_r       <= '0;
+      rd_pos_r     <= '0;
+      cur_r        <= '0;
+      cur_valid_r  <= 1'b0;
+      rd_pending_r <= 1'b0;
+    end else begin
+      if (i_bits_valid) begin
+        wr_words_r <= wr_words_r + 1'b1;
+        half_r     <= !half_r && !i_bits_last;
+        if (!half_r) hold_r <= i_bits_data;
+      end
+      if (ram_wr_en) ram_words_r <= ram_words_r + 1'b1;
+
+      rd_pending_r <= ram_rd_en;
+      if (rd_pending_r) begin
+        cur_r       <= ram_rd_data;
+        cur_valid_r <= 1'b1;
+      end
+      if (shift_bit && ir_r.sub == BSRC_BUFFER) begin
+        rd_pos_r <= rd_pos_r + 1'b1;
+        if (rd_pos_r[5:0] == 6'd63) cur_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  wdw_ram_1r1w #(
+      .DEPTH(BIT_WORDS),
+      .WIDTH(64)
+  ) u_bits (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(rd_pos_r[BIT_ADDR_W+5:6]),
+      .o_rd_data(ram_rd_data)
+  );
+
+  assign o_resident = resident_r;
+  assign o_done = done_r;
+  assign o_status = status_r;
+  assign o_ready = active && (!ir_valid_r || operands_ready);
+  assign o_last = last_r;
+  assign o_wants_run = active && i_run;
+  assign o_seg_mask = job_r.seg_mask;
+  assign o_cls = job_r.cls;
+
+`ifndef SYNTHESIS
+  a_start_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !resident_r)
+  else $error("wdw_seq_ctx: job started into a resident context");
+
+  a_retire_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> done_r)
+  else $error("wdw_seq_ctx: retire before done");
+
+  a_secret_predicate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active && ir_valid_r && ir_r.kind == IK_MAC && ir_r.pred |-> bit_public_r)
+  else $error("wdw_seq_ctx: predicated macro-instruction on a secret bit");
+
+  a_bit_buffer_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bits_valid |-> wr_words_r != (BIT_ADDR_W + 1)'(2 * BIT_WORDS))
+  else $error("wdw_seq_ctx: bit buffer overflow");
+
+  a_done_event_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ld_done_valid |-> ld_count_r != '0) and (i_rev_done_valid |-> rev_count_r != '0)
+      and (i_key_done_valid |-> key_count_r != '0))
+  else $error("wdw_seq_ctx: completion without a request");
+
+  a_loop_stack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && (ir_r.kind == IK_NEXT) |-> loop_sp_r != '0)
+  else $error("wdw_seq_ctx: loop end without a loop");
+`endif
+
+endmodule
