@@ -1,1 +1,3 @@
+../wdw_sched_pkg.sv
+../wdw_sched_drr.sv
 ../wdw_sched.sv

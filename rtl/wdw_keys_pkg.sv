@@ -1,0 +1,210 @@
+package wdw_keys_pkg;
+
+  import wdw_pkg::*;
+
+  localparam int unsigned GRANULE_SHIFT = 7;
+  localparam int unsigned KEY_OFFSET_W = 12;
+  localparam int unsigned GRAN_COUNT_W = 5;
+  localparam int unsigned USE_W = 4;
+  localparam int unsigned KRD_DEPTH = 8;
+  localparam int unsigned STORE_CREDITS = 4;
+  localparam int unsigned CRT_VECTORS = 7;
+
+  // lifecycle of a key
+  typedef enum logic [1:0] {
+    KS_IDLE = 2'd0,
+    KS_PEND = 2'd1,
+    KS_BUSY = 2'd2
+  } key_state_e;
+
+  // system keys
+  localparam logic [GRANULE_W-1:0] SYS_P256_P = 7'd89;
+  localparam logic [GRANULE_W-1:0] SYS_P256_N = 7'd90;
+  localparam logic [GRANULE_W-1:0] SYS_P384_P = 7'd91;
+  localparam logic [GRANULE_W-1:0] SYS_P384_N = 7'd93;
+  localparam logic [GRANULE_W-1:0] SYS_25519 = 7'd95;
+
+  function automatic cls_e half_cls(cls_e cls);
+    case (cls)
+      CLS_2048: return CLS_1024;
+      CLS_3072: return CLS_1536;
+      CLS_4096: return CLS_2048;
+      default:  return CLS_NONE;
+    endcase
+  endfunction
+
+  function automatic int unsigned cls_words(cls_e cls);
+    return cls_bytes(cls) / 4;
+  endfunction
+
+  function automatic int unsigned key_granules(key_type_e key_type, cls_e cls);
+    case (key_type)
+      KT_MOD, KT_RSA_PUB:
+      case (cls)
+        CLS_256:  return 1;
+        CLS_384:  return 2;
+        CLS_1024: return 4;
+        CLS_1536: return 5;
+        CLS_2048: return 7;
+        CLS_3072: return 10;
+        CLS_4096: return 14;
+        default:  return 0;
+      endcase
+      KT_RSA_CRT:
+      case (cls)
+        CLS_2048: return 11;
+        CLS_3072: return 15;
+        CLS_4096: return 20;
+        default:  return 0;
+      endcase
+      KT_EC_PRIV, KT_X25519_PRIV: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // words of a binary component
+  function automatic int unsigned comp_words(key_type_e key_type, cls_e cls, key_comp_e comp);
+    case (key_type)
+      KT_MOD: return (comp == KC_N || comp == KC_E) ? cls_words(cls) : 0;
+      KT_RSA_PUB:
+      case (comp)
+        KC_N: return cls_words(cls);
+        KC_E: return 2;
+        default: return 0;
+      endcase
+      KT_RSA_CRT:
+      case (comp)
+        KC_N: return cls_words(cls);
+        KC_E: return 2;
+        KC_P, KC_Q, KC_DP, KC_DQ, KC_QINV: return cls_words(cls) / 2;
+        default: return 0;
+      endcase
+      KT_EC_PRIV: return (comp == KC_D) ? cls_words(cls) : 0;
+      KT_X25519_PRIV: return (comp == KC_D) ? 8 : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // word offset of a binary component inside the key
+  function automatic int unsigned comp_base(key_type_e key_type, cls_e cls, key_comp_e comp);
+    int unsigned words;
+    words = cls_words(cls);
+    case (key_type)
+      KT_MOD, KT_RSA_PUB: return (comp == KC_E) ? words : 0;
+      KT_RSA_CRT:
+      case (comp)
+        KC_N: return 0;
+        KC_E: return words;
+        KC_P: return words + 2;
+        KC_Q: return words + 2 + words / 2;
+        KC_DP: return words + 2 + words;
+        KC_DQ: return words + 2 + 3 * words / 2;
+        KC_QINV: return words + 2 + 2 * words;
+        default: return 0;
+      endcase
+      default: return 0;
+    endcase
+  endfunction
+
+  // residue vectors follow the binary components, two words per channel
+  function automatic int unsigned vec_base(key_type_e key_type, cls_e cls, logic half,
+                                           key_vec_e vec);
+    int unsigned words;
+    int unsigned index;
+    words = cls_words(cls);
+    if (key_type == KT_RSA_CRT) begin
+      index = (half ? CRT_VECTORS : 0) + int'(vec);
+      return words + 2 + 5 * words / 2 + index * 2 * cls_channels(half_cls(cls));
+    end
+    index = (vec == KV_CURVE_B) ? 4 : int'(vec);
+    return 2 * words + index * 2 * cls_channels(cls);
+  endfunction
+
+  // blob fields in stream order
+  function automatic int unsigned blob_fields(key_type_e key_type);
+    case (key_type)
+      KT_RSA_PUB: return 2;
+      KT_RSA_CRT: return 7;
+      KT_MOD, KT_EC_PRIV, KT_X25519_PRIV: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic key_comp_e field_comp(key_type_e key_type, logic [2:0] field);
+    if (key_type == KT_EC_PRIV || key_type == KT_X25519_PRIV) return KC_D;
+    case (field)
+      3'd0: return KC_N;
+      3'd1: return KC_E;
+      3'd2: return KC_P;
+      3'd3: return KC_Q;
+      3'd4: return KC_DP;
+      3'd5: return KC_DQ;
+      default: return KC_QINV;
+    endcase
+  endfunction
+
+  function automatic int unsigned blob_bytes(key_type_e key_type, cls_e cls);
+    case (key_type)
+      KT_MOD, KT_EC_PRIV: return cls_bytes(cls);
+      KT_RSA_PUB: return cls_bytes(cls) + 8;
+      KT_RSA_CRT: return 7 * cls_bytes(cls) / 2 + 8;
+      KT_X25519_PRIV: return 32;
+      default: return 0;
+    endcase
+  endfunction
+
+  // a modulus of the class has a set bit at or above word (lower bound - 1) / 32
+  function automatic int unsigned low_words(cls_e cls);
+    case (cls)
+      CLS_256:  return 4;
+      CLS_384:  return 8;
+      CLS_1024: return 12;
+      CLS_1536: return 32;
+      CLS_2048: return 48;
+      CLS_3072: return 64;
+      CLS_4096: return 96;
+      default:  return 0;
+    endcase
+  endfunction
+
+  // system constants: {granule, word offset, value}, least significant word first
+  localparam int unsigned SYS_WORDS = 69;
+
+  function automatic logic [GRANULE_W+KEY_OFFSET_W+WORD_W-1:0] sys_word(int unsigned index);
+    logic [255:0] p256_p;
+    logic [255:0] p256_n;
+    logic [255:0] p256_b;
+    logic [383:0] p384_p;
+    logic [383:0] p384_n;
+    logic [383:0] p384_b;
+    logic [255:0] c25519;
+    p256_p = 256'hffffffff_00000001_00000000_00000000_00000000_ffffffff_ffffffff_ffffffff;
+    p256_n = 256'hffffffff_00000000_ffffffff_ffffffff_bce6faad_a7179e84_f3b9cac2_fc632551;
+    p256_b = 256'h5ac635d8_aa3a93e7_b3ebbd55_769886bc_651d06b0_cc53b0f6_3bce3c3e_27d2604b;
+    p384_p = {
+      128'hffffffff_ffffffff_ffffffff_ffffffff,
+      128'hffffffff_ffffffff_ffffffff_fffffffe,
+      128'hffffffff_00000000_00000000_ffffffff
+    };
+    p384_n = {
+      128'hffffffff_ffffffff_ffffffff_ffffffff,
+      128'hffffffff_ffffffff_c7634d81_f4372ddf,
+      128'h581a0db2_48b0a77a_ecec196a_ccc52973
+    };
+    p384_b = {
+      128'hb3312fa7_e23ee7e4_988e056b_e3f82d19,
+      128'h181d9c6e_fe814112_0314088f_5013875a,
+      128'hc656398d_8a2ed19d_2a85c8ed_d3ec2aef
+    };
+    c25519 = {1'b0, {250{1'b1}}, 5'b01101};
+    if (index < 8) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_p[32*index+:32]};
+    if (index < 16) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_b[32*(index-8)+:32]};
+    if (index < 24) return {SYS_P256_N, KEY_OFFSET_W'(index - 16), p256_n[32*(index-16)+:32]};
+    if (index < 36) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_p[32*(index-24)+:32]};
+    if (index < 48) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_b[32*(index-36)+:32]};
+    if (index < 60) return {SYS_P384_N, KEY_OFFSET_W'(index - 48), p384_n[32*(index-48)+:32]};
+    if (index < 68) return {SYS_25519, KEY_OFFSET_W'(index - 60), c25519[32*(index-60)+:32]};
+    return {SYS_25519, KEY_OFFSET_W'(8), 32'd121665};
+  endfunction
+
+endpackage

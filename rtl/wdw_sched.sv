@@ -1,0 +1,1217 @@
+// the build options only shape the take checks in fetch
+/* verilator lint_off UNUSEDPARAM */
+module wdw_sched
+  import wdw_pkg::*;
+  import wdw_sched_pkg::*;
+#(
+    parameter bit WDW_HAS_4096   = 1'b1,
+    parameter bit WDW_HAS_X25519 = 1'b1
+) (
+    /* verilator lint_on UNUSEDPARAM */
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // the boot fields and global enable belong to fetch and fwd
+    /* verilator lint_off UNUSEDSIGNAL */
+    input global_cfg_t                  i_global_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input queue_cfg_t  [NUM_QUEUES-1:0] i_queue_cfg,
+    input logic        [NUM_QUEUES-1:0] i_queue_abort,
+    input logic                         i_engine_ready,
+
+    // fetch
+    input  logic       [NUM_QUEUES-1:0] i_head_valid,
+    input  head_info_t [NUM_QUEUES-1:0] i_head_info,
+    output logic                        o_admit_valid,
+    output logic       [   QUEUE_W-1:0] o_admit_queue,
+    input  logic                        i_desc_valid,
+    // fetch has checked the reserved and length fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t                       i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [          15:0] i_desc_index,
+    output logic                        o_cpl_valid,
+    input  logic                        i_cpl_ready,
+    output cpl_req_t                    o_cpl,
+
+    // key store
+    output logic                         o_key_chk_valid,
+    output key_chk_req_t                 o_key_chk,
+    input  logic                         i_key_chk_valid,
+    input  key_chk_e                     i_key_chk,
+    output logic                         o_key_use_valid,
+    output key_use_t                     o_key_use,
+    output logic                         o_key_cmd_valid,
+    input  logic                         i_key_cmd_ready,
+    output key_cmd_t                     o_key_cmd,
+    input  logic                         i_key_cmd_done_valid,
+    input  status_e                      i_key_cmd_done_status,
+    input  logic                         i_sys_req_valid,
+    output logic                         o_sys_req_ready,
+    input  logic         [GRANULE_W-1:0] i_sys_req_handle,
+    input  cls_e                         i_sys_req_cls,
+    output logic                         o_sys_done_valid,
+    output logic                         o_sys_done_ok,
+
+    // sequencers
+    output logic                      o_job_start_valid,
+    output job_t                      o_job_start,
+    output logic      [NUM_SLOTS-1:0] o_ctx_run,
+    output logic      [NUM_SLOTS-1:0] o_ctx_stop,
+    output logic      [NUM_SLOTS-1:0] o_ctx_retire,
+    input  logic      [NUM_SLOTS-1:0] i_ctx_done,
+    input  status_e   [NUM_SLOTS-1:0] i_ctx_status,
+    input  logic      [NUM_SLOTS-1:0] i_ctx_drained,
+    input  logic      [NUM_SLOTS-1:0] i_ctx_ready,
+    input  logic      [NUM_SLOTS-1:0] i_ctx_last,
+    input  logic      [NUM_SLOTS-1:0] i_ctx_free,
+    output ring_cfg_t                 o_ring_cfg,
+
+    // dma
+    output logic     [NUM_SLOTS-1:0][GEN_W-1:0] o_slot_gen,
+    input  logic     [NUM_SLOTS-1:0]            i_slot_busy,
+    input  logic                                i_dma_err_valid,
+    input  dma_err_t                            i_dma_err,
+    output logic                                o_flush_valid,
+    output logic     [   SLOT_W-1:0]            o_flush_slot
+);
+
+  typedef enum logic [2:0] {
+    ADM_IDLE,
+    ADM_CHECK,
+    ADM_DESC,
+    ADM_FAIL,
+    ADM_SETTLE
+  } adm_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_ADMIT,
+    KIND_PROBE,
+    KIND_UNMARK
+  } adm_kind_e;
+
+  typedef enum logic [2:0] {
+    BL_IDLE,
+    BL_DESC,
+    BL_CMD,
+    BL_END,
+    BL_CPL
+  } bl_state_e;
+
+  // slot records
+  slot_state_e                                    slot_state_r      [ NUM_SLOTS];
+  job_t                                           slot_job_r        [ NUM_SLOTS];
+  logic        [                 15:0]            slot_index_r      [ NUM_SLOTS];
+  logic        [                 63:0]            slot_cookie_r     [ NUM_SLOTS];
+  key_type_e                                      slot_key_type_r   [ NUM_SLOTS];
+  logic        [        NUM_SLOTS-1:0]            slot_uses_key_r;
+  logic        [        NUM_SLOTS-1:0]            slot_lock_r;
+  logic        [        NUM_SLOTS-1:0]            slot_setup_r;
+  logic        [        NUM_SLOTS-1:0]            slot_started_r;
+  logic        [        NUM_SLOTS-1:0]            slot_start_pend_r;
+  logic        [        NUM_SLOTS-1:0]            slot_stop_r;
+  logic        [        NUM_SLOTS-1:0]            slot_fixed_r;
+  status_e                                        slot_status_r     [ NUM_SLOTS];
+  logic        [        NUM_SLOTS-1:0]            slot_cmd_pend_r;
+  logic        [        NUM_SLOTS-1:0]            slot_end_ok_r;
+  logic        [        NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic        [                  1:0]            slot_wait_r       [ NUM_SLOTS];
+
+  // segment control
+  logic        [        NUM_SLOTS-1:0]            run_r;
+  logic        [        NUM_SLOTS-1:0]            drain_r;
+  logic        [        NUM_SLOTS-1:0]            claim_r;
+  logic        [                  1:0]            drain_count_r     [ NUM_SLOTS];
+  logic        [         CHARGE_W-1:0]            charge_r          [ NUM_SLOTS];
+  logic        [        NUM_SLOTS-1:0]            charge_pend_r;
+
+  // per-queue head flags
+  logic        [       NUM_QUEUES-1:0]            head_valid_r;
+  logic        [       NUM_QUEUES-1:0]            took_r;
+  logic        [       NUM_QUEUES-1:0]            held_r;
+  logic        [       NUM_QUEUES-1:0]            probed_r;
+  logic        [       NUM_QUEUES-1:0]            committed_r;
+  logic        [       NUM_QUEUES-1:0]            marked_r;
+  logic        [       NUM_QUEUES-1:0]            unmark_r;
+  logic        [        GRANULE_W-1:0]            mark_handle_r     [NUM_QUEUES];
+  logic        [          QUEUE_W-1:0]            probe_pointer_r;
+  logic        [          QUEUE_W-1:0]            unmark_pointer_r;
+
+  // admission
+  adm_state_e                                     adm_state_r;
+  adm_kind_e                                      adm_kind_r;
+  logic        [          QUEUE_W-1:0]            adm_queue_r;
+  logic                                           adm_first_r;
+  logic        [           SLOT_W-1:0]            adm_slot_r;
+  logic        [         NUM_SEGS-1:0]            adm_mask_r;
+  logic                                           adm_bankless_r;
+  logic                                           adm_fail_r;
+  status_e                                        adm_status_r;
+  logic        [                 63:0]            adm_cookie_r;
+  logic        [                 15:0]            adm_index_r;
+  logic        [                  1:0]            adm_settle_r;
+
+  // bankless jobs
+  bl_state_e                                      bl_state_r;
+  logic        [          QUEUE_W-1:0]            bl_queue_r;
+  op_e                                            bl_op_r;
+  key_type_e                                      bl_key_type_r;
+  cls_e                                           bl_cls_r;
+  logic        [        GRANULE_W-1:0]            bl_handle_r;
+  logic        [         TENANT_W-1:0]            bl_tenant_r;
+  logic        [            RID_W-1:0]            bl_rid_r;
+  logic        [           ADDR_W-1:0]            bl_addr_r;
+  logic        [                 15:0]            bl_index_r;
+  logic        [                 63:0]            bl_cookie_r;
+  status_e                                        bl_status_r;
+  logic                                           bl_abort_r;
+  logic                                           bl_cmd_pend_r;
+
+  // key command port
+  logic                                           kc_busy_r;
+  logic                                           kc_bankless_r;
+  logic        [           SLOT_W-1:0]            kc_slot_r;
+  logic                                           kc_valid_r;
+  key_cmd_t                                       kc_cmd_r;
+
+  // completion queue
+  cpl_req_t                                       cpl_mem_r         [ CPL_DEPTH];
+  logic        [$clog2(CPL_DEPTH)-1:0]            cpl_rd_r;
+  logic        [$clog2(CPL_DEPTH)-1:0]            cpl_wr_r;
+  logic        [  $clog2(CPL_DEPTH):0]            cpl_count_r;
+  logic                                           cpl_push;
+  cpl_req_t                                       cpl_push_data;
+  logic                                           cpl_space;
+
+  // slice timer
+  logic        [          SLICE_W-1:0]            slice_count_r;
+  logic                                           expiry_r;
+  logic                                           expiry_charge;
+  logic                                           swap_now;
+
+  // drr
+  logic        [       NUM_QUEUES-1:0]            positive;
+  logic                                           cand_valid;
+  logic        [          QUEUE_W-1:0]            cand_queue;
+  logic                                           cand_first;
+  logic        [           SLOT_W-1:0]            cand_slot;
+  logic        [         NUM_SEGS-1:0]            cand_mask;
+  logic        [        NUM_CELLS-1:0]            res_cells;
+  logic                                           refilling;
+  logic                                           charge_valid;
+  logic                                           charge_ready;
+  logic        [           SLOT_W-1:0]            charge_slot;
+
+  // head summaries
+  need_e       [       NUM_QUEUES-1:0]            need;
+  logic        [       NUM_QUEUES-1:0]            bankless;
+  logic        [       NUM_QUEUES-1:0]            waiting;
+  logic        [       NUM_QUEUES-1:0]            resident;
+  logic        [       NUM_QUEUES-1:0][      7:0] weight;
+  logic        [       NUM_QUEUES-1:0]            enable;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+    assign need[q] = head_need(i_head_info[q].op, i_head_info[q].cls, i_head_info[q].key_type);
+    assign bankless[q] = is_bankless(i_head_info[q].op, i_head_info[q].key_type);
+    assign waiting[q] = i_head_valid[q] && !held_r[q] && !took_r[q];
+    assign weight[q] = i_queue_cfg[q].weight;
+    assign enable[q] = i_queue_cfg[q].enable;
+  end
+
+  // bank cells
+  logic [NUM_CELLS-1:0] cell_busy;
+  logic [NUM_CELLS-1:0][QUEUE_W-1:0] cell_queue;
+  logic [NUM_SLOTS-1:0][NUM_CELLS-1:0] slot_cells;
+
+  always_comb begin
+    cell_busy  = '0;
+    cell_queue = '0;
+    resident   = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_cells[s] = mask_cells(slot_job_r[s].seg_mask, s[0]);
+      if (slot_state_r[s] != SLOT_FREE) begin
+        cell_busy |= slot_cells[s];
+        for (int c = 0; c < NUM_CELLS; c++) begin
+          if (slot_cells[s][c]) cell_queue[c] = slot_job_r[s].queue;
+        end
+        if (!slot_job_r[s].sys) resident[slot_job_r[s].queue] = 1'b1;
+      end
+    end
+  end
+
+  wdw_sched_drr u_drr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_weight       (weight),
+      .i_enable       (enable),
+      .i_quantum      (i_global_cfg.quantum[23:0]),
+      .i_waiting      (waiting),
+      .i_need         (need),
+      .i_resident     (resident),
+      .i_cell_free    (~cell_busy),
+      .i_cell_busy    (cell_busy),
+      .i_cell_queue   (cell_queue),
+      .i_charge_valid (charge_valid),
+      .o_charge_ready (charge_ready),
+      .i_charge_queue (slot_job_r[charge_slot].queue),
+      .i_charge_amount(charge_r[charge_slot]),
+      .i_hold         (adm_state_r != ADM_IDLE || expiry_r),
+      .i_admit_valid  (o_admit_valid && adm_kind_r == KIND_ADMIT),
+      .i_admit_queue  (o_admit_queue),
+      .i_admit_first  (adm_first_r),
+      .o_cand_valid   (cand_valid),
+      .o_cand_queue   (cand_queue),
+      .o_cand_first   (cand_first),
+      .o_cand_slot    (cand_slot),
+      .o_cand_mask    (cand_mask),
+      .o_res_cells    (res_cells),
+      .o_positive     (positive),
+      .o_refilling    (refilling)
+  );
+
+  // slice timer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slice_count_r <= DEFAULT_SLICE;
+      expiry_r      <= 1'b0;
+    end else begin
+      if (slice_count_r <= SLICE_W'(1)) begin
+        slice_count_r <= (i_global_cfg.slice < MIN_SLICE) ? MIN_SLICE : i_global_cfg.slice;
+      end else begin
+        slice_count_r <= slice_count_r - SLICE_W'(1);
+      end
+      if (slice_count_r <= SLICE_W'(1)) expiry_r <= 1'b1;
+      else if (swap_now) expiry_r <= 1'b0;
+    end
+  end
+
+  assign expiry_charge = (slice_count_r <= SLICE_W'(1));
+
+  // charges, one slot a cycle
+  always_comb begin
+    charge_valid = 1'b0;
+    charge_slot  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (charge_pend_r[s]) begin
+        charge_valid = 1'b1;
+        charge_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign swap_now = expiry_r && charge_pend_r == '0 && !expiry_charge && charge_ready;
+
+  // segment hand-over
+  logic [NUM_SLOTS-1:0] holding;
+  logic [NUM_SLOTS-1:0] live;
+  logic [NUM_SLOTS-1:0] standby;
+  logic [NUM_SLOTS-1:0] ready;
+  logic [NUM_SLOTS-1:0] eligible;
+  logic [NUM_SLOTS-1:0] run_nxt;
+  logic [NUM_SLOTS-1:0] drain_nxt;
+  logic [NUM_SLOTS-1:0] claim_nxt;
+  logic [NUM_SLOTS-1:0] leave;
+  logic [ NUM_SEGS-1:0] seg_active;
+  logic [ NUM_SEGS-1:0] seg_held;
+
+  always_comb begin
+    seg_active = '0;
+    seg_held   = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      holding[s] = run_r[s] || drain_r[s] || claim_r[s];
+      live[s] = slot_state_r[s] == SLOT_RUN && slot_started_r[s] && !i_ctx_done[s];
+      standby[s] = live[s] && !holding[s] && !slot_stop_r[s];
+      ready[s] = standby[s] && i_ctx_ready[s];
+      eligible[s] = ready[s] && (slot_job_r[s].sys || positive[slot_job_r[s].queue]);
+      if (run_r[s] || drain_r[s]) seg_active |= slot_job_r[s].seg_mask;
+      if (holding[s]) seg_held |= slot_job_r[s].seg_mask;
+    end
+  end
+
+  always_comb begin
+    logic [NUM_SEGS-1:0] taken;
+    logic [NUM_SEGS-1:0] lost;
+    logic [NUM_SEGS-1:0] others;
+    taken     = '0;
+    lost      = '0;
+    others    = '0;
+    run_nxt   = run_r;
+    drain_nxt = drain_r;
+    claim_nxt = claim_r;
+    leave     = '0;
+
+    // finished or stopped contexts give their segments back
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (run_r[s] && (i_ctx_done[s] || slot_state_r[s] != SLOT_RUN)) begin
+        run_nxt[s]   = 1'b0;
+        drain_nxt[s] = 1'b1;
+      end
+      if (drain_r[s] && drain_count_r[s] >= 2'(DRAIN_GUARD) && i_ctx_drained[s]) begin
+        drain_nxt[s] = 1'b0;
+        leave[s]     = 1'b1;
+      end
+      if (claim_r[s] && (i_ctx_done[s] || slot_stop_r[s])) claim_nxt[s] = 1'b0;
+    end
+
+    // claimed jobs start once every segment is drained
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      others = '0;
+      for (int o = 0; o < NUM_SLOTS; o++) begin
+        if (o != s && (run_r[o] || drain_r[o])) others |= slot_job_r[o].seg_mask;
+      end
+      if (claim_nxt[s] && (others & slot_job_r[s].seg_mask) == '0) begin
+        claim_nxt[s] = 1'b0;
+        run_nxt[s]   = 1'b1;
+      end
+    end
+
+    if (swap_now) begin
+      // eligible standby jobs take all of their segments
+      taken = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (claim_r[s]) taken |= slot_job_r[s].seg_mask;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (eligible[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
+          claim_nxt[s] = 1'b1;
+          taken |= slot_job_r[s].seg_mask;
+        end
+      end
+      lost = taken;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (run_r[s] && run_nxt[s] && !i_ctx_last[s] && (lost & slot_job_r[s].seg_mask) != '0) begin
+          run_nxt[s]   = 1'b0;
+          drain_nxt[s] = 1'b1;
+        end
+      end
+    end else begin
+      // idle segments start a ready job at once, an eligible one first
+      taken = seg_held;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (eligible[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
+          run_nxt[s] = 1'b1;
+          taken |= slot_job_r[s].seg_mask;
+        end
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (ready[s] && !run_nxt[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
+          run_nxt[s] = 1'b1;
+          taken |= slot_job_r[s].seg_mask;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r         <= '0;
+      drain_r       <= '0;
+      claim_r       <= '0;
+      drain_count_r <= '{default: '0};
+    end else begin
+      run_r   <= run_nxt;
+      drain_r <= drain_nxt;
+      claim_r <= claim_nxt;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!drain_r[s]) drain_count_r[s] <= '0;
+        else if (drain_count_r[s] != 2'd3) drain_count_r[s] <= drain_count_r[s] + 2'd1;
+      end
+    end
+  end
+
+  assign o_ctx_run  = run_r;
+  assign o_ctx_stop = slot_stop_r;
+
+  always_comb begin
+    o_ring_cfg = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (run_r[s] || drain_r[s]) begin
+        case (slot_job_r[s].seg_mask)
+          4'b0011: o_ring_cfg.join_low = 1'b1;
+          4'b1100: o_ring_cfg.join_high = 1'b1;
+          4'b1111: o_ring_cfg.join_all = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // lane-cycle accounts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_r      <= '{default: '0};
+      charge_pend_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic [CHARGE_W-1:0] base;
+        logic [CHARGE_W-1:0] lanes;
+        base  = (charge_valid && charge_ready && charge_slot == SLOT_W'(s)) ? '0 : charge_r[s];
+        lanes = CHARGE_W'(LANES_PER_SEG * $countones(slot_job_r[s].seg_mask));
+        if (holding[s] && base <= ~lanes) charge_r[s] <= base + lanes;
+        else if (!holding[s]) charge_r[s] <= base;
+        if (charge_valid && charge_ready && charge_slot == SLOT_W'(s)) charge_pend_r[s] <= 1'b0;
+        if (((expiry_charge && holding[s]) || leave[s]) && !slot_job_r[s].sys) begin
+          charge_pend_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // job starts, one a cycle
+  logic start_valid;
+  logic [SLOT_W-1:0] start_slot;
+
+  always_comb begin
+    start_valid = 1'b0;
+    start_slot  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_start_pend_r[s]) begin
+        start_valid = 1'b1;
+        start_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_job_start_valid <= 1'b0;
+      o_job_start       <= '0;
+    end else begin
+      o_job_start_valid <= start_valid;
+      o_job_start       <= slot_job_r[start_slot];
+    end
+  end
+
+  // completion queue
+  assign cpl_space   = cpl_count_r < ($clog2(CPL_DEPTH) + 1)'(CPL_DEPTH);
+  assign o_cpl_valid = cpl_count_r != '0;
+  assign o_cpl       = cpl_mem_r[cpl_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_rd_r    <= '0;
+      cpl_wr_r    <= '0;
+      cpl_count_r <= '0;
+    end else begin
+      if (cpl_push) cpl_wr_r <= cpl_wr_r + 1'b1;
+      if (o_cpl_valid && i_cpl_ready) cpl_rd_r <= cpl_rd_r + 1'b1;
+      cpl_count_r <= cpl_count_r + ($clog2(
+          CPL_DEPTH
+      ) + 1)'(cpl_push) - ($clog2(
+          CPL_DEPTH
+      ) + 1)'(o_cpl_valid && i_cpl_ready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_push) cpl_mem_r[cpl_wr_r] <= cpl_push_data;
+  end
+
+  // retirement, one slot a cycle
+  logic retire_valid;
+  logic [SLOT_W-1:0] retire_slot;
+  logic acquire_now;
+  logic retire_key_free;
+
+  always_comb begin
+    retire_valid = 1'b0;
+    retire_slot  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend_r[s]
+          && (slot_job_r[s].sys || cpl_space) && (!slot_uses_key_r[s] || retire_key_free)) begin
+        retire_valid = 1'b1;
+        retire_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  // bankless and failed heads share the completion queue behind retirement
+  logic bl_push;
+  logic adm_push;
+
+  assign bl_push  = bl_state_r == BL_CPL && !retire_valid && cpl_space;
+  assign adm_push = adm_state_r == ADM_FAIL && !retire_valid && !bl_push && cpl_space;
+  assign cpl_push = (retire_valid && !slot_job_r[retire_slot].sys) || bl_push || adm_push;
+
+  always_comb begin
+    if (retire_valid) begin
+      cpl_push_data.queue  = slot_job_r[retire_slot].queue;
+      cpl_push_data.index  = slot_index_r[retire_slot];
+      cpl_push_data.cookie = slot_cookie_r[retire_slot];
+      cpl_push_data.status = slot_status_r[retire_slot];
+    end else if (bl_push) begin
+      cpl_push_data.queue  = bl_queue_r;
+      cpl_push_data.index  = bl_index_r;
+      cpl_push_data.cookie = bl_cookie_r;
+      cpl_push_data.status = bl_status_r;
+    end else begin
+      cpl_push_data.queue  = adm_queue_r;
+      cpl_push_data.index  = adm_index_r;
+      cpl_push_data.cookie = adm_cookie_r;
+      cpl_push_data.status = adm_status_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctx_retire     <= '0;
+      o_flush_valid    <= 1'b0;
+      o_flush_slot     <= '0;
+      o_sys_done_valid <= 1'b0;
+      o_sys_done_ok    <= 1'b0;
+    end else begin
+      o_ctx_retire     <= '0;
+      o_flush_valid    <= retire_valid;
+      o_flush_slot     <= retire_slot;
+      o_sys_done_valid <= retire_valid && slot_job_r[retire_slot].sys;
+      o_sys_done_ok    <= slot_status_r[retire_slot] == ST_OK;
+      if (retire_valid && slot_started_r[retire_slot]) o_ctx_retire[retire_slot] <= 1'b1;
+    end
+  end
+
+  // key uses: acquire at admission, release at retirement
+  logic acquire_uses;
+
+  assign acquire_uses = uses_key(
+      i_head_info[adm_queue_r].op, i_head_info[adm_queue_r].key_in_buffer
+  );
+  assign acquire_now = adm_state_r == ADM_CHECK && adm_kind_r == KIND_ADMIT && i_key_chk_valid
+                    && i_key_chk == KCHK_OK && acquire_uses;
+  assign retire_key_free = !acquire_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_key_use_valid <= 1'b0;
+      o_key_use       <= '0;
+    end else if (acquire_now) begin
+      o_key_use_valid <= 1'b1;
+      o_key_use.acquire <= 1'b1;
+      o_key_use.lock <= i_head_info[adm_queue_r].op == OP_RSA_SIGN;
+      o_key_use.handle <= i_head_info[adm_queue_r].key_handle;
+    end else if (retire_valid && slot_uses_key_r[retire_slot]) begin
+      o_key_use_valid <= 1'b1;
+      o_key_use.acquire <= 1'b0;
+      o_key_use.lock <= slot_lock_r[retire_slot];
+      o_key_use.handle <= slot_job_r[retire_slot].key_handle;
+    end else begin
+      o_key_use_valid <= 1'b0;
+    end
+  end
+
+  // key commands, one in flight
+  logic kc_pick_valid;
+  logic kc_pick_bankless;
+  logic [SLOT_W-1:0] kc_pick_slot;
+  key_cmd_t kc_pick;
+
+  always_comb begin
+    kc_pick_valid    = 1'b0;
+    kc_pick_bankless = 1'b0;
+    kc_pick_slot     = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_cmd_pend_r[s]) begin
+        kc_pick_valid = 1'b1;
+        kc_pick_slot  = SLOT_W'(s);
+      end
+    end
+    if (!kc_pick_valid && bl_cmd_pend_r) begin
+      kc_pick_valid    = 1'b1;
+      kc_pick_bankless = 1'b1;
+    end
+    kc_pick = '0;
+    if (kc_pick_bankless) begin
+      kc_pick.cmd = (bl_op_r == OP_KEY_DELETE) ? KCMD_DELETE
+                  : (bl_state_r == BL_END) ? KCMD_SETUP_END : KCMD_SETUP_BEGIN;
+      kc_pick.ok = bl_status_r == ST_OK && !bl_abort_r;
+      kc_pick.key_type = bl_key_type_r;
+      kc_pick.cls = bl_cls_r;
+      kc_pick.handle = bl_handle_r;
+      kc_pick.tenant = bl_tenant_r;
+      kc_pick.slot = {1'b0, bl_queue_r[5:4]};
+      kc_pick.gen = bl_queue_r[3:0];
+      kc_pick.rid = bl_rid_r;
+      kc_pick.blob_addr = bl_addr_r;
+    end else begin
+      kc_pick.cmd = (slot_state_r[kc_pick_slot] == SLOT_END) ? KCMD_SETUP_END : KCMD_SETUP_BEGIN;
+      kc_pick.ok = slot_end_ok_r[kc_pick_slot];
+      kc_pick.key_type = slot_key_type_r[kc_pick_slot];
+      kc_pick.cls = slot_job_r[kc_pick_slot].cls;
+      kc_pick.handle = slot_job_r[kc_pick_slot].key_handle;
+      kc_pick.tenant = slot_job_r[kc_pick_slot].tenant;
+      kc_pick.slot = kc_pick_slot;
+      kc_pick.gen = slot_gen_r[kc_pick_slot];
+      kc_pick.rid = slot_job_r[kc_pick_slot].rid;
+      kc_pick.blob_addr = slot_job_r[kc_pick_slot].in_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kc_busy_r     <= 1'b0;
+      kc_bankless_r <= 1'b0;
+      kc_slot_r     <= '0;
+      kc_valid_r    <= 1'b0;
+      kc_cmd_r      <= '0;
+    end else begin
+      if (!kc_busy_r && kc_pick_valid) begin
+        kc_busy_r     <= 1'b1;
+        kc_bankless_r <= kc_pick_bankless;
+        kc_slot_r     <= kc_pick_slot;
+        kc_valid_r    <= 1'b1;
+        kc_cmd_r      <= kc_pick;
+      end else begin
+        if (kc_valid_r && i_key_cmd_ready) kc_valid_r <= 1'b0;
+        if (i_key_cmd_done_valid) kc_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_key_cmd_valid = kc_valid_r;
+  assign o_key_cmd       = kc_cmd_r;
+
+  logic kc_take;
+  logic kc_done_slot;
+  logic kc_done_bankless;
+
+  assign kc_take          = !kc_busy_r && kc_pick_valid;
+  assign kc_done_slot     = i_key_cmd_done_valid && kc_busy_r && !kc_bankless_r;
+  assign kc_done_bankless = i_key_cmd_done_valid && kc_busy_r && kc_bankless_r;
+
+  // admission decisions
+  logic adm_probe_valid;
+  logic [QUEUE_W-1:0] adm_probe_queue;
+  logic [NUM_QUEUES-1:0] probe_vector;
+  logic sys_open;
+  logic [SLOT_W+NUM_SEGS-1:0] sys_set;
+  need_e sys_need;
+  logic cand_ok;
+  logic check_answered;
+  logic key_event;
+
+  assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
+                      & {NUM_QUEUES{bl_state_r == BL_IDLE}};
+  assign adm_probe_valid = probe_vector != '0;
+  assign adm_probe_queue = rotate_pick(probe_vector, probe_pointer_r);
+  assign sys_need = (i_sys_req_cls == CLS_384) ? NEED_ONE : head_need(
+      OP_SYS_SETUP, i_sys_req_cls, KT_MOD
+  );
+  assign sys_open = set_open(sys_need, ~cell_busy & ~res_cells);
+  assign sys_set = set_pick(sys_need, ~cell_busy & ~res_cells);
+  assign cand_ok = cand_valid && i_head_valid[cand_queue] && !took_r[cand_queue] && !held_r[cand_queue]
+                && !refilling && i_engine_ready;
+  assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
+  assign key_event = (o_key_use_valid && !o_key_use.acquire) || i_key_cmd_done_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_state_r      <= ADM_IDLE;
+      adm_kind_r       <= KIND_ADMIT;
+      adm_queue_r      <= '0;
+      adm_first_r      <= 1'b0;
+      adm_slot_r       <= '0;
+      adm_mask_r       <= '0;
+      adm_bankless_r   <= 1'b0;
+      adm_fail_r       <= 1'b0;
+      adm_status_r     <= ST_OK;
+      adm_cookie_r     <= '0;
+      adm_index_r      <= '0;
+      adm_settle_r     <= '0;
+      o_admit_valid    <= 1'b0;
+      o_admit_queue    <= '0;
+      o_key_chk_valid  <= 1'b0;
+      o_key_chk        <= '0;
+      o_sys_req_ready  <= 1'b0;
+      probe_pointer_r  <= '0;
+      unmark_pointer_r <= '0;
+    end else begin
+      o_admit_valid   <= 1'b0;
+      o_key_chk_valid <= 1'b0;
+      o_sys_req_ready <= 1'b0;
+      case (adm_state_r)
+        ADM_IDLE: begin
+          if (unmark_r != '0) begin
+            // a dropped head releases the mark its check left on the key
+            adm_kind_r       <= KIND_UNMARK;
+            adm_queue_r      <= rotate_pick(unmark_r, unmark_pointer_r);
+            unmark_pointer_r <= rotate_pick(unmark_r, unmark_pointer_r) + QUEUE_W'(1);
+            o_key_chk_valid  <= 1'b1;
+            o_key_chk        <= '0;
+            o_key_chk.op     <= OP_NONE;
+            o_key_chk.handle <= mark_handle_r[rotate_pick(unmark_r, unmark_pointer_r)];
+            o_key_chk.tenant <= i_queue_cfg[rotate_pick(unmark_r, unmark_pointer_r)].tenant;
+            adm_state_r      <= ADM_SETTLE;
+          end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
+            o_sys_req_ready <= 1'b1;
+            adm_slot_r      <= sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS];
+            adm_mask_r      <= sys_set[NUM_SEGS-1:0];
+            adm_state_r     <= ADM_SETTLE;
+          end else if (cand_ok && cpl_space && adm_settle_r == '0) begin
+            adm_kind_r              <= KIND_ADMIT;
+            adm_queue_r             <= cand_queue;
+            adm_first_r             <= cand_first;
+            adm_slot_r              <= cand_slot;
+            adm_mask_r              <= cand_mask;
+            adm_bankless_r          <= 1'b0;
+            o_key_chk_valid         <= !committed_r[cand_queue];
+            o_key_chk.op            <= i_head_info[cand_queue].op;
+            o_key_chk.cls           <= i_head_info[cand_queue].cls;
+            o_key_chk.key_type      <= i_head_info[cand_queue].key_type;
+            o_key_chk.key_in_buffer <= i_head_info[cand_queue].key_in_buffer;
+            o_key_chk.handle        <= i_head_info[cand_queue].key_handle;
+            o_key_chk.tenant        <= i_queue_cfg[cand_queue].tenant;
+            adm_state_r             <= ADM_CHECK;
+          end else if (adm_probe_valid && cpl_space && adm_settle_r == '0 && i_engine_ready) begin
+            adm_kind_r              <= KIND_PROBE;
+            adm_queue_r             <= adm_probe_queue;
+            adm_bankless_r          <= bankless[adm_probe_queue];
+            probe_pointer_r         <= adm_probe_queue + QUEUE_W'(1);
+            o_key_chk_valid         <= 1'b1;
+            o_key_chk.op            <= i_head_info[adm_probe_queue].op;
+            o_key_chk.cls           <= i_head_info[adm_probe_queue].cls;
+            o_key_chk.key_type      <= i_head_info[adm_probe_queue].key_type;
+            o_key_chk.key_in_buffer <= i_head_info[adm_probe_queue].key_in_buffer;
+            o_key_chk.handle        <= i_head_info[adm_probe_queue].key_handle;
+            o_key_chk.tenant        <= i_queue_cfg[adm_probe_queue].tenant;
+            adm_state_r             <= ADM_CHECK;
+          end
+          if (refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
+          else if (adm_settle_r != '0) adm_settle_r <= adm_settle_r - 2'd1;
+        end
+
+        ADM_CHECK: begin
+          // committed key changes skip the check, their key is already marked
+          if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]
+                                  && !o_key_chk_valid)) begin
+            if (!i_key_chk_valid || i_key_chk == KCHK_OK) begin
+              if (adm_kind_r == KIND_ADMIT || adm_bankless_r) begin
+                o_admit_valid <= 1'b1;
+                o_admit_queue <= adm_queue_r;
+                adm_fail_r    <= 1'b0;
+                adm_state_r   <= ADM_DESC;
+              end else begin
+                adm_state_r <= ADM_SETTLE;
+              end
+            end else if (i_key_chk == KCHK_WAIT) begin
+              adm_state_r <= ADM_SETTLE;
+            end else begin
+              o_admit_valid <= 1'b1;
+              o_admit_queue <= adm_queue_r;
+              adm_fail_r    <= 1'b1;
+              adm_status_r  <= (i_key_chk == KCHK_OWNER) ? ST_KEY_OWNER : ST_KEY_INVALID;
+              adm_state_r   <= ADM_DESC;
+            end
+          end
+        end
+
+        ADM_DESC: begin
+          if (i_desc_valid) begin
+            adm_cookie_r <= i_desc.cookie;
+            adm_index_r  <= i_desc_index;
+            adm_state_r  <= adm_fail_r ? ADM_FAIL : ADM_SETTLE;
+          end
+        end
+
+        ADM_FAIL: begin
+          if (adm_push) adm_state_r <= ADM_SETTLE;
+        end
+
+        default: begin
+          adm_settle_r <= 2'(SETTLE_CYCLES);
+          adm_state_r  <= ADM_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // per-queue head flags
+  logic [NUM_QUEUES-1:0] head_dropped;
+
+  assign head_dropped = head_valid_r & ~i_head_valid & ~took_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= '0;
+      took_r        <= '0;
+      held_r        <= '0;
+      probed_r      <= '0;
+      committed_r   <= '0;
+      marked_r      <= '0;
+      unmark_r      <= '0;
+      mark_handle_r <= '{default: '0};
+    end else begin
+      head_valid_r <= i_head_valid;
+      if (key_event) held_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!i_head_valid[q]) begin
+          took_r[q]      <= 1'b0;
+          held_r[q]      <= 1'b0;
+          probed_r[q]    <= 1'b0;
+          committed_r[q] <= 1'b0;
+          marked_r[q]    <= 1'b0;
+        end
+        if (head_dropped[q] && marked_r[q]) unmark_r[q] <= 1'b1;
+      end
+      if (adm_state_r == ADM_IDLE && unmark_r != '0) begin
+        unmark_r[rotate_pick(unmark_r, unmark_pointer_r)] <= 1'b0;
+      end
+      if (o_admit_valid) begin
+        took_r[o_admit_queue]      <= 1'b1;
+        committed_r[o_admit_queue] <= 1'b0;
+        marked_r[o_admit_queue]    <= 1'b0;
+      end
+      if (check_answered && adm_kind_r != KIND_UNMARK) begin
+        if (i_key_chk == KCHK_WAIT) held_r[adm_queue_r] <= 1'b1;
+        if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
+        if ((i_head_info[adm_queue_r].op == OP_KEY_SETUP || i_head_info[adm_queue_r].op == OP_KEY_DELETE)
+            && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT)) begin
+          marked_r[adm_queue_r]      <= 1'b1;
+          mark_handle_r[adm_queue_r] <= i_head_info[adm_queue_r].key_handle;
+          if (i_key_chk == KCHK_OK) committed_r[adm_queue_r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // slot records
+  logic [SLOT_W-1:0] sys_slot;
+
+  assign sys_slot = adm_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_state_r      <= '{default: SLOT_FREE};
+      slot_job_r        <= '{default: job_t'(0)};
+      slot_index_r      <= '{default: '0};
+      slot_cookie_r     <= '{default: '0};
+      slot_key_type_r   <= '{default: KT_NONE};
+      slot_uses_key_r   <= '0;
+      slot_lock_r       <= '0;
+      slot_setup_r      <= '0;
+      slot_started_r    <= '0;
+      slot_start_pend_r <= '0;
+      slot_stop_r       <= '0;
+      slot_fixed_r      <= '0;
+      slot_status_r     <= '{default: ST_OK};
+      slot_cmd_pend_r   <= '0;
+      slot_end_ok_r     <= '0;
+      slot_gen_r        <= '0;
+      slot_wait_r       <= '{default: '0};
+    end else begin
+      // admission of a tenant job
+      if (o_admit_valid && adm_kind_r == KIND_ADMIT && !adm_fail_r) begin
+        slot_state_r[adm_slot_r]          <= SLOT_DESC;
+        slot_gen_r[adm_slot_r]            <= slot_gen_r[adm_slot_r] + GEN_W'(1);
+        slot_job_r[adm_slot_r]            <= '0;
+        slot_job_r[adm_slot_r].slot       <= adm_slot_r;
+        slot_job_r[adm_slot_r].gen        <= slot_gen_r[adm_slot_r] + GEN_W'(1);
+        slot_job_r[adm_slot_r].seg_mask   <= adm_mask_r;
+        slot_job_r[adm_slot_r].cls        <= i_head_info[adm_queue_r].cls;
+        slot_job_r[adm_slot_r].op         <= i_head_info[adm_queue_r].op;
+        slot_job_r[adm_slot_r].queue      <= adm_queue_r;
+        slot_job_r[adm_slot_r].tenant     <= i_queue_cfg[adm_queue_r].tenant;
+        slot_job_r[adm_slot_r].rid        <= i_queue_cfg[adm_queue_r].rid;
+        slot_job_r[adm_slot_r].key_handle <= i_head_info[adm_queue_r].key_handle;
+        slot_key_type_r[adm_slot_r]       <= i_head_info[adm_queue_r].key_type;
+        slot_uses_key_r[adm_slot_r]       <= acquire_uses;
+        slot_lock_r[adm_slot_r]           <= i_head_info[adm_queue_r].op == OP_RSA_SIGN;
+        slot_setup_r[adm_slot_r]          <= i_head_info[adm_queue_r].op == OP_KEY_SETUP;
+        slot_started_r[adm_slot_r]        <= 1'b0;
+        slot_stop_r[adm_slot_r]           <= 1'b0;
+        slot_fixed_r[adm_slot_r]          <= 1'b0;
+        slot_status_r[adm_slot_r]         <= ST_OK;
+        slot_end_ok_r[adm_slot_r]         <= 1'b0;
+      end
+
+      // admission of a start-up key setup
+      if (o_sys_req_ready) begin
+        slot_state_r[sys_slot]          <= SLOT_BEGIN;
+        slot_cmd_pend_r[sys_slot]       <= 1'b1;
+        slot_gen_r[sys_slot]            <= slot_gen_r[sys_slot] + GEN_W'(1);
+        slot_job_r[sys_slot]            <= '0;
+        slot_job_r[sys_slot].slot       <= sys_slot;
+        slot_job_r[sys_slot].gen        <= slot_gen_r[sys_slot] + GEN_W'(1);
+        slot_job_r[sys_slot].seg_mask   <= adm_mask_r;
+        slot_job_r[sys_slot].cls        <= i_sys_req_cls;
+        slot_job_r[sys_slot].op         <= OP_SYS_SETUP;
+        slot_job_r[sys_slot].tenant     <= SYSTEM_TAG;
+        slot_job_r[sys_slot].rid        <= i_global_cfg.sys_rid;
+        slot_job_r[sys_slot].key_handle <= i_sys_req_handle;
+        slot_job_r[sys_slot].sys        <= 1'b1;
+        slot_key_type_r[sys_slot]       <= KT_MOD;
+        slot_uses_key_r[sys_slot]       <= 1'b0;
+        slot_lock_r[sys_slot]           <= 1'b0;
+        slot_setup_r[sys_slot]          <= 1'b1;
+        slot_started_r[sys_slot]        <= 1'b0;
+        slot_stop_r[sys_slot]           <= 1'b0;
+        slot_fixed_r[sys_slot]          <= 1'b0;
+        slot_status_r[sys_slot]         <= ST_OK;
+        slot_end_ok_r[sys_slot]         <= 1'b0;
+      end
+
+      // descriptor of an admitted job
+      if (adm_state_r == ADM_DESC && i_desc_valid && !adm_fail_r && !adm_bankless_r) begin
+        slot_index_r[adm_slot_r]        <= i_desc_index;
+        slot_cookie_r[adm_slot_r]       <= i_desc.cookie;
+        slot_job_r[adm_slot_r].flags    <= i_desc.flags;
+        slot_job_r[adm_slot_r].exp_bits <= i_desc.exp_bits;
+        slot_job_r[adm_slot_r].in_addr  <= i_desc.in_addr;
+        slot_job_r[adm_slot_r].out_addr <= i_desc.out_addr;
+        if (slot_setup_r[adm_slot_r]) begin
+          slot_state_r[adm_slot_r]    <= SLOT_BEGIN;
+          slot_cmd_pend_r[adm_slot_r] <= 1'b1;
+        end else begin
+          slot_state_r[adm_slot_r]      <= SLOT_RUN;
+          slot_start_pend_r[adm_slot_r] <= !slot_stop_r[adm_slot_r];
+        end
+      end
+
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        // key command results
+        if (kc_take && !kc_pick_bankless && kc_pick_slot == SLOT_W'(s)) slot_cmd_pend_r[s] <= 1'b0;
+        if (kc_done_slot && kc_slot_r == SLOT_W'(s)) begin
+          if (slot_state_r[s] == SLOT_BEGIN) begin
+            if (i_key_cmd_done_status == ST_OK && !slot_stop_r[s]) begin
+              slot_state_r[s]      <= SLOT_RUN;
+              slot_start_pend_r[s] <= 1'b1;
+            end else begin
+              slot_state_r[s]    <= SLOT_END;
+              slot_end_ok_r[s]   <= 1'b0;
+              slot_cmd_pend_r[s] <= 1'b1;
+              if (!slot_fixed_r[s]) begin
+                slot_fixed_r[s] <= 1'b1;
+                slot_status_r[s] <= slot_stop_r[s] && i_key_cmd_done_status == ST_OK
+                                  ? ST_ABORTED : i_key_cmd_done_status;
+              end
+            end
+          end else if (slot_state_r[s] == SLOT_END) begin
+            slot_state_r[s] <= SLOT_FINISH;
+          end
+        end
+
+        // context start
+        if (start_valid && start_slot == SLOT_W'(s)) begin
+          slot_start_pend_r[s] <= 1'b0;
+          slot_started_r[s]    <= 1'b1;
+        end
+
+        // finished program
+        if (slot_state_r[s] == SLOT_RUN && slot_started_r[s] && !slot_start_pend_r[s]
+            && i_ctx_done[s] && !holding[s] && !charge_pend_r[s]) begin
+          if (!slot_fixed_r[s]) begin
+            slot_fixed_r[s]  <= 1'b1;
+            slot_status_r[s] <= slot_setup_r[s] ? setup_status(i_ctx_status[s]) : i_ctx_status[s];
+          end
+          if (slot_setup_r[s]) begin
+            slot_state_r[s]    <= SLOT_END;
+            slot_end_ok_r[s]   <= !slot_fixed_r[s] && i_ctx_status[s] == ST_OK;
+            slot_cmd_pend_r[s] <= 1'b1;
+          end else begin
+            slot_state_r[s] <= SLOT_FINISH;
+          end
+        end
+
+        // stopped before the context was loaded
+        if (slot_state_r[s] == SLOT_RUN && !slot_started_r[s] && !slot_start_pend_r[s]
+            && slot_stop_r[s]) begin
+          slot_state_r[s] <= SLOT_FINISH;
+        end
+
+        // retirement
+        if (retire_valid && retire_slot == SLOT_W'(s)) begin
+          slot_state_r[s] <= SLOT_RETIRE;
+          slot_wait_r[s]  <= '0;
+        end
+        if (slot_state_r[s] == SLOT_RETIRE) begin
+          if (slot_wait_r[s] != 2'd3) slot_wait_r[s] <= slot_wait_r[s] + 2'd1;
+          if ((slot_wait_r[s] >= 2'(DRAIN_GUARD) && i_ctx_free[s]) || !slot_started_r[s]) begin
+            slot_state_r[s]   <= SLOT_FREE;
+            slot_started_r[s] <= 1'b0;
+            slot_stop_r[s]    <= 1'b0;
+          end
+        end
+
+        // dma errors and aborts
+        if (slot_state_r[s] != SLOT_FREE && slot_state_r[s] != SLOT_RETIRE) begin
+          if (i_dma_err_valid && i_dma_err.tag.is_job && i_dma_err.tag.slot == SLOT_W'(s)
+              && i_dma_err.tag.gen == slot_gen_r[s]) begin
+            slot_stop_r[s] <= 1'b1;
+            if (!slot_fixed_r[s]) begin
+              slot_fixed_r[s]  <= 1'b1;
+              slot_status_r[s] <= i_dma_err.write ? ST_DMA_WRITE : ST_DMA_READ;
+            end
+          end
+          if (!slot_job_r[s].sys && i_queue_abort[slot_job_r[s].queue]
+              && slot_state_r[s] != SLOT_FINISH) begin
+            slot_stop_r[s] <= 1'b1;
+            if (!slot_started_r[s] && !slot_fixed_r[s]) begin
+              slot_fixed_r[s]  <= 1'b1;
+              slot_status_r[s] <= ST_ABORTED;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign o_slot_gen = slot_gen_r;
+
+  // bankless jobs: key delete and the key setups that never touch a bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bl_state_r    <= BL_IDLE;
+      bl_queue_r    <= '0;
+      bl_op_r       <= OP_NONE;
+      bl_key_type_r <= KT_NONE;
+      bl_cls_r      <= CLS_256;
+      bl_handle_r   <= '0;
+      bl_tenant_r   <= '0;
+      bl_rid_r      <= '0;
+      bl_addr_r     <= '0;
+      bl_index_r    <= '0;
+      bl_cookie_r   <= '0;
+      bl_status_r   <= ST_OK;
+      bl_abort_r    <= 1'b0;
+      bl_cmd_pend_r <= 1'b0;
+    end else begin
+      if (kc_take && kc_pick_bankless) bl_cmd_pend_r <= 1'b0;
+      if (bl_state_r != BL_IDLE && i_queue_abort[bl_queue_r] && bl_op_r == OP_KEY_SETUP) begin
+        bl_abort_r <= 1'b1;
+      end
+      case (bl_state_r)
+        BL_IDLE: begin
+          if (o_admit_valid && adm_kind_r == KIND_PROBE && adm_bankless_r && !adm_fail_r) begin
+            bl_state_r    <= BL_DESC;
+            bl_queue_r    <= adm_queue_r;
+            bl_op_r       <= i_head_info[adm_queue_r].op;
+            bl_key_type_r <= i_head_info[adm_queue_r].key_type;
+            bl_cls_r      <= i_head_info[adm_queue_r].cls;
+            bl_handle_r   <= i_head_info[adm_queue_r].key_handle;
+            bl_tenant_r   <= i_queue_cfg[adm_queue_r].tenant;
+            bl_rid_r      <= i_queue_cfg[adm_queue_r].rid;
+            bl_status_r   <= ST_OK;
+            bl_abort_r    <= 1'b0;
+          end
+        end
+        BL_DESC: begin
+          if (i_desc_valid) begin
+            bl_addr_r     <= i_desc.in_addr;
+            bl_index_r    <= i_desc_index;
+            bl_cookie_r   <= i_desc.cookie;
+            bl_cmd_pend_r <= 1'b1;
+            bl_state_r    <= BL_CMD;
+          end
+        end
+        BL_CMD: begin
+          if (kc_done_bankless) begin
+            bl_status_r <= i_key_cmd_done_status;
+            if (bl_op_r == OP_KEY_SETUP) begin
+              bl_cmd_pend_r <= 1'b1;
+              bl_state_r    <= BL_END;
+            end else begin
+              bl_state_r <= BL_CPL;
+            end
+          end
+        end
+        BL_END: begin
+          if (kc_done_bankless) begin
+            if (bl_abort_r && bl_status_r == ST_OK) bl_status_r <= ST_ABORTED;
+            bl_state_r <= BL_CPL;
+          end
+        end
+        default: begin
+          if (bl_push) bl_state_r <= BL_IDLE;
+        end
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // exclusive bank ownership
+  logic [NUM_CELLS-1:0] cells_seen;
+  logic cells_overlap;
+
+  always_comb begin
+    cells_seen    = '0;
+    cells_overlap = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_state_r[s] != SLOT_FREE) begin
+        if ((cells_seen & slot_cells[s]) != '0) cells_overlap = 1'b1;
+        cells_seen |= slot_cells[s];
+      end
+    end
+  end
+
+  a_exclusive_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cells_overlap)
+  else $error("wdw_sched: two resident jobs share a bank");
+
+  // one running context per segment
+  logic [NUM_SEGS-1:0] segs_seen;
+  logic segs_overlap;
+
+  always_comb begin
+    segs_seen    = '0;
+    segs_overlap = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (run_r[s] || drain_r[s]) begin
+        if ((segs_seen & slot_job_r[s].seg_mask) != '0) segs_overlap = 1'b1;
+        segs_seen |= slot_job_r[s].seg_mask;
+      end
+    end
+  end
+
+  a_one_context_per_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !segs_overlap)
+  else $error("wdw_sched: two contexts hold one segment");
+
+  // a run flag covers every segment of its job, so a job is active on all or none
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_checks
+    a_run_only_resident :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_r[s] |-> slot_state_r[s] == SLOT_RUN && slot_started_r[s])
+    else $error("wdw_sched: run raised on an empty slot");
+
+    a_run_needs_drained_segments :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        run_r[s]
+    ) |-> !$past(
+        segs_overlap
+    ))
+    else $error("wdw_sched: run raised before the segments drained");
+
+    a_retire_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_retire[s] |-> !$past(
+        i_slot_busy[s]
+    ) && $past(
+        i_ctx_done[s]
+    ))
+    else $error("wdw_sched: retire with transfers outstanding");
+
+    a_slot_lead_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_state_r[s] != SLOT_FREE |-> (slot_job_r[s].seg_mask & ((NUM_SEGS'(1) << (s >> 1)) - 1)) == '0)
+    else $error("wdw_sched: bank set below its lead segment");
+  end
+
+  // admission progress: an eligible head with an open bank set is taken within a bound
+  logic [7:0] stall_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !cand_valid || o_admit_valid || adm_state_r != ADM_IDLE || refilling) begin
+      stall_count_r <= '0;
+    end else if (stall_count_r != 8'hff) begin
+      stall_count_r <= stall_count_r + 8'd1;
+    end
+  end
+
+  a_admission_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stall_count_r < 8'd64 || !i_engine_ready || !cpl_space || unmark_r != '0 || i_sys_req_valid)
+  else $error("wdw_sched: admission stalled with an open bank set");
+
+  a_cpl_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_space)
+  else $error("wdw_sched: completion queue overflow");
+`endif
+
+endmodule

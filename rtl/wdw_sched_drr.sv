@@ -1,0 +1,313 @@
+module wdw_sched_drr
+  import wdw_pkg::*;
+  import wdw_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_QUEUES-1:0][7:0] i_weight,
+    input logic [NUM_QUEUES-1:0]      i_enable,
+    input logic [          23:0]      i_quantum,
+
+    // heads and residents
+    input logic  [NUM_QUEUES-1:0] i_waiting,
+    input need_e [NUM_QUEUES-1:0] i_need,
+    input logic  [NUM_QUEUES-1:0] i_resident,
+
+    // bank cells {segment, bank}
+    input logic [NUM_CELLS-1:0]              i_cell_free,
+    input logic [NUM_CELLS-1:0]              i_cell_busy,
+    input logic [NUM_CELLS-1:0][QUEUE_W-1:0] i_cell_queue,
+
+    // charges
+    input  logic                i_charge_valid,
+    output logic                o_charge_ready,
+    input  logic [ QUEUE_W-1:0] i_charge_queue,
+    input  logic [CHARGE_W-1:0] i_charge_amount,
+
+    input logic i_hold,
+
+    // admission
+    input  logic                  i_admit_valid,
+    input  logic [   QUEUE_W-1:0] i_admit_queue,
+    input  logic                  i_admit_first,
+    output logic                  o_cand_valid,
+    output logic [   QUEUE_W-1:0] o_cand_queue,
+    output logic                  o_cand_first,
+    output logic [    SLOT_W-1:0] o_cand_slot,
+    output logic [  NUM_SEGS-1:0] o_cand_mask,
+    output logic [ NUM_CELLS-1:0] o_res_cells,
+    output logic [NUM_QUEUES-1:0] o_positive,
+    output logic                  o_refilling
+);
+
+  logic signed [DEFICIT_W-1:0] deficit_r[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] positive;
+  logic [NUM_QUEUES-1:0] backlogged;
+  logic [NUM_QUEUES-1:0] enable_r;
+
+  logic [NUM_QUEUES-1:0] elig_r;
+  need_e [NUM_QUEUES-1:0] need_r;
+  logic [NUM_QUEUES-1:0] waiting_r;
+  logic [NUM_CELLS-1:0] cell_free_r;
+
+  logic [QUEUE_W-1:0] pointer_r;
+  logic res_valid_r;
+  logic [QUEUE_W-1:0] res_queue_r;
+  logic [NUM_CELLS-1:0] res_cells_r;
+
+  logic sweep_r;
+  logic [REFILL_GROUP_W-1:0] sweep_group_r;
+  logic product_valid_r;
+  logic [REFILL_GROUP_W-1:0] product_group_r;
+  logic [QUEUES_PER_GROUP-1:0][31:0] product_r;
+  logic refill_start;
+
+  // deficit sign
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
+    assign positive[q]   = !deficit_r[q][DEFICIT_W-1] && (deficit_r[q] != '0);
+    assign backlogged[q] = i_enable[q] && (i_waiting[q] || i_resident[q]);
+  end
+
+  assign o_positive = positive;
+
+  // eligibility in flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elig_r      <= '0;
+      need_r      <= '{default: NEED_NONE};
+      waiting_r   <= '0;
+      cell_free_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        elig_r[q] <= i_waiting[q] && positive[q] && (i_need[q] != NEED_NONE);
+      end
+      need_r      <= i_need;
+      waiting_r   <= i_waiting;
+      cell_free_r <= i_cell_free;
+    end
+  end
+
+  // candidate selection
+  logic [NUM_CELLS-1:0] avail_open;
+  logic [NUM_QUEUES-1:0] fit_open;
+  logic [QUEUE_W-1:0] first_queue;
+  logic first_fits;
+  logic [QUEUE_W-1:0] other_queue;
+  logic [SLOT_W+NUM_SEGS-1:0] first_set;
+  logic [SLOT_W+NUM_SEGS-1:0] other_set;
+
+  assign avail_open = cell_free_r & ~res_cells_r;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      fit_open[q] = elig_r[q] && set_open(need_r[q], avail_open);
+    end
+  end
+
+  assign first_queue = rotate_pick(elig_r, pointer_r);
+  assign first_fits  = set_open(need_r[first_queue], cell_free_r);
+  assign first_set   = set_pick(need_r[first_queue], cell_free_r);
+  assign other_queue = rotate_pick(fit_open, pointer_r);
+  assign other_set   = set_pick(need_r[other_queue], avail_open);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cand_valid <= 1'b0;
+      o_cand_queue <= '0;
+      o_cand_first <= 1'b0;
+      o_cand_slot  <= '0;
+      o_cand_mask  <= '0;
+    end else if (elig_r != '0 && first_fits) begin
+      o_cand_valid <= 1'b1;
+      o_cand_queue <= first_queue;
+      o_cand_first <= 1'b1;
+      {o_cand_slot, o_cand_mask} <= first_set;
+    end else begin
+      o_cand_valid <= fit_open != '0 && res_valid_r;
+      o_cand_queue <= other_queue;
+      o_cand_first <= 1'b0;
+      {o_cand_slot, o_cand_mask} <= other_set;
+    end
+  end
+
+  // least overdrawn bank set for a reservation
+  logic signed [DEFICIT_W:0] cell_score_r[NUM_CELLS];
+  logic [NUM_CELLS-1:0] res_one_r;
+  logic [NUM_CELLS-1:0] res_pair_r;
+  logic [NUM_CELLS-1:0] res_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cell_score_r <= '{default: '0};
+    end else begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        cell_score_r[c] <= i_cell_busy[c] ? (DEFICIT_W + 1)'(deficit_r[i_cell_queue[c]])
+                                                : {2'b01, {(DEFICIT_W - 1) {1'b0}}};
+      end
+    end
+  end
+
+  function automatic logic signed [DEFICIT_W:0] lesser(logic signed [DEFICIT_W:0] a,
+                                                       logic signed [DEFICIT_W:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    logic signed [DEFICIT_W:0] best;
+    logic signed [DEFICIT_W:0] score;
+    logic [NUM_CELLS-1:0] chosen;
+    if (!i_rst_n) begin
+      res_one_r  <= '0;
+      res_pair_r <= '0;
+      res_all_r  <= '0;
+    end else begin
+      best   = cell_score_r[0];
+      chosen = NUM_CELLS'(1);
+      for (int c = 1; c < NUM_CELLS; c++) begin
+        if (cell_score_r[c] > best) begin
+          best   = cell_score_r[c];
+          chosen = NUM_CELLS'(1) << c;
+        end
+      end
+      res_one_r <= chosen;
+
+      best   = lesser(cell_score_r[0], cell_score_r[2]);
+      chosen = mask_cells(4'b0011, 1'b0);
+      for (int set = 1; set < 4; set++) begin
+        logic [SEG_W-1:0] lead;
+        lead  = set[1] ? 2'd2 : 2'd0;
+        score = lesser(cell_score_r[2*lead+set[0]], cell_score_r[2*(lead+1)+set[0]]);
+        if (score > best) begin
+          best   = score;
+          chosen = mask_cells(need_mask(NEED_PAIR, lead), set[0]);
+        end
+      end
+      res_pair_r <= chosen;
+
+      best = lesser(lesser(cell_score_r[0], cell_score_r[2]),
+                    lesser(cell_score_r[4], cell_score_r[6]));
+      score = lesser(lesser(cell_score_r[1], cell_score_r[3]),
+                     lesser(cell_score_r[5], cell_score_r[7]));
+      res_all_r <= (score > best) ? mask_cells(4'b1111, 1'b1) : mask_cells(4'b1111, 1'b0);
+    end
+  end
+
+  // pointer and reservation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pointer_r   <= '0;
+      res_valid_r <= 1'b0;
+      res_queue_r <= '0;
+      res_cells_r <= '0;
+    end else begin
+      if (i_admit_valid && i_admit_first) begin
+        pointer_r   <= i_admit_queue + QUEUE_W'(1);
+        res_valid_r <= 1'b0;
+        res_cells_r <= '0;
+      end else if (res_valid_r && !elig_r[res_queue_r]) begin
+        res_valid_r <= 1'b0;
+        res_cells_r <= '0;
+      end else if (!res_valid_r && elig_r != '0 && !first_fits && !i_admit_valid) begin
+        res_valid_r <= 1'b1;
+        res_queue_r <= first_queue;
+        pointer_r   <= first_queue;
+        case (need_r[first_queue])
+          NEED_ONE:  res_cells_r <= res_one_r;
+          NEED_PAIR: res_cells_r <= res_pair_r;
+          default:   res_cells_r <= res_all_r;
+        endcase
+      end
+    end
+  end
+
+  assign o_res_cells = res_cells_r;
+
+  // refill test
+  logic [NUM_QUEUES-1:0] waiting_open;
+  logic resident_positive;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      waiting_open[q] = waiting_r[q] && set_open(need_r[q], avail_open);
+    end
+  end
+
+  assign resident_positive = |(i_resident & positive);
+  assign refill_start = !sweep_r && !i_hold && !i_charge_valid && (|backlogged) && elig_r == '0
+                     && (|waiting_open || !resident_positive);
+
+  // refill sweep, eight queues a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r         <= 1'b0;
+      sweep_group_r   <= '0;
+      product_valid_r <= 1'b0;
+      product_group_r <= '0;
+      product_r       <= '0;
+    end else begin
+      product_valid_r <= sweep_r;
+      product_group_r <= sweep_group_r;
+      for (int i = 0; i < QUEUES_PER_GROUP; i++) begin
+        product_r[i] <= i_weight[sweep_group_r*QUEUES_PER_GROUP+i] * i_quantum;
+      end
+      if (refill_start) begin
+        sweep_r       <= 1'b1;
+        sweep_group_r <= '0;
+      end else if (sweep_r) begin
+        sweep_group_r <= sweep_group_r + REFILL_GROUP_W'(1);
+        if (sweep_group_r == REFILL_GROUP_W'(REFILL_GROUPS - 1)) sweep_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_refilling    = sweep_r || product_valid_r;
+  assign o_charge_ready = !sweep_r && !product_valid_r;
+
+  // deficits
+  logic signed [DEFICIT_W-1:0] charged;
+
+  assign charged = saturate(
+      (DEFICIT_W + 1)'(deficit_r[i_charge_queue]) - (DEFICIT_W + 1)'({1'b0, i_charge_amount})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r <= '{default: '0};
+      enable_r  <= '0;
+    end else begin
+      enable_r <= i_enable;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_enable[q] && !enable_r[q]) begin
+          deficit_r[q] <= '0;
+        end else if (product_valid_r && (q / QUEUES_PER_GROUP) == int'(product_group_r)) begin
+          if (backlogged[q]) begin
+            deficit_r[q] <= saturate((DEFICIT_W + 1)'(deficit_r[q])
+                                   + (DEFICIT_W + 1)'({1'b0, product_r[q%QUEUES_PER_GROUP]}));
+          end else if (positive[q]) begin
+            deficit_r[q] <= '0;
+          end
+        end else if (i_charge_valid && o_charge_ready && i_charge_queue == QUEUE_W'(q)) begin
+          deficit_r[q] <= charged;
+        end else if (!backlogged[q] && positive[q]) begin
+          deficit_r[q] <= '0;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_reservation_is_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid_r |=> !res_valid_r || $past(
+      res_queue_r
+  ) == res_queue_r || !$past(
+      res_valid_r
+  ))
+  else $error("wdw_sched_drr: reservation changed owner");
+
+  a_reserved_cells_form_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid_r |-> res_cells_r != '0)
+  else $error("wdw_sched_drr: empty reservation");
+`endif
+
+endmodule

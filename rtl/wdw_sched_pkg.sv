@@ -1,0 +1,164 @@
+package wdw_sched_pkg;
+
+  import wdw_pkg::*;
+
+  localparam int unsigned NUM_CELLS = NUM_SEGS * NUM_BANKS;
+  localparam int unsigned CHARGE_W = 32;
+  localparam int unsigned CPL_DEPTH = 8;
+  localparam int unsigned DRAIN_GUARD = 2;
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned REFILL_GROUPS = 8;
+  localparam int unsigned REFILL_GROUP_W = 3;
+  localparam int unsigned QUEUES_PER_GROUP = NUM_QUEUES / REFILL_GROUPS;
+
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+
+  // life of a slot
+  typedef enum logic [2:0] {
+    SLOT_FREE,
+    SLOT_DESC,
+    SLOT_BEGIN,
+    SLOT_RUN,
+    SLOT_END,
+    SLOT_FINISH,
+    SLOT_RETIRE
+  } slot_state_e;
+
+  // bank-set shapes
+  typedef enum logic [1:0] {
+    NEED_NONE = 2'd0,
+    NEED_ONE  = 2'd1,
+    NEED_PAIR = 2'd2,
+    NEED_ALL  = 2'd3
+  } need_e;
+
+  // operations that run in the key store alone
+  function automatic logic is_bankless(op_e op, key_type_e key_type);
+    if (op == OP_KEY_DELETE) return 1'b1;
+    if (op == OP_KEY_SETUP && (key_type == KT_EC_PRIV || key_type == KT_X25519_PRIV)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic need_e head_need(op_e op, cls_e cls, key_type_e key_type);
+    if (op == OP_NONE || is_bankless(op, key_type)) return NEED_NONE;
+    case (job_segs(
+        op, cls
+    ))
+      1: return NEED_ONE;
+      2: return NEED_PAIR;
+      default: return NEED_ALL;
+    endcase
+  endfunction
+
+  // operations that hold a use count on a tenant key
+  function automatic logic uses_key(op_e op, logic key_in_buffer);
+    case (op)
+      OP_MODEXP, OP_RSA_PUB, OP_RSA_SIGN, OP_ECDSA_SIGN: return 1'b1;
+      OP_ECDH, OP_X25519: return !key_in_buffer;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [NUM_SEGS-1:0] need_mask(need_e need, logic [SEG_W-1:0] lead);
+    case (need)
+      NEED_ONE:  return NUM_SEGS'(1) << lead;
+      NEED_PAIR: return lead[1] ? 4'b1100 : 4'b0011;
+      NEED_ALL:  return 4'b1111;
+      default:   return '0;
+    endcase
+  endfunction
+
+  // cells {segment, bank} covered by a bank set
+  function automatic logic [NUM_CELLS-1:0] mask_cells(logic [NUM_SEGS-1:0] seg_mask, logic bank);
+    logic [NUM_CELLS-1:0] cells;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      cells[2*seg]   = seg_mask[seg] && !bank;
+      cells[2*seg+1] = seg_mask[seg] && bank;
+    end
+    return cells;
+  endfunction
+
+  function automatic logic signed [DEFICIT_W-1:0] saturate(logic signed [DEFICIT_W:0] value);
+    if (value > (DEFICIT_W + 1)'(DEFICIT_MAX)) return DEFICIT_MAX;
+    if (value < (DEFICIT_W + 1)'(DEFICIT_MIN)) return DEFICIT_MIN;
+    return value[DEFICIT_W-1:0];
+  endfunction
+
+  // first set bit at or after start, wrapping
+  function automatic logic [QUEUE_W-1:0] rotate_pick(logic [NUM_QUEUES-1:0] vector,
+                                                     logic [QUEUE_W-1:0] start);
+    logic [NUM_QUEUES-1:0] upper;
+    logic [QUEUE_W-1:0] pick;
+    logic found;
+    upper = vector & ~((NUM_QUEUES'(1) << start) - NUM_QUEUES'(1));
+    pick  = '0;
+    found = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (upper[q] && !found) begin
+        pick  = QUEUE_W'(q);
+        found = 1'b1;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (vector[q] && !found) begin
+        pick  = QUEUE_W'(q);
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // bank sets open to a need
+  function automatic logic set_open(need_e need, logic [NUM_CELLS-1:0] avail);
+    logic open;
+    open = 1'b0;
+    case (need)
+      NEED_ONE: open = |avail;
+      NEED_PAIR:
+      for (int bank = 0; bank < 2; bank++) begin
+        open |= (avail[bank] && avail[2+bank]) || (avail[4+bank] && avail[6+bank]);
+      end
+      NEED_ALL:
+      for (int bank = 0; bank < 2; bank++) begin
+        open |= avail[bank] && avail[2+bank] && avail[4+bank] && avail[6+bank];
+      end
+      default:  open = 1'b0;
+    endcase
+    return open;
+  endfunction
+
+  // lowest free bank set of a need, as {slot, segment mask}
+  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_pick(need_e need, logic [NUM_CELLS-1:0] avail);
+    logic [SLOT_W-1:0] slot;
+    logic [NUM_SEGS-1:0] mask;
+    logic found;
+    slot  = '0;
+    mask  = '0;
+    found = 1'b0;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      logic [NUM_SEGS-1:0] candidate;
+      logic bank;
+      bank = c[0];
+      candidate = need_mask(need, SEG_W'(c >> 1));
+      if (!found && need != NEED_NONE && (mask_cells(
+              candidate, bank
+          ) & ~avail) == '0 && (need == NEED_ONE || (need == NEED_PAIR && c[1] == 1'b0) ||
+                                (need == NEED_ALL && c[2:1] == 2'b00))) begin
+        slot  = SLOT_W'(c);
+        mask  = candidate;
+        found = 1'b1;
+      end
+    end
+    return {slot, mask};
+  endfunction
+
+  // status reported by a key-setup program, mapped to the host's view
+  function automatic status_e setup_status(status_e program_status);
+    case (program_status)
+      ST_OK, ST_ABORTED, ST_DMA_READ, ST_DMA_WRITE: return program_status;
+      default: return ST_KEY_INVALID;
+    endcase
+  endfunction
+
+endpackage
