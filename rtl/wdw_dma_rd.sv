@@ -106,7 +106,7 @@ module wdw_dma_rd
   end
 
   // round-robin issue
-  assign ar_load = (!o_axi_arvalid || i_axi_arready) && (reads_r < READS_W'(MAX_READS));
+  assign ar_load = !o_axi_arvalid || i_axi_arready;
 
   always_comb begin
     grant = '0;
@@ -114,7 +114,7 @@ module wdw_dma_rd
     for (int step = 1; step <= NUM_RD; step++) begin
       logic [CLIENT_W-1:0] c;
       c = rr_last_r + CLIENT_W'(step);
-      if (ar_load && eligible[c] && grant == '0) begin
+      if (ar_load && reads_r < READS_W'(MAX_READS) && eligible[c] && grant == '0) begin
         grant[c] = 1'b1;
         grant_index = CLIENT_W'(c);
       end
