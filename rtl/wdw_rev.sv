@@ -1,0 +1,462 @@
+module wdw_rev
+  import wdw_pkg::*;
+  import wdw_rev_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic o_scrubbing,
+
+    input  logic      i_rev_valid,
+    output logic      o_rev_ready,
+    input  rev_req_t  i_rev,
+    output logic      o_rev_done_valid,
+    output rev_done_t o_rev_done,
+    output logic      o_bits_valid,
+    input  logic      i_bits_ready,
+    output bit_word_t o_bits,
+
+    output logic       o_wr_req_valid,
+    input  logic       i_wr_req_ready,
+    output dma_req_t   o_wr_req,
+    output logic       o_wr_valid,
+    input  logic       i_wr_ready,
+    output dma_wdata_t o_wr_data,
+    input  logic       i_wr_rsp_valid,
+    input  dma_wrsp_t  i_wr_rsp,
+
+    output logic                     o_xfer_valid,
+    input  logic                     i_xfer_ready,
+    output xfer_req_t                o_xfer,
+    input  logic      [NUM_SEGS-1:0] i_xfer_rsp_valid,
+    input  xfer_rsp_t [NUM_SEGS-1:0] i_xfer_rsp,
+
+    input  logic      i_fwd_word_valid,
+    output logic      o_fwd_word_ready,
+    input  fwd_word_t i_fwd_word,
+    output logic      o_chk_valid,
+    output ld_done_t  o_chk,
+
+    output logic      o_rev_word_valid,
+    input  logic      i_rev_word_ready,
+    output rev_word_t o_rev_word,
+
+    output logic                     o_krd_valid,
+    output key_rd_req_t              o_krd,
+    input  logic                     i_krd_valid,
+    input  logic        [WORD_W-1:0] i_krd_data,
+
+    input logic              i_flush_valid,
+    input logic [SLOT_W-1:0] i_flush_slot
+);
+
+  // scrub
+  logic                                        scrub_r;
+  logic      [  RAM_ADDR_W-1:0]                scrub_addr_r;
+
+  // request table
+  logic      [   NUM_SLOTS-1:0]                pending_r;
+  logic      [   NUM_SLOTS-1:0]                started_r;
+  rev_req_t  [   NUM_SLOTS-1:0]                table_r;
+  logic      [   NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_r;
+  logic      [   NUM_SLOTS-1:0]                job_ready;
+  logic      [   NUM_SLOTS-1:0]                setup_ready;
+  logic                                        job_pick_valid;
+  logic      [      SLOT_W-1:0]                job_pick;
+  logic                                        setup_pick_valid;
+  logic      [      SLOT_W-1:0]                setup_pick;
+  logic                                        job_start;
+  logic                                        setup_start;
+  logic                                        accept;
+
+  // contexts
+  logic                                        job_busy;
+  logic                                        job_done_valid;
+  rev_done_t                                   job_done;
+  logic                                        setup_busy;
+  logic                                        setup_done_valid;
+  rev_done_t                                   setup_done;
+  logic                                        setup_done_hold_r;
+  rev_done_t                                   setup_done_r;
+  logic      [     NUM_CTX-1:0]                pass_valid;
+  pass_t     [     NUM_CTX-1:0]                pass;
+  logic      [     NUM_CTX-1:0]                pass_accept;
+  logic      [     NUM_CTX-1:0]                ctx_idle;
+  logic      [     NUM_CTX-1:0]                discard;
+  logic      [     NUM_CTX-1:0]                zero;
+  logic      [     NUM_CTX-1:0]                equal;
+  logic                                        xi_valid;
+  logic      [      WORD_W-1:0]                xi;
+  logic                                        xi_pop;
+  dest_e                                       job_dest;
+  logic                                        job_little_endian;
+  logic      [      SLOT_W-1:0]                job_slot;
+  logic      [      SLOT_W-1:0]                setup_slot;
+  logic                                        job_sink_idle;
+  logic                                        setup_sink_idle;
+  logic                                        wr_granted;
+
+  // key reads
+  logic      [ NUM_KEY_REQ-1:0]                kcmd_valid;
+  logic      [ NUM_KEY_REQ-1:0]                kcmd_ready;
+  krd_cmd_t  [ NUM_KEY_REQ-1:0]                kcmd;
+  logic      [ NUM_KEY_REQ-1:0]                kabort;
+  logic      [ NUM_KEY_REQ-1:0]                kidle;
+  logic      [ NUM_KEY_REQ-1:0]                key_valid;
+  logic      [ NUM_KEY_REQ-1:0][   WORD_W-1:0] key_word;
+  logic      [ NUM_KEY_REQ-1:0]                key_pop;
+  logic      [     NUM_CTX-1:0]                ctx_key_pop;
+
+  // memories
+  logic                                        alu_rd_en;
+  logic      [  RAM_ADDR_W-1:0]                alu_rd_addr;
+  logic      [            63:0]                ram_rd_data;
+  logic                                        alu_wr_en;
+  logic      [  RAM_ADDR_W-1:0]                alu_wr_addr;
+  logic      [            63:0]                alu_wr_data;
+  logic                                        ob_rd_en;
+  logic      [OPBUF_ADDR_W-1:0]                ob_rd_addr;
+  logic      [      DATA_W-1:0]                ob_rd_data;
+  logic                                        chk_ob_wr_en;
+  logic      [OPBUF_ADDR_W-1:0]                chk_ob_wr_addr;
+  logic      [      DATA_W-1:0]                chk_ob_wr_data;
+  logic                                        ob_wr_en;
+  logic      [OPBUF_ADDR_W-1:0]                ob_wr_addr;
+  logic      [      DATA_W-1:0]                ob_wr_data;
+  logic      [   NUM_SLOTS-1:0][  OB_WORD_W:0] ob_words;
+
+  // output words
+  logic      [     NUM_CTX-1:0]                out_push;
+  logic      [      WORD_W-1:0]                out_word;
+  logic                                        out_last;
+  logic      [     NUM_CTX-1:0][OUT_CNT_W-1:0] out_free;
+
+  // scrub after reset, because RAM contents survive it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_r      <= 1'b1;
+      scrub_addr_r <= '0;
+    end else if (scrub_r) begin
+      scrub_addr_r <= scrub_addr_r + 1'b1;
+      if (scrub_addr_r == RAM_ADDR_W'(RAM_DEPTH - 1)) scrub_r <= 1'b0;
+    end
+  end
+
+  assign o_scrubbing = scrub_r;
+
+  // requests wait per slot, and each context takes the oldest one it can run
+  assign o_rev_ready = !scrub_r && !pending_r[i_rev.slot];
+  assign accept = i_rev_valid && o_rev_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      job_ready[slot]   = pending_r[slot] && !started_r[slot] && (table_r[slot].op != RV_M1_MOD_N);
+      setup_ready[slot] = pending_r[slot] && !started_r[slot] && (table_r[slot].op == RV_M1_MOD_N);
+    end
+    job_pick_valid = 1'b0;
+    job_pick = '0;
+    setup_pick_valid = 1'b0;
+    setup_pick = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (job_ready[slot] &&
+          ((older_r[slot] & job_ready) == (job_ready & ~(NUM_SLOTS'(1) << slot)))) begin
+        job_pick_valid = 1'b1;
+        job_pick = SLOT_W'(slot);
+      end
+      if (setup_ready[slot] &&
+          ((older_r[slot] & setup_ready) == (setup_ready & ~(NUM_SLOTS'(1) << slot)))) begin
+        setup_pick_valid = 1'b1;
+        setup_pick = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign job_start   = job_pick_valid && !job_busy && !scrub_r;
+  assign setup_start = setup_pick_valid && !setup_busy && !scrub_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      started_r <= '0;
+      older_r   <= '0;
+      table_r   <= '0;
+    end else begin
+      if (job_start) started_r[job_pick] <= 1'b1;
+      if (setup_start) started_r[setup_pick] <= 1'b1;
+      if (job_done_valid) begin
+        pending_r[job_done.slot] <= 1'b0;
+        started_r[job_done.slot] <= 1'b0;
+      end
+      if (setup_done_valid) begin
+        pending_r[setup_done.slot] <= 1'b0;
+        started_r[setup_done.slot] <= 1'b0;
+      end
+      if (i_flush_valid) begin
+        pending_r[i_flush_slot] <= 1'b0;
+        started_r[i_flush_slot] <= 1'b0;
+      end
+      if (accept) begin
+        pending_r[i_rev.slot] <= 1'b1;
+        started_r[i_rev.slot] <= 1'b0;
+        table_r[i_rev.slot]   <= i_rev;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          older_r[i_rev.slot][slot] <= 1'b0;
+          older_r[slot][i_rev.slot] <= (slot != int'(i_rev.slot));
+        end
+      end
+    end
+  end
+
+  // completions, one per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_done_hold_r <= 1'b0;
+      setup_done_r      <= '0;
+      o_rev_done_valid  <= 1'b0;
+      o_rev_done        <= '0;
+    end else begin
+      o_rev_done_valid <= 1'b0;
+      if (job_done_valid) begin
+        o_rev_done_valid <= 1'b1;
+        o_rev_done       <= job_done;
+      end else if (setup_done_hold_r) begin
+        o_rev_done_valid <= 1'b1;
+        o_rev_done       <= setup_done_r;
+      end else if (setup_done_valid) begin
+        o_rev_done_valid <= 1'b1;
+        o_rev_done       <= setup_done;
+      end
+      if (setup_done_valid && (job_done_valid || setup_done_hold_r)) begin
+        setup_done_hold_r <= 1'b1;
+        setup_done_r      <= setup_done;
+      end else if (!job_done_valid) begin
+        setup_done_hold_r <= 1'b0;
+      end
+    end
+  end
+
+  wdw_rev_job u_job (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (job_start),
+      .i_req           (table_r[job_pick]),
+      .o_busy          (job_busy),
+      .o_done_valid    (job_done_valid),
+      .o_done          (job_done),
+      .i_flush_valid   (i_flush_valid),
+      .i_flush_slot    (i_flush_slot),
+      .o_pass_valid    (pass_valid[CTX_JOB]),
+      .o_pass          (pass[CTX_JOB]),
+      .i_pass_accept   (pass_accept[CTX_JOB]),
+      .i_ctx_idle      (ctx_idle[CTX_JOB]),
+      .o_discard       (discard[CTX_JOB]),
+      .i_zero          (zero[CTX_JOB]),
+      .i_equal         (equal[CTX_JOB]),
+      .o_kcmd_valid    (kcmd_valid[KREQ_JOB]),
+      .o_kcmd          (kcmd[KREQ_JOB]),
+      .i_kcmd_ready    (kcmd_ready[KREQ_JOB]),
+      .o_kabort        (kabort[KREQ_JOB]),
+      .i_kidle         (kidle[KREQ_JOB]),
+      .o_xfer_valid    (o_xfer_valid),
+      .i_xfer_ready    (i_xfer_ready),
+      .o_xfer          (o_xfer),
+      .i_xfer_rsp_valid(i_xfer_rsp_valid),
+      .i_xfer_rsp      (i_xfer_rsp),
+      .o_xi_valid      (xi_valid),
+      .o_xi            (xi),
+      .i_xi_pop        (xi_pop),
+      .i_ob_words      (ob_words),
+      .o_dest          (job_dest),
+      .o_little_endian (job_little_endian),
+      .o_slot          (job_slot),
+      .i_sink_idle     (job_sink_idle),
+      .o_wr_req_valid  (o_wr_req_valid),
+      .i_wr_req_ready  (i_wr_req_ready),
+      .o_wr_req        (o_wr_req),
+      .o_wr_granted    (wr_granted),
+      .i_wr_rsp_valid  (i_wr_rsp_valid),
+      .i_wr_rsp        (i_wr_rsp)
+  );
+
+  wdw_rev_setup u_setup (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (setup_start),
+      .i_req        (table_r[setup_pick]),
+      .o_busy       (setup_busy),
+      .o_done_valid (setup_done_valid),
+      .o_done       (setup_done),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_slot (i_flush_slot),
+      .o_pass_valid (pass_valid[CTX_SETUP]),
+      .o_pass       (pass[CTX_SETUP]),
+      .i_pass_accept(pass_accept[CTX_SETUP]),
+      .i_ctx_idle   (ctx_idle[CTX_SETUP]),
+      .o_discard    (discard[CTX_SETUP]),
+      .o_kcmd_valid (kcmd_valid[KREQ_SETUP]),
+      .o_kcmd       (kcmd[KREQ_SETUP]),
+      .i_kcmd_ready (kcmd_ready[KREQ_SETUP]),
+      .o_kabort     (kabort[KREQ_SETUP]),
+      .i_kidle      (kidle[KREQ_SETUP]),
+      .o_slot       (setup_slot),
+      .i_sink_idle  (setup_sink_idle)
+  );
+
+  assign key_pop[KREQ_JOB]   = ctx_key_pop[CTX_JOB];
+  assign key_pop[KREQ_SETUP] = ctx_key_pop[CTX_SETUP];
+
+  wdw_rev_alu u_alu (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pass_valid (pass_valid),
+      .o_pass_accept(pass_accept),
+      .i_pass       (pass),
+      .o_ctx_idle   (ctx_idle),
+      .i_discard    (discard),
+      .i_key_valid  ({key_valid[KREQ_SETUP], key_valid[KREQ_JOB]}),
+      .i_key_word   ({key_word[KREQ_SETUP], key_word[KREQ_JOB]}),
+      .o_key_pop    (ctx_key_pop),
+      .i_xi_valid   (xi_valid),
+      .i_xi         (xi),
+      .o_xi_pop     (xi_pop),
+      .o_ob_rd_en   (ob_rd_en),
+      .o_ob_rd_addr (ob_rd_addr),
+      .i_ob_rd_data (ob_rd_data),
+      .o_rd_en      (alu_rd_en),
+      .o_rd_addr    (alu_rd_addr),
+      .i_rd_data    (ram_rd_data),
+      .o_wr_en      (alu_wr_en),
+      .o_wr_addr    (alu_wr_addr),
+      .o_wr_data    (alu_wr_data),
+      .i_out_free   (out_free),
+      .o_out_valid  (out_push),
+      .o_out_word   (out_word),
+      .o_out_last   (out_last),
+      .o_zero       (zero),
+      .o_equal      (equal)
+  );
+
+  wdw_rev_chk u_chk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (!scrub_r),
+      .i_fwd_word_valid(i_fwd_word_valid),
+      .o_fwd_word_ready(o_fwd_word_ready),
+      .i_fwd_word      (i_fwd_word),
+      .o_chk_valid     (o_chk_valid),
+      .o_chk           (o_chk),
+      .o_kcmd_valid    (kcmd_valid[KREQ_CHK]),
+      .o_kcmd          (kcmd[KREQ_CHK]),
+      .i_kcmd_ready    (kcmd_ready[KREQ_CHK]),
+      .o_kabort        (kabort[KREQ_CHK]),
+      .i_key_valid     (key_valid[KREQ_CHK]),
+      .i_key_word      (key_word[KREQ_CHK]),
+      .o_key_pop       (key_pop[KREQ_CHK]),
+      .o_ob_wr_en      (chk_ob_wr_en),
+      .o_ob_wr_addr    (chk_ob_wr_addr),
+      .o_ob_wr_data    (chk_ob_wr_data),
+      .o_ob_words      (ob_words),
+      .i_flush_valid   (i_flush_valid),
+      .i_flush_slot    (i_flush_slot)
+  );
+
+  wdw_rev_krd u_krd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (kcmd_valid),
+      .o_cmd_ready (kcmd_ready),
+      .i_cmd       (kcmd),
+      .i_abort     (kabort),
+      .o_idle      (kidle),
+      .o_word_valid(key_valid),
+      .o_word      (key_word),
+      .i_word_pop  (key_pop),
+      .o_krd_valid (o_krd_valid),
+      .o_krd       (o_krd),
+      .i_krd_valid (i_krd_valid),
+      .i_krd_data  (i_krd_data)
+  );
+
+  wdw_rev_out u_out (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_push             (out_push),
+      .i_word             (out_word),
+      .i_last             (out_last),
+      .o_free             (out_free),
+      .i_job_dest         (job_dest),
+      .i_job_little_endian(job_little_endian),
+      .i_job_slot         (job_slot),
+      .i_job_discard      (discard[CTX_JOB]),
+      .i_wr_granted       (wr_granted),
+      .o_job_idle         (job_sink_idle),
+      .i_setup_slot       (setup_slot),
+      .i_setup_discard    (discard[CTX_SETUP]),
+      .o_setup_idle       (setup_sink_idle),
+      .o_wr_valid         (o_wr_valid),
+      .i_wr_ready         (i_wr_ready),
+      .o_wr_data          (o_wr_data),
+      .o_rev_word_valid   (o_rev_word_valid),
+      .i_rev_word_ready   (i_rev_word_ready),
+      .o_rev_word         (o_rev_word),
+      .o_bits_valid       (o_bits_valid),
+      .i_bits_ready       (i_bits_ready),
+      .o_bits             (o_bits)
+  );
+
+  // working RAM
+  wdw_rev_ram #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(64)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (scrub_r || alu_wr_en),
+      .i_wr_addr(scrub_r ? scrub_addr_r : alu_wr_addr),
+      .i_wr_data(scrub_r ? '0 : alu_wr_data),
+      .i_rd_en  (alu_rd_en),
+      .i_rd_addr(alu_rd_addr),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // operand buffer, low and high halves of each beat
+  assign ob_wr_en   = scrub_r || chk_ob_wr_en;
+  assign ob_wr_addr = scrub_r ? scrub_addr_r[OPBUF_ADDR_W-1:0] : chk_ob_wr_addr;
+  assign ob_wr_data = scrub_r ? '0 : chk_ob_wr_data;
+
+  for (genvar half = 0; half < 2; half++) begin : g_opbuf
+    wdw_rev_ram #(
+        .DEPTH(OPBUF_DEPTH),
+        .WIDTH(64)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (ob_wr_en),
+        .i_wr_addr(ob_wr_addr),
+        .i_wr_data(ob_wr_data[64*half+:64]),
+        .i_rd_en  (ob_rd_en),
+        .i_rd_addr(ob_rd_addr),
+        .o_rd_data(ob_rd_data[64*half+:64])
+    );
+  end
+
+`ifndef SYNTHESIS
+  a_one_request_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rev_valid && !scrub_r |-> !pending_r[i_rev.slot])
+  else $error("wdw_rev: second request of a slot before the first is done");
+
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rev_valid && !o_rev_ready |=> i_rev_valid && $stable(
+      i_rev
+  ))
+  else $error("wdw_rev: request changed while waiting");
+
+  a_quiet_in_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_r |-> !o_rev_ready && !o_fwd_word_ready && !o_xfer_valid && !o_krd_valid &&
+      !o_wr_req_valid && !o_rev_word_valid && !o_bits_valid)
+  else $error("wdw_rev: transfer during the scrub");
+
+`endif
+
+endmodule

@@ -1,0 +1,204 @@
+module wdw_rev_chk
+  import wdw_pkg::*;
+  import wdw_rev_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    input  logic      i_fwd_word_valid,
+    output logic      o_fwd_word_ready,
+    input  fwd_word_t i_fwd_word,
+    output logic      o_chk_valid,
+    output ld_done_t  o_chk,
+
+    output logic                  o_kcmd_valid,
+    output krd_cmd_t              o_kcmd,
+    input  logic                  i_kcmd_ready,
+    output logic                  o_kabort,
+    input  logic                  i_key_valid,
+    input  logic     [WORD_W-1:0] i_key_word,
+    output logic                  o_key_pop,
+
+    output logic                                 o_ob_wr_en,
+    output logic [OPBUF_ADDR_W-1:0]              o_ob_wr_addr,
+    output logic [      DATA_W-1:0]              o_ob_wr_data,
+    output logic [   NUM_SLOTS-1:0][OB_WORD_W:0] o_ob_words,
+
+    input logic              i_flush_valid,
+    input logic [SLOT_W-1:0] i_flush_slot
+);
+
+  localparam int unsigned BEAT_WORDS = 4;
+
+  logic                               in_load_r;
+  logic [    SLOT_W-1:0]              load_slot_r;
+  logic [  BEAT_IDX_W:0]              beat_r;
+  logic                               armed_r;
+  logic                               decided_r;
+  logic                               below_r;
+  logic                               zero_r;
+  logic [BEAT_WORDS-1:0][ WORD_W-1:0] key_r;
+  logic [           2:0]              key_count_r;
+  logic [ NUM_SLOTS-1:0][OB_WORD_W:0] ob_words_r;
+  logic [ NUM_SLOTS-1:0]              clear_pending_r;
+  logic                               clearing_r;
+  logic [    SLOT_W-1:0]              clear_slot_r;
+  logic [BEAT_IDX_W-1:0]              clear_beat_r;
+
+  logic                               checked;
+  logic                               new_load;
+  logic                               stray;
+  logic                               accept;
+  logic                               flush_load;
+  logic [  BEAT_IDX_W:0]              beat_index;
+  logic [BEAT_WORDS-1:0][ WORD_W-1:0] value;
+  logic                               beat_decided;
+  logic                               beat_below;
+  logic                               final_below;
+  logic                               final_zero;
+  logic [    SLOT_W-1:0]              next_clear;
+  logic                               any_clear;
+
+  assign checked = i_fwd_word.check != CHK_NONE;
+  assign new_load = i_fwd_word.first;
+  assign stray = !new_load && !in_load_r;
+  assign flush_load = i_flush_valid && in_load_r && (i_flush_slot == load_slot_r);
+  assign beat_index = new_load ? '0 : beat_r;
+
+  // key words for the range check, most significant first
+  always_comb begin
+    o_kcmd = '0;
+    o_kcmd.handle = i_fwd_word.key;
+    o_kcmd.comp = i_fwd_word.comp;
+    o_kcmd.start = 7'(class_words(i_fwd_word.cls) - 1'b1);
+    o_kcmd.count = class_words(i_fwd_word.cls);
+    o_kcmd.descending = 1'b1;
+  end
+
+  assign o_kcmd_valid = i_enable && i_fwd_word_valid && new_load && checked && !armed_r &&
+      !clearing_r;
+  assign o_key_pop = armed_r && i_key_valid && (key_count_r != 3'd4);
+  assign o_kabort = flush_load && armed_r;
+
+  assign accept = i_enable && i_fwd_word_valid && !clearing_r &&
+      !clear_pending_r[i_fwd_word.slot] &&
+      (stray || !checked || (armed_r && key_count_r == 3'd4));
+  assign o_fwd_word_ready = accept;
+
+  // beat compare
+  always_comb begin
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      value[word] = swap_bytes(i_fwd_word.data[WORD_W*word+:WORD_W]);
+    end
+    beat_decided = 1'b0;
+    beat_below   = 1'b0;
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      if (!beat_decided && value[word] != key_r[word]) begin
+        beat_decided = 1'b1;
+        beat_below   = value[word] < key_r[word];
+      end
+    end
+    final_below = (decided_r && !new_load) ? below_r : beat_below;
+    final_zero  = (new_load || zero_r) && (i_fwd_word.data == '0);
+  end
+
+  // operand buffer write
+  assign o_ob_wr_en = clearing_r || (accept && !stray && !beat_index[BEAT_IDX_W]);
+  assign o_ob_wr_addr = clearing_r ? {clear_slot_r, clear_beat_r} :
+      {i_fwd_word.slot, beat_index[BEAT_IDX_W-1:0]};
+  assign o_ob_wr_data = clearing_r ? '0 : i_fwd_word.data;
+  assign o_ob_words = ob_words_r;
+
+  always_comb begin
+    any_clear  = |clear_pending_r;
+    next_clear = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (clear_pending_r[slot]) next_clear = SLOT_W'(slot);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_load_r       <= 1'b0;
+      load_slot_r     <= '0;
+      beat_r          <= '0;
+      armed_r         <= 1'b0;
+      decided_r       <= 1'b0;
+      below_r         <= 1'b0;
+      zero_r          <= 1'b0;
+      key_count_r     <= '0;
+      ob_words_r      <= '0;
+      clear_pending_r <= '0;
+      clearing_r      <= 1'b0;
+      clear_slot_r    <= '0;
+      clear_beat_r    <= '0;
+      o_chk_valid     <= 1'b0;
+      o_chk           <= '0;
+    end else begin
+      o_chk_valid <= 1'b0;
+      if (o_kcmd_valid && i_kcmd_ready) armed_r <= 1'b1;
+      if (o_key_pop) begin
+        key_r[key_count_r[1:0]] <= i_key_word;
+        key_count_r <= key_count_r + 1'b1;
+      end
+
+      if (accept && !stray) begin
+        in_load_r   <= !i_fwd_word.last;
+        load_slot_r <= i_fwd_word.slot;
+        beat_r      <= beat_index + 1'b1;
+        if (!beat_index[BEAT_IDX_W]) begin
+          ob_words_r[i_fwd_word.slot] <= (OB_WORD_W + 1)'({beat_index, 2'b00}) + (OB_WORD_W + 1)'(4);
+        end
+        if (checked) begin
+          key_count_r <= '0;
+          decided_r   <= (decided_r && !new_load) || beat_decided;
+          below_r     <= final_below;
+          zero_r      <= final_zero;
+        end
+        if (i_fwd_word.last) begin
+          armed_r <= 1'b0;
+          o_chk_valid <= checked;
+          o_chk.slot <= i_fwd_word.slot;
+          o_chk.dst <= '0;
+          o_chk.range_fail  <= (i_fwd_word.check == CHK_SCALAR) ? (!final_below || final_zero) :
+                                                                  !final_below;
+        end
+      end
+
+      // flush drops the slot's operand and a load of it in progress
+      if (i_flush_valid) begin
+        ob_words_r[i_flush_slot] <= '0;
+        clear_pending_r[i_flush_slot] <= 1'b1;
+      end
+      if (flush_load) begin
+        in_load_r   <= 1'b0;
+        armed_r     <= 1'b0;
+        key_count_r <= '0;
+      end
+
+      if (clearing_r) begin
+        clear_beat_r <= clear_beat_r + 1'b1;
+        if (clear_beat_r == BEAT_IDX_W'(OPBUF_BEATS - 1)) clearing_r <= 1'b0;
+      end else if (any_clear) begin
+        clearing_r <= 1'b1;
+        clear_slot_r <= next_clear;
+        clear_beat_r <= '0;
+        clear_pending_r[next_clear] <= i_flush_valid && (i_flush_slot == next_clear);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_load_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_word_valid && in_load_r && !i_fwd_word.first |-> i_fwd_word.slot == load_slot_r)
+  else $error("wdw_rev_chk: beats of two loads interleaved");
+
+  a_load_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_word_valid && i_fwd_word.first && !flush_load |-> !in_load_r)
+  else $error("wdw_rev_chk: new load before the last beat of the previous one");
+`endif
+
+endmodule
