@@ -1,0 +1,44 @@
+# WDW_BLOCK picks the module: top, lane, ring, sched, dma, ram_sp or ram_1r1w
+WDW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+WDW_BLOCK ?= top
+
+export PLATFORM = asap7
+export DESIGN_NAME = wdw_$(WDW_BLOCK)
+export DESIGN_NICKNAME = $(WDW_BLOCK)
+
+# file lists
+wdw_list = $(abspath $(addprefix $(dir $(1)),$(shell sed -e 's://.*::' $(1))))
+WDW_SHARED := $(filter-out %/wdw_top.sv,$(addprefix $(WDW_ROOT)/,$(shell sed -e 's://.*::' -e '/^ *-/d' $(WDW_ROOT)/rtl/wdw.f)))
+WDW_UNIT_LISTS := $(addprefix $(WDW_ROOT)/,$(shell sed -n 's:^ *-F *::p' $(WDW_ROOT)/rtl/wdw.f))
+
+ifeq ($(WDW_BLOCK),top)
+  WDW_FILES := $(WDW_SHARED) $(foreach list,$(WDW_UNIT_LISTS),$(call wdw_list,$(list))) $(WDW_ROOT)/rtl/wdw_top.sv
+else
+  WDW_FILES := $(WDW_SHARED) $(foreach list,$(wildcard $(WDW_ROOT)/rtl/f/$(WDW_BLOCK).f),$(call wdw_list,$(list)))
+endif
+
+export VERILOG_FILES = $(WDW_FILES)
+export VERILOG_DEFINES = -D WDW_ASAP7_MACROS -D SYNTHESIS
+export SDC_FILE = $(WDW_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros behind rtl/mem
+WDW_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(WDW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(WDW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY_LB_ADDON = 0.20
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,76 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(WDW_STAGE)
+set report_file $::env(REPORTS_DIR)/wdw_$stage.rpt
+
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # the reset net has no buffer tree until floorplan, so its paths are timed only after placement
+  set reset [get_ports -quiet i_rst_n]
+  if {[llength $reset] > 0} {
+    set_false_path -from $reset
+  }
+  set slack_checks {{setup WC max}}
+} else {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+  set slack_checks {{setup WC max} {setup BC max} {hold WC min} {hold BC min}}
+}
+
+# cells and area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set physical_only [find_physical_only_masters]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only $master] >= 0} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+set out [open $report_file w]
+puts $out "block $::env(DESIGN_NAME)"
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area_um2 %.1f" $area]
+
+# worst slack per check and corner
+foreach check $slack_checks {
+  lassign $check kind corner min_max
+  set slack [worst_slack -$min_max -corner $corner]
+  if {$slack eq "" || [string is double -strict $slack] == 0 || abs($slack) > 1e20} {
+    puts $out "${kind}_[string tolower $corner] unconstrained"
+  } else {
+    puts $out [format "%s_%s %.1f" $kind [string tolower $corner] $slack]
+  }
+}
+
+if {$stage eq "final"} {
+  puts $out "routed [design_is_routed]"
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {[file exists $drc_file]} {
+    set drc [open $drc_file]
+    puts $out "drc_violations [regexp -all {violation type} [read $drc]]"
+    close $drc
+  }
+}
+close $out
+
+# worst paths
+foreach check $slack_checks {
+  lassign $check kind corner min_max
+  report_checks -path_delay $min_max -corner $corner -group_path_count 1 \
+    -format full_clock_expanded -fields {fanout cap slew} -digits 1 >> $report_file
+}
+
+puts [exec cat $report_file]

@@ -1,0 +1,40 @@
+FLOW_HOME ?= /opt/orfs/flow
+BUILD ?= build
+SYN_BUILD := $(abspath $(BUILD))/syn
+SYN_CORES ?= 4
+SYN_UNITS := lane ring sched dma
+SYN_BLOCKS := top $(SYN_UNITS) ram_sp ram_1r1w
+
+syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(SYN_BUILD) WDW_BLOCK=$(1) NUM_CORES=$(SYN_CORES)
+syn_report = $(SYN_BUILD)/reports/asap7/$(1)/base/wdw_$(2).rpt
+
+# every section must be present and every slack a number at or above zero
+define syn_check
+	@awk -v need="$(2)" ' \
+	  { seen[$$1] = 1 } \
+	  $$1 ~ /^(setup|hold)_/ && ($$2 !~ /^-?[0-9.]+$$/ || $$2 < 0) { print "failing: " $$0; bad = 1 } \
+	  $$1 == "routed" && $$2 != 1 { print "unrouted nets"; bad = 1 } \
+	  $$1 == "drc_violations" && $$2 != 0 { print "router DRC violations: " $$2; bad = 1 } \
+	  END { n = split(need, keys, " "); \
+	    for (i = 1; i <= n; i++) if (!(keys[i] in seen)) { print "missing: " keys[i]; bad = 1 }; \
+	    exit bad }' $(1)
+endef
+
+.PHONY: synth pnr $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(SYN_UNITS))
+
+synth: synth-top
+
+$(addprefix synth-,$(SYN_BLOCKS)): synth-%:
+	rm -f $(call syn_report,$*,synth)
+	$(call syn_flow,$*) synth
+	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_synth WDW_STAGE=synth
+	$(call syn_check,$(call syn_report,$*,synth),block cells area_um2 setup_wc)
+
+pnr: $(addprefix pnr-,$(SYN_UNITS))
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	rm -f $(call syn_report,$*,final)
+	$(call syn_flow,$*) finish
+	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_final WDW_STAGE=final
+	$(call syn_check,$(call syn_report,$*,final),block cells area_um2 setup_wc setup_bc hold_wc hold_bc routed drc_violations)
