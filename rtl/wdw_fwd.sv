@@ -2,7 +2,7 @@ module wdw_fwd
   import wdw_pkg::*;
 #(
     parameter bit WDW_HAS_4096 = 1'b1,
-    parameter int unsigned UNITS = 8,
+    parameter int unsigned UNITS = 9,
     parameter int unsigned LD_DEPTH = 4
 ) (
     input logic i_clk,

@@ -2,7 +2,7 @@ module wdw_fwd_conv
   import wdw_pkg::*;
   import wdw_primes_pkg::*;
 #(
-    parameter int unsigned UNITS = 8
+    parameter int unsigned UNITS = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -250,7 +250,10 @@ module wdw_fwd_conv
       drain_slot_r <= '0;
     end else if (drain_issue) begin
       drain_unit_r <= drain_unit_r + 1'b1;
-      if (drain_unit_r == UNIT_W'(UNITS - 1)) drain_row_r <= drain_row_r + 1'b1;
+      if (drain_unit_r == UNIT_W'(UNITS - 1)) begin
+        drain_unit_r <= '0;
+        drain_row_r  <= drain_row_r + 1'b1;
+      end
       drain_left_r <= drain_left_r - 1'b1;
       drain_lane_r <= drain_lane_r + 1'b1;
       if (drain_lane_r == lane_limit_r) begin
@@ -333,10 +336,6 @@ module wdw_fwd_conv
       o_xfer
   ))
   else $error("wdw_fwd_conv: bank write changed while stalled");
-
-  initial begin
-    if (UNITS != (1 << UNIT_W)) $error("wdw_fwd_conv: UNITS must be a power of two");
-  end
 
   a_class_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_cls != CLS_NONE)

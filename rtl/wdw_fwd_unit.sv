@@ -3,7 +3,7 @@ module wdw_fwd_unit
   import wdw_primes_pkg::*;
 #(
     parameter  int unsigned UNIT  = 0,
-    parameter  int unsigned UNITS = 8,
+    parameter  int unsigned UNITS = 9,
     localparam int unsigned ROWS  = (MAX_CHANNELS + UNITS - 1) / UNITS,
     localparam int unsigned ROW_W = $clog2(ROWS),
     localparam int unsigned ACC_W = WORD_W + 1

@@ -1,0 +1,693 @@
+#include <openssl/bn.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vwdw_fwd.h"
+#include "bits.h"
+#include "verilated.h"
+
+namespace {
+
+// class table: channels, segments, slots per lane, operand bytes
+struct ClassInfo {
+  int h;
+  int segs;
+  int slots;
+  int bytes;
+};
+
+constexpr ClassInfo kClasses[7] = {{9, 1, 1, 32},    {13, 1, 1, 48},   {33, 2, 2, 128}, {49, 2, 2, 192},
+                                   {65, 4, 2, 256},  {97, 4, 2, 384},  {129, 4, 3, 512}};
+constexpr int kBootWords = 70012;
+constexpr uint32_t kParamWord = 0x0200000a;
+
+// packed field positions, least significant bit first
+constexpr int kCfgQuantum = 0, kCfgSlice = 32, kCfgSysRid = 64, kCfgBootLen = 80, kCfgBootBase = 112;
+constexpr int kLdToBits = 0, kLdComp = 1, kLdKey = 4, kLdCheck = 11, kLdRid = 13, kLdNbytes = 29, kLdAddr = 45,
+              kLdLittle = 109, kLdSrc = 110, kLdDst = 112, kLdSegMask = 119, kLdCls = 123, kLdGen = 126,
+              kLdSlot = 130;
+constexpr int kFwComp = 0, kFwKey = 3, kFwCls = 10, kFwCheck = 13, kFwLast = 15, kFwFirst = 16, kFwData = 17,
+              kFwSlot = 145;
+constexpr int kXfSrc = 0, kXfData = 2, kXfHalf = 66, kXfAddr = 68, kXfLane = 79, kXfBank = 83, kXfMask = 84,
+              kXfSeg = 88, kXfOp = 90;
+constexpr int kReqTag = 0, kReqRid = 8, kReqNbytes = 24, kReqAddr = 40;
+constexpr int kRdTag = 0, kRdErr = 8, kRdLast = 9, kRdData = 10;
+
+enum Source { kInput = 0, kEntropy = 1, kRev = 2 };
+enum XferOp { kWrite = 0, kCwrite = 3 };
+
+std::mt19937_64 rng(4096);
+uint32_t pick(uint32_t n) { return uint32_t(rng() % n); }
+bool chance(uint32_t percent) { return pick(100) < percent; }
+
+std::vector<uint32_t> prime_offsets;
+
+// the 258 primes 2^32 - c with the smallest c
+void make_primes() {
+  BIGNUM* p = BN_new();
+  BN_CTX* ctx = BN_CTX_new();
+  for (uint32_t c = 1; prime_offsets.size() < 258; c += 2) {
+    BN_set_word(p, (uint64_t(1) << 32) - c);
+    if (BN_check_prime(p, ctx, nullptr) == 1) prime_offsets.push_back(c);
+  }
+  BN_free(p);
+  BN_CTX_free(ctx);
+}
+
+uint32_t modulus(int prime) { return uint32_t((uint64_t(1) << 32) - prime_offsets[prime]); }
+
+uint32_t bn_mod(const std::vector<uint8_t>& big_endian, uint32_t m) {
+  BIGNUM* x = BN_bin2bn(big_endian.data(), int(big_endian.size()), nullptr);
+  uint32_t r = uint32_t(BN_mod_word(x, m));
+  BN_free(x);
+  return r;
+}
+
+int cslice_base(int cls, int slot) {
+  int base = 0;
+  for (int c = 0; c < cls; c++) base += kClasses[c].slots * (2 * kClasses[c].h + 5);
+  return base + slot * (2 * kClasses[cls].h + 5);
+}
+
+struct Load {
+  int id;
+  int slot;
+  int gen;
+  int cls;
+  int dst;
+  Source src;
+  bool little_endian;
+  uint64_t addr;
+  uint32_t nbytes;
+  int check;
+  bool to_bits;
+  bool killed = false;
+  // value, most significant byte first
+  std::vector<uint8_t> value;
+  std::vector<uint32_t> rev_words;
+  std::vector<uint64_t> entropy;
+  bool range_fail = false;
+  std::map<std::tuple<int, int, int>, uint64_t> expect_writes;
+  int beats_to_rev = 0;
+  uint64_t issue_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+
+struct DmaBeat {
+  uint64_t due;
+  uint32_t w[4];
+  bool last;
+  bool err;
+  uint8_t tag;
+};
+
+class Bench {
+ public:
+  explicit Bench(bool has_4096) : top(new Vwdw_fwd), has_4096(has_4096) {}
+
+  std::unique_ptr<Vwdw_fwd> top;
+  bool has_4096;
+  uint64_t cycle = 0;
+  std::vector<std::string> failures;
+
+  std::map<uint64_t, uint8_t> memory;
+  std::deque<Load> loads;  // issued, not yet retired by the bench
+  std::deque<Load> to_issue;
+  int next_id = 0;
+  uint32_t xfer_ready_percent = 80;
+  uint32_t rev_ready_percent = 80;
+  uint32_t entropy_percent = 70;
+  std::set<uint64_t> error_beats;
+
+  // dma client models
+  std::deque<DmaBeat> op_beats;
+  std::deque<DmaBeat> boot_beats;
+  bool op_req_ready = false;
+  bool boot_req_ready = false;
+
+  // reverse converter model
+  std::deque<std::tuple<int, int, uint32_t>> rev_stream;  // load id, slot, word
+  std::deque<std::pair<uint64_t, std::pair<int, bool>>> chk_due;
+  int rev_load_index = 0;
+  uint64_t entropy_next = 0;
+  bool entropy_taken = false;
+
+  // boot checks
+  std::deque<std::tuple<int, int, int, uint32_t>> boot_expect;  // seg mask, lane, addr, data
+  uint64_t boot_writes = 0;
+
+  void fail(const std::string& why) {
+    if (failures.size() < 20) failures.push_back("cycle " + std::to_string(cycle) + ": " + why);
+  }
+
+  void tick() {
+    top->i_clk = 0;
+    top->eval();
+    top->i_clk = 1;
+    top->eval();
+  }
+
+  void reset() {
+    top->i_rst_n = 0;
+    for (int i = 0; i < 5; i++) tick();
+    top->i_rst_n = 1;
+  }
+
+  void set_boot_cfg(uint64_t base, uint32_t len) {
+    set_bits(top->i_global_cfg, kCfgBootBase, 64, base);
+    set_bits(top->i_global_cfg, kCfgBootLen, 32, len);
+    set_bits(top->i_global_cfg, kCfgSysRid, 16, 0x5151);
+    set_bits(top->i_global_cfg, kCfgSlice, 32, 4096);
+    set_bits(top->i_global_cfg, kCfgQuantum, 32, 65536);
+  }
+
+  // loads
+
+  void prepare(Load& l) {
+    const ClassInfo& ci = kClasses[l.cls];
+    if (l.src == kInput) {
+      std::vector<uint8_t> bytes(l.nbytes);
+      for (auto& b : bytes) b = uint8_t(rng());
+      if (chance(10)) bytes[0] |= 0x80;
+      for (uint32_t i = 0; i < l.nbytes; i++) memory[l.addr + i] = bytes[i];
+      l.value = bytes;
+      if (l.little_endian) l.value.assign(bytes.rbegin(), bytes.rend());
+      l.beats_to_rev = int(l.nbytes / 16);
+    } else if (l.src == kRev) {
+      int words = 1 + int(pick(2 * ci.bytes / 4));
+      for (int i = 0; i < words; i++) {
+        uint32_t w = chance(5) ? 0xffffffffu : uint32_t(rng());
+        l.rev_words.push_back(w);
+        for (int k = 3; k >= 0; k--) l.value.push_back(uint8_t(w >> (8 * k)));
+        rev_stream.push_back({l.id, l.slot, w});
+      }
+    }
+    if (!l.to_bits) fill_expect(l);
+  }
+
+  void fill_expect(Load& l) {
+    const ClassInfo& ci = kClasses[l.cls];
+    int lanes = 16 * ci.segs;
+    int lead = l.slot >> 1;
+    for (int e = 0; e < ci.h; e++) {
+      int seg = lead + (e % lanes) / 16;
+      int lane = e % 16;
+      int addr = l.dst * ci.slots + e / lanes;
+      l.expect_writes[{seg, lane, addr}] = 0;
+    }
+  }
+
+  void finish_values(Load& l) {
+    // entropy values are known only once the words are taken
+    if (l.src == kEntropy) {
+      uint32_t words = l.nbytes / 4;
+      std::vector<uint32_t> seq;
+      for (uint64_t e : l.entropy) {
+        if (words - seq.size() >= 2) {
+          seq.push_back(uint32_t(e >> 32));
+          seq.push_back(uint32_t(e));
+        } else {
+          seq.push_back(uint32_t(e));
+        }
+      }
+      l.value.clear();
+      for (uint32_t w : seq)
+        for (int k = 3; k >= 0; k--) l.value.push_back(uint8_t(w >> (8 * k)));
+    }
+  }
+
+  uint64_t expected_word(const Load& l, int seg, int lane, int addr) {
+    const ClassInfo& ci = kClasses[l.cls];
+    int lanes = 16 * ci.segs;
+    int lead = l.slot >> 1;
+    int e = (addr - l.dst * ci.slots) * lanes + (seg - lead) * 16 + lane;
+    std::vector<uint8_t> v = l.value;
+    if (v.empty()) v.push_back(0);
+    uint64_t b1 = bn_mod(v, modulus(2 * e));
+    uint64_t b2 = bn_mod(v, modulus(2 * e + 1));
+    return (b2 << 32) | b1;
+  }
+
+  void drive_ld() {
+    bool valid = !to_issue.empty() && to_issue.front().issue_cycle <= cycle;
+    top->i_ld_valid = valid;
+    if (!valid) return;
+    const Load& l = to_issue.front();
+    set_bits(top->i_ld, kLdToBits, 1, l.to_bits);
+    set_bits(top->i_ld, kLdComp, 3, 2);
+    set_bits(top->i_ld, kLdKey, 7, 0x11);
+    set_bits(top->i_ld, kLdCheck, 2, l.check);
+    set_bits(top->i_ld, kLdRid, 16, 0x7000 + l.slot);
+    set_bits(top->i_ld, kLdNbytes, 16, l.nbytes);
+    set_bits(top->i_ld, kLdAddr, 64, l.addr);
+    set_bits(top->i_ld, kLdLittle, 1, l.little_endian);
+    set_bits(top->i_ld, kLdSrc, 2, l.src);
+    set_bits(top->i_ld, kLdDst, 7, l.dst);
+    set_bits(top->i_ld, kLdSegMask, 4, 0);
+    set_bits(top->i_ld, kLdCls, 3, l.cls);
+    set_bits(top->i_ld, kLdGen, 4, l.gen);
+    set_bits(top->i_ld, kLdSlot, 3, l.slot);
+  }
+
+  void drive() {
+    drive_ld();
+
+    // operand and boot reads answer after a few cycles, with gaps
+    op_req_ready = chance(70);
+    boot_req_ready = chance(70);
+    top->i_op_req_ready = op_req_ready;
+    top->i_boot_req_ready = boot_req_ready;
+    drive_beat(op_beats, top->i_op_valid, top->i_op_data);
+    drive_beat(boot_beats, top->i_boot_valid, top->i_boot_data);
+
+    if (entropy_taken) top->i_ent_valid = 0;
+    entropy_taken = false;
+    if (!top->i_ent_valid && chance(entropy_percent)) {
+      entropy_next = rng();
+      top->i_ent_valid = 1;
+    }
+    top->i_ent_data = entropy_next;
+
+    bool rev_valid = !rev_stream.empty();
+    top->i_rev_word_valid = rev_valid;
+    if (rev_valid) {
+      auto& w = rev_stream.front();
+      bool last = rev_stream.size() == 1 || std::get<0>(rev_stream[1]) != std::get<0>(w);
+      set_bits(top->i_rev_word, 0, 1, last);
+      set_bits(top->i_rev_word, 1, 32, std::get<2>(w));
+      set_bits(top->i_rev_word, 33, 3, std::get<1>(w));
+    }
+
+    top->i_fwd_word_ready = chance(rev_ready_percent);
+    top->i_xfer_ready = chance(xfer_ready_percent);
+
+    top->i_chk_valid = 0;
+    if (!chk_due.empty() && chk_due.front().first <= cycle) {
+      top->i_chk_valid = 1;
+      set_bits(top->i_chk, 0, 1, chk_due.front().second.second);
+      set_bits(top->i_chk, 1, 7, 0);
+      set_bits(top->i_chk, 8, 3, chk_due.front().second.first);
+      chk_due.pop_front();
+    }
+  }
+
+  template <typename W>
+  void drive_beat(std::deque<DmaBeat>& q, uint8_t& valid, W& data) {
+    valid = !q.empty() && q.front().due <= cycle;
+    if (!valid) return;
+    const DmaBeat& b = q.front();
+    set_bits(data, kRdTag, 8, b.tag);
+    set_bits(data, kRdErr, 1, b.err);
+    set_bits(data, kRdLast, 1, b.last);
+    for (int k = 0; k < 4; k++) set_bits(data, kRdData + 32 * k, 32, b.w[k]);
+  }
+
+  template <typename R>
+  void accept_request(const R& req, std::deque<DmaBeat>& q) {
+    uint64_t addr = get_bits(req, kReqAddr, 64);
+    uint32_t nbytes = uint32_t(get_bits(req, kReqNbytes, 16));
+    uint8_t tag = uint8_t(get_bits(req, kReqTag, 8));
+    if (addr % 16 || nbytes % 16 || nbytes == 0) fail("dma request not in whole beats");
+    uint64_t due = cycle + 3 + pick(20);
+    if (!q.empty() && q.back().due > due) due = q.back().due;
+    for (uint32_t i = 0; i < nbytes / 16; i++) {
+      DmaBeat b;
+      b.due = due + i;
+      uint64_t a = addr + 16ull * i;
+      b.err = error_beats.count(a) != 0;
+      for (int k = 0; k < 4; k++) {
+        uint32_t w = 0;
+        for (int j = 0; j < 4; j++) w |= uint32_t(memory[a + 4 * k + j]) << (8 * j);
+        b.w[k] = b.err ? 0 : w;
+      }
+      b.last = (i + 1 == nbytes / 16);
+      b.tag = tag;
+      q.push_back(b);
+    }
+  }
+
+  void sample() {
+    if (top->i_ld_valid && top->o_ld_ready) {
+      Load l = to_issue.front();
+      to_issue.pop_front();
+      l.issue_cycle = cycle;
+      loads.push_back(l);
+    }
+    if (top->o_op_req_valid && op_req_ready) {
+      uint8_t tag = uint8_t(get_bits(top->o_op_req, kReqTag, 8));
+      if (!(tag & 0x80)) fail("operand request without a job tag");
+      accept_request(top->o_op_req, op_beats);
+    }
+    if (top->o_boot_req_valid && boot_req_ready) {
+      if (get_bits(top->o_boot_req, kReqRid, 16) != 0x5151) fail("boot read without SYS_RID");
+      accept_request(top->o_boot_req, boot_beats);
+    }
+    if (top->i_op_valid && top->o_op_ready) op_beats.pop_front();
+    if (top->i_boot_valid && top->o_boot_ready) boot_beats.pop_front();
+
+    if (top->i_ent_valid && top->o_ent_ready) {
+      entropy_taken = true;
+      Load* l = current_load();
+      if (!l || l->src != kEntropy) fail("entropy taken outside an entropy load");
+      else l->entropy.push_back(entropy_next);
+    }
+    if (top->i_rev_word_valid && top->o_rev_word_ready) rev_stream.pop_front();
+
+    if (top->o_fwd_word_valid && top->i_fwd_word_ready) check_fwd_word();
+    if (top->o_xfer_valid && top->i_xfer_ready) check_xfer();
+    if (top->o_ld_done_valid) check_done();
+  }
+
+  Load* current_load() {
+    for (auto& l : loads)
+      if (!l.killed) return &l;
+    return nullptr;
+  }
+
+  void check_fwd_word() {
+    Load* l = current_load();
+    if (!l || l->src != kInput) {
+      fail("operand copy without an input load");
+      return;
+    }
+    int total = int(l->nbytes / 16);
+    int index = total - l->beats_to_rev;
+    bool first = get_bits(top->o_fwd_word, kFwFirst, 1);
+    bool last = get_bits(top->o_fwd_word, kFwLast, 1);
+    if (first != (index == 0) || last != (index == total - 1)) fail("operand copy first or last flag");
+    if (int(get_bits(top->o_fwd_word, kFwSlot, 3)) != l->slot) fail("operand copy slot");
+    if (int(get_bits(top->o_fwd_word, kFwCheck, 2)) != l->check) fail("operand copy check mode");
+    if (int(get_bits(top->o_fwd_word, kFwCls, 3)) != l->cls) fail("operand copy class");
+    for (int k = 0; k < 16; k++) {
+      uint8_t got = uint8_t(get_bits(top->o_fwd_word, kFwData + 8 * (15 - k), 8));
+      if (got != l->value[16 * index + k]) {
+        fail("operand copy data, load " + std::to_string(l->id) + " beat " + std::to_string(index));
+        break;
+      }
+    }
+    l->beats_to_rev--;
+    if (l->beats_to_rev == 0 && l->check != 0) {
+      l->range_fail = chance(30);
+      chk_due.push_back({cycle + 1 + pick(25), {l->slot, l->range_fail}});
+    }
+  }
+
+  void check_xfer() {
+    int op = int(get_bits(top->o_xfer, kXfOp, 2));
+    int seg = int(get_bits(top->o_xfer, kXfSeg, 2));
+    int mask = int(get_bits(top->o_xfer, kXfMask, 4));
+    int lane = int(get_bits(top->o_xfer, kXfLane, 4));
+    int addr = int(get_bits(top->o_xfer, kXfAddr, 11));
+    int bank = int(get_bits(top->o_xfer, kXfBank, 1));
+    uint64_t data = get_bits(top->o_xfer, kXfData, 64);
+    if (get_bits(top->o_xfer, kXfSrc, 2) != 0) fail("transfer source is not fwd");
+    if (op == kCwrite) {
+      boot_writes++;
+      if (boot_expect.empty()) {
+        fail("unexpected constant write");
+        return;
+      }
+      auto e = boot_expect.front();
+      boot_expect.pop_front();
+      if (std::get<0>(e) != mask || std::get<1>(e) != lane || std::get<2>(e) != addr ||
+          std::get<3>(e) != uint32_t(data)) {
+        char buf[160];
+        snprintf(buf, sizeof buf, "constant write %x/%x lane %d/%d addr %d/%d data %08x/%08x", mask,
+                 std::get<0>(e), lane, std::get<1>(e), addr, std::get<2>(e), uint32_t(data), std::get<3>(e));
+        fail(buf);
+      }
+      return;
+    }
+    if (op != kWrite || get_bits(top->o_xfer, kXfHalf, 2) != 3 || mask != (1 << seg)) {
+      fail("bank write with a bad op, half enable or segment mask");
+      return;
+    }
+    Load* l = current_load();
+    if (!l || l->to_bits) {
+      fail("bank write without a converting load");
+      return;
+    }
+    if (bank != (l->slot & 1)) fail("bank write to the wrong bank");
+    auto it = l->expect_writes.find({seg, lane, addr});
+    if (it == l->expect_writes.end()) {
+      fail("bank write to seg " + std::to_string(seg) + " lane " + std::to_string(lane) + " addr " +
+           std::to_string(addr) + " outside load " + std::to_string(l->id));
+      return;
+    }
+    if (it->second != 0) fail("bank word written twice");
+    finish_values(*l);
+    uint64_t want = expected_word(*l, seg, lane, addr);
+    if (data != want) {
+      char buf[160];
+      snprintf(buf, sizeof buf, "load %d cls %d src %d le %d: residues %016llx, expected %016llx", l->id, l->cls,
+               l->src, l->little_endian, (unsigned long long)data, (unsigned long long)want);
+      fail(buf);
+    }
+    it->second = 1;
+  }
+
+  void check_done() {
+    int slot = int(get_bits(top->o_ld_done, 8, 3));
+    int dst = int(get_bits(top->o_ld_done, 1, 7));
+    bool range_fail = get_bits(top->o_ld_done, 0, 1);
+    Load* l = current_load();
+    if (!l) {
+      fail("load done without a load");
+      return;
+    }
+    if (slot != l->slot || dst != l->dst) fail("load done out of order");
+    if (l->check != 0 && l->src == kInput && range_fail != l->range_fail) fail("range result not passed on");
+    for (auto& kv : l->expect_writes)
+      if (!kv.second) {
+        fail("load " + std::to_string(l->id) + " done before all bank words were written");
+        break;
+      }
+    if (l->src == kInput && l->beats_to_rev != 0) fail("load done before its operand reached rev");
+    l->done_cycle = cycle;
+    last_latency = cycle - l->issue_cycle;
+    done_count++;
+    for (auto it = loads.begin(); it != loads.end(); ++it)
+      if (&*it == l) {
+        loads.erase(it);
+        break;
+      }
+  }
+
+  uint64_t last_latency = 0;
+  int done_count = 0;
+
+  void step() {
+    drive();
+    top->i_clk = 0;
+    top->eval();
+    sample();
+    top->i_clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  Load make_load(int cls, Source src, bool little_endian, bool longer, bool to_bits) {
+    const ClassInfo& ci = kClasses[cls];
+    Load l;
+    l.id = next_id++;
+    l.cls = cls;
+    int lead = (ci.segs == 1) ? int(pick(4)) : (ci.segs == 2 ? 2 * int(pick(2)) : 0);
+    l.slot = (lead << 1) | int(pick(2));
+    l.gen = int(pick(16));
+    l.dst = int(pick(256 / ci.slots < 128 ? 256 / ci.slots : 128));
+    l.src = src;
+    l.little_endian = little_endian;
+    l.addr = 0x10000000ull + uint64_t(l.id) * 0x1000 + 16ull * pick(200);
+    l.nbytes = ci.bytes;
+    if (longer) l.nbytes = std::min<uint32_t>(512, 2 * ci.bytes + 16 * pick(4));
+    if (src == kEntropy) l.nbytes = chance(30) ? 8 + 4 * pick(3) : ci.bytes;
+    l.check = (src == kInput && chance(50)) ? 1 + int(pick(2)) : 0;
+    l.to_bits = to_bits;
+    l.issue_cycle = cycle + pick(30);
+    return l;
+  }
+
+  void queue_load(Load l) {
+    prepare(l);
+    to_issue.push_back(l);
+  }
+
+  bool quiet() const { return to_issue.empty() && loads.empty() && rev_stream.empty() && op_beats.empty(); }
+
+  bool run_until_quiet(uint64_t limit) {
+    uint64_t end = cycle + limit;
+    while (!quiet() && cycle < end) step();
+    for (int i = 0; i < 30; i++) step();
+    if (!quiet()) {
+      char buf[200];
+      snprintf(buf, sizeof buf, "loads did not finish: %zu to issue, %zu open (first id %d src %d cls %d bits %d), %zu rev words, %zu beats",
+               to_issue.size(), loads.size(), loads.empty() ? -1 : loads.front().id, loads.empty() ? -1 : loads.front().src,
+               loads.empty() ? -1 : loads.front().cls, loads.empty() ? -1 : loads.front().to_bits, rev_stream.size(), op_beats.size());
+      fail(buf);
+    }
+    return failures.empty();
+  }
+
+  // boot table
+
+  void build_boot_table(uint64_t base, bool bad_param) {
+    boot_expect.clear();
+    int word = 0;
+    auto put = [&](uint32_t v) {
+      for (int j = 0; j < 4; j++) memory[base + 4ull * word + j] = uint8_t(v >> (8 * j));
+      word++;
+    };
+    for (int cls = 0; cls < 7; cls++) {
+      const ClassInfo& ci = kClasses[cls];
+      int lanes = 16 * ci.segs;
+      bool writes = cls != 6 || has_4096;
+      auto target = [&](int e, int offset, uint32_t v) {
+        int l = e % lanes;
+        int mask = ci.segs == 1 ? 0xf : (ci.segs == 2 ? (l < 16 ? 0x5 : 0xa) : 1 << (l / 16));
+        int addr = cslice_base(cls, e / lanes) + offset;
+        if (writes) boot_expect.push_back({mask, l % 16, addr, v});
+      };
+      for (int part = 0; part < 2; part++)
+        for (int e = 0; e < ci.h; e++)
+          for (int j = 0; j < ci.h; j++) {
+            uint32_t v = uint32_t(rng());
+            put(v);
+            target(e, part * ci.h + j, v);
+          }
+      for (int e = 0; e < ci.h; e++)
+        for (int i = 0; i < 5; i++) {
+          uint32_t v = uint32_t(rng());
+          put(v);
+          target(e, 2 * ci.h + i, v);
+        }
+      put((bad_param && cls == 3) ? kParamWord + 1 : kParamWord);
+    }
+    if (word != kBootWords) fail("bench boot table has the wrong size");
+  }
+
+  uint32_t boot_status() const { return top->o_boot_status; }
+
+  // busy, done, dma error, len error
+  bool boot(uint64_t base, uint32_t len, uint32_t expect_status, uint64_t limit) {
+    set_boot_cfg(base, len);
+    top->i_boot_start = 1;
+    step();
+    top->i_boot_start = 0;
+    uint64_t end = cycle + limit;
+    while ((boot_status() & 8) && cycle < end) step();
+    for (int i = 0; i < 10; i++) step();
+    if (boot_status() != expect_status) {
+      char buf[80];
+      snprintf(buf, sizeof buf, "boot status %x, expected %x", boot_status(), expect_status);
+      fail(buf);
+    }
+    return failures.empty();
+  }
+};
+
+bool report(const char* name, Bench& b, bool ok) {
+  if (ok && b.failures.empty()) {
+    printf("  ok   %s (cycle %llu)\n", name, (unsigned long long)b.cycle);
+    return true;
+  }
+  printf("  fail %s\n", name);
+  for (auto& f : b.failures) printf("       %s\n", f.c_str());
+  b.failures.clear();
+  return false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  bool has_4096 = true;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]) == "+no4096") has_4096 = false;
+  make_primes();
+  Bench b(has_4096);
+  b.reset();
+  bool pass = true;
+  const char* name = has_4096 ? "fwd" : "fwd_no4096";
+
+  // boot table: a wrong length, a wrong parameter word, a read error, then a good load
+  uint64_t base = 0x80000000ull;
+  b.build_boot_table(base, false);
+  pass &= report("boot length error", b, b.boot(base, 4096, 0x1, 1000));
+  b.build_boot_table(base, true);
+  uint64_t before = b.boot_writes;
+  pass &= report("boot parameter error", b, b.boot(base, kBootWords * 4, 0x1, 200000));
+  b.boot_expect.clear();
+  b.build_boot_table(base, false);
+  b.error_beats.insert(base + 16 * 3000);
+  b.boot(base, kBootWords * 4, 0x2, 200000);
+  b.boot_expect.clear();
+  pass &= report("boot read error", b, b.failures.empty());
+  b.error_beats.clear();
+  b.build_boot_table(base, false);
+  before = b.boot_writes;
+  uint64_t start = b.cycle;
+  bool ok = b.boot(base, kBootWords * 4, 0x4, 400000);
+  if (!b.boot_expect.empty()) b.fail("constant writes missing");
+  printf("  boot table: %llu constant writes in %llu cycles\n", (unsigned long long)(b.boot_writes - before),
+         (unsigned long long)(b.cycle - start));
+  pass &= report("boot table", b, ok);
+  b.boot(base, kBootWords * 4, 0x4, 100);
+  pass &= report("start ignored once done", b, b.failures.empty());
+
+  // every class, both octet orders, each source
+  int top_class = has_4096 ? 7 : 6;
+  for (int cls = 0; cls < top_class; cls++) {
+    b.queue_load(b.make_load(cls, kInput, false, false, false));
+    b.queue_load(b.make_load(cls, kInput, true, false, false));
+    b.queue_load(b.make_load(cls, kEntropy, false, false, false));
+    b.queue_load(b.make_load(cls, kRev, false, false, false));
+  }
+  pass &= report("every class", b, b.run_until_quiet(400000));
+
+  // operands longer than the class, such as a CRT message
+  for (int cls = 2; cls < top_class; cls++) {
+    b.queue_load(b.make_load(cls, kInput, false, true, false));
+    b.queue_load(b.make_load(cls, kInput, false, true, true));
+  }
+  pass &= report("longer operands and bit loads", b, b.run_until_quiet(400000));
+
+  // random mix under backpressure
+  b.xfer_ready_percent = 50;
+  b.rev_ready_percent = 50;
+  b.entropy_percent = 30;
+  for (int n = 0; n < 40; n++) {
+    int cls = int(pick(top_class));
+    Source src = Source(pick(3));
+    b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), src == kInput && chance(15)));
+  }
+  pass &= report("random loads", b, b.run_until_quiet(800000));
+
+  // conversion time of a 4096-bit operand with a free transfer bus
+  if (has_4096) {
+    b.xfer_ready_percent = 100;
+    b.rev_ready_percent = 100;
+    Load l = b.make_load(6, kInput, false, false, false);
+    l.issue_cycle = b.cycle;
+    l.check = 0;
+    b.queue_load(l);
+    ok = b.run_until_quiet(20000);
+    printf("  4096-bit load: %llu cycles from request to done\n", (unsigned long long)b.last_latency);
+    pass &= report("4096-bit conversion time", b, ok);
+  }
+
+  if (pass) {
+    printf("PASS %s\n", name);
+    return 0;
+  }
+  printf("FAIL %s: see the failed checks above\n", name);
+  return 1;
+}
