@@ -68,6 +68,7 @@ module wdw_csr
   queue_cfg_t   [NUM_QUEUES-1:0]      queue_r;
   logic         [NUM_QUEUES-1:0][1:0] irq_status_r;
   logic         [NUM_QUEUES-1:0]      abort_r;
+  logic         [NUM_QUEUES-1:0]      cpl_fail_r;
   logic                               boot_start_r;
   logic         [NUM_QUEUES-1:0]      queue_busy;
 
@@ -274,8 +275,12 @@ module wdw_csr
         queue_r[q].enable    <= 1'b0;
         queue_r[q].irq_en    <= 1'b0;
         abort_r[q]           <= 1'b0;
+        cpl_fail_r[q]        <= 1'b0;
       end else begin
-        abort_r[q] <= enable_write && w_data_r[1];
+        cpl_fail_r[q] <= i_queue_state[q].cpl_write_fail;
+        // a failed completion write stops the queue's other jobs as an abort does
+        abort_r[q] <= (enable_write && w_data_r[1]) ||
+            (i_queue_state[q].cpl_write_fail && !cpl_fail_r[q]);
         if (hit) begin
           case (wr_reg_r)
             QR_RING_BASE_LO: queue_r[q].ring_base[31:0] <= {w_data_r[31:6], 6'h00};
@@ -486,9 +491,6 @@ module wdw_csr
     queue_r[wr_queue_r].ring_size inside {[RING_SIZE_MIN : RING_SIZE_MAX]})
   else $error("wdw_csr: queue register out of range");
 
-  a_abort_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_queue_abort))
-  else $error("wdw_csr: abort of more than one queue in a cycle");
 `endif
 
 endmodule

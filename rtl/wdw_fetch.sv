@@ -10,14 +10,16 @@ module wdw_fetch
 
     // only the global enable matters to fetch
     /* verilator lint_off UNUSEDSIGNAL */
-    input  global_cfg_t                   i_global_cfg,
+    input global_cfg_t i_global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  queue_cfg_t   [NUM_QUEUES-1:0] i_queue_cfg,
-    input  logic         [NUM_QUEUES-1:0] i_queue_abort,
+    input  queue_cfg_t   [NUM_QUEUES-1:0] i_queue_cfg,    // an abort reaches only jobs already taken, which the scheduler owns
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_QUEUES-1:0] i_queue_abort,
+    /* verilator lint_on UNUSEDSIGNAL */
     output queue_state_t [NUM_QUEUES-1:0] o_queue_state,
-    output logic         [NUM_QUEUES-1:0] o_irq_cpl,
-    output logic         [NUM_QUEUES-1:0] o_irq_err,
-    input  logic                          i_engine_ready,
+    output logic [NUM_QUEUES-1:0] o_irq_cpl,
+    output logic [NUM_QUEUES-1:0] o_irq_err,
+    input logic i_engine_ready,
 
     // descriptor reads
     output logic       o_rd_req_valid,
@@ -57,7 +59,6 @@ module wdw_fetch
   logic       [NUM_QUEUES-1:0][INDEX_W-1:0] head_r;
   logic       [NUM_QUEUES-1:0][COUNT_W-1:0] outstanding_r;
   logic       [NUM_QUEUES-1:0]              enable_r;
-  logic       [NUM_QUEUES-1:0]              aborted_r;
   logic       [NUM_QUEUES-1:0]              fetch_fail_r;
   logic       [NUM_QUEUES-1:0]              cpl_fail_r;
   logic       [NUM_QUEUES-1:0]              pending_r;
@@ -95,9 +96,9 @@ module wdw_fetch
   desc_t                                    write_desc_r;
   logic                                     write_fire;
   logic                                     write_free;
-  logic                                     check_free;
-
-  // head buffer RAM
+  logic                                     check_free;  // head buffer RAM
+  logic                                     scrub_r;
+  logic       [   QUEUE_W-1:0]              scrub_row_r;
   logic                                     ram_en;
   logic                                     ram_wr_en;
   logic       [   QUEUE_W-1:0]              ram_addr;
@@ -138,8 +139,8 @@ module wdw_fetch
 
     assign enable_rise[q] = i_queue_cfg[q].enable && !enable_r[q];
     assign halted         = fetch_fail_r[q] || cpl_fail_r[q];
-    assign stop_fetch     = !i_queue_cfg[q].enable || halted || aborted_r[q] || i_queue_abort[q];
-    assign drop_head      = !i_queue_cfg[q].enable || halted;
+    assign stop_fetch     = !i_queue_cfg[q].enable || halted;
+    assign drop_head      = !i_queue_cfg[q].enable || halted || !pending_r[q];
     assign quota_ok       = outstanding_r[q] < i_queue_cfg[q].quota;
     assign picked         = pick_fire && pick_queue == QUEUE_W'(q);
     assign returned       = write_fire && write_queue_r == QUEUE_W'(q);
@@ -175,9 +176,6 @@ module wdw_fetch
             take     = 1'b1;
           end else if (drop_head) begin
             slot_nxt = SLOT_EMPTY;
-          end else if (i_queue_abort[q]) begin
-            slot_nxt   = SLOT_FAILED;
-            status_nxt = ST_ABORTED;
           end else if (!i_engine_ready && quota_ok) begin
             slot_nxt   = SLOT_CPL;
             status_nxt = ST_NOT_READY;
@@ -185,7 +183,6 @@ module wdw_fetch
           end
         end
         SLOT_FAILED: begin
-          if (i_queue_abort[q]) status_nxt = ST_ABORTED;
           if (drop_head) begin
             slot_nxt = SLOT_EMPTY;
           end else if (quota_ok) begin
@@ -211,7 +208,6 @@ module wdw_fetch
         head_r[q]        <= '0;
         outstanding_r[q] <= '0;
         enable_r[q]      <= 1'b0;
-        aborted_r[q]     <= 1'b0;
         fetch_fail_r[q]  <= 1'b0;
         cpl_fail_r[q]    <= 1'b0;
         pending_r[q]     <= 1'b0;
@@ -221,7 +217,6 @@ module wdw_fetch
         head_r[q]        <= head_nxt;
         outstanding_r[q] <= outstanding_r[q] + COUNT_W'(take) - COUNT_W'(record_done[q]);
         enable_r[q]      <= i_queue_cfg[q].enable;
-        aborted_r[q]     <= (aborted_r[q] && !enable_rise[q]) || i_queue_abort[q];
         fetch_fail_r[q]  <= (fetch_fail_r[q] && !enable_rise[q]) || fetch_error[q];
         cpl_fail_r[q]    <= (cpl_fail_r[q] && !enable_rise[q]) || write_fail[q];
         pending_r[q]     <= pending != '0 && {1'b0, pending} <= entries;
@@ -231,12 +226,10 @@ module wdw_fetch
     always_ff @(posedge i_clk) begin
       if (returned) info_r[q] <= write_info_r;
     end
-
     assign eligible[q] = i_global_cfg.enable && i_queue_cfg[q].enable && enable_r[q] && !halted &&
-        !aborted_r[q] && slot_r[q] == SLOT_EMPTY && pending_r[q];
+        !scrub_r && slot_r[q] == SLOT_EMPTY && pending_r[q];
     assign local_pending[q] = slot_r[q] == SLOT_CPL;
-    assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok &&
-        i_queue_cfg[q].enable && !halted;
+    assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok && !drop_head;
     assign o_head_info[q] = info_r[q];
 
     assign o_queue_state[q] = '{
@@ -357,13 +350,23 @@ module wdw_fetch
       .i_desc  (check_desc_r),
       .o_status(check_status),
       .o_info  (check_info)
-  );
+  );  // descriptors of the last tenant must not survive a reset in the head buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_r     <= 1'b1;
+      scrub_row_r <= '0;
+    end else if (scrub_r) begin
+      scrub_row_r <= scrub_row_r + QUEUE_W'(1);
+      if (scrub_row_r == QUEUE_W'(NUM_QUEUES - 1)) scrub_r <= 1'b0;
+    end
+  end
 
   // head buffer, admission reads first, then descriptor writes, then cookie reads
   assign cpl_ram_grant = cpl_ram_req && !i_admit_valid && !write_valid_r;
-  assign ram_en        = i_admit_valid || write_fire || cpl_ram_grant;
-  assign ram_wr_en     = write_fire;
-  assign ram_addr      = i_admit_valid ? i_admit_queue : write_fire ? write_queue_r : cpl_ram_queue;
+  assign ram_en = scrub_r || i_admit_valid || write_fire || cpl_ram_grant;
+  assign ram_wr_en = scrub_r || write_fire;
+  assign ram_addr      = scrub_r ? scrub_row_r : i_admit_valid ? i_admit_queue :
+      write_fire ? write_queue_r : cpl_ram_queue;
 
   wdw_ram_sp #(
       .DEPTH(NUM_QUEUES),
@@ -373,7 +376,7 @@ module wdw_fetch
       .i_en     (ram_en),
       .i_wr_en  (ram_wr_en),
       .i_addr   (ram_addr),
-      .i_wr_data(write_desc_r),
+      .i_wr_data(scrub_r ? '0 : write_desc_r),
       .o_rd_data(ram_rd_data)
   );
 
@@ -435,6 +438,11 @@ module wdw_fetch
   );
 
 `ifndef SYNTHESIS
+  a_scrub_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scrub_r |-> !i_admit_valid && !write_valid_r && !cpl_ram_req)
+  else $error("wdw_fetch: head buffer used during its scrub");
+
   a_admit_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_admit_valid |-> o_head_valid[i_admit_queue])
