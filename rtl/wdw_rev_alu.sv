@@ -119,6 +119,8 @@ module wdw_rev_alu
 
   // selection and issue
   logic        [    NUM_CTX-1:0]                eligible;
+  logic        [    NUM_CTX-1:0]                drained;
+  logic        [      CTX_W-1:0]                write_ctx_r;
   logic                                         accept;
   logic        [      CTX_W-1:0]                accept_ctx;
   logic                                         issue;
@@ -164,7 +166,11 @@ module wdw_rev_alu
   // pass selection
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      // a descending pass reads the last words of the previous pass first, so it waits for every
+      // write of its context to land
       eligible[ctx] = i_pass_valid[ctx] && (32'(since_r[ctx]) >= PASS_SPACING - 1) &&
+          !(issue && (word_r == '0) && (active_ctx_r == CTX_W'(ctx))) &&
+          (!i_pass[ctx].descending || drained[ctx]) &&
           (!(i_pass[ctx].xb == SC_XI || i_pass[ctx].c1 == SC_XI) || i_xi_valid);
     end
     accept_ctx = last_ctx_r;
@@ -286,7 +292,7 @@ module wdw_rev_alu
   always_comb begin
     read_lo = read_mask_lo_r ? '0 : i_rd_data[WORD_W-1:0];
     read_hi = read_mask_hi_r ? '0 : i_rd_data[2*WORD_W-1:WORD_W];
-    ob_word = swap_bytes(i_ob_rd_data[32*read_ob_sel_r+:WORD_W]);
+    ob_word = i_ob_rd_data[WORD_W*32'(~read_ob_sel_r)+:WORD_W];
     case (read_stream_r)
       SR_KEY:   read_z = read_key_r;
       SR_OPBUF: read_z = read_ob_valid_r ? ob_word : '0;
@@ -437,9 +443,10 @@ module wdw_rev_alu
   end
 
   always_ff @(posedge i_clk) begin
-    o_wr_addr  <= carry_ctl_r.wr_addr;
-    o_out_word <= out_value;
-    o_out_last <= carry_ctl_r.last && carry_ctl_r.out_last;
+    write_ctx_r <= carry_ctl_r.ctx;
+    o_wr_addr   <= carry_ctl_r.wr_addr;
+    o_out_word  <= out_value;
+    o_out_last  <= carry_ctl_r.last && carry_ctl_r.out_last;
     case (carry_ctl_r.op)
       PS_MAC:          o_wr_data <= {mac_hi[WORD_W-1:0], mac_lo[WORD_W-1:0]};
       PS_SUB:          o_wr_data <= {add_word[WORD_W-1:0], value};
@@ -458,6 +465,12 @@ module wdw_rev_alu
           !(mul_ctl_r.valid && (mul_ctl_r.ctx == CTX_W'(ctx))) &&
           !(sum_ctl_r.valid && (sum_ctl_r.ctx == CTX_W'(ctx))) &&
           !(carry_ctl_r.valid && (carry_ctl_r.ctx == CTX_W'(ctx))) && !o_out_valid[ctx];
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      drained[ctx] = o_ctx_idle[ctx] && !(o_wr_en && (write_ctx_r == CTX_W'(ctx)));
     end
   end
 

@@ -89,7 +89,7 @@ module wdw_rev_chk
   // beat compare
   always_comb begin
     for (int word = 0; word < BEAT_WORDS; word++) begin
-      value[word] = swap_bytes(i_fwd_word.data[WORD_W*word+:WORD_W]);
+      value[word] = i_fwd_word.data[WORD_W*(BEAT_WORDS-1-word)+:WORD_W];
     end
     beat_decided = 1'b0;
     beat_below   = 1'b0;

@@ -194,7 +194,7 @@ module wdw_rev_job
         if (req_r.op == RV_BLIND) begin
           pass.stream = SR_OPBUF;
           pass.fetch_stream = 1'b1;
-          pass.ob_start = (step_r == '0) ? (OB_WORD_W + 1)'(1) : '0;
+          pass.ob_start = ob_words - 1'b1 - (OB_WORD_W + 1)'(step_r[0]);
         end
       end
       J_ROW: begin

@@ -125,11 +125,11 @@ module wdw_rev_out
     fifo_pop = '0;
     case (i_job_dest)
       DEST_DMA:  fifo_pop[CTX_JOB] = gather_pop;
-      DEST_FWD:  fifo_pop[CTX_JOB] = (owner == OWN_JOB) && i_rev_word_ready;
+      DEST_FWD:  fifo_pop[CTX_JOB] = (owner == OWN_JOB) && i_rev_word_ready && job_word_valid;
       DEST_BITS: fifo_pop[CTX_JOB] = o_bits_valid && i_bits_ready;
       default:   fifo_pop[CTX_JOB] = job_word_valid;
     endcase
-    fifo_pop[CTX_SETUP] = (owner == OWN_SETUP) && i_rev_word_ready;
+    fifo_pop[CTX_SETUP] = (owner == OWN_SETUP) && i_rev_word_ready && fifo_valid[CTX_SETUP];
   end
 
   always_comb begin
