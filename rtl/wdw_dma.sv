@@ -274,6 +274,12 @@ module wdw_dma
   end
 
 `ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> o_rd_req_ready == '0 && o_wr_req_ready == '0 && o_wr_ready == '0
+      && !o_axi_rready && !o_axi_bready)
+  else $error("wdw_dma: transfer accepted in reset");
+
   a_err_job_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err.tag.is_job)
   else $error("wdw_dma: error event without a job tag");

@@ -122,7 +122,8 @@ module wdw_dma_rd
   end
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_request
-    assign o_req_ready[c] = !active_r[c];
+    // nothing is accepted while the unit is held in reset
+    assign o_req_ready[c] = !active_r[c] && i_rst_n;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -224,7 +225,7 @@ module wdw_dma_rd
   end
 
   // read data register
-  assign o_axi_rready = !i_hold;
+  assign o_axi_rready = !i_hold && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -136,8 +136,8 @@ module wdw_dma_wr
     logic [STORE_W-1:0] data_count;
     logic [INFO_COUNT_W-1:0] info_count;
 
-    assign o_req_ready[c] = !active_r[c];
-    assign o_ready[c] = (collect_left_r[c] != '0) && !data_full[c];
+    assign o_req_ready[c] = !active_r[c] && i_rst_n;
+    assign o_ready[c] = (collect_left_r[c] != '0) && !data_full[c] && i_rst_n;
     assign data_push[c] = i_valid[c] && o_ready[c];
 
     always_ff @(posedge i_clk) begin
@@ -301,7 +301,7 @@ module wdw_dma_wr
   assign o_axi_wstrb  = '1;
 
   // write responses
-  assign o_axi_bready = !i_hold;
+  assign o_axi_bready = !i_hold && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -128,7 +128,8 @@ module wdw_fwd
   endfunction
 
   // queue
-  assign o_ld_ready = (count_r != COUNT_W'(LD_DEPTH));
+  // nothing is accepted while the unit is held in reset
+  assign o_ld_ready = (count_r != COUNT_W'(LD_DEPTH)) && i_rst_n;
   assign push = i_ld_valid && o_ld_ready;
   assign head = entry_r[head_r];
   assign next_issue = entry_r[issue_r];
@@ -349,6 +350,11 @@ module wdw_fwd
   assign conv_xfer_ready = i_xfer_ready && !boot_xfer_valid && !conv_flushed;
 
 `ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_ld_ready && !o_op_ready && !o_boot_ready && !o_ent_ready && !o_rev_word_ready)
+  else $error("wdw_fwd: load accepted in reset");
+
   a_boot_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(boot_xfer_valid && conv_xfer_valid))
   else $error("wdw_fwd: boot-table write during a load");

@@ -165,7 +165,7 @@ module wdw_fwd_boot
 
   // beats: four words each, lowest address first
   assign take_word = busy_r && !stop_r && (beat_words_r != '0) && xfer_load;
-  assign o_ready = busy_r && ((beat_words_r == '0) || stop_r
+  assign o_ready = i_rst_n && busy_r && ((beat_words_r == '0) || stop_r
       || (beat_words_r == 3'd1 && take_word));
   assign take_beat = i_valid && o_ready;
   assign word = beat_r[WORD_W*beat_index_r+:WORD_W];

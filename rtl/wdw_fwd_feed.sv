@@ -88,10 +88,11 @@ module wdw_fwd_feed
     if (little_endian_r) op_numeric = i_op_data.data;
   end
 
-  assign o_op_ready = active_r && (src_r == LS_INPUT) && empty && (beats_left_r != '0);
-  assign o_ent_ready = active_r && (src_r == LS_ENTROPY) && empty && !dead_r
+  // nothing is taken while the unit is held in reset
+  assign o_op_ready = i_rst_n && active_r && (src_r == LS_INPUT) && empty && (beats_left_r != '0);
+  assign o_ent_ready = i_rst_n && active_r && (src_r == LS_ENTROPY) && empty && !dead_r
       && (words_left_r != '0);
-  assign o_rev_word_ready = active_r && (src_r == LS_REV) && empty && !dead_r && !rev_last_r;
+  assign o_rev_word_ready = i_rst_n && active_r && (src_r == LS_REV) && empty && !dead_r && !rev_last_r;
   assign take_op = o_op_ready && i_op_valid;
   assign take_ent = o_ent_ready && i_ent_valid;
   assign take_rev = o_rev_word_ready && i_rev_word_valid;

@@ -486,6 +486,49 @@ class Bench {
     return failures.empty();
   }
 
+  // reset of the engine and the fabric together, with the request ports checked while it is held
+  void reset_mid_traffic() {
+    top->i_rst_n = 0;
+    for (int i = 0; i < 4; i++) {
+      top->i_rd_req_valid = 0;
+      top->i_wr_req_valid = 0;
+      top->i_wr_valid = 0;
+      top->i_axi_rvalid = 0;
+      top->i_axi_bvalid = 0;
+      top->i_clk = 0;
+      top->eval();
+      if (top->o_rd_req_ready || top->o_wr_req_ready || top->o_wr_ready || top->o_axi_rready || top->o_axi_bready)
+        fail("a port is ready in reset");
+      top->i_clk = 1;
+      top->eval();
+      cycle++;
+    }
+    top->i_rst_n = 1;
+    for (int c = 0; c < kReadClients; c++) {
+      rd_pending[c].clear();
+      rd_expect[c].clear();
+      rd_cursor[c].clear();
+    }
+    for (int c = 0; c < kWriteClients; c++) {
+      wr_pending[c].clear();
+      wr_expect[c].clear();
+      wr_cursor[c].clear();
+      wr_active[c] = false;
+    }
+    for (int id = 0; id < 16; id++) {
+      r_bursts[id].clear();
+      b_bursts[id].clear();
+    }
+    aw_order.clear();
+    w_queue.clear();
+    err_expect.clear();
+    for (int s = 0; s < kSlots; s++) live_open[s] = dead_open[s] = 0;
+    reads_in_flight = 0;
+    r_current = b_current = -1;
+    written.clear();
+    memory_image.clear();
+  }
+
   uint8_t job_tag(int slot) const { return uint8_t(0x80 | (slot << 4) | slot_gen[slot]); }
 };
 
@@ -604,6 +647,25 @@ int main(int argc, char** argv) {
     }
   }
   pass &= report("dead generation", b, b.run_until_idle(400000));
+
+  // reset in mid traffic, then requests in the first cycle after it
+  for (int n = 0; n < 20; n++) {
+    for (int c = 0; c < kReadClients; c++) b.rd_pending[c].push_back(read_request(b, c, 1, 32, false));
+    for (int c = 0; c < kWriteClients; c++) b.wr_pending[c].push_back(write_request(b, c, 2, 16));
+  }
+  for (int i = 0; i < 300; i++) b.step();
+  b.reset_mid_traffic();
+  if (b.top->o_slot_busy != 0 || b.top->o_axi_arvalid || b.top->o_axi_awvalid || b.top->o_axi_wvalid)
+    b.fail("state left over after reset");
+  for (int c = 0; c < kReadClients; c++) {
+    b.rd_pending[c].push_back(read_request(b, c, 1, 32, false));
+    b.rd_pending[c].front().delay = 0;
+  }
+  for (int c = 0; c < kWriteClients; c++) {
+    b.wr_pending[c].push_back(write_request(b, c, 2, 16));
+    b.wr_pending[c].front().delay = 0;
+  }
+  pass &= report("reset in mid traffic", b, b.run_until_idle(100000));
 
   // written memory matches what the clients sent
   bool memory_ok = true;

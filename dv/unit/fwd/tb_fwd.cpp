@@ -239,6 +239,9 @@ class Bench {
 
   void drive_ld() {
     bool valid = !to_issue.empty() && to_issue.front().issue_cycle <= cycle;
+    if (!top->i_ld_valid && valid && flush_slot >= 0 && cycle + 4 >= flush_cycle &&
+        to_issue.front().slot == flush_slot)
+      valid = false;
     top->i_ld_valid = valid;
     if (!valid) return;
     const Load& l = to_issue.front();
@@ -260,6 +263,16 @@ class Bench {
 
   void drive() {
     drive_ld();
+    top->i_flush_valid = 0;
+    if (flush_slot >= 0 && cycle == flush_cycle) {
+      // a retiring slot has no load on offer, so the flush waits for one still stalled
+      if (top->i_ld_valid && to_issue.front().slot == flush_slot) {
+        flush_cycle++;
+      } else {
+        top->i_flush_valid = 1;
+        top->i_flush_slot = flush_slot;
+      }
+    }
 
     // operand and boot reads answer after a few cycles, with gaps
     op_req_ready = chance(70);
@@ -365,6 +378,62 @@ class Bench {
     if (top->o_fwd_word_valid && top->i_fwd_word_ready) check_fwd_word();
     if (top->o_xfer_valid && top->i_xfer_ready) check_xfer();
     if (top->o_ld_done_valid) check_done();
+    if (top->i_flush_valid) apply_flush(top->i_flush_slot);
+  }
+
+  int flush_slot = -1;
+  uint64_t flush_cycle = 0;
+  int killed_loads = 0;
+
+  // the flushed slot's loads leave the bench's books; nothing of them may appear afterwards
+  void apply_flush(int slot) {
+    for (auto it = loads.begin(); it != loads.end();) {
+      if (it->slot == slot) {
+        it = loads.erase(it);
+        killed_loads++;
+      } else {
+        ++it;
+      }
+    }
+    for (auto it = to_issue.begin(); it != to_issue.end();)
+      it = (it->slot == slot) ? to_issue.erase(it) : it + 1;
+    for (auto it = rev_stream.begin(); it != rev_stream.end();)
+      it = (std::get<1>(*it) == slot) ? rev_stream.erase(it) : it + 1;
+    for (auto it = chk_due.begin(); it != chk_due.end();)
+      it = (it->second.first == slot) ? chk_due.erase(it) : it + 1;
+    flush_slot = -1;
+  }
+
+  // engine and fabric reset together, checked while held
+  void reset_mid_traffic() {
+    top->i_rst_n = 0;
+    for (int i = 0; i < 4; i++) {
+      top->i_ld_valid = 0;
+      top->i_op_valid = 0;
+      top->i_boot_valid = 0;
+      top->i_rev_word_valid = 0;
+      top->i_chk_valid = 0;
+      top->i_boot_start = 0;
+      top->i_clk = 0;
+      top->eval();
+      if (top->o_ld_ready || top->o_op_ready || top->o_boot_ready || top->o_ent_ready || top->o_rev_word_ready)
+        fail("a port is ready in reset");
+      top->i_clk = 1;
+      top->eval();
+      cycle++;
+    }
+    top->i_rst_n = 1;
+    loads.clear();
+    to_issue.clear();
+    rev_stream.clear();
+    chk_due.clear();
+    op_beats.clear();
+    boot_beats.clear();
+    boot_expect.clear();
+    entropy_taken = false;
+    if (top->o_boot_status != 0 || top->o_xfer_valid || top->o_op_req_valid || top->o_boot_req_valid ||
+        top->o_fwd_word_valid || top->o_ld_done_valid)
+      fail("state left over after reset");
   }
 
   Load* current_load() {
@@ -437,6 +506,7 @@ class Bench {
       return;
     }
     if (bank != (l->slot & 1)) fail("bank write to the wrong bank");
+    if (top->i_flush_valid && l->slot == top->i_flush_slot) fail("bank write in the flush cycle of its slot");
     auto it = l->expect_writes.find({seg, lane, addr});
     if (it == l->expect_writes.end()) {
       fail("bank write to seg " + std::to_string(seg) + " lane " + std::to_string(lane) + " addr " +
@@ -670,6 +740,47 @@ int main(int argc, char** argv) {
     b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), src == kInput && chance(15)));
   }
   pass &= report("random loads", b, b.run_until_quiet(800000));
+
+  // a flush in the middle of a slot's loads drops them and leaves the other slots alone
+  b.xfer_ready_percent = 70;
+  b.rev_ready_percent = 70;
+  b.entropy_percent = 60;
+  for (int round = 0; round < 6; round++) {
+    int victim = -1;
+    for (int n = 0; n < 8; n++) {
+      int cls = int(pick(top_class));
+      Source src = Source(pick(3));
+      Load l = b.make_load(cls, src, chance(20), false, false);
+      if (victim < 0) victim = l.slot;
+      b.queue_load(l);
+    }
+    b.flush_slot = victim;
+    b.flush_cycle = b.cycle + 200 + pick(3000);
+    uint64_t end = b.cycle + 400000;
+    while ((b.flush_slot >= 0 || !b.quiet()) && b.cycle < end) b.step();
+    for (int i = 0; i < 30; i++) b.step();
+    if (!b.quiet()) b.fail("loads did not finish after a flush");
+  }
+  printf("  %d loads dropped by flushes\n", b.killed_loads);
+  pass &= report("flush", b, b.failures.empty());
+
+  // reset in the middle of loads and of a boot-table load, then a load in the first cycle after it
+  for (int n = 0; n < 6; n++) b.queue_load(b.make_load(int(pick(top_class)), Source(pick(3)), false, false, false));
+  for (int i = 0; i < 1500; i++) b.step();
+  b.reset_mid_traffic();
+  Load first = b.make_load(2, kInput, false, false, false);
+  first.issue_cycle = b.cycle;
+  b.queue_load(first);
+  pass &= report("reset in mid load", b, b.run_until_quiet(100000));
+  b.build_boot_table(base, false);
+  b.set_boot_cfg(base, kBootWords * 4);
+  b.top->i_boot_start = 1;
+  b.step();
+  b.top->i_boot_start = 0;
+  for (int i = 0; i < 3000; i++) b.step();
+  b.reset_mid_traffic();
+  b.build_boot_table(base, false);
+  pass &= report("reset in mid boot", b, b.boot(base, kBootWords * 4, 0x4, 400000));
 
   // conversion time of a 4096-bit operand with a free transfer bus
   if (has_4096) {
