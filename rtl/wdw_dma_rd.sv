@@ -62,6 +62,8 @@ module wdw_dma_rd
   logic        [  NUM_RD-1:0][  RID_W-1:0] rid_r;
   logic        [  NUM_RD-1:0][SPACE_W-1:0] space_r;
   logic        [  NUM_RD-1:0][BURST_W-1:0] burst_beats;
+  logic        [  NUM_RD-1:0]              burst_fresh_r;
+  logic        [  NUM_RD-1:0]              burst_last_r;
   logic        [  NUM_RD-1:0]              eligible;
   logic        [  NUM_RD-1:0]              grant;
   logic        [CLIENT_W-1:0]              grant_index;
@@ -98,11 +100,26 @@ module wdw_dma_rd
   for (genvar c = 0; c < NUM_RD; c++) begin : g_split
     logic [BEATS_W-1:0] to_page;
     logic [BEATS_W-1:0] limit;
+    logic [BURST_W-1:0] burst_next;
 
     assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr_r[c][11:4]);
     assign limit = (to_page < BEATS_W'(MAX_BURST)) ? to_page : BEATS_W'(MAX_BURST);
-    assign burst_beats[c] = (beats_left_r[c] < limit) ? BURST_W'(beats_left_r[c]) : BURST_W'(limit);
-    assign eligible[c] = active_r[c] && !info_full[c] && (space_r[c] >= SPACE_W'(burst_beats[c]));
+    assign burst_next = (beats_left_r[c] < limit) ? BURST_W'(beats_left_r[c]) : BURST_W'(limit);
+
+    // the length is registered to keep the page arithmetic off the issue path, so a client is
+    // eligible again two cycles after each change of its request
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        burst_fresh_r[c] <= 1'b0;
+        burst_beats[c]   <= '0;
+        burst_last_r[c]  <= 1'b0;
+      end else begin
+        burst_fresh_r[c] <= active_r[c] && !grant[c] && !(i_req_valid[c] && o_req_ready[c]);
+        burst_beats[c]   <= burst_next;
+        burst_last_r[c]  <= (beats_left_r[c] == BEATS_W'(burst_next));
+      end
+    end
+    assign eligible[c] = active_r[c] && burst_fresh_r[c] && !info_full[c] && (space_r[c] >= SPACE_W'(burst_beats[c]));
   end
 
   // round-robin issue
@@ -139,7 +156,7 @@ module wdw_dma_rd
         tag_r[c]        <= i_req[c].tag;
         rid_r[c]        <= i_req[c].rid;
       end else if (grant[c]) begin
-        active_r[c]     <= (beats_left_r[c] != BEATS_W'(burst_beats[c]));
+        active_r[c]     <= !burst_last_r[c];
         addr_r[c]       <= addr_r[c] + (ADDR_W'(burst_beats[c]) << 4);
         beats_left_r[c] <= beats_left_r[c] - BEATS_W'(burst_beats[c]);
       end
@@ -166,7 +183,7 @@ module wdw_dma_rd
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (info_push[c]),
-        .i_data ({tag_r[c], beats_left_r[c] == BEATS_W'(burst_beats[c])}),
+        .i_data ({tag_r[c], burst_last_r[c]}),
         .i_pop  (info_pop[c]),
         .o_data (info_head[c]),
         .o_count(info_count)
