@@ -2,15 +2,167 @@ package wdw_dp_pkg;
 
   import wdw_pkg::*;
 
-  // lane micro-operation, broadcast to every lane of a segment
+  // lane datapath sizes
+  localparam int unsigned HOLD_DEPTH = 16;
+  localparam int unsigned HOLD_W = 4;
+  localparam int unsigned ACC_COUNT = 4;
+  localparam int unsigned ACC_IDX_W = 2;
+  localparam int unsigned ACC_W = 74;
+  localparam int unsigned CORR_W = 41;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned SLOT_IDX_W = 2;
+  localparam int unsigned MAX_SLOTS = 3;
+  localparam int unsigned BIT_IDX_W = 5;
+
+  typedef enum logic [2:0] {
+    RL_NONE = 3'd0,
+    RL_X    = 3'd1,
+    RL_Y    = 3'd2,
+    RL_SX   = 3'd3,
+    RL_SY   = 3'd4
+  } rd_latch_e;
+
+  typedef enum logic [3:0] {
+    OA_ZERO   = 4'd0,
+    OA_ONE    = 4'd1,
+    OA_XLO    = 4'd2,
+    OA_XHI    = 4'd3,
+    OA_RES    = 4'd4,
+    OA_CAR    = 4'd5,
+    OA_HOLD   = 4'd6,
+    OA_EXPSEL = 4'd7,
+    OA_CDATA  = 4'd8
+  } opa_e;
+
+  typedef enum logic [2:0] {
+    OB_ONE   = 3'd0,
+    OB_RLO   = 3'd1,
+    OB_RHI   = 3'd2,
+    OB_YHI   = 3'd3,
+    OB_CDATA = 3'd4,
+    OB_HOLD  = 3'd5,
+    OB_OPA   = 3'd6
+  } opb_e;
+
+  typedef enum logic [2:0] {
+    HS_RES    = 3'd0,
+    HS_ASLO   = 3'd1,
+    HS_XLO    = 3'd2,
+    HS_XHI    = 3'd3,
+    HS_EXPSEL = 3'd4
+  } hold_src_e;
+
+  typedef enum logic [1:0] {
+    AX_SX   = 2'd0,
+    AX_HOLD = 2'd1,
+    AX_AS   = 2'd2
+  } as_x_e;
+
+  typedef enum logic [0:0] {
+    AY_RDATA = 1'd0,
+    AY_CR    = 1'd1
+  } as_y_e;
+
+  typedef enum logic [1:0] {
+    CF_ALPHA    = 2'd0,
+    CF_ALPHA_M1 = 2'd1,
+    CF_IMM      = 2'd2
+  } cu_factor_e;
+
+  typedef enum logic [3:0] {
+    WS_ZERO  = 4'd0,
+    WS_SPLIT = 4'd1,
+    WS_AS    = 4'd2,
+    WS_CR    = 4'd3,
+    WS_SX    = 4'd4,
+    WS_SEL   = 4'd5,
+    WS_SELN  = 4'd6,
+    WS_HOLD2 = 4'd7,
+    WS_TSEL  = 4'd8
+  } wr_src_e;
+
+  // lane micro-operation, one per cycle, broadcast to every lane of the job
   typedef struct packed {
-    logic        valid;
-    logic [63:0] control;
+    logic valid;
+    cls_e cls;
+    logic bank;
+    logic zero;
+
+    // bank read on the compute port
+    logic                   rd_en;
+    logic [BANK_ADDR_W-1:0] rd_addr;
+    rd_latch_e              rd_latch;
+
+    // constant slice read, optionally offset by the tag of the arriving ring value
+    logic                    cst_en;
+    logic [CONST_ADDR_W-1:0] cst_addr;
+    logic                    cst_ring;
+
+    // multiply, accumulate and reduce
+    logic                  mul_en;
+    opa_e                  mul_opa;
+    opb_e                  mul_opb;
+    logic [HOLD_W-1:0]     mul_hold_a;
+    logic [HOLD_W-1:0]     mul_hold_b;
+    logic                  mul_basis;
+    logic [SLOT_IDX_W-1:0] mul_slot;
+    logic [BIT_IDX_W-1:0]  mul_bit;
+    logic [ACC_IDX_W-1:0]  acc_idx;
+    logic                  acc_clear;
+    logic                  acc_keep;
+    logic                  acc_emit;
+    logic                  acc_addend;
+
+    // hold register write
+    logic                  hw_en;
+    logic [HOLD_W-1:0]     hw_idx;
+    hold_src_e             hw_src;
+    logic [HOLD_W-1:0]     hw_idx2;
+    logic                  hw_basis;
+    logic [SLOT_IDX_W-1:0] hw_slot;
+    logic [BIT_IDX_W-1:0]  hw_bit;
+
+    // ring injection
+    logic                  inj_en;
+    logic                  inj_extra;
+    logic                  inj_kill;
+    logic [HOLD_W-1:0]     inj_hold;
+    logic [SLOT_IDX_W-1:0] inj_slot;
+
+    // modular add and subtract
+    logic                  as_en;
+    as_x_e                 as_x;
+    as_y_e                 as_y;
+    logic                  as_neg;
+    logic [HOLD_W-1:0]     as_hold;
+    logic [SLOT_IDX_W-1:0] as_slot;
+
+    // small-factor multiply (alpha corrections, immediates)
+    logic                  cu_en;
+    logic                  cu_cdata;
+    cu_factor_e            cu_factor;
+    logic [7:0]            cu_imm;
+    logic                  cu_addend;
+    logic [SLOT_IDX_W-1:0] cu_slot;
+
+    // bank write on the compute port
+    logic                   wr_en;
+    logic [BANK_ADDR_W-1:0] wr_addr;
+    wr_src_e                wr_src;
+    logic [HOLD_W-1:0]      wr_hold_hi;
+    logic [HOLD_W-1:0]      wr_hold_lo;
+    logic                   wr_sel;
+
+    // masked table select
+    logic ts_en;
+    logic ts_sel;
   } dp_uop_t;
 
   // value a lane puts on the ring
   typedef struct packed {
+    logic              inject;
     logic              valid;
+    logic [TAG_W-1:0]  tag;
     logic [WORD_W-1:0] value;
   } dp_ring_t;
 
@@ -18,16 +170,103 @@ package wdw_dp_pkg;
   typedef struct packed {
     logic               valid;
     logic [WORD_W-1:0]  value;
-    logic               alpha_valid;
+    logic [TAG_W-1:0]   next_tag;
     logic [ALPHA_W-1:0] alpha;
   } dp_bcast_t;
 
-  // per-segment ring control from the sequencer
+  // per-segment ring control, in step with the micro-operation
   typedef struct packed {
-    logic shift;
-    logic alpha_clear;
-    logic alpha_accumulate;
-    logic alpha_b2_to_b1;
+    logic       zero;
+    logic [1:0] short_ring;
+    logic       alpha_first;
+    logic       alpha_accumulate;
+    logic       alpha_done;
+    logic       alpha_b2_to_b1;
   } dp_ringctl_t;
+
+  localparam logic [1:0] SHORT_NONE = 2'd0;
+  localparam logic [1:0] SHORT_9 = 2'd1;
+  localparam logic [1:0] SHORT_13 = 2'd2;
+
+  // multiplication schedule of a class
+  typedef struct packed {
+    logic [7:0] h;
+    logic [1:0] slots;
+    logic [6:0] ring_len;
+    logic [1:0] waves;
+    logic [9:0] be_len;
+    logic [9:0] be1_start;
+    logic [9:0] be2_gap;
+    logic [9:0] ii;
+    logic [9:0] latency;
+    logic [2:0] inflight;
+  } mm_plan_t;
+
+  // The ring of a one-segment class is closed after its last channel, and a joined ring counts
+  // its return register, so every class needs waves * slots laps of ring_len cycles per basis
+  // extension. be1_start and be2_gap were chosen so that MMs started ii apart never share a
+  // multiplier, port, ring or alpha cycle.
+  function automatic mm_plan_t mm_plan(cls_e cls);
+    mm_plan_t plan;
+    int unsigned h;
+    int unsigned slots;
+    int unsigned ring_len;
+    int unsigned waves;
+    int unsigned delay1;
+    int unsigned delay2;
+    logic [9:0] ii;
+    h = cls_channels(cls);
+    slots = cls_slots(cls);
+    ring_len = (cls_segs(cls) == 1) ? h : cls_lanes(cls) + 1;
+    waves = (h > ring_len) ? 2 : 1;
+    case (cls)
+      CLS_256: begin
+        delay1 = 7;
+        delay2 = 0;
+        ii = 46;
+      end
+      CLS_384: begin
+        delay1 = 11;
+        delay2 = 0;
+        ii = 54;
+      end
+      CLS_1024: begin
+        delay1 = 0;
+        delay2 = 0;
+        ii = 172;
+      end
+      CLS_1536: begin
+        delay1 = 0;
+        delay2 = 0;
+        ii = 304;
+      end
+      CLS_2048: begin
+        delay1 = 0;
+        delay2 = 0;
+        ii = 300;
+      end
+      CLS_3072: begin
+        delay1 = 0;
+        delay2 = 0;
+        ii = 560;
+      end
+      default: begin
+        delay1 = 0;
+        delay2 = 0;
+        ii = 822;
+      end
+    endcase
+    plan.h = 8'(h);
+    plan.slots = 2'(slots);
+    plan.ring_len = 7'(ring_len);
+    plan.waves = 2'(waves);
+    plan.be_len = 10'(waves * slots * ring_len);
+    plan.be1_start = 10'(2 * slots + 15 + delay1);
+    plan.be2_gap = 10'(22 + delay2);
+    plan.ii = ii;
+    plan.latency = 10'(2 * slots + 15 + delay1 + 2 * waves * slots * ring_len + 22 + delay2 + 10);
+    plan.inflight = 3'((HOLD_DEPTH / (2 * slots) > 4) ? 4 : HOLD_DEPTH / (2 * slots));
+    return plan;
+  endfunction
 
 endpackage

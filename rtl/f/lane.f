@@ -1,2 +1,5 @@
 ../wdw_lane.sv
+../wdw_mme_mm.sv
+../wdw_mme_short.sv
+../wdw_mme_prog.sv
 ../wdw_mme.sv

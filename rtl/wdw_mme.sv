@@ -1,0 +1,430 @@
+module wdw_mme
+  import wdw_pkg::*;
+  import wdw_dp_pkg::*;
+#(
+    parameter int unsigned SEGMENT = 0
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_op_valid,
+    output logic        o_op_ready,
+    input  mac_op_t     i_op,
+    input  cls_e        i_cls,
+    input  logic        i_bank,
+    output dp_uop_t     o_uop,
+    output dp_ringctl_t o_ring_ctl,
+    output logic        o_idle,
+    output logic        o_bank_port_free,
+    input  logic        i_zero_temps,
+    output logic        o_zero_done
+);
+
+  localparam int unsigned TIMELINE = 8;
+  localparam int unsigned WINDOW = 6;
+  localparam int unsigned NUM_MM = 4;
+  localparam int unsigned ZERO_CYCLES = 2;
+  localparam int unsigned ZERO_WAIT = TIMELINE + 4;
+
+  // only some fields of the class plan are needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mm_plan_t plan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign plan = mm_plan(i_cls);
+
+  // operation classes
+  logic is_mm;
+  logic is_short;
+  logic is_prog;
+  logic is_nop;
+
+  always_comb begin
+    is_mm    = i_op.op == MO_MM;
+    is_short = i_op.op inside {MO_ADD, MO_SUB, MO_MULC, MO_MOV, MO_ZERO, MO_CSEL, MO_CSWAP};
+    is_prog  = i_op.op inside {MO_PMUL, MO_LDC, MO_CHINV, MO_TSEL};
+    is_nop   = !(is_mm || is_short || is_prog);
+  end
+
+  // multiplications in flight
+  logic        [NUM_MM-1:0]            mm_start;
+  logic        [NUM_MM-1:0]            mm_run;
+  logic        [NUM_MM-1:0]            mm_busy;
+  logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_a;
+  logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_b;
+  logic        [NUM_MM-1:0][VAR_W-1:0] mm_dst;
+  dp_uop_t     [NUM_MM-1:0]            mm_uop;
+  dp_ringctl_t [NUM_MM-1:0]            mm_ring_ctl;
+  logic        [HOLD_W-1:0]            hold_base;
+  logic        [       2:0]            hold_group_r;
+  logic        [       9:0]            phase_r;
+  logic        [       2:0]            running_count;
+  logic        [NUM_MM-1:0]            free_mm;
+  logic        [NUM_MM-1:0]            pick_mm;
+
+  assign hold_base = HOLD_W'(hold_group_r * 2 * plan.slots);
+
+  always_comb begin
+    running_count = '0;
+    for (int i = 0; i < NUM_MM; i++) running_count += 3'(mm_run[i]);
+    free_mm = ~mm_busy;
+    pick_mm = free_mm & ~(free_mm - 1'b1);
+  end
+
+  for (genvar i = 0; i < NUM_MM; i++) begin : g_mm
+    wdw_mme_mm #(
+        .TAIL(TIMELINE + 2)
+    ) u_mm (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (mm_start[i]),
+        .i_cls      (i_cls),
+        .i_src_a    (i_op.src_a),
+        .i_src_b    (i_op.src_b),
+        .i_dst      (i_op.dst),
+        .i_hold_base(hold_base),
+        .o_run      (mm_run[i]),
+        .o_busy     (mm_busy[i]),
+        .o_src_a    (mm_src_a[i]),
+        .o_src_b    (mm_src_b[i]),
+        .o_dst      (mm_dst[i]),
+        .o_uop      (mm_uop[i]),
+        .o_ring_ctl (mm_ring_ctl[i])
+    );
+  end
+
+  // timeline of micro-operations, entry k leaves k + 1 cycles from now
+  dp_uop_t     [TIMELINE-1:0] line_r;
+  dp_ringctl_t [TIMELINE-1:0] line_ctl_r;
+  dp_uop_t                    tail_uop;
+  dp_ringctl_t                tail_ctl;
+  dp_uop_t     [  WINDOW-1:0] short_uop;
+  logic                       short_insert;
+  logic                       short_pending;
+  logic                       short_busy;
+  // the scoreboard needs only the opcode and variables of the short operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  mac_op_t                    short_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       short_start;
+  logic                       prog_start;
+  logic                       prog_busy;
+  dp_uop_t                    prog_uop;
+  logic        [  WINDOW-1:0] window_rd;
+  logic        [  WINDOW-1:0] window_wr;
+  logic        [  WINDOW-1:0] window_as;
+  logic        [  WINDOW-1:0] window_cu;
+  logic                       line_empty;
+  logic                       zero_busy_r;
+  logic                       zero_seen_r;
+  logic        [         4:0] zero_count_r;
+
+  always_comb begin
+    for (int k = 0; k < int'(WINDOW); k++) begin
+      window_rd[k] = line_r[k+1].rd_en;
+      window_wr[k] = line_r[k+1].wr_en;
+      window_as[k] = line_r[k+1].as_en;
+      window_cu[k] = line_r[k+1].cu_en;
+    end
+  end
+
+  wdw_mme_short #(
+      .WINDOW(WINDOW)
+  ) u_short (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (short_start),
+      .i_op     (i_op),
+      .i_cls    (i_cls),
+      .i_rd_busy(window_rd),
+      .i_wr_busy(window_wr),
+      .i_as_busy(window_as),
+      .i_cu_busy(window_cu),
+      .o_insert (short_insert),
+      .o_uop    (short_uop),
+      .o_pending(short_pending),
+      .o_busy   (short_busy),
+      .o_op     (short_op)
+  );
+
+  wdw_mme_prog #(
+      .TAIL(TIMELINE + 2)
+  ) u_prog (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(prog_start),
+      .i_op   (i_op),
+      .i_cls  (i_cls),
+      .o_busy (prog_busy),
+      .o_uop  (prog_uop)
+  );
+
+  // new tail entry: every running multiplication and the program engine, merged by OR
+  always_comb begin
+    logic [$bits(dp_uop_t)-1:0] uop_bits;
+    logic [$bits(dp_ringctl_t)-1:0] ctl_bits;
+    dp_uop_t zero_uop;
+    dp_ringctl_t zero_ctl;
+    zero_uop       = '0;
+    zero_uop.valid = 1'b1;
+    zero_uop.zero  = 1'b1;
+    zero_ctl       = '0;
+    zero_ctl.zero  = 1'b1;
+    uop_bits       = prog_uop;
+    ctl_bits       = '0;
+    for (int i = 0; i < NUM_MM; i++) begin
+      uop_bits = uop_bits | mm_uop[i];
+      ctl_bits = ctl_bits | mm_ring_ctl[i];
+    end
+    if (zero_busy_r && (zero_count_r < 5'(ZERO_CYCLES))) begin
+      uop_bits = uop_bits | zero_uop;
+      ctl_bits = ctl_bits | zero_ctl;
+    end
+    tail_uop = dp_uop_t'(uop_bits);
+    tail_ctl = dp_ringctl_t'(ctl_bits);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r     <= '0;
+      line_ctl_r <= '0;
+      o_uop      <= '0;
+      o_ring_ctl <= '0;
+    end else begin
+      o_uop <= line_r[0];
+      o_uop.cls <= i_cls;
+      o_uop.bank <= i_bank;
+      o_ring_ctl <= line_ctl_r[0];
+      o_ring_ctl.short_ring <= (i_cls == CLS_256) ? SHORT_9 : (i_cls == CLS_384) ? SHORT_13 :
+          SHORT_NONE;
+      for (int k = 0; k < int'(TIMELINE) - 1; k++) begin
+        line_r[k]     <= line_r[k+1];
+        line_ctl_r[k] <= line_ctl_r[k+1];
+      end
+      for (int k = 0; k < int'(WINDOW); k++) begin
+        if (short_insert) line_r[k] <= dp_uop_t'(line_r[k+1] | short_uop[k]);
+      end
+      line_r[TIMELINE-1]     <= tail_uop;
+      line_ctl_r[TIMELINE-1] <= tail_ctl;
+    end
+  end
+
+  always_comb begin
+    line_empty = !o_uop.valid;
+    for (int k = 0; k < int'(TIMELINE); k++) begin
+      if (line_r[k].valid || (line_ctl_r[k] != '0)) line_empty = 1'b0;
+    end
+  end
+
+  // scoreboard: a new operation waits for every in-flight writer of its operands and for every
+  // in-flight reader or writer of its destinations
+  logic [VAR_W-1:0] new_read_a;
+  logic [VAR_W-1:0] new_read_b;
+  logic [VAR_W-1:0] new_write_a;
+  logic [VAR_W-1:0] new_write_b;
+  logic             new_reads_a;
+  logic             new_reads_b;
+  logic             new_reads_n;
+  logic             new_writes;
+  logic             hazard;
+
+  always_comb begin
+    new_read_a = i_op.src_a;
+    new_read_b = i_op.src_b;
+    new_write_a = i_op.dst;
+    new_write_b = i_op.dst;
+    new_reads_a = i_op.op inside {MO_MM, MO_ADD, MO_SUB, MO_MULC, MO_MOV, MO_CSEL, MO_CSWAP,
+                                  MO_PMUL, MO_CHINV};
+    new_reads_b = i_op.op inside {MO_MM, MO_ADD, MO_SUB, MO_CSEL, MO_CSWAP, MO_PMUL};
+    new_reads_n = i_op.op inside {MO_MM, MO_SUB};
+    new_writes = !is_nop;
+    if (i_op.op == MO_CSWAP) begin
+      new_write_a = i_op.src_a;
+      new_write_b = i_op.src_b;
+    end
+  end
+
+  function automatic logic reads_var(logic [VAR_W-1:0] variable, logic [VAR_W-1:0] a,
+                                     logic [VAR_W-1:0] b, logic with_constants);
+    return (variable == a) || (variable == b) ||
+        (with_constants && ((variable == VAR_N) || (variable == VAR_MMK)));
+  endfunction
+
+  always_comb begin
+    logic [VAR_W-1:0] short_w_a;
+    logic [VAR_W-1:0] short_w_b;
+    logic [VAR_W-1:0] short_r_a;
+    logic [VAR_W-1:0] short_r_b;
+    hazard = 1'b0;
+    for (int i = 0; i < NUM_MM; i++) begin
+      if (mm_busy[i]) begin
+        if (new_reads_a && (new_read_a == mm_dst[i])) hazard = 1'b1;
+        if (new_reads_b && (new_read_b == mm_dst[i])) hazard = 1'b1;
+        if (new_reads_n && ((mm_dst[i] == VAR_N) || (mm_dst[i] == VAR_MMK))) hazard = 1'b1;
+        if (new_writes && (reads_var(
+                new_write_a, mm_src_a[i], mm_src_b[i], 1'b1
+            ) || reads_var(
+                new_write_b, mm_src_a[i], mm_src_b[i], 1'b1
+            ) || (new_write_a == mm_dst[i]) || (new_write_b == mm_dst[i]))) begin
+          hazard = 1'b1;
+        end
+      end
+    end
+    short_r_a = short_op.src_a;
+    short_r_b = short_op.src_b;
+    short_w_a = (short_op.op == MO_CSWAP) ? short_op.src_a : short_op.dst;
+    short_w_b = (short_op.op == MO_CSWAP) ? short_op.src_b : short_op.dst;
+    if (short_busy) begin
+      if (new_reads_a && ((new_read_a == short_w_a) || (new_read_a == short_w_b))) hazard = 1'b1;
+      if (new_reads_b && ((new_read_b == short_w_a) || (new_read_b == short_w_b))) hazard = 1'b1;
+      if (new_reads_n && ((short_w_a == VAR_N) || (short_w_a == VAR_MMK) ||
+                          (short_w_b == VAR_N) || (short_w_b == VAR_MMK))) begin
+        hazard = 1'b1;
+      end
+      if (new_writes && (reads_var(
+              new_write_a, short_r_a, short_r_b, short_op.op == MO_SUB
+          ) || reads_var(
+              new_write_b, short_r_a, short_r_b, short_op.op == MO_SUB
+          ) || (new_write_a == short_w_a) || (new_write_b == short_w_b) ||
+              (new_write_a == short_w_b) || (new_write_b == short_w_a))) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  // issue
+  logic mm_ok;
+  logic short_ok;
+  logic prog_ok;
+  logic accept;
+
+  assign mm_ok = is_mm && !hazard && (free_mm != '0) &&
+      (running_count < plan.inflight) && ((mm_run == '0) || (phase_r == '0));
+  assign short_ok = is_short && !hazard;
+  assign prog_ok = is_prog && (mm_busy == '0) && !short_busy && !prog_busy && line_empty;
+  assign accept = i_op_valid && !short_pending && !prog_busy && !zero_busy_r &&
+      (is_nop || mm_ok || short_ok || prog_ok);
+
+  assign o_op_ready = accept;
+  assign mm_start = (accept && is_mm) ? pick_mm : '0;
+  assign short_start = accept && is_short;
+  assign prog_start = accept && is_prog;
+
+  // independent multiplications start a whole number of initiation intervals apart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r      <= '0;
+      hold_group_r <= '0;
+    end else begin
+      if (accept && is_mm) begin
+        phase_r      <= (plan.ii == 10'd1) ? 10'd0 : 10'd1;
+        hold_group_r <= (hold_group_r + 1'b1 == plan.inflight) ? 3'd0 : hold_group_r + 1'b1;
+      end else if (mm_run != '0) begin
+        phase_r <= (phase_r == plan.ii - 1'b1) ? '0 : phase_r + 1'b1;
+      end else begin
+        phase_r <= '0;
+      end
+    end
+  end
+
+  // zeroize lane temporaries: a few zero micro-operations, then wait for them to reach the lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_busy_r  <= 1'b0;
+      zero_seen_r  <= 1'b0;
+      zero_count_r <= '0;
+      o_zero_done  <= 1'b0;
+    end else begin
+      o_zero_done <= 1'b0;
+      if (!i_zero_temps) zero_seen_r <= 1'b0;
+      if (zero_busy_r) begin
+        zero_count_r <= zero_count_r + 1'b1;
+        if (zero_count_r == 5'(ZERO_WAIT)) begin
+          zero_busy_r <= 1'b0;
+          o_zero_done <= 1'b1;
+        end
+      end else if (i_zero_temps && !zero_seen_r && (mm_busy == '0) && !short_busy &&
+                   !prog_busy && !i_op_valid) begin
+        zero_busy_r  <= 1'b1;
+        zero_seen_r  <= 1'b1;
+        zero_count_r <= '0;
+      end
+    end
+  end
+
+  // idle and transfer-port status
+  logic idle_now;
+
+  assign idle_now = (mm_busy == '0) && !short_busy && !prog_busy && !zero_busy_r && line_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b1;
+    end else begin
+      o_idle <= idle_now;
+    end
+  end
+
+  // the transfer decided now reaches the lanes in one or two cycles and writes a cycle later
+  assign o_bank_port_free = !short_pending && !(o_uop.rd_en || o_uop.wr_en) &&
+      !(line_r[0].rd_en || line_r[0].wr_en) && !(line_r[1].rd_en || line_r[1].wr_en);
+
+`ifndef SYNTHESIS
+  logic [NUM_MM-1:0] mul_use;
+  logic [NUM_MM-1:0] rd_use;
+  logic [NUM_MM-1:0] wr_use;
+  logic [NUM_MM-1:0] cst_use;
+  logic [NUM_MM-1:0] hw_use;
+  logic [NUM_MM-1:0] alpha_use;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MM; i++) begin
+      mul_use[i]   = mm_uop[i].mul_en;
+      rd_use[i]    = mm_uop[i].rd_en;
+      wr_use[i]    = mm_uop[i].wr_en;
+      cst_use[i]   = mm_uop[i].cst_en;
+      hw_use[i]    = mm_uop[i].hw_en;
+      alpha_use[i] = mm_ring_ctl[i].alpha_accumulate || mm_ring_ctl[i].alpha_done;
+    end
+  end
+
+  a_mm_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      mul_use
+  ) && $onehot0(
+      rd_use
+  ) && $onehot0(
+      wr_use
+  ) && $onehot0(
+      cst_use
+  ) && $onehot0(
+      hw_use
+  ) && $onehot0(
+      alpha_use
+  ))
+  else $error("wdw_mme %0d: overlapped multiplications collide", SEGMENT);
+
+  a_prog_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_uop.valid |-> (mm_run == '0))
+  else $error("wdw_mme %0d: program runs beside a multiplication", SEGMENT);
+
+  logic [WINDOW-1:0] short_rd;
+  logic [WINDOW-1:0] short_wr;
+
+  always_comb begin
+    for (int k = 0; k < int'(WINDOW); k++) begin
+      short_rd[k] = short_uop[k].rd_en;
+      short_wr[k] = short_uop[k].wr_en;
+    end
+  end
+
+  a_window_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short_insert |-> (((short_rd & window_rd) == '0) && ((short_wr & window_wr) == '0)))
+  else $error("wdw_mme %0d: short operation overlaps the timeline", SEGMENT);
+
+  a_ready_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_ready |-> i_op_valid)
+  else $error("wdw_mme %0d: ready without valid", SEGMENT);
+`endif
+
+endmodule

@@ -1,0 +1,336 @@
+module wdw_mme_mm
+  import wdw_pkg::*;
+  import wdw_dp_pkg::*;
+#(
+    parameter int unsigned TAIL = 10
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_start,
+    input  cls_e                     i_cls,
+    input  logic        [ VAR_W-1:0] i_src_a,
+    input  logic        [ VAR_W-1:0] i_src_b,
+    input  logic        [ VAR_W-1:0] i_dst,
+    input  logic        [HOLD_W-1:0] i_hold_base,
+    output logic                     o_run,
+    output logic                     o_busy,
+    output logic        [ VAR_W-1:0] o_src_a,
+    output logic        [ VAR_W-1:0] o_src_b,
+    output logic        [ VAR_W-1:0] o_dst,
+    output dp_uop_t                  o_uop,
+    output dp_ringctl_t              o_ring_ctl
+);
+
+  localparam int unsigned STEP_W = 11;
+
+  // only some fields of the class plan are needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mm_plan_t plan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign plan = mm_plan(i_cls);
+
+  logic              run_r;
+  logic              busy_r;
+  logic [STEP_W-1:0] step_r;
+  logic [ VAR_W-1:0] src_a_r;
+  logic [ VAR_W-1:0] src_b_r;
+  logic [ VAR_W-1:0] dst_r;
+  logic [HOLD_W-1:0] hold_base_r;
+  logic [       6:0] pos_r;
+  logic [       2:0] lap_r;
+
+  // schedule landmarks
+  logic [STEP_W-1:0] slots;
+  logic [STEP_W-1:0] ring_len;
+  logic [STEP_W-1:0] lap_cycles;
+  logic [STEP_W-1:0] be1_start;
+  logic [STEP_W-1:0] be1_end;
+  logic [STEP_W-1:0] be2_start;
+  logic [STEP_W-1:0] be2_end;
+  logic [STEP_W-1:0] last_wave;
+  logic [STEP_W-1:0] pair_base;
+  logic [STEP_W-1:0] fix_base;
+  logic              in_be1;
+  logic              in_be2;
+  logic              in_be;
+  logic              extra_ring;
+
+  assign slots = STEP_W'(plan.slots);
+  assign ring_len = STEP_W'(plan.ring_len);
+  assign lap_cycles = slots * ring_len;
+  assign last_wave = (plan.waves == 2'd2) ? lap_cycles : '0;
+  assign be1_start = STEP_W'(plan.be1_start);
+  assign be1_end = be1_start + STEP_W'(plan.be_len);
+  assign be2_start = be1_end + STEP_W'(plan.be2_gap);
+  assign be2_end = be2_start + STEP_W'(plan.be_len);
+  assign pair_base = be1_end + STEP_W'(7) - 2 * slots;
+  assign fix_base = be2_end + STEP_W'(6) - slots;
+  assign in_be1 = (step_r >= be1_start) && (step_r < be1_end);
+  assign in_be2 = (step_r >= be2_start) && (step_r < be2_end);
+  assign in_be = in_be1 || in_be2;
+  assign extra_ring = cls_segs(i_cls) > 1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r  <= 1'b0;
+      busy_r <= 1'b0;
+      step_r <= '0;
+      pos_r  <= '0;
+      lap_r  <= '0;
+    end else if (i_start) begin
+      run_r  <= 1'b1;
+      busy_r <= 1'b1;
+      step_r <= '0;
+      pos_r  <= '0;
+      lap_r  <= '0;
+    end else if (busy_r) begin
+      step_r <= step_r + 1'b1;
+      if (step_r == STEP_W'(plan.latency) - 1'b1) run_r <= 1'b0;
+      if (step_r == STEP_W'(plan.latency) + STEP_W'(TAIL)) busy_r <= 1'b0;
+      if (in_be) begin
+        if (pos_r == 7'(ring_len - 1'b1)) begin
+          pos_r <= '0;
+          lap_r <= lap_r + 1'b1;
+        end else begin
+          pos_r <= pos_r + 1'b1;
+        end
+      end else begin
+        pos_r <= '0;
+        lap_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      src_a_r     <= i_src_a;
+      src_b_r     <= i_src_b;
+      dst_r       <= i_dst;
+      hold_base_r <= i_hold_base;
+    end
+  end
+
+  assign o_run   = run_r;
+  assign o_busy  = busy_r;
+  assign o_src_a = src_a_r;
+  assign o_src_b = src_b_r;
+  assign o_dst   = dst_r;
+
+  function automatic logic [BANK_ADDR_W-1:0] var_addr(
+      logic [VAR_W-1:0] variable, logic [STEP_W-1:0] slot_count, logic [1:0] slot);
+    return BANK_ADDR_W'(variable * slot_count + STEP_W'(slot));
+  endfunction
+
+  function automatic logic [CONST_ADDR_W-1:0] const_addr(cls_e cls, int slot, int offset);
+    return CONST_ADDR_W'(cslice_base(cls, slot) + offset);
+  endfunction
+
+  // events of the schedule at the current step
+  logic [1:0] wave;
+  logic [1:0] row;
+  logic       wave_last;
+
+  always_comb begin
+    wave = (lap_r >= 3'(plan.slots)) ? 2'd1 : 2'd0;
+    row = 2'(lap_r - ((wave != 0) ? 3'(plan.slots) : 3'd0));
+    wave_last = (wave == plan.waves - 1'b1);
+  end
+
+  always_comb begin
+    o_uop      = '0;
+    o_ring_ctl = '0;
+
+    if (run_r) begin
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        if (slot < int'(plan.slots)) begin
+          // operands and the B1 half of the product
+          if (step_r == STEP_W'(2 * slot)) begin
+            o_uop.rd_en    = 1'b1;
+            o_uop.rd_addr  = var_addr(src_a_r, slots, 2'(slot));
+            o_uop.rd_latch = RL_X;
+          end
+          if (step_r == STEP_W'(2 * slot + 1)) begin
+            o_uop.rd_en     = 1'b1;
+            o_uop.rd_addr   = var_addr(src_b_r, slots, 2'(slot));
+            o_uop.rd_latch  = RL_Y;
+            o_uop.mul_en    = 1'b1;
+            o_uop.mul_opa   = OA_XLO;
+            o_uop.mul_opb   = OB_RLO;
+            o_uop.mul_basis = 1'b0;
+            o_uop.mul_slot  = 2'(slot);
+            o_uop.acc_idx   = 2'd3;
+            o_uop.acc_clear = 1'b1;
+            o_uop.acc_emit  = 1'b1;
+          end
+          if (step_r == STEP_W'(2 * slot + 2)) begin
+            o_uop.mul_en    = 1'b1;
+            o_uop.mul_opa   = OA_XHI;
+            o_uop.mul_opb   = OB_YHI;
+            o_uop.mul_basis = 1'b1;
+            o_uop.mul_slot  = 2'(slot);
+            o_uop.acc_idx   = 2'd3;
+            o_uop.acc_clear = 1'b1;
+            o_uop.acc_emit  = 1'b1;
+          end
+          if (step_r == STEP_W'(2 * slot + 8)) begin
+            o_uop.rd_en     = 1'b1;
+            o_uop.rd_addr   = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop.mul_en    = 1'b1;
+            o_uop.mul_opa   = OA_RES;
+            o_uop.mul_opb   = OB_RLO;
+            o_uop.mul_basis = 1'b0;
+            o_uop.mul_slot  = 2'(slot);
+            o_uop.acc_idx   = 2'd3;
+            o_uop.acc_clear = 1'b1;
+            o_uop.acc_emit  = 1'b1;
+          end
+          if (step_r == STEP_W'(2 * slot + 10)) begin
+            o_uop.hw_en  = 1'b1;
+            o_uop.hw_idx = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.hw_src = HS_RES;
+          end
+          if (step_r == STEP_W'(2 * slot + 16)) begin
+            o_uop.hw_en  = 1'b1;
+            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
+            o_uop.hw_src = HS_RES;
+          end
+
+          // B2 step: u = r2 |M1^-1| + q |N M1^-1| + (1 - alpha1) |N|, sigma = u |(M2/m)^-1|
+          if (step_r == pair_base + STEP_W'(2 * slot)) begin
+            o_uop.cst_en     = 1'b1;
+            o_uop.cst_addr   = const_addr(i_cls, slot, 2 * int'(plan.h) + 2);
+            o_uop.mul_en     = 1'b1;
+            o_uop.mul_opa    = OA_HOLD;
+            o_uop.mul_hold_a = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.mul_opb    = OB_CDATA;
+            o_uop.mul_basis  = 1'b1;
+            o_uop.mul_slot   = 2'(slot);
+            o_uop.acc_idx    = 2'd3;
+            o_uop.acc_clear  = 1'b1;
+            o_uop.acc_keep   = 1'b1;
+          end
+          if (step_r == pair_base + STEP_W'(2 * slot + 1)) begin
+            o_uop.rd_en      = 1'b1;
+            o_uop.rd_addr    = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop.mul_en     = 1'b1;
+            o_uop.mul_opa    = (slot == int'(plan.slots) - 1) ? OA_RES : OA_HOLD;
+            o_uop.mul_hold_a = hold_base_r + HOLD_W'(slot);
+            o_uop.mul_opb    = OB_RHI;
+            o_uop.mul_basis  = 1'b1;
+            o_uop.mul_slot   = 2'(slot);
+            o_uop.acc_idx    = 2'd3;
+            o_uop.acc_emit   = 1'b1;
+            o_uop.acc_addend = 1'b1;
+          end
+          if (step_r == pair_base + STEP_W'(2 * slot + 2)) begin
+            o_uop.rd_en     = 1'b1;
+            o_uop.rd_addr   = var_addr(VAR_N, slots, 2'(slot));
+            o_uop.cu_en     = 1'b1;
+            o_uop.cu_factor = CF_ALPHA_M1;
+            o_uop.cu_addend = 1'b1;
+            o_uop.cu_slot   = 2'(slot);
+          end
+          if (step_r == pair_base + STEP_W'(2 * slot + 8)) begin
+            o_uop.cst_en    = 1'b1;
+            o_uop.cst_addr  = const_addr(i_cls, slot, 2 * int'(plan.h) + 3);
+            o_uop.mul_en    = 1'b1;
+            o_uop.mul_opa   = OA_RES;
+            o_uop.mul_opb   = OB_CDATA;
+            o_uop.mul_basis = 1'b1;
+            o_uop.mul_slot  = 2'(slot);
+            o_uop.acc_idx   = 2'd3;
+            o_uop.acc_clear = 1'b1;
+            o_uop.acc_emit  = 1'b1;
+          end
+          if (step_r == pair_base + STEP_W'(2 * slot + 9)) begin
+            o_uop.hw_en  = 1'b1;
+            o_uop.hw_idx = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.hw_src = HS_RES;
+          end
+          if (step_r == pair_base + STEP_W'(2 * slot + 16)) begin
+            o_uop.hw_en  = 1'b1;
+            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
+            o_uop.hw_src = HS_RES;
+          end
+
+          // row results of both extensions land in the row's hold register
+          if ((step_r == be1_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)) ||
+              (step_r == be2_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7))) begin
+            o_uop.hw_en  = 1'b1;
+            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
+            o_uop.hw_src = HS_RES;
+          end
+
+          // B1 result: u1 = sum - alpha2 |M2|, written with u
+          if (step_r == fix_base + STEP_W'(slot)) begin
+            o_uop.cst_en    = 1'b1;
+            o_uop.cst_addr  = const_addr(i_cls, slot, 2 * int'(plan.h) + 1);
+            o_uop.cu_en     = 1'b1;
+            o_uop.cu_cdata  = 1'b1;
+            o_uop.cu_factor = CF_ALPHA;
+            o_uop.cu_slot   = 2'(slot);
+          end
+          if (step_r == fix_base + STEP_W'(slot + 2)) begin
+            o_uop.as_en   = 1'b1;
+            o_uop.as_x    = AX_HOLD;
+            o_uop.as_hold = hold_base_r + HOLD_W'(slot);
+            o_uop.as_y    = AY_CR;
+            o_uop.as_neg  = 1'b1;
+            o_uop.as_slot = 2'(slot);
+          end
+          if (step_r == fix_base + STEP_W'(slot + 4)) begin
+            o_uop.wr_en      = 1'b1;
+            o_uop.wr_addr    = var_addr(dst_r, slots, 2'(slot));
+            o_uop.wr_src     = WS_SPLIT;
+            o_uop.wr_hold_hi = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+          end
+        end
+      end
+
+      // basis extensions: one lap per row and wave, the ring moving one lane per cycle
+      if (in_be) begin
+        o_uop.cst_en    = 1'b1;
+        o_uop.cst_ring  = 1'b1;
+        o_uop.cst_addr  = const_addr(i_cls, int'(row), in_be2 ? int'(plan.h) : 0);
+        o_uop.mul_en    = 1'b1;
+        o_uop.mul_opa   = OA_CAR;
+        o_uop.mul_opb   = OB_CDATA;
+        o_uop.mul_basis = in_be1;
+        o_uop.mul_slot  = row;
+        o_uop.acc_idx   = row;
+        o_uop.acc_clear = (wave == 2'd0) && (pos_r == '0);
+        o_uop.acc_emit  = wave_last && (pos_r == 7'(ring_len - 1'b1));
+        o_uop.acc_keep  = !o_uop.acc_emit;
+        if ((row == 2'd0) && (pos_r == '0)) begin
+          o_uop.inj_en   = 1'b1;
+          o_uop.inj_hold = hold_base_r + HOLD_W'(wave);
+          o_uop.inj_slot = wave;
+        end
+        if ((row == 2'd0) && (pos_r == 7'd1) && extra_ring) begin
+          o_uop.inj_extra = 1'b1;
+          o_uop.inj_kill  = (wave != 2'd0);
+          o_uop.inj_hold  = hold_base_r + HOLD_W'(plan.slots) - 1'b1;
+          o_uop.inj_slot  = 2'(plan.slots - 1'b1);
+        end
+      end
+
+      // alpha sums over the first lap of each wave, taken at the lead segment
+      if ((in_be && (row == 2'd0) && (pos_r != '0)) ||
+          ((step_r == be1_start + ring_len) || (step_r == be2_start + ring_len) ||
+           (step_r == be1_start + lap_cycles + ring_len && plan.waves == 2'd2) ||
+           (step_r == be2_start + lap_cycles + ring_len && plan.waves == 2'd2))) begin
+        o_ring_ctl.alpha_accumulate = 1'b1;
+        o_ring_ctl.alpha_first = (step_r == be1_start + 1'b1) || (step_r == be2_start + 1'b1);
+      end
+      if ((step_r == be1_start + last_wave + ring_len + 1'b1) ||
+          (step_r == be2_start + last_wave + ring_len + 1'b1)) begin
+        o_ring_ctl.alpha_done     = 1'b1;
+        o_ring_ctl.alpha_b2_to_b1 = step_r >= be2_start;
+      end
+
+      o_uop.valid = 1'b1;
+    end
+  end
+
+endmodule

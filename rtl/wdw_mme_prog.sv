@@ -1,0 +1,283 @@
+module wdw_mme_prog
+  import wdw_pkg::*;
+  import wdw_dp_pkg::*;
+#(
+    parameter int unsigned TAIL = 10
+) (
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  logic    i_start,
+    input  mac_op_t i_op,
+    input  cls_e    i_cls,
+    output logic    o_busy,
+    output dp_uop_t o_uop
+);
+
+  localparam int unsigned STEP_W = 11;
+  localparam int unsigned CHAIN_PERIOD = 14;
+  localparam int unsigned EXP_STEPS = 31;
+  localparam int unsigned TABLE_SIZE = 32;
+  localparam int unsigned TABLE_STRIDE = TABLE_SIZE + 2;
+  localparam logic [7:0] CONST_ONE = 8'd5;
+
+  mac_op_t              op_r;
+  logic                 run_r;
+  logic                 busy_r;
+  logic    [STEP_W-1:0] step_r;
+  logic    [STEP_W-1:0] length;
+  logic    [       3:0] phase_r;
+  logic    [       4:0] iter_r;
+  logic    [       1:0] slots;
+  logic    [STEP_W-1:0] chain_start;
+  logic    [STEP_W-1:0] chain_end;
+  logic                 in_chain;
+
+  assign slots = 2'(cls_slots(i_cls));
+  assign chain_start = STEP_W'(2 * slots + 2);
+  assign chain_end = chain_start + STEP_W'(CHAIN_PERIOD * EXP_STEPS);
+  assign in_chain = (step_r >= chain_start) && (step_r < chain_end);
+
+  always_comb begin
+    unique case (op_r.op)
+      MO_PMUL:  length = STEP_W'(4 * slots + 8);
+      MO_LDC:   length = STEP_W'(4 * slots + 7);
+      MO_TSEL:  length = STEP_W'(TABLE_STRIDE * slots);
+      MO_CHINV: length = chain_end + STEP_W'(1 + 3 * slots);
+      default:  length = STEP_W'(1);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r   <= 1'b0;
+      busy_r  <= 1'b0;
+      step_r  <= '0;
+      phase_r <= '0;
+      iter_r  <= '0;
+    end else if (i_start) begin
+      run_r   <= 1'b1;
+      busy_r  <= 1'b1;
+      step_r  <= '0;
+      phase_r <= '0;
+      iter_r  <= '0;
+    end else if (busy_r) begin
+      step_r <= step_r + 1'b1;
+      if (step_r == length - 1'b1) run_r <= 1'b0;
+      if (step_r == length + STEP_W'(TAIL)) busy_r <= 1'b0;
+      if (in_chain) begin
+        if (phase_r == 4'(CHAIN_PERIOD - 1)) begin
+          phase_r <= '0;
+          iter_r  <= iter_r + 1'b1;
+        end else begin
+          phase_r <= phase_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) op_r <= i_op;
+  end
+
+  // the secret-bit field has no use in these programs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bit_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bit_unused = op_r.bit_value;
+
+  assign o_busy = busy_r;
+
+  function automatic logic [BANK_ADDR_W-1:0] var_addr(logic [VAR_W-1:0] variable,
+                                                      logic [1:0] slot_count, logic [1:0] slot);
+    return BANK_ADDR_W'(variable * slot_count + BANK_ADDR_W'(slot));
+  endfunction
+
+  // constant number k of a slot: the five channel constants, then the value one
+  function automatic void load_constant(inout dp_uop_t uop, input cls_e cls, input int slot,
+                                        input logic [7:0] number, input logic basis);
+    uop.mul_en    = 1'b1;
+    uop.mul_opb   = OB_ONE;
+    uop.mul_basis = basis;
+    uop.mul_slot  = 2'(slot);
+    uop.acc_idx   = 2'd3;
+    uop.acc_clear = 1'b1;
+    uop.acc_emit  = 1'b1;
+    if (number < CONST_ONE) begin
+      uop.cst_en   = 1'b1;
+      uop.cst_addr = CONST_ADDR_W'(cslice_base(cls, slot) + 2 * cls_channels(cls) + int'(number));
+      uop.mul_opa  = OA_CDATA;
+    end else begin
+      uop.mul_opa = (number == CONST_ONE) ? OA_ONE : OA_ZERO;
+    end
+  endfunction
+
+  always_comb begin
+    o_uop = '0;
+    if (run_r) begin
+      unique case (op_r.op)
+        MO_PMUL: begin
+          for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+            if (slot < int'(slots)) begin
+              if (step_r == STEP_W'(4 * slot)) begin
+                o_uop.rd_en    = 1'b1;
+                o_uop.rd_addr  = var_addr(op_r.src_a, slots, 2'(slot));
+                o_uop.rd_latch = RL_X;
+              end
+              if (step_r == STEP_W'(4 * slot + 1)) begin
+                o_uop.rd_en     = 1'b1;
+                o_uop.rd_addr   = var_addr(op_r.src_b, slots, 2'(slot));
+                o_uop.rd_latch  = RL_Y;
+                o_uop.mul_en    = 1'b1;
+                o_uop.mul_opa   = OA_XLO;
+                o_uop.mul_opb   = OB_RLO;
+                o_uop.mul_slot  = 2'(slot);
+                o_uop.acc_idx   = 2'd3;
+                o_uop.acc_clear = 1'b1;
+                o_uop.acc_emit  = 1'b1;
+              end
+              if (step_r == STEP_W'(4 * slot + 2)) begin
+                o_uop.mul_en    = 1'b1;
+                o_uop.mul_opa   = OA_XHI;
+                o_uop.mul_opb   = OB_YHI;
+                o_uop.mul_basis = 1'b1;
+                o_uop.mul_slot  = 2'(slot);
+                o_uop.acc_idx   = 2'd3;
+                o_uop.acc_clear = 1'b1;
+                o_uop.acc_emit  = 1'b1;
+              end
+              if (step_r == STEP_W'(4 * slot + 9) || step_r == STEP_W'(4 * slot + 10)) begin
+                o_uop.hw_en  = 1'b1;
+                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 10));
+                o_uop.hw_src = HS_RES;
+              end
+              if (step_r == STEP_W'(4 * slot + 11)) begin
+                o_uop.wr_en      = 1'b1;
+                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
+                o_uop.wr_src     = WS_HOLD2;
+                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
+                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
+              end
+            end
+          end
+        end
+
+        MO_LDC: begin
+          for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+            if (slot < int'(slots)) begin
+              if (step_r == STEP_W'(4 * slot)) begin
+                load_constant(o_uop, i_cls, slot, op_r.imm[7:0], 1'b0);
+              end
+              if (step_r == STEP_W'(4 * slot + 1)) begin
+                load_constant(o_uop, i_cls, slot, op_r.imm[15:8], 1'b1);
+              end
+              if (step_r == STEP_W'(4 * slot + 8) || step_r == STEP_W'(4 * slot + 9)) begin
+                o_uop.hw_en  = 1'b1;
+                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 9));
+                o_uop.hw_src = HS_RES;
+              end
+              if (step_r == STEP_W'(4 * slot + 10)) begin
+                o_uop.wr_en      = 1'b1;
+                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
+                o_uop.wr_src     = WS_HOLD2;
+                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
+                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
+              end
+            end
+          end
+        end
+
+        // every entry is read and the secret index only steers the masked select
+        MO_TSEL: begin
+          for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+            if (slot < int'(slots)) begin
+              for (int entry = 0; entry < int'(TABLE_SIZE); entry++) begin
+                if (step_r == STEP_W'(TABLE_STRIDE * slot + entry)) begin
+                  o_uop.rd_en   = 1'b1;
+                  o_uop.rd_addr = var_addr(op_r.src_a + VAR_W'(entry), slots, 2'(slot));
+                  o_uop.ts_en   = 1'b1;
+                  o_uop.ts_sel  = (op_r.imm[4:0] == 5'(entry));
+                end
+              end
+              if (step_r == STEP_W'(TABLE_STRIDE * slot + TABLE_SIZE + 1)) begin
+                o_uop.wr_en   = 1'b1;
+                o_uop.wr_addr = var_addr(op_r.dst, slots, 2'(slot));
+                o_uop.wr_src  = WS_TSEL;
+              end
+            end
+          end
+        end
+
+        // left-to-right square and multiply over m - 2, all chains of both bases interleaved
+        MO_CHINV: begin
+          for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+            if (slot < int'(slots)) begin
+              if (step_r == STEP_W'(2 * slot)) begin
+                o_uop.rd_en    = 1'b1;
+                o_uop.rd_addr  = var_addr(op_r.src_a, slots, 2'(slot));
+                o_uop.rd_latch = RL_X;
+              end
+              if (step_r == STEP_W'(2 * slot + 2) || step_r == STEP_W'(2 * slot + 3)) begin
+                o_uop.hw_en  = 1'b1;
+                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(2 * slot + 3));
+                o_uop.hw_src = (step_r == STEP_W'(2 * slot + 3)) ? HS_XHI : HS_XLO;
+              end
+              if (step_r == chain_end + STEP_W'(1 + 2 * slots + slot)) begin
+                o_uop.wr_en      = 1'b1;
+                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
+                o_uop.wr_src     = WS_HOLD2;
+                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
+                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
+              end
+            end
+          end
+          for (int chain = 0; chain < 2 * MAX_SLOTS; chain++) begin
+            if (chain < 2 * int'(slots)) begin
+              if (in_chain && (phase_r == 4'(chain))) begin
+                o_uop.mul_en     = 1'b1;
+                o_uop.mul_opa    = (iter_r == '0) ? OA_HOLD : OA_EXPSEL;
+                o_uop.mul_hold_a = (iter_r == '0) ? HOLD_W'(chain) : HOLD_W'(8 + chain);
+                o_uop.mul_bit    = BIT_IDX_W'(31 - iter_r);
+                o_uop.mul_opb    = OB_OPA;
+                o_uop.mul_basis  = chain[0];
+                o_uop.mul_slot   = 2'(chain / 2);
+                o_uop.acc_idx    = 2'd3;
+                o_uop.acc_clear  = 1'b1;
+                o_uop.acc_emit   = 1'b1;
+              end
+              if (in_chain && (phase_r == 4'(chain + 7))) begin
+                o_uop.mul_en     = 1'b1;
+                o_uop.mul_opa    = OA_RES;
+                o_uop.mul_opb    = OB_HOLD;
+                o_uop.mul_hold_b = HOLD_W'(chain);
+                o_uop.mul_basis  = chain[0];
+                o_uop.mul_slot   = 2'(chain / 2);
+                o_uop.acc_idx    = 2'd3;
+                o_uop.acc_clear  = 1'b1;
+                o_uop.acc_emit   = 1'b1;
+              end
+              if (in_chain && (phase_r == 4'(chain + 8))) begin
+                o_uop.hw_en  = 1'b1;
+                o_uop.hw_idx = HOLD_W'(8 + chain);
+                o_uop.hw_src = HS_RES;
+              end
+              if (step_r == chain_end + STEP_W'(1 + chain)) begin
+                o_uop.hw_en    = 1'b1;
+                o_uop.hw_idx   = HOLD_W'(chain);
+                o_uop.hw_src   = HS_EXPSEL;
+                o_uop.hw_idx2  = HOLD_W'(8 + chain);
+                o_uop.hw_basis = chain[0];
+                o_uop.hw_slot  = 2'(chain / 2);
+                o_uop.hw_bit   = '0;
+              end
+            end
+          end
+        end
+
+        default: ;
+      endcase
+      o_uop.valid = 1'b1;
+    end
+  end
+
+endmodule
