@@ -274,6 +274,15 @@ module wdw_dma
   end
 
 `ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_RD; c++) begin : g_rd_check
+    a_rd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rd_valid[c] && !i_rd_ready[c] |=> o_rd_valid[c] && $stable(
+        o_rd_data[c]
+    ))
+    else $error("wdw_dma: read client %0d beat changed while stalled", c);
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> o_rd_req_ready == '0 && o_wr_req_ready == '0 && o_wr_ready == '0
@@ -284,13 +293,6 @@ module wdw_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err.tag.is_job)
   else $error("wdw_dma: error event without a job tag");
 
-  a_rd_valid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid[RD_OPERAND] && !i_rd_ready[RD_OPERAND] |=> o_rd_valid[RD_OPERAND]
-      && $stable(
-      o_rd_data[RD_OPERAND]
-  ))
-  else $error("wdw_dma: operand beat changed while stalled");
 `endif
 
 endmodule

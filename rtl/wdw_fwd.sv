@@ -359,6 +359,14 @@ module wdw_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(boot_xfer_valid && conv_xfer_valid))
   else $error("wdw_fwd: boot-table write during a load");
 
+  a_ld_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> (!i_ld.to_bits || i_ld.src == LS_INPUT)
+      && (i_ld.src != LS_INPUT || (i_ld.nbytes[3:0] == 4'd0 && i_ld.nbytes != '0))
+      && (i_ld.src != LS_ENTROPY || (i_ld.nbytes[1:0] == 2'd0 && i_ld.nbytes != '0))
+      && (i_ld.to_bits || i_ld.cls != CLS_NONE))
+  else $error("wdw_fwd: load request of an unsupported shape");
+
   a_ld_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ld_valid && !o_ld_ready |=> i_ld_valid && $stable(
