@@ -65,8 +65,8 @@ module wdw_sched_drr
 
   // deficit sign
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
-    assign positive[q]   = !deficit_r[q][DEFICIT_W-1] && (deficit_r[q] != '0);
-    assign backlogged[q] = i_enable[q] && (i_waiting[q] || i_resident[q]);
+    assign positive[q] = !deficit_r[q][DEFICIT_W-1] && (deficit_r[q] != '0);
+    assign backlogged[q] = i_enable[q] && ((i_waiting[q] && i_need[q] != NEED_NONE) || i_resident[q]);
   end
 
   assign o_positive = positive;

@@ -1,0 +1,43 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+
+#include "verilated.h"
+
+// fields of packed ports, narrow or wide
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& w, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((w[bit / 32] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
+  }
+  return value;
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N>& w, int lsb, int width, uint64_t value) {
+  while (width > 0) {
+    int word = lsb / 32, shift = lsb % 32;
+    int chunk = std::min(width, 32 - shift);
+    uint32_t mask = (chunk == 32 ? ~0u : ((1u << chunk) - 1)) << shift;
+    w[word] = (w[word] & ~mask) | ((uint32_t(value) << shift) & mask);
+    value = chunk == 64 ? 0 : value >> chunk;
+    lsb += chunk;
+    width -= chunk;
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& w, int lsb, int width) {
+  uint64_t value = uint64_t(w) >> lsb;
+  return width >= 64 ? value : value & ((uint64_t(1) << width) - 1);
+}
+
+template <typename T>
+void set_bits(T& w, int lsb, int width, uint64_t value) {
+  uint64_t mask = (width >= 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1)) << lsb;
+  w = T((uint64_t(w) & ~mask) | ((value << lsb) & mask));
+}

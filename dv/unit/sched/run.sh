@@ -1,0 +1,15 @@
+#!/bin/sh
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=$(mkdir -p "${1:-build/unit/sched}" && cd "${1:-build/unit/sched}" && pwd)
+[ $# -gt 0 ] && shift
+
+# the shared package names struct fields "queue", which Verilator flags only when it emits C++
+verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
+  --public-flat-rw --top-module wdw_sched -Mdir "$build/obj" -o sched_tb \
+  "$root/rtl/lint/waivers.vlt" "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" \
+  -F "$root/rtl/f/sched.f" "$here/tb_sched.cpp" -CFLAGS "-O2 -I$here" >"$build/build.log" 2>&1 ||
+  { tail -40 "$build/build.log"; echo "FAIL sched: build"; exit 1; }
+
+"$build/obj/sched_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@"

@@ -1,0 +1,805 @@
+// scheduler unit testbench: fetch, key store, sequencer contexts and dma are modelled here
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vwdw_sched.h"
+#include "Vwdw_sched___024root.h"
+#include "bits.h"
+#include "verilated.h"
+
+namespace {
+
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_RSA_SIGN = 3, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5,
+          OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_KEY_DELETE = 9, OP_SYS_SETUP = 10 };
+enum Status { ST_OK = 0, ST_KEY_OWNER = 4, ST_KEY_INVALID = 5, ST_DMA_READ = 10, ST_DMA_WRITE = 11,
+              ST_ABORTED = 12 };
+enum KeyType { KT_NONE = 0, KT_MOD = 1, KT_RSA_PUB = 2, KT_RSA_CRT = 3, KT_EC_PRIV = 4 };
+enum Check { KCHK_OK = 0, KCHK_OWNER = 1, KCHK_INVALID = 2, KCHK_WAIT = 3 };
+
+const int kQueues = 64;
+const int kSlots = 8;
+const int kMmLatency[7] = {90, 100, 185, 250, 315, 445, 835};
+
+int cls_segs(int op, int cls) {
+  if (op == OP_RSA_SIGN) return 4;
+  return cls <= 1 ? 1 : cls <= 3 ? 2 : 4;
+}
+
+struct Job {
+  int queue = 0;
+  int op = OP_MODEXP;
+  int cls = 0;
+  int key_type = KT_NONE;
+  bool key_in_buffer = false;
+  int handle = 0;
+  uint64_t cookie = 0;
+  uint16_t index = 0;
+  int work = 1000;
+  int load = 50;
+  bool dma_error = false;
+  int expect = ST_OK;
+};
+
+struct Key {
+  int owner = -1;
+  int type = KT_NONE;
+  int cls = 0;
+  bool valid = false;
+  int uses = 0;
+  bool lock = false;
+};
+
+struct Context {
+  enum { FREE, RESIDENT, RETIRING } state = FREE;
+  Job job;
+  int seg_mask = 0;
+  int gen = 0;
+  bool sys = false;
+  int load = 0;
+  int remaining = 0;
+  bool done = false;
+  int status = ST_OK;
+  bool running = false;
+  bool drained = true;
+  int drain_timer = 0;
+  int free_timer = 0;
+  int out_timer = 0;
+  int stop_budget = -1;
+  bool error_sent = false;
+  long eligible_since = -1;
+};
+
+struct Pending {
+  int countdown;
+  Job job;
+};
+
+struct Scenario {
+  std::string name;
+  long cycles = 200000;
+  int slice = 4096;
+  int quantum = 65536;
+  bool fairness = false;
+  bool sys_startup = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(const Scenario& scenario, unsigned seed) : sc_(scenario), rng_(seed) {
+    ctx_ = new VerilatedContext;
+    dut_ = new Vwdw_sched(ctx_);
+    for (auto& q : quota_) q = 4;
+    for (auto& w : weight_) w = 1;
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+    delete ctx_;
+  }
+
+  int rand(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void fail(const std::string& why) {
+    if (failure_.empty()) failure_ = why + " (cycle " + std::to_string(cycle_) + ")";
+  }
+
+  // configuration and traffic
+  std::deque<Job> ring_[kQueues];
+  int weight_[kQueues];
+  int quota_[kQueues];
+  int tenant_[kQueues] = {};
+  bool enable_[kQueues] = {};
+  Key keys_[96];
+  std::vector<int> abort_at_;
+  std::map<int, long> abort_cycle_;
+  bool sys_valid_ = false;
+  int sys_handles_[5] = {89, 90, 91, 93, 95};
+  int sys_sent_ = 0;
+  int sys_done_ = 0;
+
+  // results
+  std::map<uint64_t, int> completed_;
+  std::map<uint64_t, Job> issued_;
+  long lane_cycles_[kQueues] = {};
+  long cycle_ = 0;
+  std::string failure_;
+  long max_wait_ = 0;
+  int rsa_in_flight_[96] = {};
+  long admissions_ = 0;
+
+  void reset() {
+    dut_->i_rst_n = 0;
+    dut_->i_clk = 0;
+    drive();
+    for (int i = 0; i < 4; i++) step();
+    dut_->i_rst_n = 1;
+  }
+
+  void run(long cycles) {
+    for (long i = 0; i < cycles && failure_.empty(); i++) {
+      drive();
+      dut_->i_clk = 0;
+      dut_->eval();
+      observe();
+      step();
+    }
+  }
+
+  void dump() {
+    auto* r = dut_->rootp;
+    std::printf("adm_state %d kind %d queue %d head_valid %016lx took %016lx held %016lx probed %016lx "
+                "positive %016lx cand %d/%d\n",
+                r->wdw_sched__DOT__adm_state_r, r->wdw_sched__DOT__adm_kind_r, r->wdw_sched__DOT__adm_queue_r,
+                (unsigned long)dut_->i_head_valid, (unsigned long)r->wdw_sched__DOT__took_r,
+                (unsigned long)r->wdw_sched__DOT__held_r, (unsigned long)r->wdw_sched__DOT__probed_r,
+                (unsigned long)r->wdw_sched__DOT__positive, r->wdw_sched__DOT__cand_valid,
+                r->wdw_sched__DOT__cand_queue);
+    std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__bl_state_r,
+                (unsigned long)r->wdw_sched__DOT__committed_r, r->wdw_sched__DOT__kc_busy_r,
+                r->wdw_sched__DOT__kc_valid_r, r->wdw_sched__DOT__adm_settle_r);
+    for (int s = 0; s < kSlots; s++)
+      std::printf("slot %d state %d stub %d done %d load %d rem %d run %d\n", s,
+                  r->wdw_sched__DOT__slot_state_r[s], slot_[s].state, slot_[s].done, slot_[s].load,
+                  slot_[s].remaining, (dut_->o_ctx_run >> s) & 1);
+    for (int q = 0; q < 8; q++)
+      std::printf("queue %d ring %zu outstanding %d\n", q, ring_[q].size(), outstanding_[q]);
+  }
+
+  bool idle() const {
+    for (int q = 0; q < kQueues; q++)
+      if (!ring_[q].empty() || outstanding_[q]) return false;
+    return true;
+  }
+
+ private:
+  Scenario sc_;
+  std::mt19937 rng_;
+  VerilatedContext* ctx_;
+  Vwdw_sched* dut_;
+  Context slot_[kSlots];
+  int outstanding_[kQueues] = {};
+  int gap_[kQueues] = {};
+  std::vector<Pending> desc_pending_;
+  bool desc_now_ = false;
+  Job desc_job_;
+  bool chk_pending_ = false;
+  int chk_answer_ = KCHK_OK;
+  int cmd_timer_ = -1;
+  bool cmd_busy_ = false;
+  bool cmd_ready_ = false;
+  uint16_t next_index_[kQueues] = {};
+  bool cpl_ready_ = false;
+  bool dma_err_now_ = false;
+  int dma_err_tag_ = 0;
+  int head_seen_[kQueues] = {};
+  int shadow_[kQueues][4] = {};
+
+  bool head_valid(int q) const {
+    return enable_[q] && !ring_[q].empty() && gap_[q] == 0 && outstanding_[q] < quota_[q];
+  }
+
+  void drive() {
+    // global configuration: quantum [31:0], slice [63:32], sys_rid [79:64]
+    set_bits(dut_->i_global_cfg, 0, 32, sc_.quantum);
+    set_bits(dut_->i_global_cfg, 32, 32, sc_.slice);
+    set_bits(dut_->i_global_cfg, 64, 16, 0x55aa);
+    for (int q = 0; q < kQueues; q++) {
+      int base = q * 207;
+      if (shadow_[q][0] != enable_[q] || shadow_[q][1] != tenant_[q] || shadow_[q][2] != quota_[q] ||
+          shadow_[q][3] != weight_[q] || cycle_ < 2) {
+      shadow_[q][0] = enable_[q];
+      shadow_[q][1] = tenant_[q];
+      shadow_[q][2] = quota_[q];
+      shadow_[q][3] = weight_[q];
+      set_bits(dut_->i_queue_cfg, base + 0, 1, 0);
+      set_bits(dut_->i_queue_cfg, base + 1, 1, enable_[q]);
+      set_bits(dut_->i_queue_cfg, base + 2, 16, 0x1000 + q);
+      set_bits(dut_->i_queue_cfg, base + 18, 8, tenant_[q]);
+      set_bits(dut_->i_queue_cfg, base + 26, 5, quota_[q]);
+      set_bits(dut_->i_queue_cfg, base + 31, 8, weight_[q]);
+      }
+      bool hv = head_valid(q);
+      set_bits(dut_->i_head_valid, q, 1, hv);
+      head_seen_[q] = hv;
+      int info = 0;
+      if (!ring_[q].empty()) {
+        const Job& j = ring_[q].front();
+        info = (j.op << 15) | (j.cls << 12) | (j.key_type << 8) | (j.key_in_buffer << 7) | j.handle;
+      }
+      set_bits(dut_->i_head_info, q * 19, 19, info);
+    }
+    uint64_t abort = 0;
+    for (int q : abort_at_) abort |= uint64_t(1) << q;
+    dut_->i_queue_abort = abort;
+    abort_at_.clear();
+    dut_->i_engine_ready = !sc_.sys_startup || sys_done_ == 5;
+
+    dut_->i_desc_valid = desc_now_;
+    if (desc_now_) {
+      for (int w = 0; w < 16; w++) dut_->i_desc[w] = 0;
+      set_bits(dut_->i_desc, 256, 64, desc_job_.cookie);
+      set_bits(dut_->i_desc, 64, 64, desc_job_.cookie << 4);
+      dut_->i_desc_index = desc_job_.index;
+    }
+
+    dut_->i_key_chk_valid = chk_pending_;
+    dut_->i_key_chk = chk_answer_;
+    cmd_ready_ = !cmd_busy_ && rand(0, 3) != 0;
+    dut_->i_key_cmd_ready = cmd_ready_;
+    dut_->i_key_cmd_done_valid = cmd_timer_ == 0;
+    dut_->i_key_cmd_done_status = ST_OK;
+    dut_->i_sys_req_valid = sc_.sys_startup && sys_sent_ < 5;
+    dut_->i_sys_req_handle = sys_sent_ < 5 ? sys_handles_[sys_sent_] : 0;
+    dut_->i_sys_req_cls = (sys_sent_ == 2 || sys_sent_ == 3) ? 1 : 0;
+
+    cpl_ready_ = rand(0, 4) != 0;
+    dut_->i_cpl_ready = cpl_ready_;
+
+    uint8_t done = 0, drained = 0, ready = 0, last = 0, free = 0, busy = 0;
+    uint64_t status = 0;
+    for (int s = 0; s < kSlots; s++) {
+      const Context& c = slot_[s];
+      bool resident = c.state == Context::RESIDENT;
+      if (resident && c.done) done |= 1 << s;
+      if (c.drained) drained |= 1 << s;
+      if (resident && !c.done && c.load == 0) ready |= 1 << s;
+      if (resident && c.running && !c.done && c.remaining <= kMmLatency[c.job.cls] && c.load == 0)
+        last |= 1 << s;
+      if (c.state == Context::FREE) free |= 1 << s;
+      if (resident && (c.load > 0 || c.out_timer > 0)) busy |= 1 << s;
+      status |= uint64_t(c.status) << (8 * s);
+    }
+    dut_->i_ctx_done = done;
+    dut_->i_ctx_drained = drained;
+    dut_->i_ctx_ready = ready;
+    dut_->i_ctx_last = last;
+    dut_->i_ctx_free = free;
+    dut_->i_ctx_status = status;
+    dut_->i_slot_busy = busy;
+    dut_->i_dma_err_valid = dma_err_now_;
+    dut_->i_dma_err = dma_err_tag_;
+    dma_err_now_ = false;
+  }
+
+  void step() {
+    dut_->i_clk = 0;
+    dut_->eval();
+    dut_->i_clk = 1;
+    dut_->eval();
+    cycle_++;
+  }
+
+  int segs_of_slot(int s) const { return slot_[s].seg_mask; }
+
+  void observe() {
+    auto* root = dut_->rootp;
+    (void)root;
+
+    // descriptor delivery
+    desc_now_ = false;
+    for (auto it = desc_pending_.begin(); it != desc_pending_.end();) {
+      if (--it->countdown == 0) {
+        desc_now_ = true;
+        desc_job_ = it->job;
+        it = desc_pending_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    for (int q = 0; q < kQueues; q++)
+      if (gap_[q] > 0) gap_[q]--;
+
+    // admission
+    if (dut_->o_admit_valid) {
+      int q = dut_->o_admit_queue;
+      if (!head_seen_[q]) fail("admit of queue " + std::to_string(q) + " without a head");
+      if (ring_[q].empty()) {
+        fail("admit of an empty queue");
+      } else {
+        Job j = ring_[q].front();
+        ring_[q].pop_front();
+        j.index = next_index_[q]++;
+        issued_[j.cookie] = j;
+        outstanding_[q]++;
+        gap_[q] = 3;
+        desc_pending_.push_back({2, j});
+        admissions_++;
+        if (std::getenv("SCHED_TRACE"))
+          std::printf("%ld admit q%d cookie %lu slot %d\n", cycle_, q, (unsigned long)j.cookie,
+                      dut_->rootp->wdw_sched__DOT__adm_slot_r);
+      }
+    }
+
+    // key store model
+    chk_pending_ = false;
+    if (dut_->o_key_chk_valid) {
+      uint32_t req = dut_->o_key_chk;
+      int tenant = req & 0xff, handle = (req >> 8) & 0x7f, kib = (req >> 15) & 1;
+      int op = (req >> 23) & 0xf, cls = (req >> 20) & 7;
+      if (op != 0) {
+        chk_pending_ = true;
+        chk_answer_ = key_check(op, cls, handle, tenant, kib);
+      }
+    }
+    if (dut_->o_key_use_valid) {
+      int use = dut_->o_key_use;
+      int handle = use & 0x7f;
+      bool lock = (use >> 7) & 1, acquire = (use >> 8) & 1;
+      Key& k = keys_[handle];
+      if (acquire) {
+        if (lock && k.lock) fail("blinding-pair lock taken twice on key " + std::to_string(handle));
+        k.uses++;
+        if (lock) k.lock = true;
+      } else {
+        if (k.uses == 0) fail("release of an unused key");
+        k.uses--;
+        if (lock) k.lock = false;
+      }
+    }
+    if (cmd_timer_ == 0) {
+      cmd_timer_ = -1;
+      cmd_busy_ = false;
+    } else if (cmd_timer_ > 0) {
+      cmd_timer_--;
+    }
+    if (dut_->o_key_cmd_valid && cmd_ready_) {
+      cmd_busy_ = true;
+      cmd_timer_ = rand(3, 40);
+    }
+    if (dut_->o_sys_req_ready && dut_->i_sys_req_valid) sys_sent_++;
+    if (dut_->o_sys_done_valid) {
+      if (!dut_->o_sys_done_ok) fail("system setup reported failure");
+      sys_done_++;
+    }
+
+    // completions
+    if (dut_->o_cpl_valid && cpl_ready_) {
+      int q = int(get_bits(dut_->o_cpl, 88, 6));
+      uint64_t cookie = get_bits(dut_->o_cpl, 8, 64);
+      int status = int(get_bits(dut_->o_cpl, 0, 8));
+      int index = int(get_bits(dut_->o_cpl, 72, 16));
+      auto it = issued_.find(cookie);
+      if (it == issued_.end()) {
+        fail("completion for an unknown cookie");
+      } else {
+        if (completed_.count(cookie)) fail("second completion for one job");
+        if (it->second.queue != q || it->second.index != index) fail("completion record fields");
+        int expect = it->second.expect;
+        bool aborted = abort_cycle_.count(q) && status == ST_ABORTED;
+        if (status != expect && !aborted)
+          fail("job " + std::to_string(cookie) + " status " + std::to_string(status) + " expected " +
+               std::to_string(expect));
+        completed_[cookie] = status;
+        if (std::getenv("SCHED_TRACE"))
+          std::printf("%ld complete q%d cookie %lu status %d\n", cycle_, q, (unsigned long)cookie, status);
+        outstanding_[q]--;
+      }
+    }
+
+    // sequencer contexts
+    uint8_t run = dut_->o_ctx_run, stop = dut_->o_ctx_stop, retire = dut_->o_ctx_retire;
+    if (dut_->o_job_start_valid) start_context();
+    for (int s = 0; s < kSlots; s++) {
+      Context& c = slot_[s];
+      bool r = (run >> s) & 1, st = (stop >> s) & 1;
+      if ((retire >> s) & 1) {
+        if (c.state != Context::RESIDENT || !c.done) fail("retire of a context that is not done");
+        if (c.load > 0 || c.out_timer > 0) fail("retire with transfers outstanding");
+        if (c.job.op == OP_RSA_SIGN && !c.sys) rsa_in_flight_[c.job.handle]--;
+        if (std::getenv("SCHED_TRACE")) std::printf("%ld retire slot %d cookie %lu\n", cycle_, s, (unsigned long)c.job.cookie);
+        c.state = Context::RETIRING;
+        c.free_timer = rand(4, 40);
+        c.running = false;
+      }
+      if (c.state == Context::RETIRING) {
+        if (--c.free_timer <= 0) c.state = Context::FREE;
+        continue;
+      }
+      if (c.state != Context::RESIDENT) {
+        if (r) fail("run on an empty slot");
+        continue;
+      }
+      if (r && !c.running) {
+        for (int o = 0; o < kSlots; o++) {
+          if (o == s || slot_[o].state == Context::FREE) continue;
+          if ((slot_[o].seg_mask & c.seg_mask) && (((run >> o) & 1) || !slot_[o].drained))
+            fail("run raised on a segment still held by slot " + std::to_string(o));
+        }
+        if (c.done) fail("run raised on a finished context");
+        c.running = true;
+        c.drained = false;
+      }
+      if (!r && c.running) {
+        c.running = false;
+        c.drain_timer = rand(1, kMmLatency[c.job.cls] + 20);
+      }
+      if (!c.running && !c.drained && --c.drain_timer <= 0) c.drained = true;
+      if (c.load > 0) {
+        c.load--;
+        if (c.job.dma_error && !c.error_sent && c.load == 3) {
+          c.error_sent = true;
+          dma_err_now_ = true;
+          dma_err_tag_ = 0x80 | (s << 4) | c.gen;
+        }
+      }
+      if (c.out_timer > 0) c.out_timer--;
+      if (c.done) continue;
+      if (st && c.stop_budget < 0) c.stop_budget = c.running ? rand(1, kMmLatency[c.job.cls]) : 0;
+      if (c.stop_budget == 0 && !c.running) {
+        c.done = true;
+        c.status = ST_ABORTED;
+        continue;
+      }
+      if (c.running && c.load == 0) {
+        if (c.stop_budget > 0) c.stop_budget--;
+        if (--c.remaining <= 0 || c.stop_budget == 0) {
+          c.done = true;
+          c.status = c.stop_budget == 0 ? ST_ABORTED : ST_OK;
+          c.out_timer = c.stop_budget == 0 ? 0 : rand(5, 120);
+        }
+      }
+    }
+
+    // lane-cycle shares and exclusive banks
+    int cells = 0;
+    for (int s = 0; s < kSlots; s++) {
+      const Context& c = slot_[s];
+      if (c.state == Context::FREE) continue;
+      for (int seg = 0; seg < 4; seg++) {
+        if (!((c.seg_mask >> seg) & 1)) continue;
+        int cell = seg * 2 + (s & 1);
+        if ((cells >> cell) & 1) fail("two contexts share a bank");
+        cells |= 1 << cell;
+      }
+      if (c.running && !c.sys) lane_cycles_[c.job.queue] += 16 * __builtin_popcount(c.seg_mask);
+    }
+    uint8_t active = run;
+    for (int s = 0; s < kSlots; s++) {
+      Context& c = slot_[s];
+      if (c.state != Context::RESIDENT || c.sys) {
+        c.eligible_since = -1;
+        continue;
+      }
+      bool positive = (root->wdw_sched__DOT__positive >> c.job.queue) & 1;
+      bool eligible = !c.done && c.load == 0 && !((active >> s) & 1) && !((stop >> s) & 1) && positive;
+      if (!eligible) {
+        c.eligible_since = -1;
+        continue;
+      }
+      if (c.eligible_since < 0) c.eligible_since = cycle_;
+      long wait = cycle_ - c.eligible_since;
+      if (wait > max_wait_) max_wait_ = wait;
+      long bound = (cycle_ < 8192 ? 4096 : sc_.slice) + 835 + 40 + 16;
+      if (wait > bound) fail("eligible job of slot " + std::to_string(s) + " waited " + std::to_string(wait));
+    }
+  }
+
+  void start_context() {
+    uint32_t w[7];
+    for (int i = 0; i < 7; i++) w[i] = dut_->o_job_start[i];
+    VlWide<7> job;
+    for (int i = 0; i < 7; i++) job[i] = w[i];
+    int s = int(get_bits(job, 205, 3));
+    int gen = int(get_bits(job, 201, 4));
+    int mask = int(get_bits(job, 197, 4));
+    int queue = int(get_bits(job, 184, 6));
+    int op = int(get_bits(job, 190, 4));
+    bool sys = get_bits(job, 0, 1);
+    Context& c = slot_[s];
+    if (c.state != Context::FREE) fail("job start into a busy slot " + std::to_string(s));
+    if (uint32_t(((dut_->o_slot_gen >> (4 * s)) & 0xf)) != uint32_t(gen)) fail("slot generation");
+    c = Context();
+    c.state = Context::RESIDENT;
+    c.seg_mask = mask;
+    c.gen = gen;
+    c.sys = sys;
+    if (sys) {
+      c.job.cls = int(get_bits(job, 194, 3));
+      c.job.op = OP_SYS_SETUP;
+      c.remaining = 3000;
+      c.load = 20;
+      if (op != OP_SYS_SETUP) fail("system job with a tenant operation");
+      return;
+    }
+    uint64_t cookie = get_bits(job, 65, 64) >> 4;
+    if (!issued_.count(cookie) || started_.count(cookie)) {
+      fail("job start without an admitted job");
+      return;
+    }
+    if (issued_[cookie].queue != queue) fail("job start with the wrong queue");
+    started_[cookie] = true;
+    if (std::getenv("SCHED_TRACE")) std::printf("%ld start slot %d cookie %lu\n", cycle_, s, (unsigned long)cookie);
+    c.job = issued_[cookie];
+    c.remaining = c.job.work;
+    c.load = c.job.load;
+    if (__builtin_popcount(mask) != cls_segs(c.job.op, c.job.cls)) fail("segment count of a job");
+    if (c.job.op == OP_RSA_SIGN) {
+      if (rsa_in_flight_[c.job.handle]++) fail("two jobs hold one blinding pair");
+    }
+    (void)op;
+  }
+
+  std::map<uint64_t, bool> started_;
+
+  int key_check(int op, int cls, int handle, int tenant, int kib) {
+    if (op == OP_ECDSA_VERIFY || ((op == OP_ECDH || op == OP_X25519) && kib)) return KCHK_OK;
+    if (handle >= 96) return KCHK_INVALID;
+    Key& k = keys_[handle];
+    if (k.owner >= 0 && k.owner != tenant && k.owner != 0xff) return KCHK_OWNER;
+    if (op == OP_KEY_DELETE || op == OP_KEY_SETUP) return k.uses ? KCHK_WAIT : KCHK_OK;
+    int type = op == OP_RSA_SIGN ? KT_RSA_CRT : op == OP_RSA_PUB ? KT_RSA_PUB : KT_MOD;
+    if (!k.valid || k.type != type || k.cls != cls) return KCHK_INVALID;
+    if (k.lock) return KCHK_WAIT;
+    return KCHK_OK;
+  }
+
+};
+
+uint64_t g_cookie = 1;
+
+Job make_job(int queue, int op, int cls, int handle, int work) {
+  Job j;
+  j.queue = queue;
+  j.op = op;
+  j.cls = cls;
+  j.handle = handle;
+  j.work = work;
+  j.cookie = g_cookie++;
+  j.load = 30;
+  return j;
+}
+
+void valid_key(Bench& b, int handle, int tenant, int type, int cls) {
+  b.keys_[handle].owner = tenant;
+  b.keys_[handle].type = type;
+  b.keys_[handle].cls = cls;
+  b.keys_[handle].valid = true;
+}
+
+bool finish(Bench& b, const char* name, long limit) {
+  for (long i = 0; i < limit && b.failure_.empty() && !b.idle(); i += 100) {
+    b.run(100);
+  }
+  if (b.failure_.empty() && !b.idle()) b.fail("jobs still outstanding");
+  if (!b.failure_.empty()) {
+    if (std::getenv("SCHED_DUMP")) b.dump();
+    std::printf("FAIL %s: %s\n", name, b.failure_.c_str());
+    return false;
+  }
+  std::printf("PASS %s (%ld cycles, %ld admissions, longest eligible wait %ld)\n", name, b.cycle_,
+              b.admissions_, b.max_wait_);
+  return true;
+}
+
+// one-segment traffic from a few queues
+bool test_basic() {
+  Scenario sc;
+  Bench b(sc, 1);
+  b.reset();
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q + 1;
+    valid_key(b, 10 + q, q + 1, KT_MOD, 0);
+    for (int i = 0; i < 12; i++) b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 10 + q, b.rand(2000, 9000)));
+  }
+  return finish(b, "sched_basic", 400000);
+}
+
+// one, two and four segment jobs and crt signs mixed, including the out-of-step case
+bool test_mixed() {
+  Scenario sc;
+  sc.slice = 1024;
+  Bench b(sc, 2);
+  b.reset();
+  const int classes[] = {0, 1, 2, 3, 4, 5};
+  for (int q = 0; q < 6; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 7;
+    b.weight_[q] = 1 + q % 3;
+  }
+  for (int c = 0; c < 7; c++) valid_key(b, 1 + c * 3, 7, KT_MOD, c);
+  valid_key(b, 40, 7, KT_RSA_CRT, 4);
+  for (int i = 0; i < 10; i++) {
+    for (int q = 0; q < 6; q++) {
+      int cls = classes[b.rand(0, 5)];
+      if (q == 5 && i % 2 == 0) {
+        b.ring_[q].push_back(make_job(q, OP_RSA_SIGN, 4, 40, b.rand(5000, 20000)));
+      } else {
+        b.ring_[q].push_back(make_job(q, OP_MODEXP, cls, 1 + cls * 3, b.rand(3000, 25000)));
+      }
+    }
+  }
+  return finish(b, "sched_mixed", 3000000);
+}
+
+// weights 1:1:2:4 with 256-bit and 2048-bit exponentiations over two million cycles
+bool test_fairness() {
+  Scenario sc;
+  sc.fairness = true;
+  Bench b(sc, 3);
+  b.reset();
+  const int weights[4] = {1, 1, 2, 4};
+  valid_key(b, 1, 9, KT_MOD, 0);
+  valid_key(b, 10, 9, KT_MOD, 4);
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 9;
+    b.weight_[q] = weights[q];
+    b.quota_[q] = 8;
+  }
+  long total = 2000000;
+  long start_lanes[4] = {};
+  for (long t = 0; t < total + 200000 && b.failure_.empty(); t += 1000) {
+    for (int q = 0; q < 4; q++) {
+      while (b.ring_[q].size() < 8) {
+        bool big = b.rand(0, 1);
+        b.ring_[q].push_back(make_job(q, OP_MODEXP, big ? 4 : 0, big ? 10 : 1,
+                                      big ? b.rand(25000, 35000) : b.rand(7000, 11000)));
+      }
+    }
+    if (t == 200000)
+      for (int q = 0; q < 4; q++) start_lanes[q] = b.lane_cycles_[q];
+    b.run(1000);
+  }
+  double sum = 0;
+  double got[4];
+  for (int q = 0; q < 4; q++) {
+    got[q] = double(b.lane_cycles_[q] - start_lanes[q]);
+    sum += got[q];
+  }
+  bool ok = b.failure_.empty();
+  std::string detail;
+  for (int q = 0; q < 4; q++) {
+    double share = got[q] / sum, want = weights[q] / 8.0;
+    char text[64];
+    std::snprintf(text, sizeof text, " q%d %.4f/%.4f", q, share, want);
+    detail += text;
+    if (std::abs(share - want) > 0.05 * want) ok = false;
+  }
+  if (!ok) {
+    std::printf("FAIL sched_fairness: %s%s\n", b.failure_.c_str(), detail.c_str());
+    return false;
+  }
+  std::printf("PASS sched_fairness (%s, longest eligible wait %ld)\n", detail.c_str(), b.max_wait_);
+  return true;
+}
+
+// a four-segment queue against saturating one-segment traffic must drain its reservation
+bool test_reservation() {
+  Scenario sc;
+  Bench b(sc, 4);
+  b.reset();
+  valid_key(b, 1, 3, KT_MOD, 0);
+  valid_key(b, 20, 3, KT_RSA_CRT, 4);
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 3;
+    b.weight_[q] = q == 3 ? 4 : 1;
+    b.quota_[q] = 8;
+  }
+  for (int i = 0; i < 30; i++)
+    for (int q = 0; q < 3; q++) b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 1, b.rand(8000, 20000)));
+  for (int i = 0; i < 3; i++) b.ring_[3].push_back(make_job(3, OP_RSA_SIGN, 4, 20, 15000));
+  b.run(150000);
+  if (b.failure_.empty() && !b.ring_[3].empty()) b.fail("four-segment head starved behind one-segment traffic");
+  return finish(b, "sched_reservation", 2000000);
+}
+
+// two queues share one crt key; the second sign waits for the lock
+bool test_lock() {
+  Scenario sc;
+  Bench b(sc, 5);
+  b.reset();
+  valid_key(b, 30, 4, KT_RSA_CRT, 4);
+  for (int q = 0; q < 3; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 4;
+    for (int i = 0; i < 4; i++) b.ring_[q].push_back(make_job(q, OP_RSA_SIGN, 4, 30, b.rand(3000, 6000)));
+  }
+  return finish(b, "sched_lock", 1000000);
+}
+
+// key check failures complete at once, dma errors and an abort stop only their jobs
+bool test_errors() {
+  Scenario sc;
+  Bench b(sc, 6);
+  b.reset();
+  valid_key(b, 5, 1, KT_MOD, 0);
+  valid_key(b, 6, 2, KT_MOD, 0);
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q < 2 ? 1 : 2;
+  }
+  for (int i = 0; i < 6; i++) {
+    Job good = make_job(0, OP_MODEXP, 0, 5, 4000);
+    b.ring_[0].push_back(good);
+    Job owner = make_job(1, OP_MODEXP, 0, 6, 4000);
+    owner.expect = ST_KEY_OWNER;
+    b.ring_[1].push_back(owner);
+    Job invalid = make_job(1, OP_MODEXP, 1, 5, 4000);
+    invalid.expect = ST_KEY_INVALID;
+    b.ring_[1].push_back(invalid);
+    Job error = make_job(2, OP_MODEXP, 0, 6, 4000);
+    error.dma_error = i % 2 == 0;
+    error.expect = error.dma_error ? ST_DMA_READ : ST_OK;
+    b.ring_[2].push_back(error);
+    Job aborted = make_job(3, OP_MODEXP, 0, 6, 60000);
+    aborted.expect = ST_ABORTED;
+    b.ring_[3].push_back(aborted);
+  }
+  b.run(20000);
+  b.abort_at_.push_back(3);
+  b.abort_cycle_[3] = b.cycle_;
+  for (int i = 0; i < 60 && b.failure_.empty(); i++) {
+    b.run(4000);
+    b.abort_at_.push_back(3);
+  }
+  return finish(b, "sched_errors", 2000000);
+}
+
+// bankless key commands, and the start-up system setups
+bool test_keys() {
+  Scenario sc;
+  sc.sys_startup = true;
+  Bench b(sc, 7);
+  b.reset();
+  b.run(20000);
+  if (b.sys_done_ != 5) b.fail("system setups did not finish");
+  b.enable_[0] = true;
+  b.tenant_[0] = 8;
+  valid_key(b, 12, 8, KT_MOD, 0);
+  for (int i = 0; i < 4; i++) {
+    b.ring_[0].push_back(make_job(0, OP_KEY_DELETE, 0, 12, 1));
+    Job setup = make_job(0, OP_KEY_SETUP, 0, 14, 1);
+    setup.key_type = KT_EC_PRIV;
+    b.ring_[0].push_back(setup);
+    Job banked = make_job(0, OP_KEY_SETUP, 2, 20, 5000);
+    banked.key_type = KT_MOD;
+    b.ring_[0].push_back(banked);
+    b.ring_[0].push_back(make_job(0, OP_MODEXP, 0, 12, 3000));
+  }
+  return finish(b, "sched_keys", 1000000);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "";
+  bool ok = true;
+  struct {
+    const char* name;
+    bool (*fn)();
+  } tests[] = {{"basic", test_basic},   {"mixed", test_mixed},   {"reservation", test_reservation},
+               {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
+               {"fairness", test_fairness}};
+  for (auto& t : tests)
+    if (only.empty() || only == t.name) ok = t.fn() && ok;
+  return ok ? 0 : 1;
+}
