@@ -51,85 +51,101 @@ module wdw_rev
 );
 
   // scrub
-  logic                                        scrub_r;
-  logic      [  RAM_ADDR_W-1:0]                scrub_addr_r;
+  logic                                          scrub_r;
+  logic      [  RAM_ADDR_W-1:0]                  scrub_addr_r;
 
   // request table
-  logic      [   NUM_SLOTS-1:0]                pending_r;
-  logic      [   NUM_SLOTS-1:0]                started_r;
-  rev_req_t  [   NUM_SLOTS-1:0]                table_r;
-  logic      [   NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_r;
-  logic      [   NUM_SLOTS-1:0]                job_ready;
-  logic      [   NUM_SLOTS-1:0]                setup_ready;
-  logic                                        job_pick_valid;
-  logic      [      SLOT_W-1:0]                job_pick;
-  logic                                        setup_pick_valid;
-  logic      [      SLOT_W-1:0]                setup_pick;
-  logic                                        job_start;
-  logic                                        setup_start;
-  logic                                        accept;
+  logic      [ REQ_ENTRIES-1:0]                  valid_r;
+  logic      [ REQ_ENTRIES-1:0]                  started_r;
+  logic      [     ENTRY_W-1:0]                  job_entry_r;
+  logic      [     ENTRY_W-1:0]                  setup_entry_r;
+  logic                                          free_valid;
+  logic      [     ENTRY_W-1:0]                  free_entry;
+  logic      [   NUM_SLOTS-1:0]                  pending;
+  rev_req_t  [ REQ_ENTRIES-1:0]                  table_r;
+  logic      [ REQ_ENTRIES-1:0][REQ_ENTRIES-1:0] older_r;
+  logic      [ REQ_ENTRIES-1:0]                  job_ready;
+  logic      [ REQ_ENTRIES-1:0]                  setup_ready;
+  logic                                          job_pick_valid;
+  logic      [     ENTRY_W-1:0]                  job_pick;
+  logic                                          setup_pick_valid;
+  logic      [     ENTRY_W-1:0]                  setup_pick;
+  logic                                          job_start;
+  logic                                          setup_start;
+  logic                                          accept;
 
   // contexts
-  logic                                        job_busy;
-  logic                                        job_done_valid;
-  rev_done_t                                   job_done;
-  logic                                        setup_busy;
-  logic                                        setup_done_valid;
-  rev_done_t                                   setup_done;
-  logic                                        setup_done_hold_r;
-  rev_done_t                                   setup_done_r;
-  logic      [     NUM_CTX-1:0]                pass_valid;
-  pass_t     [     NUM_CTX-1:0]                pass;
-  logic      [     NUM_CTX-1:0]                pass_accept;
-  logic      [     NUM_CTX-1:0]                ctx_idle;
-  logic      [     NUM_CTX-1:0]                discard;
-  logic      [     NUM_CTX-1:0]                zero;
-  logic      [     NUM_CTX-1:0]                equal;
-  logic                                        xi_valid;
-  logic      [      WORD_W-1:0]                xi;
-  logic                                        xi_pop;
-  dest_e                                       job_dest;
-  logic                                        job_little_endian;
-  logic      [      SLOT_W-1:0]                job_slot;
-  logic      [      SLOT_W-1:0]                setup_slot;
-  logic                                        job_sink_idle;
-  logic                                        setup_sink_idle;
-  logic                                        wr_granted;
+  logic                                          job_busy;
+  logic                                          job_done_valid;
+  rev_done_t                                     job_done;
+  logic                                          setup_busy;
+  logic                                          setup_done_valid;
+  rev_done_t                                     setup_done;
+  logic                                          setup_done_hold_r;
+  rev_done_t                                     setup_done_r;
+  logic      [     NUM_CTX-1:0]                  pass_valid;
+  pass_t     [     NUM_CTX-1:0]                  pass;
+  logic      [     NUM_CTX-1:0]                  pass_accept;
+  logic      [     NUM_CTX-1:0]                  ctx_idle;
+  logic      [     NUM_CTX-1:0]                  discard;
+  logic      [     NUM_CTX-1:0]                  zero;
+  logic      [     NUM_CTX-1:0]                  equal;
+  logic                                          xi_valid;
+  logic      [      WORD_W-1:0]                  xi;
+  logic                                          xi_pop;
+  dest_e                                         job_dest;
+  logic                                          job_little_endian;
+  logic      [      SLOT_W-1:0]                  job_slot;
+  logic      [      SLOT_W-1:0]                  setup_slot;
+  logic                                          job_sink_idle;
+  logic                                          setup_sink_idle;
+  logic                                          wr_granted;
 
   // key reads
-  logic      [ NUM_KEY_REQ-1:0]                kcmd_valid;
-  logic      [ NUM_KEY_REQ-1:0]                kcmd_ready;
-  krd_cmd_t  [ NUM_KEY_REQ-1:0]                kcmd;
-  logic      [ NUM_KEY_REQ-1:0]                kabort;
-  logic      [ NUM_KEY_REQ-1:0]                kidle;
-  logic      [ NUM_KEY_REQ-1:0]                key_valid;
-  logic      [ NUM_KEY_REQ-1:0][   WORD_W-1:0] key_word;
-  logic      [ NUM_KEY_REQ-1:0]                key_pop;
-  logic      [     NUM_CTX-1:0]                ctx_key_pop;
+  logic      [ NUM_KEY_REQ-1:0]                  kcmd_valid;
+  logic      [ NUM_KEY_REQ-1:0]                  kcmd_ready;
+  krd_cmd_t  [ NUM_KEY_REQ-1:0]                  kcmd;
+  logic      [ NUM_KEY_REQ-1:0]                  kabort;
+  logic      [ NUM_KEY_REQ-1:0]                  kidle;
+  logic      [ NUM_KEY_REQ-1:0]                  key_valid;
+  logic      [ NUM_KEY_REQ-1:0][     WORD_W-1:0] key_word;
+  logic      [ NUM_KEY_REQ-1:0]                  key_pop;
+  logic      [     NUM_CTX-1:0]                  ctx_key_pop;
 
   // memories
-  logic                                        alu_rd_en;
-  logic      [  RAM_ADDR_W-1:0]                alu_rd_addr;
-  logic      [            63:0]                ram_rd_data;
-  logic                                        alu_wr_en;
-  logic      [  RAM_ADDR_W-1:0]                alu_wr_addr;
-  logic      [            63:0]                alu_wr_data;
-  logic                                        ob_rd_en;
-  logic      [OPBUF_ADDR_W-1:0]                ob_rd_addr;
-  logic      [      DATA_W-1:0]                ob_rd_data;
-  logic                                        chk_ob_wr_en;
-  logic      [OPBUF_ADDR_W-1:0]                chk_ob_wr_addr;
-  logic      [      DATA_W-1:0]                chk_ob_wr_data;
-  logic                                        ob_wr_en;
-  logic      [OPBUF_ADDR_W-1:0]                ob_wr_addr;
-  logic      [      DATA_W-1:0]                ob_wr_data;
-  logic      [   NUM_SLOTS-1:0][  OB_WORD_W:0] ob_words;
+  logic                                          alu_rd_en;
+  logic      [  RAM_ADDR_W-1:0]                  alu_rd_addr;
+  logic      [            63:0]                  ram_rd_data;
+  logic                                          alu_wr_en;
+  logic      [  RAM_ADDR_W-1:0]                  alu_wr_addr;
+  logic      [            63:0]                  alu_wr_data;
+  logic                                          ob_rd_en;
+  logic      [OPBUF_ADDR_W-1:0]                  ob_rd_addr;
+  logic      [      DATA_W-1:0]                  ob_rd_data;
+  logic                                          chk_ob_wr_en;
+  logic      [OPBUF_ADDR_W-1:0]                  chk_ob_wr_addr;
+  logic      [      DATA_W-1:0]                  chk_ob_wr_data;
+  logic                                          ob_wr_en;
+  logic      [OPBUF_ADDR_W-1:0]                  ob_wr_addr;
+  logic      [      DATA_W-1:0]                  ob_wr_data;
+  logic      [   NUM_SLOTS-1:0][    OB_WORD_W:0] ob_words;
+  logic      [   NUM_SLOTS-1:0]                  ob_fresh;
+  logic      [   NUM_SLOTS-1:0]                  ob_hold;
+  logic                                          consume_valid;
+  logic                                          stream_ahead;
+  logic                                          job_reading;
+  logic                                          cap_valid;
+  logic                                          cap_ready;
+  logic      [      SLOT_W-1:0]                  cap_slot;
+  logic      [    BEAT_IDX_W:0]                  cap_beat;
+  logic      [      DATA_W-1:0]                  cap_data;
+  logic                                          cap_last;
 
   // output words
-  logic      [     NUM_CTX-1:0]                out_push;
-  logic      [      WORD_W-1:0]                out_word;
-  logic                                        out_last;
-  logic      [     NUM_CTX-1:0][OUT_CNT_W-1:0] out_free;
+  logic      [     NUM_CTX-1:0]                  out_push;
+  logic      [      WORD_W-1:0]                  out_word;
+  logic                                          out_last;
+  logic      [     NUM_CTX-1:0][  OUT_CNT_W-1:0] out_free;
 
   // scrub after reset, because RAM contents survive it
   always_ff @(posedge i_clk) begin
@@ -144,29 +160,62 @@ module wdw_rev
 
   assign o_scrubbing = scrub_r;
 
-  // requests wait per slot, and each context takes the oldest one it can run
-  assign o_rev_ready = !scrub_r && !pending_r[i_rev.slot];
+  // Requests wait in a shared table of entries. A slot's requests run in order, and each context
+  // takes the oldest request it can run whose slot has no older request waiting.
+  always_comb begin
+    free_valid = 1'b0;
+    free_entry = '0;
+    for (int entry = REQ_ENTRIES - 1; entry >= 0; entry--) begin
+      if (!valid_r[entry]) begin
+        free_valid = 1'b1;
+        free_entry = ENTRY_W'(entry);
+      end
+    end
+  end
+
+  assign o_rev_ready = !scrub_r && free_valid;
   assign accept = i_rev_valid && o_rev_ready;
 
+  // An RV_BITS queued behind a forwarding request of its slot waits for that stream, so it drops
+  // the slot's earlier operand.
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      job_ready[slot]   = pending_r[slot] && !started_r[slot] && (table_r[slot].op != RV_M1_MOD_N);
-      setup_ready[slot] = pending_r[slot] && !started_r[slot] && (table_r[slot].op == RV_M1_MOD_N);
+    stream_ahead = 1'b0;
+    for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+      if (valid_r[entry] && table_r[entry].slot == i_rev.slot &&
+          (table_r[entry].op inside {RV_M1_MOD_N, RV_TO_FWD, RV_KEY_TO_FWD, RV_MOD_N})) begin
+        stream_ahead = 1'b1;
+      end
+    end
+  end
+
+  assign consume_valid = accept && (i_rev.op == RV_BITS) && stream_ahead;
+
+  always_comb begin
+    for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+      logic head;
+      head = valid_r[entry] && !started_r[entry];
+      for (int other = 0; other < REQ_ENTRIES; other++) begin
+        if (valid_r[other] && older_r[other][entry] && table_r[other].slot == table_r[entry].slot) begin
+          head = 1'b0;
+        end
+      end
+      job_ready[entry]   = head && (table_r[entry].op != RV_M1_MOD_N);
+      setup_ready[entry] = head && (table_r[entry].op == RV_M1_MOD_N);
     end
     job_pick_valid = 1'b0;
     job_pick = '0;
     setup_pick_valid = 1'b0;
     setup_pick = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (job_ready[slot] &&
-          ((older_r[slot] & job_ready) == (job_ready & ~(NUM_SLOTS'(1) << slot)))) begin
+    for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+      if (job_ready[entry] &&
+          ((older_r[entry] & job_ready) == (job_ready & ~(REQ_ENTRIES'(1) << entry)))) begin
         job_pick_valid = 1'b1;
-        job_pick = SLOT_W'(slot);
+        job_pick = ENTRY_W'(entry);
       end
-      if (setup_ready[slot] &&
-          ((older_r[slot] & setup_ready) == (setup_ready & ~(NUM_SLOTS'(1) << slot)))) begin
+      if (setup_ready[entry] &&
+          ((older_r[entry] & setup_ready) == (setup_ready & ~(REQ_ENTRIES'(1) << entry)))) begin
         setup_pick_valid = 1'b1;
-        setup_pick = SLOT_W'(slot);
+        setup_pick = ENTRY_W'(entry);
       end
     end
   end
@@ -176,34 +225,45 @@ module wdw_rev
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= '0;
-      started_r <= '0;
-      older_r   <= '0;
-      table_r   <= '0;
+      valid_r       <= '0;
+      started_r     <= '0;
+      older_r       <= '0;
+      table_r       <= '0;
+      job_entry_r   <= '0;
+      setup_entry_r <= '0;
     end else begin
-      if (job_start) started_r[job_pick] <= 1'b1;
-      if (setup_start) started_r[setup_pick] <= 1'b1;
-      if (job_done_valid) begin
-        pending_r[job_done.slot] <= 1'b0;
-        started_r[job_done.slot] <= 1'b0;
+      if (job_start) begin
+        started_r[job_pick] <= 1'b1;
+        job_entry_r <= job_pick;
       end
-      if (setup_done_valid) begin
-        pending_r[setup_done.slot] <= 1'b0;
-        started_r[setup_done.slot] <= 1'b0;
+      if (setup_start) begin
+        started_r[setup_pick] <= 1'b1;
+        setup_entry_r <= setup_pick;
       end
+      if (job_done_valid) valid_r[job_entry_r] <= 1'b0;
+      if (setup_done_valid) valid_r[setup_entry_r] <= 1'b0;
       if (i_flush_valid) begin
-        pending_r[i_flush_slot] <= 1'b0;
-        started_r[i_flush_slot] <= 1'b0;
-      end
-      if (accept) begin
-        pending_r[i_rev.slot] <= 1'b1;
-        started_r[i_rev.slot] <= 1'b0;
-        table_r[i_rev.slot]   <= i_rev;
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          older_r[i_rev.slot][slot] <= 1'b0;
-          older_r[slot][i_rev.slot] <= (slot != int'(i_rev.slot));
+        for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+          if (table_r[entry].slot == i_flush_slot) valid_r[entry] <= 1'b0;
         end
       end
+      if (accept) begin
+        valid_r[free_entry]   <= 1'b1;
+        started_r[free_entry] <= 1'b0;
+        table_r[free_entry]   <= i_rev;
+        for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+          older_r[free_entry][entry] <= 1'b0;
+          older_r[entry][free_entry] <= valid_r[entry] && (entry != int'(free_entry));
+        end
+      end
+    end
+  end
+
+  // a slot has a request waiting
+  always_comb begin
+    pending = '0;
+    for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
+      if (valid_r[entry] && table_r[entry].op == RV_BITS) pending[table_r[entry].slot] = 1'b1;
     end
   end
 
@@ -266,6 +326,8 @@ module wdw_rev
       .o_xi            (xi),
       .i_xi_pop        (xi_pop),
       .i_ob_words      (ob_words),
+      .i_ob_fresh      (ob_fresh),
+      .o_reading       (job_reading),
       .o_dest          (job_dest),
       .o_little_endian (job_little_endian),
       .o_slot          (job_slot),
@@ -356,6 +418,16 @@ module wdw_rev
       .o_ob_wr_addr    (chk_ob_wr_addr),
       .o_ob_wr_data    (chk_ob_wr_data),
       .o_ob_words      (ob_words),
+      .i_cap_valid     (cap_valid),
+      .o_cap_ready     (cap_ready),
+      .i_cap_slot      (cap_slot),
+      .i_cap_beat      (cap_beat),
+      .i_cap_data      (cap_data),
+      .i_cap_last      (cap_last),
+      .i_hold          (ob_hold),
+      .o_fresh         (ob_fresh),
+      .i_consume_valid (consume_valid),
+      .i_consume_slot  (i_rev.slot),
       .i_flush_valid   (i_flush_valid),
       .i_flush_slot    (i_flush_slot)
   );
@@ -401,7 +473,13 @@ module wdw_rev
       .o_rev_word         (o_rev_word),
       .o_bits_valid       (o_bits_valid),
       .i_bits_ready       (i_bits_ready),
-      .o_bits             (o_bits)
+      .o_bits             (o_bits),
+      .o_cap_valid        (cap_valid),
+      .i_cap_ready        (cap_ready),
+      .o_cap_slot         (cap_slot),
+      .o_cap_beat         (cap_beat),
+      .o_cap_data         (cap_data),
+      .o_cap_last         (cap_last)
   );
 
   // working RAM
@@ -417,6 +495,15 @@ module wdw_rev
       .i_rd_addr(alu_rd_addr),
       .o_rd_data(ram_rd_data)
   );
+
+  // An operand that a waiting RV_BITS will read is held, so later loads of the slot do not
+  // replace it before the request runs.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      ob_hold[slot] = pending[slot] &&
+          (ob_fresh[slot] || (job_reading && job_slot == SLOT_W'(slot)));
+    end
+  end
 
   // operand buffer, low and high halves of each beat
   assign ob_wr_en   = scrub_r || chk_ob_wr_en;
@@ -439,11 +526,6 @@ module wdw_rev
   end
 
 `ifndef SYNTHESIS
-  a_one_request_per_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rev_valid && !scrub_r |-> !pending_r[i_rev.slot])
-  else $error("wdw_rev: second request of a slot before the first is done");
-
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rev_valid && !o_rev_ready |=> i_rev_valid && $stable(

@@ -25,6 +25,17 @@ module wdw_rev_chk
     output logic [      DATA_W-1:0]              o_ob_wr_data,
     output logic [   NUM_SLOTS-1:0][OB_WORD_W:0] o_ob_words,
 
+    input  logic                 i_cap_valid,
+    output logic                 o_cap_ready,
+    input  logic [   SLOT_W-1:0] i_cap_slot,
+    input  logic [ BEAT_IDX_W:0] i_cap_beat,
+    input  logic [   DATA_W-1:0] i_cap_data,
+    input  logic                 i_cap_last,
+    input  logic [NUM_SLOTS-1:0] i_hold,
+    output logic [NUM_SLOTS-1:0] o_fresh,
+    input  logic                 i_consume_valid,
+    input  logic [   SLOT_W-1:0] i_consume_slot,
+
     input logic              i_flush_valid,
     input logic [SLOT_W-1:0] i_flush_slot
 );
@@ -58,6 +69,10 @@ module wdw_rev_chk
   logic                               final_below;
   logic                               final_zero;
   logic [    SLOT_W-1:0]              next_clear;
+  logic                               cap_take;
+  logic                               cap_store;
+  logic                               beat_store;
+  logic [ NUM_SLOTS-1:0]              fresh_r;
   logic                               any_clear;
 
   assign checked = i_fwd_word.check != CHK_NONE;
@@ -81,7 +96,12 @@ module wdw_rev_chk
   assign o_key_pop = armed_r && i_key_valid && (key_count_r != 3'd4);
   assign o_kabort = flush_load && armed_r;
 
-  assign accept = i_enable && i_fwd_word_valid && !clearing_r &&
+  assign o_cap_ready = i_enable && !clearing_r && !clear_pending_r[i_cap_slot];
+  assign cap_take = i_cap_valid && o_cap_ready;
+  assign cap_store = cap_take && !i_hold[i_cap_slot] && !i_cap_beat[BEAT_IDX_W];
+  assign beat_store = accept && !stray && !beat_index[BEAT_IDX_W] && !i_hold[i_fwd_word.slot];
+
+  assign accept = i_enable && i_fwd_word_valid && !clearing_r && !cap_take &&
       !clear_pending_r[i_fwd_word.slot] &&
       (stray || !checked || (armed_r && key_count_r == 3'd4));
   assign o_fwd_word_ready = accept;
@@ -104,11 +124,21 @@ module wdw_rev_chk
   end
 
   // operand buffer write
-  assign o_ob_wr_en = clearing_r || (accept && !stray && !beat_index[BEAT_IDX_W]);
-  assign o_ob_wr_addr = clearing_r ? {clear_slot_r, clear_beat_r} :
-      {i_fwd_word.slot, beat_index[BEAT_IDX_W-1:0]};
-  assign o_ob_wr_data = clearing_r ? '0 : i_fwd_word.data;
+  always_comb begin
+    o_ob_wr_en   = clearing_r || cap_store || beat_store;
+    o_ob_wr_addr = {i_fwd_word.slot, beat_index[BEAT_IDX_W-1:0]};
+    o_ob_wr_data = i_fwd_word.data;
+    if (clearing_r) begin
+      o_ob_wr_addr = {clear_slot_r, clear_beat_r};
+      o_ob_wr_data = '0;
+    end else if (cap_take) begin
+      o_ob_wr_addr = {i_cap_slot, i_cap_beat[BEAT_IDX_W-1:0]};
+      o_ob_wr_data = i_cap_data;
+    end
+  end
+
   assign o_ob_words = ob_words_r;
+  assign o_fresh = fresh_r;
 
   always_comb begin
     any_clear  = |clear_pending_r;
@@ -129,6 +159,7 @@ module wdw_rev_chk
       zero_r          <= 1'b0;
       key_count_r     <= '0;
       ob_words_r      <= '0;
+      fresh_r         <= '0;
       clear_pending_r <= '0;
       clearing_r      <= 1'b0;
       clear_slot_r    <= '0;
@@ -147,8 +178,9 @@ module wdw_rev_chk
         in_load_r   <= !i_fwd_word.last;
         load_slot_r <= i_fwd_word.slot;
         beat_r      <= beat_index + 1'b1;
-        if (!beat_index[BEAT_IDX_W]) begin
+        if (beat_store) begin
           ob_words_r[i_fwd_word.slot] <= (OB_WORD_W + 1)'({beat_index, 2'b00}) + (OB_WORD_W + 1)'(4);
+          if (i_fwd_word.last) fresh_r[i_fwd_word.slot] <= 1'b1;
         end
         if (checked) begin
           key_count_r <= '0;
@@ -166,8 +198,15 @@ module wdw_rev_chk
         end
       end
 
+      if (cap_store) begin
+        ob_words_r[i_cap_slot] <= (OB_WORD_W + 1)'({i_cap_beat, 2'b00}) + (OB_WORD_W + 1)'(4);
+        if (i_cap_last) fresh_r[i_cap_slot] <= 1'b1;
+      end
+      if (i_consume_valid) fresh_r[i_consume_slot] <= 1'b0;
+
       // flush drops the slot's operand and a load of it in progress
       if (i_flush_valid) begin
+        fresh_r[i_flush_slot] <= 1'b0;
         ob_words_r[i_flush_slot] <= '0;
         clear_pending_r[i_flush_slot] <= 1'b1;
       end

@@ -38,7 +38,9 @@ module wdw_rev_job
     output logic [WORD_W-1:0] o_xi,
     input  logic              i_xi_pop,
 
-    input logic [NUM_SLOTS-1:0][OB_WORD_W:0] i_ob_words,
+    input  logic [NUM_SLOTS-1:0][OB_WORD_W:0] i_ob_words,
+    input  logic [NUM_SLOTS-1:0]              i_ob_fresh,
+    output logic                              o_reading,
 
     output dest_e              o_dest,
     output logic               o_little_endian,
@@ -81,6 +83,8 @@ module wdw_rev_job
   logic       [         1:0] red_r;
   logic                      kcmd_sent_r;
   logic                      flushed_r;
+  logic                      reading_r;
+  logic                      bits_start;
   logic                      dma_phase_r;
   logic                      wr_req_valid_r;
   logic                      wr_granted_r;
@@ -266,7 +270,7 @@ module wdw_rev_job
   assign o_pass_valid = (state_r inside {J_CONV, J_ALPHA, J_RED, J_COPY, J_LOADSQ, J_FETCH, J_ROW,
                                          J_OUT, J_CLEAR, J_SCRUB}) &&
       (!needs_key || kcmd_sent_r || i_kcmd_ready) &&
-      !(state_r == J_OUT && req_r.op == RV_BITS && ob_words == '0);
+      !(state_r == J_OUT && req_r.op == RV_BITS && (ob_words == '0 || !i_ob_fresh[req_r.slot]));
   assign o_pass = (state_r == J_SCRUB) ? clear_pass() : pass;
 
   function automatic pass_t clear_pass();
@@ -288,6 +292,7 @@ module wdw_rev_job
       red_r          <= '0;
       kcmd_sent_r    <= 1'b0;
       flushed_r      <= 1'b0;
+      reading_r      <= 1'b0;
       dma_phase_r    <= 1'b0;
       wr_req_valid_r <= 1'b0;
       wr_granted_r   <= 1'b0;
@@ -297,6 +302,8 @@ module wdw_rev_job
       o_done         <= '0;
     end else begin
       o_done_valid <= 1'b0;
+      if (bits_start) reading_r <= 1'b1;
+      if (state_r == J_IDLE) reading_r <= 1'b0;
       if (o_kcmd_valid && i_kcmd_ready) kcmd_sent_r <= 1'b1;
       if (o_pass_valid && i_pass_accept) kcmd_sent_r <= 1'b0;
 
@@ -355,7 +362,7 @@ module wdw_rev_job
             dma_phase_r    <= 1'b1;
             wr_req_valid_r <= 1'b1;
           end
-          if (i_pass_accept || (req_r.op == RV_BITS && ob_words == '0)) begin
+          if (i_pass_accept || (req_r.op == RV_BITS && ob_words == '0 && i_ob_fresh[req_r.slot])) begin
             state_r <= is_convert ? J_CLEAR : J_SETTLE;
           end
         end
@@ -391,6 +398,9 @@ module wdw_rev_job
   end
 
   assign o_busy = (state_r != J_IDLE);
+  assign o_reading = reading_r;
+  assign bits_start = (state_r == J_OUT) && (req_r.op == RV_BITS) && i_ob_fresh[req_r.slot] &&
+      (i_pass_accept || ob_words == '0);
   assign o_discard = flushed_r && !dma_phase_r;
   assign o_kabort = flush_hit && !dma_phase_r;
   assign o_dest = (req_r.op inside {RV_STORE, RV_GARNER}) ? DEST_DMA :

@@ -30,7 +30,14 @@ module wdw_rev_out
 
     output logic      o_bits_valid,
     input  logic      i_bits_ready,
-    output bit_word_t o_bits
+    output bit_word_t o_bits,
+
+    output logic                o_cap_valid,
+    input  logic                i_cap_ready,
+    output logic [  SLOT_W-1:0] o_cap_slot,
+    output logic [BEAT_IDX_W:0] o_cap_beat,
+    output logic [  DATA_W-1:0] o_cap_data,
+    output logic                o_cap_last
 );
 
   typedef enum logic [1:0] {
@@ -58,6 +65,12 @@ module wdw_rev_out
   logic   [    WORD_W-1:0]                job_word;
   logic                                   job_word_last;
   logic   [BEAT_WORDS-1:0][   WORD_W-1:0] beat_words;
+  logic   [BEAT_WORDS-2:0][   WORD_W-1:0] cap_words_r;
+  logic   [           1:0]                cap_count_r;
+  logic   [  BEAT_IDX_W:0]                cap_beat_r;
+  logic                                   cap_valid_r;
+  logic                                   port_valid;
+  logic                                   port_take;
 
   assign fifo_clear[CTX_JOB]   = i_job_discard;
   assign fifo_clear[CTX_SETUP] = i_setup_discard;
@@ -93,25 +106,30 @@ module wdw_rev_out
     end
   end
 
+  // every forwarded stream is also kept as the slot's latest operand, four words to a beat, and
+  // the port waits while a finished beat has not yet been written
   always_comb begin
-    o_rev_word_valid = 1'b0;
+    port_valid = 1'b0;
     o_rev_word = '0;
     case (owner)
       OWN_JOB: begin
-        o_rev_word_valid = job_word_valid;
-        o_rev_word.slot  = i_job_slot;
-        o_rev_word.data  = job_word;
-        o_rev_word.last  = job_word_last;
+        port_valid = job_word_valid;
+        o_rev_word.slot = i_job_slot;
+        o_rev_word.data = job_word;
+        o_rev_word.last = job_word_last;
       end
       OWN_SETUP: begin
-        o_rev_word_valid = fifo_valid[CTX_SETUP];
-        o_rev_word.slot  = i_setup_slot;
-        o_rev_word.data  = fifo_data[CTX_SETUP][WORD_W-1:0];
-        o_rev_word.last  = fifo_data[CTX_SETUP][WORD_W];
+        port_valid = fifo_valid[CTX_SETUP];
+        o_rev_word.slot = i_setup_slot;
+        o_rev_word.data = fifo_data[CTX_SETUP][WORD_W-1:0];
+        o_rev_word.last = fifo_data[CTX_SETUP][WORD_W];
       end
       default: ;
     endcase
   end
+
+  assign o_rev_word_valid = port_valid && !(cap_valid_r && cap_count_r == 2'd3);
+  assign port_take = o_rev_word_valid && i_rev_word_ready;
 
   assign o_bits_valid = job_word_valid && (i_job_dest == DEST_BITS);
   assign o_bits.slot = i_job_slot;
@@ -125,11 +143,11 @@ module wdw_rev_out
     fifo_pop = '0;
     case (i_job_dest)
       DEST_DMA:  fifo_pop[CTX_JOB] = gather_pop;
-      DEST_FWD:  fifo_pop[CTX_JOB] = (owner == OWN_JOB) && i_rev_word_ready && job_word_valid;
+      DEST_FWD:  fifo_pop[CTX_JOB] = (owner == OWN_JOB) && port_take;
       DEST_BITS: fifo_pop[CTX_JOB] = o_bits_valid && i_bits_ready;
       default:   fifo_pop[CTX_JOB] = job_word_valid;
     endcase
-    fifo_pop[CTX_SETUP] = (owner == OWN_SETUP) && i_rev_word_ready && fifo_valid[CTX_SETUP];
+    fifo_pop[CTX_SETUP] = (owner == OWN_SETUP) && port_take;
   end
 
   always_comb begin
@@ -148,7 +166,7 @@ module wdw_rev_out
       beat_last_r    <= 1'b0;
     end else begin
       owner_r <= owner;
-      if (o_rev_word_valid && i_rev_word_ready && o_rev_word.last) owner_r <= OWN_NONE;
+      if (port_take && o_rev_word.last) owner_r <= OWN_NONE;
       if ((owner == OWN_JOB && i_job_discard) || (owner == OWN_SETUP && i_setup_discard)) begin
         owner_r <= OWN_NONE;
       end
@@ -167,6 +185,53 @@ module wdw_rev_out
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_count_r <= '0;
+      cap_beat_r  <= '0;
+      cap_valid_r <= 1'b0;
+      o_cap_slot  <= '0;
+      o_cap_beat  <= '0;
+      o_cap_last  <= 1'b0;
+    end else begin
+      if (cap_valid_r && i_cap_ready) cap_valid_r <= 1'b0;
+      if ((owner == OWN_JOB && i_job_discard) || (owner == OWN_SETUP && i_setup_discard)) begin
+        cap_count_r <= '0;
+        cap_beat_r  <= '0;
+      end else if (port_take) begin
+        if (cap_count_r == 2'd3 || o_rev_word.last) begin
+          cap_valid_r <= 1'b1;
+          o_cap_slot  <= o_rev_word.slot;
+          o_cap_beat  <= cap_beat_r;
+          o_cap_last  <= o_rev_word.last;
+          cap_count_r <= '0;
+          cap_beat_r  <= o_rev_word.last ? '0 : cap_beat_r + 1'b1;
+        end else begin
+          cap_count_r <= cap_count_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (port_take) begin
+      if (cap_count_r != 2'd3) cap_words_r[cap_count_r] <= o_rev_word.data;
+      if (cap_count_r == 2'd3 || o_rev_word.last) begin
+        for (int word = 0; word < BEAT_WORDS; word++) begin
+          if (word < int'(cap_count_r)) begin
+            o_cap_data[WORD_W*(BEAT_WORDS-1-word)+:WORD_W] <= cap_words_r[word];
+          end else if (word == int'(cap_count_r)) begin
+            o_cap_data[WORD_W*(BEAT_WORDS-1-word)+:WORD_W] <= o_rev_word.data;
+          end else begin
+            o_cap_data[WORD_W*(BEAT_WORDS-1-word)+:WORD_W] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_cap_valid = cap_valid_r;
 
   assign o_wr_valid = beat_valid_r;
   assign o_wr_data.data = beat_r;

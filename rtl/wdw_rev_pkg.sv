@@ -18,6 +18,9 @@ package wdw_rev_pkg;
   localparam int unsigned BEAT_IDX_W = 5;
   localparam int unsigned OB_WORD_W = 8;
 
+  localparam int unsigned REQ_ENTRIES = 8;
+  localparam int unsigned ENTRY_W = 3;
+
   localparam int unsigned LEN_W = 9;
   localparam int unsigned KEY_CNT_W = 8;
   localparam int unsigned NUM_CTX = 2;

@@ -722,6 +722,52 @@ void test_bits(Bench& tb) {
   report("bits", why.empty() && tb.failure.empty(), why + tb.failure);
 }
 
+void flush(Bench& tb, int slot) {
+  tb.top->i_flush_valid = 1;
+  tb.top->i_flush_slot = slot;
+  tb.tick();
+  tb.top->i_flush_valid = 0;
+  tb.active_by_slot.erase(slot);
+  tb.run_until([] { return false; }, 40);
+}
+
+// RV_BITS before its load arrives, a later load of the slot, and bits of a forwarded stream
+void test_bits_order(Bench& tb) {
+  std::string why;
+  int slot = 5, cls = 1;
+  flush(tb, slot);
+  tb.bit_words[slot].clear();
+  tb.bit_lasts[slot] = 0;
+  size_t dones = tb.dones.size();
+  tb.submit({kBits, slot, 0, cls, 0, 0, 0, false, 0, kN});
+  tb.run_until([] { return false; }, 300);
+  if (tb.dones.size() != dones || !tb.bit_words[slot].empty()) why = "bits sent before the load";
+  Num d = rand_bits(384, false), qx = rand_bits(384, false);
+  tb.load_operand(slot, cls, d, kScalar, 0, kN);
+  tb.load_operand(slot, cls, qx, kNone, 0, kN);
+  Done done;
+  if (why.empty() && !tb.wait_done(slot, &done, 20000)) why = "bits did not finish";
+  else if (why.empty() && (!equal(from_words(tb.bit_words[slot]), d) || tb.bit_lasts[slot] != 1))
+    why = "bits of the wrong load";
+  tb.run_until([&] { return tb.beats.empty(); }, 10000);
+  if (why.empty()) {
+    int setup_slot = 6;
+    Num n = add(shl(Num(1), 383), Num(12345));
+    tb.keys[120][kN] = n;
+    tb.rev_words[setup_slot].clear();
+    tb.bit_words[setup_slot].clear();
+    tb.submit({kM1ModN, setup_slot, 0, cls, 0, 0, 0, false, 120, kN});
+    tb.submit({kBits, setup_slot, 0, cls, 0, 0, 0, false, 0, kN});
+    Done d1, d2;
+    if (!tb.wait_done(setup_slot, &d1, 200000) || !tb.wait_done(setup_slot, &d2, 20000))
+      why = "m1 and bits did not finish";
+    else if (!equal(from_words(tb.bit_words[setup_slot]), mod(basis(cls).m1, n)))
+      why = "bits of the forwarded stream " + hex(from_words(tb.bit_words[setup_slot])) + " rev " +
+            hex(from_words(tb.rev_words[setup_slot])) + " expected " + hex(mod(basis(cls).m1, n));
+  }
+  report("bits_order", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
 void test_compare_mod(Bench& tb) {
   std::string why;
   int cls = 1;
@@ -908,7 +954,8 @@ int main(int argc, char** argv) {
   for (int cls = 0; cls < 7; cls++) test_conversion(tb, cls);
   for (int cls = 0; cls < 7; cls++) test_range(tb, cls);
   test_key_to_fwd(tb);
-  test_bits(tb);
+    test_bits(tb);
+  test_bits_order(tb);
   test_compare_mod(tb);
   test_blind_garner(tb);
   for (int cls = 0; cls < 7; cls++) {
