@@ -158,8 +158,9 @@ module wdw_fwd
     end
   end
 
-  // operand requests run ahead of the conversion; a little-endian operand is read one beat at
-  // a time from its top, so its words arrive most significant first
+  // operand requests
+  // a little-endian operand is read one beat at a time from its top, so its words still arrive
+  // most significant first
   assign issue_step = o_op_req_valid && i_op_req_ready;
 
   assign issue_skip = !issuing_r && (unissued_r != '0)
@@ -210,8 +211,11 @@ module wdw_fwd
 
   // one load at a time through feed, conversion and check
   assign needs_chk = (head.src == LS_INPUT) && (head.check != CHK_NONE);
-  assign start = (state_r == LD_IDLE) && (count_r != '0) && (head_r != issue_r
-      || unissued_r == '0) && !(i_flush_valid && head.slot == i_flush_slot && !head_dead);
+  // the head starts once its requests are under way, because a little-endian operand can have more
+  // beats than the dma buffers and only drains through the converter
+  assign start = (state_r == LD_IDLE) && (count_r != '0)
+      && (head_r != issue_r || unissued_r == '0 || issuing_r)
+      && !(i_flush_valid && head.slot == i_flush_slot && !head_dead);
   assign kill = i_flush_valid && (head.slot == i_flush_slot) && (state_r != LD_IDLE);
 
   always_ff @(posedge i_clk) begin
@@ -252,7 +256,7 @@ module wdw_fwd
     end
   end
 
-  // a dead head with no beats in flight leaves at once
+  // retire the head
   assign pop = (state_r == LD_CHECK) && (head_dead || !needs_chk || chk_seen_r);
 
   always_ff @(posedge i_clk) begin
@@ -341,8 +345,9 @@ module wdw_fwd
       .o_xfer      (boot_xfer)
   );
 
-  // transfer bus: the boot table and loads never overlap; a bank write of a slot being flushed
-  // is withdrawn in the flush cycle, so nothing lands after the bank zeroize starts
+  // transfer bus
+  // a bank write of a slot being flushed is withdrawn in the flush cycle, so nothing of the old job
+  // lands after the sequencer starts zeroizing the bank
   assign conv_flushed = kill;
   assign o_xfer_valid = boot_xfer_valid || (conv_xfer_valid && !conv_flushed);
   assign o_xfer = boot_xfer_valid ? boot_xfer : conv_xfer;

@@ -149,13 +149,16 @@ module wdw_fwd_feed
       if (o_done) active_r <= 1'b0;
 
       // a killed load still takes its operand beats from the dma, and drops them
+      if (take_op) begin
+        beats_left_r <= beats_left_r - 1'b1;
+        first_beat_r <= 1'b0;
+      end
+
       if (i_kill) begin
         dead_r         <= 1'b1;
         beat_words_r   <= '0;
         copy_pending_r <= 1'b0;
       end else if (take_op) begin
-        beats_left_r   <= beats_left_r - 1'b1;
-        first_beat_r   <= 1'b0;
         beat_words_r   <= (to_bits_r || dead_r) ? 3'd0 : 3'd4;
         copy_pending_r <= !dead_r;
         copy_first_r   <= first_beat_r;

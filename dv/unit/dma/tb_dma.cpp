@@ -580,6 +580,8 @@ bool report(const char* name, Bench& b, bool ok) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).rfind("+seed=", 0) == 0) rng.seed(std::stoull(argv[i] + 6));
   Bench b;
   b.reset();
   bool pass = true;
