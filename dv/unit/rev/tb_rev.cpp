@@ -911,6 +911,61 @@ void test_overlap(Bench& tb) {
   report("overlap_and_write_error", why.empty() && tb.failure.empty(), why + tb.failure);
 }
 
+// reset in the middle of a conversion and of M1 mod N, then a request in the first cycle after
+// the scrub
+void test_reset(Bench& tb) {
+  std::string why;
+  int cls = 3;
+  Num n = modulus_of(cls);
+  tb.keys[77][kN] = n;
+  tb.variables[{0, 60}] = rand_below(n);
+  tb.submit({kStore, 0, 0, cls, 60, 0x500000, 0, false, 77, kN});
+  tb.submit({kM1ModN, 6, 0, cls, 0, 0, 0, false, 77, kN});
+  tb.load_operand(1, cls, n, kBelow, 77, kN);
+  tb.run_until([] { return false; }, 700);
+
+  tb.requests.clear();
+  tb.beats.clear();
+  tb.xfer_rsps.clear();
+  tb.key_rds.clear();
+  tb.wr_rsps.clear();
+  tb.wr_active = false;
+  tb.active_by_slot.clear();
+  tb.top->i_rst_n = 0;
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.top->i_rst_n = 1;
+  size_t dones = tb.dones.size(), writes = tb.writes.size(), checks = tb.checks.size();
+  bool quiet = true;
+  uint64_t scrub_cycles = 0;
+  tb.top->i_rev_valid = 0;
+  while (tb.top->o_scrubbing) {
+    if (tb.top->o_rev_ready || tb.top->o_fwd_word_ready || tb.top->o_xfer_valid ||
+        tb.top->o_krd_valid || tb.top->o_wr_req_valid || tb.top->o_wr_valid ||
+        tb.top->o_rev_word_valid || tb.top->o_bits_valid || tb.top->o_rev_done_valid)
+      quiet = false;
+    tb.tick();
+    scrub_cycles++;
+  }
+  if (!quiet) why = "port active during the scrub";
+  if (why.empty()) {
+    Num v = rand_below(add(add(n, n), n));
+    tb.variables[{2, 61}] = v;
+    tb.submit({kStore, 2, 0, cls, 61, 0x510000, 0, false, 77, kN});
+    tb.drive();
+    tb.top->i_clk = 0;
+    tb.top->eval();
+    if (!tb.top->o_rev_ready) why = "request refused in the first cycle after the scrub";
+    Done d;
+    if (why.empty() && !tb.wait_done(2, &d, 100000)) why = "store after reset did not finish";
+    else if (why.empty() && (tb.dones.size() != dones + 1 || tb.writes.size() != writes + 1 ||
+                             tb.checks.size() != checks))
+      why = "work from before the reset completed";
+    else if (why.empty() && !equal(value_from_bytes(tb.writes.back().bytes, false), mod(v, n)))
+            why = "store after reset " + hex(value_from_bytes(tb.writes.back().bytes, false)) + " expected " + hex(mod(v, n));
+  }
+  report("reset", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
 // cycles from request to completion with every port always ready
 void measure(Bench& tb) {
   tb.ready_percent = 100;
@@ -965,7 +1020,8 @@ int main(int argc, char** argv) {
     if (!only_quick) test_m1(tb, cls, add(shl(Num(1), kClasses[cls].min_bits - 1), Num(1)), "min");
   }
   test_flush(tb);
-  test_overlap(tb);
+    test_overlap(tb);
+  test_reset(tb);
   if (!only_quick) measure(tb);
 
   tb.top->final();
