@@ -332,7 +332,7 @@ module wdw_keys
   assign cmd_comp = field_comp(cmd_type, field_r);
   assign cmd_field_words = comp_words(cmd_type, cmd_cls, cmd_comp);
   assign cmd_blob_words = blob_bytes(cmd_type, cmd_cls) / 4;
-  assign cmd_word = beat_words_r[3-beat_left_r];
+  assign cmd_word = beat_words_r[2'(3'd4-beat_left_r)];
   assign cmd_word_be = {cmd_word[7:0], cmd_word[15:8], cmd_word[23:16], cmd_word[31:24]};
 
   // blob word placement and checks
