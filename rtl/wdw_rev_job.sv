@@ -246,7 +246,8 @@ module wdw_rev_job
         endcase
       end
       J_CLEAR: begin
-        pass.len = LEN_W'(JOB_AREA);
+        pass.len = (req_r.op == RV_GARNER) ? LEN_W'({words, 1'b0}) + LEN_W'(2) :
+                                             LEN_W'(channels) + LEN_W'(2);
         pass.mask_lo = '0;
         pass.mask_hi = '0;
         pass.write = 1'b1;
