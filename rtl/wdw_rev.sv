@@ -61,7 +61,7 @@ module wdw_rev
   logic      [     ENTRY_W-1:0]                  setup_entry_r;
   logic                                          free_valid;
   logic      [     ENTRY_W-1:0]                  free_entry;
-  logic      [   NUM_SLOTS-1:0]                  pending;
+  logic      [   NUM_SLOTS-1:0]                  bits_waiting;
   rev_req_t  [ REQ_ENTRIES-1:0]                  table_r;
   logic      [ REQ_ENTRIES-1:0][REQ_ENTRIES-1:0] older_r;
   logic      [ REQ_ENTRIES-1:0]                  job_ready;
@@ -220,8 +220,11 @@ module wdw_rev
     end
   end
 
-  assign job_start   = job_pick_valid && !job_busy && !scrub_r;
-  assign setup_start = setup_pick_valid && !setup_busy && !scrub_r;
+  // a request flushed in this cycle does not start
+  assign job_start = job_pick_valid && !job_busy && !scrub_r &&
+      !(i_flush_valid && table_r[job_pick].slot == i_flush_slot);
+  assign setup_start = setup_pick_valid && !setup_busy && !scrub_r &&
+      !(i_flush_valid && table_r[setup_pick].slot == i_flush_slot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,11 +262,11 @@ module wdw_rev
     end
   end
 
-  // a slot has a request waiting
+  // slots with an RV_BITS waiting
   always_comb begin
-    pending = '0;
+    bits_waiting = '0;
     for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
-      if (valid_r[entry] && table_r[entry].op == RV_BITS) pending[table_r[entry].slot] = 1'b1;
+      if (valid_r[entry] && table_r[entry].op == RV_BITS) bits_waiting[table_r[entry].slot] = 1'b1;
     end
   end
 
@@ -500,7 +503,7 @@ module wdw_rev
   // replace it before the request runs.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      ob_hold[slot] = pending[slot] &&
+      ob_hold[slot] = bits_waiting[slot] &&
           (ob_fresh[slot] || (job_reading && job_slot == SLOT_W'(slot)));
     end
   end
