@@ -12,7 +12,8 @@ module wdw_fetch
     /* verilator lint_off UNUSEDSIGNAL */
     input global_cfg_t i_global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  queue_cfg_t   [NUM_QUEUES-1:0] i_queue_cfg,    // an abort reaches only jobs already taken, which the scheduler owns
+    input queue_cfg_t [NUM_QUEUES-1:0] i_queue_cfg,
+    // an abort reaches only jobs already taken, which the scheduler owns
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NUM_QUEUES-1:0] i_queue_abort,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -96,7 +97,9 @@ module wdw_fetch
   desc_t                                    write_desc_r;
   logic                                     write_fire;
   logic                                     write_free;
-  logic                                     check_free;  // head buffer RAM
+  logic                                     check_free;
+
+  // head buffer RAM
   logic                                     scrub_r;
   logic       [   QUEUE_W-1:0]              scrub_row_r;
   logic                                     ram_en;
@@ -135,7 +138,11 @@ module wdw_fetch
     status_e               status_nxt;
     logic    [INDEX_W-1:0] head_nxt;
     logic    [INDEX_W-1:0] pending;
+    logic    [INDEX_W-1:0] pending_after_take;
     logic    [  INDEX_W:0] entries;
+    logic                  range_now;
+    logic                  range_after_take;
+    logic                  range_nxt;
 
     assign enable_rise[q] = i_queue_cfg[q].enable && !enable_r[q];
     assign halted         = fetch_fail_r[q] || cpl_fail_r[q];
@@ -197,9 +204,19 @@ module wdw_fetch
 
     assign head_nxt = enable_rise[q] ? '0 : head_r[q] + INDEX_W'(take);
 
-    // descriptors waiting in the ring, against the head of the next cycle
-    assign pending  = i_queue_cfg[q].tail - head_nxt;
-    assign entries  = (INDEX_W + 1)'(1) << i_queue_cfg[q].ring_size;
+    // descriptors waiting in the ring against the head of the next cycle, with the take
+    // selecting between two precomputed differences to keep it off the subtract path
+    assign pending = i_queue_cfg[q].tail - head_r[q];
+    assign pending_after_take = pending - INDEX_W'(1);
+    assign entries = (INDEX_W + 1)'(1) << i_queue_cfg[q].ring_size;
+    assign range_now = pending != '0 && {1'b0, pending} <= entries;
+    assign range_after_take = pending_after_take != '0 && {1'b0, pending_after_take} <= entries;
+
+    always_comb begin
+      if (enable_rise[q]) range_nxt = 1'b0;
+      else if (take) range_nxt = range_after_take;
+      else range_nxt = range_now;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -219,7 +236,7 @@ module wdw_fetch
         enable_r[q]      <= i_queue_cfg[q].enable;
         fetch_fail_r[q]  <= (fetch_fail_r[q] && !enable_rise[q]) || fetch_error[q];
         cpl_fail_r[q]    <= (cpl_fail_r[q] && !enable_rise[q]) || write_fail[q];
-        pending_r[q]     <= pending != '0 && {1'b0, pending} <= entries;
+        pending_r[q]     <= range_nxt;
       end
     end
 
@@ -350,7 +367,9 @@ module wdw_fetch
       .i_desc  (check_desc_r),
       .o_status(check_status),
       .o_info  (check_info)
-  );  // descriptors of the last tenant must not survive a reset in the head buffer
+  );
+
+  // descriptors of the last tenant must not survive a reset in the head buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_r     <= 1'b1;

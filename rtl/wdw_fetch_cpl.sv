@@ -121,7 +121,9 @@ module wdw_fetch_cpl
       .o_index  (local_queue)
   );
 
-  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] &&
+  // a record that fetch owes a queue goes before the scheduler's next one for it, so records
+  // keep the order in which their jobs left
+  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] && !i_local_pending[i_cpl.queue] &&
       (!full_r[i_cpl.queue] || i_drop[i_cpl.queue]);
   assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
   assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;

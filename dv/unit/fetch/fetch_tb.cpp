@@ -36,6 +36,7 @@ struct Rng {
     state ^= state << 17;
     return state;
   }
+
   uint32_t below(uint32_t n) { return static_cast<uint32_t>(next() % n); }
   bool chance(int percent) { return below(100) < static_cast<uint32_t>(percent); }
 };
@@ -137,6 +138,7 @@ uint8_t expected_status(const Desc& d) {
     case 0x31: class_ok = cls == 0; break;
     default: break;
   }
+
   if (cls == 6 && !HAS_4096) class_ok = false;
   if (!class_ok) return kUnsupported;
 
@@ -207,6 +209,7 @@ Desc faulty_descriptor(Rng& rng) {
     case 10: d[27] = 1; break;
     default: d[1] = static_cast<uint8_t>(rng.below(7)); break;
   }
+
   return d;
 }
 
@@ -217,6 +220,7 @@ struct Memory {
     auto it = bytes.find(a);
     return it == bytes.end() ? 0 : it->second;
   }
+
   void set(uint64_t a, uint8_t v) { bytes[a] = v; }
 };
 
@@ -240,7 +244,8 @@ struct HostQueue {
   uint16_t cpl_head = 0;
   uint16_t cpl_tail = 0;
   bool read_in_flight = false;
-  bool halted_cpl = false;  bool halted_fetch = false;
+  bool halted_cpl = false;
+  bool halted_fetch = false;
   bool hw_enabled = false;
   bool resync = false;
   int irq_err_expected = 0;
@@ -309,7 +314,8 @@ class Bench {
   // counters
   uint64_t records = 0;
   uint64_t local_records = 0;
-  uint64_t admissions = 0;  uint64_t full_waits = 0;
+  uint64_t admissions = 0;
+  uint64_t full_waits = 0;
   std::array<uint64_t, 16> status_count{};
 
   void reset() {
@@ -343,14 +349,17 @@ class Bench {
     h.ring_size = ring_size;
     h.cpl_size = cpl_size;
     h.quota = quota;
-    h.tail = h.head = h.cpl_head = h.cpl_tail = 0;    h.halted_cpl = h.halted_fetch = false;
+    h.tail = h.head = h.cpl_head = h.cpl_tail = 0;
+    h.halted_cpl = h.halted_fetch = false;
     h.resync = true;
     h.irq_err_expected = h.irq_err_seen = 0;
     h.expect.clear();
     h.unconsumed.assign(1u << cpl_size, false);
     for (uint32_t i = 0; i < (16u << cpl_size); i++) memory_.set(h.cpl_base + i, 0);
     dirty_.insert(q);
-  }  void set_tail(int q, uint16_t tail) {
+  }
+
+  void set_tail(int q, uint16_t tail) {
     queues_[q].tail = tail;
     dirty_.insert(q);
   }
@@ -416,7 +425,8 @@ class Bench {
     HostQueue& h = queues_[q];
     const uint32_t entries = 1u << h.ring_size;
     const uint64_t addr = h.ring_base + 64ull * (h.tail & (entries - 1));
-    for (int i = 0; i < 64; i++) memory_.set(addr + i, d[i]);    Expect e;
+    for (int i = 0; i < 64; i++) memory_.set(addr + i, d[i]);
+    Expect e;
     e.desc = d;
     e.cookie = get_le(&d[32], 8);
     e.status = expected_status(d);
@@ -442,7 +452,8 @@ class Bench {
     observe_heads();
     drive();
     top_->eval();
-    sample();    top_->i_clk = 1;
+    sample();
+    top_->i_clk = 1;
     top_->eval();
     if (top_->i_cfg_write) queues_[top_->i_cfg_queue].hw_enabled = top_->i_cfg_enable;
     now_++;
@@ -461,14 +472,17 @@ class Bench {
       if (h.enabled && !h.halted_fetch && !h.halted_cpl && h.head != h.tail) return false;
     }
     return true;
-  }  void drain(const char* phase, uint64_t limit = 200000) {
+  }
+
+  void drain(const char* phase, uint64_t limit = 200000) {
     // let every configuration write reach the engine first
     while (!dirty_.empty()) step();
     run(4);
     for (uint64_t i = 0; i < limit; i++) {
       if (idle()) return;
       step();
-    }    std::printf("jobs %zu admissions %zu reads %zu responses %zu cpl %d\n", jobs_.size(), admissions_.size(),
+    }
+    std::printf("jobs %zu admissions %zu reads %zu responses %zu cpl %d\n", jobs_.size(), admissions_.size(),
                 reads_.size(), responses_.size(), cpl_valid_);
     for (int q = 0; q < kQueues; q++) {
       const State s = state(q);
@@ -530,14 +544,16 @@ class Bench {
   // the engine's HEAD is the take counter of the reference
   void observe_heads() {
     for (int q = 0; q < kQueues; q++) {
-      HostQueue& h = queues_[q];      if (!h.enabled && h.head == 0 && h.expect.empty()) continue;
+      HostQueue& h = queues_[q];
+      if (!h.enabled && h.head == 0 && h.expect.empty()) continue;
       const State s = state(q);
       if (h.resync) {
         if (s.head != 0 || !h.hw_enabled) continue;
         h.resync = false;
       }
       const uint16_t moved = static_cast<uint16_t>(s.head - h.head);
-      if (moved > 1) fail("HEAD of queue " + std::to_string(q) + " jumped");      if (moved == 1) {
+      if (moved > 1) fail("HEAD of queue " + std::to_string(q) + " jumped");
+      if (moved == 1) {
         if (h.expect.find(h.head) == h.expect.end())
           fail("take of an unposted descriptor on queue " + std::to_string(q));
         h.head = s.head;
@@ -652,7 +668,8 @@ class Bench {
     for (int q = 0; q < kQueues; q++) {
       if (!(heads >> q & 1)) continue;
       const HostQueue& h = queues_[q];
-      auto it = h.expect.find(h.head);      if (!h.hw_enabled || h.halted_cpl || h.halted_fetch || !engine_ready || it == h.expect.end() ||
+      auto it = h.expect.find(h.head);
+      if (!h.hw_enabled || h.halted_cpl || h.halted_fetch || !engine_ready || it == h.expect.end() ||
           it->second.status != kScheduled || h.head == h.tail)
         fail("head offered for admission on queue " + std::to_string(q));
     }
@@ -707,7 +724,9 @@ class Bench {
       admissions_.pop_front();
       if (now_ - a.at != 2) fail("descriptor latency after admission");
       HostQueue& h = queues_[a.queue];
-      if (top_->o_desc_index != a.index) fail("descriptor index on queue " + std::to_string(a.queue));      // the host may already reuse the entry, so compare against what it posted
+      if (top_->o_desc_index != a.index) fail("descriptor index on queue " + std::to_string(a.queue));
+
+      // the host may already reuse the entry, so compare against what it posted
       for (int i = 0; i < 64; i++) {
         const uint8_t byte = static_cast<uint8_t>(top_->o_desc[i / 4] >> (8 * (i % 4)));
         if (byte != h.expect[a.index].desc[i]) fail("descriptor content on queue " + std::to_string(a.queue));
@@ -804,7 +823,8 @@ class Bench {
     if (!e.admitted && want == kScheduled) want = kNotReady;
     if (rec[8] != want)
       fail("record status on queue " + std::to_string(q) + " index " + std::to_string(index) + ": got " +
-           std::to_string(rec[8]) + ", expected " + std::to_string(want));    e.recorded = true;
+           std::to_string(rec[8]) + ", expected " + std::to_string(want));
+           e.recorded = true;
     records++;
     if (rec[8] < 16) status_count[rec[8]]++;
     if (!e.admitted) local_records++;
@@ -871,7 +891,9 @@ void recover(Bench& bench, int q) {
   bench.enable_queue(q, h.ring_size, h.cpl_size, h.quota);
 }
 
-}  // namespace
+}
+
+// namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -921,6 +943,7 @@ int main(int argc, char** argv) {
       if (bench.read_order[k] != subset[(first + k) % subset.size()]) fail("rotation order");
     if (!subset.empty()) last = bench.read_order.back();
   }
+
   bench.admit_percent = 100;
   bench.drain("rotation");
   bench.audit("rotation");
@@ -1012,9 +1035,12 @@ int main(int argc, char** argv) {
     bench.audit("disable");
     bench.enable_queue(q, 4, 4, 8);
   }
+
   bench.drain("disable");
   bench.audit("disable");
-  restore_knobs(bench);  // TAIL out of range holds the queue without losing or repeating a descriptor
+  restore_knobs(bench);
+
+  // TAIL out of range holds the queue without losing or repeating a descriptor
   const std::vector<int> range = {55};
   bench.enable_queue(55, 2, 3, 4);
   for (int round = 0; round < 10; round++) {
@@ -1032,6 +1058,7 @@ int main(int argc, char** argv) {
     bench.set_tail(55, tail);
     bench.drain("tail range");
   }
+
   bench.audit("tail range");
   bench.audit_all_done("tail range", range);
   restore_knobs(bench);
@@ -1045,7 +1072,8 @@ int main(int argc, char** argv) {
   traffic(bench, again, 4000, 30);
   bench.drain("after reset");
   bench.audit("after reset");
-  bench.audit_all_done("after reset", again);  std::printf("records: %llu malformed, %llu unsupported, %llu not ready\n",
+  bench.audit_all_done("after reset", again);
+  std::printf("records: %llu malformed, %llu unsupported, %llu not ready\n",
               static_cast<unsigned long long>(bench.status_count[kMalformed]),
               static_cast<unsigned long long>(bench.status_count[kUnsupported]),
               static_cast<unsigned long long>(bench.status_count[kNotReady]));
