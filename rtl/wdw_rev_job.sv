@@ -143,6 +143,7 @@ module wdw_rev_job
     pass.len = LEN_W'(channels);
     needs_key = 1'b0;
     case (state_r)
+      // S = S m_k + xi_k P, P = P m_k
       J_CONV: begin
         pass.len = LEN_W'(step_r) + LEN_W'(2);
         pass.mask_lo = (step_r == '0) ? '0 : LEN_W'(step_r) + 1'b1;
@@ -156,6 +157,7 @@ module wdw_rev_job
         pass.alpha_start = (step_r == '0);
         pass.write = 1'b1;
       end
+      // X = S - alpha M1, with -M1 taken as its complement plus one
       J_ALPHA: begin
         pass.xa = SC_ONE;
         pass.xb = SC_ALPHA;
@@ -164,6 +166,7 @@ module wdw_rev_job
         pass.xc = SC_ONE;
         pass.write = 1'b1;
       end
+      // subtract 2N, then N, keeping the smaller non-negative value
       J_RED: begin
         pass.op = PS_SUB;
         pass.vsel = (red_r == '0) ? VS_LO : VS_SEL;
@@ -180,6 +183,7 @@ module wdw_rev_job
         pass.mask_hi = LEN_W'(channels);
         pass.write = 1'b1;
       end
+      // s_q into the low half, h stays in the high half
       J_LOADSQ: begin
         pass.len = LEN_W'({words, 1'b1});
         pass.bsel = BS_STREAM;
@@ -201,6 +205,7 @@ module wdw_rev_job
           pass.ob_start = ob_words - 1'b1 - (OB_WORD_W + 1)'(step_r[0]);
         end
       end
+      // R[j..] += q h_j, or n rho_j for blinding
       J_ROW: begin
         pass.len = LEN_W'(words) + 1'b1;
         pass.rd_base = JOB_BASE + RAM_ADDR_W'(step_r);

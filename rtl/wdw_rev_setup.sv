@@ -102,6 +102,7 @@ module wdw_rev_setup
         pass.mask_hi = '0;
         pass.xa = SC_ONE;
       end
+      // A = M1 >> 32 shift beside N, the low words of M1 stay in the bit area
       S_LOAD: begin
         pass.op = PS_LOAD;
         pass.rd_base = SETUP_BASE + RAM_ADDR_W'(shift);
@@ -116,6 +117,8 @@ module wdw_rev_setup
         pass.len = LEN_W'(1);
         pass.write = 1'b0;
       end
+      // A = 2A + bit - N while A >= 0, and + N while A < 0. A stays in [-N, N), so every step is
+      // one add or subtract picked by the sign of the last one and never waits for a compare.
       S_STEP: begin
         pass.op = PS_NR;
         pass.bit_index = bit_r;
