@@ -5,7 +5,7 @@ module wdw_dma
     parameter int unsigned MAX_READS = 16,
     parameter int unsigned MAX_WRITES = 8,
     parameter int unsigned RD_BUF_BEATS = 16,
-    parameter int unsigned WR_BUF_BEATS = 16
+    parameter int unsigned WR_BUF_BEATS = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,

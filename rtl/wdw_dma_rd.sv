@@ -46,7 +46,6 @@ module wdw_dma_rd
   localparam int unsigned CLIENT_W = $clog2(NUM_RD);
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned INFO_W = $bits(job_tag_t) + 1;
-  localparam int unsigned BEAT_W = $bits(dma_rdata_t);
   localparam int unsigned INFO_COUNT_W = $clog2(MAX_READS + 1);
 
   typedef struct packed {
@@ -90,10 +89,8 @@ module wdw_dma_rd
   logic        [  NUM_RD-1:0]              req_err_r;
 
   // client beat buffers
-  logic        [  NUM_RD-1:0]              beat_push;
   dma_rdata_t                              beat_in;
-  logic        [  NUM_RD-1:0]              beat_pop;
-  logic        [  NUM_RD-1:0]              beat_empty;
+  logic        [  NUM_RD-1:0]              beat_free;
   logic        [  NUM_RD-1:0]              beat_drop;
 
   // burst length: remaining beats, the 4 KB page and the burst limit
@@ -168,7 +165,7 @@ module wdw_dma_rd
         space_r[c] <= SPACE_W'(BUF_BEATS);
       end else begin
         space_r[c] <= space_r[c] - (grant[c] ? SPACE_W'(burst_beats[c]) : '0)
-            + SPACE_W'(beat_pop[c]) + SPACE_W'(beat_drop[c]);
+            + SPACE_W'(beat_free[c]) + SPACE_W'(beat_drop[c]);
       end
     end
 
@@ -273,7 +270,6 @@ module wdw_dma_rd
     beat_in.tag  = r_info.tag;
     for (int c = 0; c < NUM_RD; c++) begin
       info_pop[c]  = r_valid_r && r_last_r && (r_client_r == CLIENT_W'(c));
-      beat_push[c] = r_valid_r && !r_dead && (r_client_r == CLIENT_W'(c));
       beat_drop[c] = r_valid_r && r_dead && (r_client_r == CLIENT_W'(c));
     end
   end
@@ -304,33 +300,20 @@ module wdw_dma_rd
   end
 
   // client beat buffers
-  for (genvar c = 0; c < NUM_RD; c++) begin : g_client
-    logic [SPACE_W-1:0] count;
-
-    wdw_dma_fifo #(
-        .WIDTH(BEAT_W),
-        .DEPTH(BUF_BEATS)
-    ) u_beats (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (beat_push[c]),
-        .i_data (beat_in),
-        .i_pop  (beat_pop[c]),
-        .o_data (o_data[c]),
-        .o_count(count)
-    );
-
-    assign beat_empty[c] = (count == '0);
-    assign o_valid[c] = !beat_empty[c];
-    assign beat_pop[c] = o_valid[c] && i_ready[c];
-
-`ifndef SYNTHESIS
-    a_space_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(space_r[c]) + 32'(count) <= BUF_BEATS)
-    else $error("wdw_dma_rd: client %0d buffer over-reserved", c);
-`endif
-  end
+  wdw_dma_rbuf #(
+      .CLIENTS(NUM_RD),
+      .BEATS  (BUF_BEATS)
+  ) u_rbuf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (r_valid_r && !r_dead),
+      .i_push_client(r_client_r),
+      .i_push_beat  (beat_in),
+      .o_free       (beat_free),
+      .o_valid      (o_valid),
+      .i_ready      (i_ready),
+      .o_data       (o_data)
+  );
 
 `ifndef SYNTHESIS
   a_reads_bound :

@@ -3,7 +3,7 @@ module wdw_dma_wr
 #(
     parameter int unsigned MAX_BURST  = 16,
     parameter int unsigned MAX_WRITES = 8,
-    parameter int unsigned BUF_BEATS  = 16
+    parameter int unsigned BUF_BEATS  = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,6 +50,12 @@ module wdw_dma_wr
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned INFO_COUNT_W = $clog2(MAX_WRITES + 1);
+  localparam int unsigned PTR_W = $clog2(BUF_BEATS);
+  localparam int unsigned RAM_DEPTH = NUM_WR * BUF_BEATS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned WQ_DEPTH = 3;
+  localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
 
   typedef struct packed {
     job_tag_t tag;
@@ -78,12 +84,22 @@ module wdw_dma_wr
   logic        [     CLIENT_W-1:0]              rr_last_r;
   logic                                         aw_load;
 
-  // write data buffers
+  // write data memory, one region per client
+  logic        [       NUM_WR-1:0]              data_want;
+  logic        [       NUM_WR-1:0]              data_turn;
   logic        [       NUM_WR-1:0]              data_push;
-  logic        [       NUM_WR-1:0]              data_pop;
-  logic        [       NUM_WR-1:0][ DATA_W-1:0] data_head;
-  logic        [       NUM_WR-1:0]              data_empty;
-  logic        [       NUM_WR-1:0]              data_full;
+  logic        [     CLIENT_W-1:0]              push_client;
+  logic        [     CLIENT_W-1:0]              push_last_r;
+  logic        [       NUM_WR-1:0][  PTR_W-1:0] wr_ptr_r;
+  logic        [       NUM_WR-1:0][  PTR_W-1:0] rd_ptr_r;
+  logic        [       NUM_WR-1:0][STORE_W-1:0] stored_r;
+  logic        [   RAM_ADDR_W-1:0]              wr_addr;
+  logic        [   RAM_ADDR_W-1:0]              rd_addr;
+  logic        [       DATA_W-1:0]              read_data;
+  logic                                         read_issue;
+  logic                                         read_valid_r;
+  logic                                         read_last_r;
+  logic        [   WQ_COUNT_W-1:0]              wq_count;
 
   // W order follows AW order
   logic                                         order_push;
@@ -93,8 +109,6 @@ module wdw_dma_wr
   logic                                         order_full;
   logic        [ORDER_COUNT_W-1:0]              order_count;
   logic        [      BURST_W-1:0]              w_beat_r;
-  logic                                         w_load;
-  logic                                         w_take;
 
   // responses
   logic        [       NUM_WR-1:0]              info_pop;
@@ -149,12 +163,29 @@ module wdw_dma_wr
     end
   end
 
+  // one client writes the data memory per cycle, in turn
+  always_comb begin
+    for (int c = 0; c < NUM_WR; c++) begin
+      data_want[c] = i_valid[c] && (collect_left_r[c] != '0)
+          && (stored_r[c] != STORE_W'(BUF_BEATS)) && i_rst_n;
+    end
+    data_turn   = '0;
+    push_client = '0;
+    for (int step = 1; step <= NUM_WR; step++) begin
+      logic [CLIENT_W-1:0] c;
+      c = push_last_r + CLIENT_W'(step);
+      if (data_want[c] && data_turn == '0) begin
+        data_turn[c] = 1'b1;
+        push_client  = c;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_WR; c++) begin : g_request
-    logic [STORE_W-1:0] data_count;
     logic [INFO_COUNT_W-1:0] info_count;
 
     assign o_req_ready[c] = !active_r[c] && i_rst_n;
-    assign o_ready[c] = (collect_left_r[c] != '0) && !data_full[c] && i_rst_n;
+    assign o_ready[c] = data_turn[c];
     assign data_push[c] = i_valid[c] && o_ready[c];
 
     always_ff @(posedge i_clk) begin
@@ -192,22 +223,6 @@ module wdw_dma_wr
             - (grant[c] ? STORE_W'(burst_beats[c]) : '0);
       end
     end
-
-    wdw_dma_fifo #(
-        .WIDTH(DATA_W),
-        .DEPTH(BUF_BEATS)
-    ) u_data (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (data_push[c]),
-        .i_data (i_data[c].data),
-        .i_pop  (data_pop[c]),
-        .o_data (data_head[c]),
-        .o_count(data_count)
-    );
-
-    assign data_empty[c] = (data_count == '0);
-    assign data_full[c]  = (data_count == STORE_W'(BUF_BEATS));
 
     wdw_dma_fifo #(
         .WIDTH(INFO_W),
@@ -288,33 +303,70 @@ module wdw_dma_wr
   assign order_empty = (order_count == '0);
   assign order_full = (order_count == ORDER_COUNT_W'(ORDER_DEPTH));
 
-  // write data register
-  assign w_load = !o_axi_wvalid || i_axi_wready;
-  assign w_take = w_load && !order_empty && !data_empty[order_head.client];
-  assign order_pop = w_take && (w_beat_r == order_head.beats - 1'b1);
+  // data memory
+  assign wr_addr = {push_client, wr_ptr_r[push_client]};
+  assign rd_addr = {order_head.client, rd_ptr_r[order_head.client]};
 
-  always_comb begin
-    for (int c = 0; c < NUM_WR; c++) begin
-      data_pop[c] = w_take && (order_head.client == CLIENT_W'(c));
-    end
+  for (genvar half = 0; half < 2; half++) begin : g_ram
+    wdw_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(HALF_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (data_push != '0),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(i_data[push_client].data[half*HALF_W+:HALF_W]),
+        .i_rd_en  (read_issue),
+        .i_rd_addr(rd_addr),
+        .o_rd_data(read_data[half*HALF_W+:HALF_W])
+    );
   end
+
+  // bursts leave the memory in AW order, into a short queue in front of W
+  assign read_issue = !order_empty && (32'(wq_count) + 32'(read_valid_r) < WQ_DEPTH);
+  assign order_pop  = read_issue && (w_beat_r == order_head.beats - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_axi_wvalid <= 1'b0;
-      o_axi_wlast  <= 1'b0;
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+      stored_r     <= '0;
+      push_last_r  <= '0;
       w_beat_r     <= '0;
-    end else if (w_load) begin
-      o_axi_wvalid <= w_take;
-      o_axi_wlast  <= order_pop;
-      if (w_take) w_beat_r <= order_pop ? '0 : w_beat_r + 1'b1;
+      read_valid_r <= 1'b0;
+      read_last_r  <= 1'b0;
+    end else begin
+      if (data_push != '0) begin
+        wr_ptr_r[push_client] <= wr_ptr_r[push_client] + 1'b1;
+        push_last_r <= push_client;
+      end
+      if (read_issue) begin
+        rd_ptr_r[order_head.client] <= rd_ptr_r[order_head.client] + 1'b1;
+        w_beat_r <= order_pop ? '0 : w_beat_r + 1'b1;
+      end
+      for (int c = 0; c < NUM_WR; c++) begin
+        stored_r[c] <= stored_r[c] + STORE_W'(data_push[c])
+            - STORE_W'(read_issue && order_head.client == CLIENT_W'(c));
+      end
+      read_valid_r <= read_issue;
+      read_last_r  <= order_pop;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (w_take) o_axi_wdata <= data_head[order_head.client];
-  end
+  wdw_dma_fifo #(
+      .WIDTH(DATA_W + 1),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (read_valid_r),
+      .i_data ({read_data, read_last_r}),
+      .i_pop  (o_axi_wvalid && i_axi_wready),
+      .o_data ({o_axi_wdata, o_axi_wlast}),
+      .o_count(wq_count)
+  );
 
+  assign o_axi_wvalid = (wq_count != '0);
   assign o_axi_wstrb  = '1;
 
   // write responses

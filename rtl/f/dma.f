@@ -1,4 +1,5 @@
 ../wdw_dma_fifo.sv
+../wdw_dma_rbuf.sv
 ../wdw_dma_rd.sv
 ../wdw_dma_wr.sv
 ../wdw_dma.sv
