@@ -173,7 +173,7 @@ module wdw_rev
     end
   end
 
-  assign o_rev_ready = !scrub_r && free_valid;
+  assign o_rev_ready = i_rst_n && !scrub_r && free_valid;
   assign accept = i_rev_valid && o_rev_ready;
 
   // An RV_BITS queued behind a forwarding request of its slot waits for that stream, so it drops
@@ -404,7 +404,7 @@ module wdw_rev
   wdw_rev_chk u_chk (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_enable        (!scrub_r),
+      .i_enable        (i_rst_n && !scrub_r),
       .i_fwd_word_valid(i_fwd_word_valid),
       .o_fwd_word_ready(o_fwd_word_ready),
       .i_fwd_word      (i_fwd_word),
