@@ -6,7 +6,7 @@ rtl=$here/../../../rtl
 out=${1:?usage: run.sh <build-dir>}/dma
 mkdir -p "$out"
 
-verilator --cc --exe --build -j 2 --threads 1 -Wall -Wno-SYMRSVDWORD --assert \
+verilator --cc --exe --build -j 2 --threads 1 -Wall --assert \
   --x-assign unique --x-initial unique \
   --top-module wdw_dma -Mdir "$out" -o tb_dma \
   "$rtl/lint/waivers.vlt" \

@@ -9,7 +9,7 @@ build() {
   name=$1
   shift
   mkdir -p "$out/$name"
-  verilator --cc --exe --build -j 2 --threads 1 -Wall -Wno-SYMRSVDWORD --assert \
+  verilator --cc --exe --build -j 2 --threads 1 -Wall --assert \
     --x-assign unique --x-initial unique "$@" \
     --top-module wdw_fwd -Mdir "$out/$name" -o tb_fwd \
     "$rtl/lint/waivers.vlt" \
