@@ -117,13 +117,6 @@ module wdw_sched
   logic        [        NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
   logic        [                  1:0]            slot_wait_r       [ NUM_SLOTS];
 
-  // segment control
-  logic        [        NUM_SLOTS-1:0]            run_r;
-  logic        [        NUM_SLOTS-1:0]            drain_r;
-  logic        [        NUM_SLOTS-1:0]            claim_r;
-  logic        [                  1:0]            drain_count_r     [ NUM_SLOTS];
-  logic        [         CHARGE_W-1:0]            charge_r          [ NUM_SLOTS];
-  logic        [        NUM_SLOTS-1:0]            charge_pend_r;
 
   // per-queue head flags
   logic        [       NUM_QUEUES-1:0]            head_valid_r;
@@ -183,13 +176,9 @@ module wdw_sched
   cpl_req_t                                       cpl_push_data;
   logic                                           cpl_space;
 
-  // slice timer
-  logic        [          SLICE_W-1:0]            slice_count_r;
-  logic                                           expiry_r;
-  logic                                           expiry_charge;
-  logic                                           swap_now;
 
   // drr
+  logic                                           expiry;
   logic        [       NUM_QUEUES-1:0]            positive;
   logic                                           cand_valid;
   logic        [          QUEUE_W-1:0]            cand_queue;
@@ -239,6 +228,19 @@ module wdw_sched
     end
   end
 
+  // slot summaries for the hand-over
+  logic [NUM_SLOTS-1:0] live;
+  logic [NUM_SLOTS-1:0] resident_slot;
+  logic [NUM_SLOTS-1:0] slot_positive;
+  logic [NUM_SLOTS-1:0] slot_sys;
+  logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] slot_masks;
+  logic [NUM_SLOTS-1:0] holding;
+  logic [CHARGE_W-1:0] charge_amount;
+  logic [NUM_SLOTS-1:0] charge_pend;
+  logic charge_idle;
+  logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
+  logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
+
   wdw_sched_drr u_drr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -253,9 +255,10 @@ module wdw_sched
       .i_cell_queue   (cell_queue),
       .i_charge_valid (charge_valid),
       .o_charge_ready (charge_ready),
+      .o_charge_idle  (charge_idle),
       .i_charge_queue (slot_job_r[charge_slot].queue),
-      .i_charge_amount(charge_r[charge_slot]),
-      .i_hold         (adm_state_r != ADM_IDLE || expiry_r),
+      .i_charge_amount(charge_amount),
+      .i_hold         (adm_state_r != ADM_IDLE || expiry),
       .i_admit_valid  (o_admit_valid && adm_kind_r == KIND_ADMIT),
       .i_admit_queue  (o_admit_queue),
       .i_admit_first  (adm_first_r),
@@ -266,196 +269,58 @@ module wdw_sched
       .o_cand_mask    (cand_mask),
       .o_res_cells    (res_cells),
       .o_positive     (positive),
+      .o_rank         (rank),
       .o_refilling    (refilling)
   );
 
-  // slice timer
+  // slices, hand-over and lane-cycle accounts
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      resident_slot[s] = slot_state_r[s] == SLOT_RUN;
+      live[s] = resident_slot[s] && slot_started_r[s] && !i_ctx_done[s];
+      slot_sys[s] = slot_job_r[s].sys;
+      slot_positive[s] = slot_job_r[s].sys || positive[slot_job_r[s].queue];
+      slot_masks[s] = slot_job_r[s].seg_mask;
+    end
+  end
+
+  // ranks are a cycle old, which only affects the order of jobs that are not eligible
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slice_count_r <= DEFAULT_SLICE;
-      expiry_r      <= 1'b0;
+      slot_rank_r <= '0;
     end else begin
-      if (slice_count_r <= SLICE_W'(1)) begin
-        slice_count_r <= (i_global_cfg.slice < MIN_SLICE) ? MIN_SLICE : i_global_cfg.slice;
-      end else begin
-        slice_count_r <= slice_count_r - SLICE_W'(1);
-      end
-      if (slice_count_r <= SLICE_W'(1)) expiry_r <= 1'b1;
-      else if (swap_now) expiry_r <= 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) slot_rank_r[s] <= rank[slot_job_r[s].queue];
     end
   end
 
-  assign expiry_charge = (slice_count_r <= SLICE_W'(1));
+  wdw_sched_swap u_swap (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slice        (i_global_cfg.slice),
+      .i_resident     (resident_slot),
+      .i_live         (live),
+      .i_stop         (slot_stop_r),
+      .i_sys          (slot_sys),
+      .i_positive     (slot_positive),
+      .i_rank         (slot_rank_r),
+      .i_seg_mask     (slot_masks),
+      .i_ctx_done     (i_ctx_done),
+      .i_ctx_drained  (i_ctx_drained),
+      .i_ctx_ready    (i_ctx_ready),
+      .i_ctx_last     (i_ctx_last),
+      .o_run          (o_ctx_run),
+      .o_holding      (holding),
+      .o_expiry       (expiry),
+      .o_charge_valid (charge_valid),
+      .i_charge_ready (charge_ready),
+      .i_charge_idle  (charge_idle),
+      .o_charge_slot  (charge_slot),
+      .o_charge_amount(charge_amount),
+      .o_charge_pend  (charge_pend),
+      .o_ring_cfg     (o_ring_cfg)
+  );
 
-  // charges, one slot a cycle
-  always_comb begin
-    charge_valid = 1'b0;
-    charge_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (charge_pend_r[s]) begin
-        charge_valid = 1'b1;
-        charge_slot  = SLOT_W'(s);
-      end
-    end
-  end
-
-  assign swap_now = expiry_r && charge_pend_r == '0 && !expiry_charge && charge_ready;
-
-  // segment hand-over
-  logic [NUM_SLOTS-1:0] holding;
-  logic [NUM_SLOTS-1:0] live;
-  logic [NUM_SLOTS-1:0] standby;
-  logic [NUM_SLOTS-1:0] ready;
-  logic [NUM_SLOTS-1:0] eligible;
-  logic [NUM_SLOTS-1:0] run_nxt;
-  logic [NUM_SLOTS-1:0] drain_nxt;
-  logic [NUM_SLOTS-1:0] claim_nxt;
-  logic [NUM_SLOTS-1:0] leave;
-  logic [ NUM_SEGS-1:0] seg_active;
-  logic [ NUM_SEGS-1:0] seg_held;
-
-  always_comb begin
-    seg_active = '0;
-    seg_held   = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      holding[s] = run_r[s] || drain_r[s] || claim_r[s];
-      live[s] = slot_state_r[s] == SLOT_RUN && slot_started_r[s] && !i_ctx_done[s];
-      standby[s] = live[s] && !holding[s] && !slot_stop_r[s];
-      ready[s] = standby[s] && i_ctx_ready[s];
-      eligible[s] = ready[s] && (slot_job_r[s].sys || positive[slot_job_r[s].queue]);
-      if (run_r[s] || drain_r[s]) seg_active |= slot_job_r[s].seg_mask;
-      if (holding[s]) seg_held |= slot_job_r[s].seg_mask;
-    end
-  end
-
-  always_comb begin
-    logic [NUM_SEGS-1:0] taken;
-    logic [NUM_SEGS-1:0] lost;
-    logic [NUM_SEGS-1:0] others;
-    taken     = '0;
-    lost      = '0;
-    others    = '0;
-    run_nxt   = run_r;
-    drain_nxt = drain_r;
-    claim_nxt = claim_r;
-    leave     = '0;
-
-    // finished or stopped contexts give their segments back
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (run_r[s] && (i_ctx_done[s] || slot_state_r[s] != SLOT_RUN)) begin
-        run_nxt[s]   = 1'b0;
-        drain_nxt[s] = 1'b1;
-      end
-      if (drain_r[s] && drain_count_r[s] >= 2'(DRAIN_GUARD) && i_ctx_drained[s]) begin
-        drain_nxt[s] = 1'b0;
-        leave[s]     = 1'b1;
-      end
-      if (claim_r[s] && (i_ctx_done[s] || slot_stop_r[s])) claim_nxt[s] = 1'b0;
-    end
-
-    // claimed jobs start once every segment is drained
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      others = '0;
-      for (int o = 0; o < NUM_SLOTS; o++) begin
-        if (o != s && (run_r[o] || drain_r[o])) others |= slot_job_r[o].seg_mask;
-      end
-      if (claim_nxt[s] && (others & slot_job_r[s].seg_mask) == '0) begin
-        claim_nxt[s] = 1'b0;
-        run_nxt[s]   = 1'b1;
-      end
-    end
-
-    if (swap_now) begin
-      // eligible standby jobs take all of their segments
-      taken = '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (claim_r[s]) taken |= slot_job_r[s].seg_mask;
-      end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (eligible[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
-          claim_nxt[s] = 1'b1;
-          taken |= slot_job_r[s].seg_mask;
-        end
-      end
-      lost = taken;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (run_r[s] && run_nxt[s] && !i_ctx_last[s] && (lost & slot_job_r[s].seg_mask) != '0) begin
-          run_nxt[s]   = 1'b0;
-          drain_nxt[s] = 1'b1;
-        end
-      end
-    end else begin
-      // idle segments start a ready job at once, an eligible one first
-      taken = seg_held;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (eligible[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
-          run_nxt[s] = 1'b1;
-          taken |= slot_job_r[s].seg_mask;
-        end
-      end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (ready[s] && !run_nxt[s] && (taken & slot_job_r[s].seg_mask) == '0) begin
-          run_nxt[s] = 1'b1;
-          taken |= slot_job_r[s].seg_mask;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r         <= '0;
-      drain_r       <= '0;
-      claim_r       <= '0;
-      drain_count_r <= '{default: '0};
-    end else begin
-      run_r   <= run_nxt;
-      drain_r <= drain_nxt;
-      claim_r <= claim_nxt;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (!drain_r[s]) drain_count_r[s] <= '0;
-        else if (drain_count_r[s] != 2'd3) drain_count_r[s] <= drain_count_r[s] + 2'd1;
-      end
-    end
-  end
-
-  assign o_ctx_run  = run_r;
   assign o_ctx_stop = slot_stop_r;
-
-  always_comb begin
-    o_ring_cfg = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (run_r[s] || drain_r[s]) begin
-        case (slot_job_r[s].seg_mask)
-          4'b0011: o_ring_cfg.join_low = 1'b1;
-          4'b1100: o_ring_cfg.join_high = 1'b1;
-          4'b1111: o_ring_cfg.join_all = 1'b1;
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // lane-cycle accounts
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      charge_r      <= '{default: '0};
-      charge_pend_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        logic [CHARGE_W-1:0] base;
-        logic [CHARGE_W-1:0] lanes;
-        base  = (charge_valid && charge_ready && charge_slot == SLOT_W'(s)) ? '0 : charge_r[s];
-        lanes = CHARGE_W'(LANES_PER_SEG * $countones(slot_job_r[s].seg_mask));
-        if (holding[s] && base <= ~lanes) charge_r[s] <= base + lanes;
-        else if (!holding[s]) charge_r[s] <= base;
-        if (charge_valid && charge_ready && charge_slot == SLOT_W'(s)) charge_pend_r[s] <= 1'b0;
-        if (((expiry_charge && holding[s]) || leave[s]) && !slot_job_r[s].sys) begin
-          charge_pend_r[s] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // job starts, one a cycle
   logic start_valid;
@@ -517,7 +382,7 @@ module wdw_sched
     retire_valid = 1'b0;
     retire_slot  = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend_r[s]
+      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend[s]
           && (slot_job_r[s].sys || cpl_space) && (!slot_uses_key_r[s] || retire_key_free)) begin
         retire_valid = 1'b1;
         retire_slot  = SLOT_W'(s);
@@ -996,7 +861,7 @@ module wdw_sched
 
         // finished program
         if (slot_state_r[s] == SLOT_RUN && slot_started_r[s] && !slot_start_pend_r[s]
-            && i_ctx_done[s] && !holding[s] && !charge_pend_r[s]) begin
+            && i_ctx_done[s] && !holding[s] && !charge_pend[s]) begin
           if (!slot_fixed_r[s]) begin
             slot_fixed_r[s]  <= 1'b1;
             slot_status_r[s] <= slot_setup_r[s] ? setup_status(i_ctx_status[s]) : i_ctx_status[s];
@@ -1145,40 +1010,7 @@ module wdw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cells_overlap)
   else $error("wdw_sched: two resident jobs share a bank");
 
-  // one running context per segment
-  logic [NUM_SEGS-1:0] segs_seen;
-  logic segs_overlap;
-
-  always_comb begin
-    segs_seen    = '0;
-    segs_overlap = 1'b0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (run_r[s] || drain_r[s]) begin
-        if ((segs_seen & slot_job_r[s].seg_mask) != '0) segs_overlap = 1'b1;
-        segs_seen |= slot_job_r[s].seg_mask;
-      end
-    end
-  end
-
-  a_one_context_per_segment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !segs_overlap)
-  else $error("wdw_sched: two contexts hold one segment");
-
-  // a run flag covers every segment of its job, so a job is active on all or none
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_checks
-    a_run_only_resident :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r[s] |-> slot_state_r[s] == SLOT_RUN && slot_started_r[s])
-    else $error("wdw_sched: run raised on an empty slot");
-
-    a_run_needs_drained_segments :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-        run_r[s]
-    ) |-> !$past(
-        segs_overlap
-    ))
-    else $error("wdw_sched: run raised before the segments drained");
-
     a_retire_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_retire[s] |-> !$past(
         i_slot_busy[s]

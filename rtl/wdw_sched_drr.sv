@@ -22,23 +22,25 @@ module wdw_sched_drr
     // charges
     input  logic                i_charge_valid,
     output logic                o_charge_ready,
+    output logic                o_charge_idle,
     input  logic [ QUEUE_W-1:0] i_charge_queue,
     input  logic [CHARGE_W-1:0] i_charge_amount,
 
     input logic i_hold,
 
     // admission
-    input  logic                  i_admit_valid,
-    input  logic [   QUEUE_W-1:0] i_admit_queue,
-    input  logic                  i_admit_first,
-    output logic                  o_cand_valid,
-    output logic [   QUEUE_W-1:0] o_cand_queue,
-    output logic                  o_cand_first,
-    output logic [    SLOT_W-1:0] o_cand_slot,
-    output logic [  NUM_SEGS-1:0] o_cand_mask,
-    output logic [ NUM_CELLS-1:0] o_res_cells,
-    output logic [NUM_QUEUES-1:0] o_positive,
-    output logic                  o_refilling
+    input  logic                              i_admit_valid,
+    input  logic [   QUEUE_W-1:0]             i_admit_queue,
+    input  logic                              i_admit_first,
+    output logic                              o_cand_valid,
+    output logic [   QUEUE_W-1:0]             o_cand_queue,
+    output logic                              o_cand_first,
+    output logic [    SLOT_W-1:0]             o_cand_slot,
+    output logic [  NUM_SEGS-1:0]             o_cand_mask,
+    output logic [ NUM_CELLS-1:0]             o_res_cells,
+    output logic [NUM_QUEUES-1:0]             o_positive,
+    output logic [NUM_QUEUES-1:0][RANK_W-1:0] o_rank,
+    output logic                              o_refilling
 );
 
   logic signed [DEFICIT_W-1:0] deficit_r[NUM_QUEUES];
@@ -62,6 +64,10 @@ module wdw_sched_drr
   logic [REFILL_GROUP_W-1:0] product_group_r;
   logic [QUEUES_PER_GROUP-1:0][31:0] product_r;
   logic refill_start;
+  logic charge_stage_r;
+  logic [QUEUE_W-1:0] charge_queue_r;
+  logic [CHARGE_W-1:0] charge_amount_r;
+  logic signed [DEFICIT_W-1:0] charged;
 
   // deficit sign
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
@@ -70,6 +76,10 @@ module wdw_sched_drr
   end
 
   assign o_positive = positive;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) o_rank[q] = deficit_rank(deficit_r[q]);
+  end
 
   // eligibility in flops
   always_ff @(posedge i_clk) begin
@@ -234,7 +244,7 @@ module wdw_sched_drr
   end
 
   assign resident_positive = |(i_resident & positive);
-  assign refill_start = !sweep_r && !i_hold && !i_charge_valid && (|backlogged) && elig_r == '0
+  assign refill_start = !sweep_r && !i_hold && !i_charge_valid && !charge_stage_r && (|backlogged) && elig_r == '0
                      && (|waiting_open || !resident_positive);
 
   // refill sweep, eight queues a cycle
@@ -262,13 +272,25 @@ module wdw_sched_drr
   end
 
   assign o_refilling    = sweep_r || product_valid_r;
-  assign o_charge_ready = !sweep_r && !product_valid_r;
+  // charges pass one register before they reach the deficits
 
-  // deficits
-  logic signed [DEFICIT_W-1:0] charged;
+  assign o_charge_ready = !sweep_r && !product_valid_r;
+  assign o_charge_idle  = !charge_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_stage_r  <= 1'b0;
+      charge_queue_r  <= '0;
+      charge_amount_r <= '0;
+    end else begin
+      charge_stage_r  <= i_charge_valid && o_charge_ready;
+      charge_queue_r  <= i_charge_queue;
+      charge_amount_r <= i_charge_amount;
+    end
+  end
 
   assign charged = saturate(
-      (DEFICIT_W + 1)'(deficit_r[i_charge_queue]) - (DEFICIT_W + 1)'({1'b0, i_charge_amount})
+      (DEFICIT_W + 1)'(deficit_r[charge_queue_r]) - (DEFICIT_W + 1)'({1'b0, charge_amount_r})
   );
 
   always_ff @(posedge i_clk) begin
@@ -287,7 +309,7 @@ module wdw_sched_drr
           end else if (positive[q]) begin
             deficit_r[q] <= '0;
           end
-        end else if (i_charge_valid && o_charge_ready && i_charge_queue == QUEUE_W'(q)) begin
+        end else if (charge_stage_r && charge_queue_r == QUEUE_W'(q)) begin
           deficit_r[q] <= charged;
         end else if (!backlogged[q] && positive[q]) begin
           deficit_r[q] <= '0;

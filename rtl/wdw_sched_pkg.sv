@@ -11,6 +11,9 @@ package wdw_sched_pkg;
   localparam int unsigned REFILL_GROUP_W = 3;
   localparam int unsigned QUEUES_PER_GROUP = NUM_QUEUES / REFILL_GROUPS;
 
+  localparam int unsigned RANK_W = 12;
+  localparam int unsigned RANK_SHIFT = 12;
+
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
@@ -83,6 +86,17 @@ package wdw_sched_pkg;
     if (value > (DEFICIT_W + 1)'(DEFICIT_MAX)) return DEFICIT_MAX;
     if (value < (DEFICIT_W + 1)'(DEFICIT_MIN)) return DEFICIT_MIN;
     return value[DEFICIT_W-1:0];
+  endfunction
+
+  // coarse deficit for ordering jobs that are not eligible
+  function automatic logic signed [RANK_W-1:0] deficit_rank(logic signed [DEFICIT_W-1:0] deficit);
+    logic signed [DEFICIT_W-1:0] scaled;
+    scaled = deficit >>> RANK_SHIFT;
+    if (scaled > DEFICIT_W'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
+      return {1'b0, {(RANK_W - 1) {1'b1}}};
+    if (scaled < -DEFICIT_W'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
+      return {1'b1, {(RANK_W - 1) {1'b0}}};
+    return scaled[RANK_W-1:0];
   endfunction
 
   // first set bit at or after start, wrapping
