@@ -113,7 +113,7 @@ module wdw_seq_ctx
   logic                        flag_r;
 
   // bit buffer
-  logic    [     BIT_ADDR_W:0] wr_words_r;
+  logic    [   BIT_ADDR_W+1:0] wr_words_r;
   logic    [     BIT_ADDR_W:0] ram_words_r;
   logic                        half_r;
   logic    [       WORD_W-1:0] hold_r;
@@ -578,7 +578,7 @@ module wdw_seq_ctx
 
   a_bit_buffer_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bits_valid |-> wr_words_r != (BIT_ADDR_W + 1)'(2 * BIT_WORDS))
+      i_bits_valid |-> wr_words_r != (BIT_ADDR_W + 2)'(2 * BIT_WORDS))
   else $error("wdw_seq_ctx: bit buffer overflow");
 
   a_done_event_expected :

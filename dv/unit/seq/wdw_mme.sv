@@ -107,13 +107,14 @@ module wdw_mme
     end
   end
 
-  // the segment output carries the engine number so the testbench can check the segment mux
-  always_comb begin
-    o_uop = '0;
-    o_uop.valid = i_op_valid && o_op_ready;
-    o_uop.control = {8'(SEGMENT), 7'd0, i_bank, 16'd0, 8'(i_op.op), 8'(i_op.dst), 16'd0};
-    o_ring_ctl = '0;
-  end
+  import "DPI-C" function void mme_uop_width(input int width);
+
+  initial mme_uop_width($bits(dp_uop_t));
+
+  // the micro-operation carries only a signature of the engine, so the testbench can check the
+  // segment multiplexer
+  assign o_uop = dp_uop_t'({8'ha5, 6'd0, 2'(SEGMENT)});
+  assign o_ring_ctl = '0;
 
   assign o_idle = (cycle_r >= busy_until_r) && !(i_op_valid && o_op_ready);
   assign o_bank_port_free = port_free_r;

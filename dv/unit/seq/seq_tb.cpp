@@ -1,0 +1,1458 @@
+#include "Vwdw_seq.h"
+#include "bits.h"
+#include "svdpi.h"
+
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/obj_mac.h>
+
+#include <verilated.h>
+
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <tuple>
+#include <vector>
+
+namespace {
+
+// ---------------------------------------------------------------------------------------------
+// big numbers
+
+struct BnFree {
+  void operator()(BIGNUM* value) const { BN_free(value); }
+};
+using Bn = std::unique_ptr<BIGNUM, BnFree>;
+
+BN_CTX* ctx() {
+  static BN_CTX* shared = BN_CTX_new();
+  return shared;
+}
+
+Bn bn() { return Bn(BN_new()); }
+Bn bn_word(uint64_t value) {
+  Bn result = bn();
+  BN_set_word(result.get(), value);
+  return result;
+}
+Bn bn(const BIGNUM* value) { return Bn(BN_dup(value)); }
+Bn bn_hex(const char* text) {
+  BIGNUM* value = nullptr;
+  BN_hex2bn(&value, text);
+  return Bn(value);
+}
+std::string hex(const BIGNUM* value) {
+  char* text = BN_bn2hex(value);
+  std::string result(text);
+  OPENSSL_free(text);
+  return result;
+}
+
+uint32_t mod_word(const BIGNUM* value, uint32_t modulus) {
+  return uint32_t(BN_mod_word(value, modulus));
+}
+
+std::vector<uint32_t> words_msb_first(const BIGNUM* value, int count) {
+  std::vector<uint8_t> bytes(count * 4);
+  BN_bn2binpad(value, bytes.data(), int(bytes.size()));
+  std::vector<uint32_t> words(count);
+  for (int index = 0; index < count; index++)
+    words[index] = (uint32_t(bytes[4 * index]) << 24) | (uint32_t(bytes[4 * index + 1]) << 16) |
+                   (uint32_t(bytes[4 * index + 2]) << 8) | bytes[4 * index + 3];
+  return words;
+}
+
+// ---------------------------------------------------------------------------------------------
+// classes and residues
+
+struct ClassInfo {
+  int channels;
+  int bytes;
+  int segments;
+};
+
+const ClassInfo kClasses[7] = {{9, 32, 1},   {13, 48, 1},  {33, 128, 2}, {49, 192, 2},
+                               {65, 256, 4}, {97, 384, 4}, {129, 512, 4}};
+
+bool is_prime32(uint64_t value) {
+  if (value < 2) return false;
+  for (uint64_t divisor : {2ull, 3ull, 5ull, 7ull, 11ull, 13ull}) {
+    if (value % divisor == 0) return value == divisor;
+  }
+  uint64_t odd = value - 1;
+  int shift = 0;
+  while ((odd & 1) == 0) {
+    odd >>= 1;
+    shift++;
+  }
+  auto power = [&](uint64_t base, uint64_t exponent) {
+    unsigned __int128 result = 1, square = base % value;
+    while (exponent) {
+      if (exponent & 1) result = result * square % value;
+      square = square * square % value;
+      exponent >>= 1;
+    }
+    return uint64_t(result);
+  };
+  for (uint64_t witness : {2ull, 3ull, 5ull, 7ull}) {
+    uint64_t x = power(witness, odd);
+    if (x == 1 || x == value - 1) continue;
+    bool composite = true;
+    for (int round = 1; round < shift; round++) {
+      x = uint64_t((unsigned __int128)x * x % value);
+      if (x == value - 1) {
+        composite = false;
+        break;
+      }
+    }
+    if (composite) return false;
+  }
+  return true;
+}
+
+std::vector<uint32_t> g_primes;
+
+struct Basis {
+  int h;
+  std::vector<uint32_t> m1, m2;
+  Bn M1, M2;
+  std::vector<uint32_t> inv_m1_hat;  // |(M1/m1_e)^-1| mod m1_e
+  std::vector<uint32_t> m2_mod_m1;   // |M2| mod m1_e
+  std::vector<uint32_t> m1_inv_b2;   // |M1^-1| mod m2_e
+  std::vector<uint32_t> inv_m2_hat;  // |(M2/m2_e)^-1| mod m2_e
+  std::vector<uint32_t> m1_mod_m2;   // |M1| mod m2_e
+};
+
+Basis g_basis[7];
+
+uint32_t inverse_word(uint64_t value, uint32_t modulus) {
+  Bn a = bn_word(value % modulus), m = bn_word(modulus), result = bn();
+  if (!BN_mod_inverse(result.get(), a.get(), m.get(), ctx())) return 0;
+  return uint32_t(BN_get_word(result.get()));
+}
+
+void build_bases() {
+  for (uint64_t c = 1; g_primes.size() < 258; c += 2)
+    if (is_prime32((uint64_t(1) << 32) - c)) g_primes.push_back(uint32_t((uint64_t(1) << 32) - c));
+  for (int cls = 0; cls < 7; cls++) {
+    Basis& basis = g_basis[cls];
+    basis.h = kClasses[cls].channels;
+    basis.M1 = bn_word(1);
+    basis.M2 = bn_word(1);
+    for (int e = 0; e < basis.h; e++) {
+      basis.m1.push_back(g_primes[2 * e]);
+      basis.m2.push_back(g_primes[2 * e + 1]);
+      BN_mul_word(basis.M1.get(), g_primes[2 * e]);
+      BN_mul_word(basis.M2.get(), g_primes[2 * e + 1]);
+    }
+    for (int e = 0; e < basis.h; e++) {
+      Bn hat = bn(basis.M1.get());
+      BN_div_word(hat.get(), basis.m1[e]);
+      basis.inv_m1_hat.push_back(inverse_word(mod_word(hat.get(), basis.m1[e]), basis.m1[e]));
+      basis.m2_mod_m1.push_back(mod_word(basis.M2.get(), basis.m1[e]));
+      basis.m1_inv_b2.push_back(inverse_word(mod_word(basis.M1.get(), basis.m2[e]), basis.m2[e]));
+      Bn hat2 = bn(basis.M2.get());
+      BN_div_word(hat2.get(), basis.m2[e]);
+      basis.inv_m2_hat.push_back(inverse_word(mod_word(hat2.get(), basis.m2[e]), basis.m2[e]));
+      basis.m1_mod_m2.push_back(mod_word(basis.M1.get(), basis.m2[e]));
+    }
+  }
+}
+
+// reconstruct from one basis by CRT
+Bn crt(const std::vector<uint32_t>& residues, const std::vector<uint32_t>& moduli,
+       const BIGNUM* product) {
+  Bn sum = bn_word(0);
+  for (size_t e = 0; e < moduli.size(); e++) {
+    Bn hat = bn(product);
+    BN_div_word(hat.get(), moduli[e]);
+    uint32_t weight =
+        uint32_t((uint64_t)residues[e] * inverse_word(mod_word(hat.get(), moduli[e]), moduli[e]) %
+                 moduli[e]);
+    BN_mul_word(hat.get(), weight);
+    BN_add(sum.get(), sum.get(), hat.get());
+  }
+  BN_mod(sum.get(), sum.get(), product, ctx());
+  return sum;
+}
+
+// ---------------------------------------------------------------------------------------------
+// lane variables
+
+struct Var {
+  std::vector<uint32_t> r1, r2;
+  bool valid = false;
+  Bn value = bn_word(0);
+};
+
+struct SlotState {
+  int cls = 0;
+  std::vector<Var> vars = std::vector<Var>(128);
+  bool mmk_checked = false;
+  std::vector<std::tuple<uint64_t, int, int, int, int, int>> trace;
+  uint64_t start_cycle = 0;
+  int mm_count = 0;
+  int op_count = 0;
+};
+
+SlotState g_slots[8];
+std::mt19937_64 g_rng(12345);
+struct ErrorLog {
+  size_t count = 0;
+  std::vector<std::string> first;
+  size_t size() const { return count; }
+  bool empty() const { return count == 0; }
+  const std::string& operator[](size_t index) const {
+    static const std::string more = "(further errors)";
+    return index < first.size() ? first[index] : more;
+  }
+};
+ErrorLog g_errors;
+uint64_t g_cycle = 0;
+bool g_random_ports = true;
+
+void error(const std::string& text) {
+  if (g_errors.count < 20)
+    fprintf(stderr, "cycle %llu: %s\n", (unsigned long long)g_cycle, text.c_str());
+  if (g_errors.first.size() < 100) g_errors.first.push_back(text);
+  g_errors.count++;
+}
+
+void set_value(int slot, int index, const BIGNUM* value) {
+  SlotState& state = g_slots[slot];
+  const Basis& basis = g_basis[state.cls];
+  Var& var = state.vars[index];
+  var.r1.resize(basis.h);
+  var.r2.resize(basis.h);
+  for (int e = 0; e < basis.h; e++) {
+    var.r1[e] = mod_word(value, basis.m1[e]);
+    var.r2[e] = mod_word(value, basis.m2[e]);
+  }
+  var.valid = true;
+  var.value = bn(value);
+  if (BN_cmp(value, basis.M1.get()) >= 0 || BN_cmp(value, basis.M2.get()) >= 0)
+    error("slot " + std::to_string(slot) + " var " + std::to_string(index) +
+          " value exceeds the bases");
+  if (index == 1) state.mmk_checked = false;
+}
+
+// value of a residue vector when both bases agree
+void settle(int slot, int index) {
+  SlotState& state = g_slots[slot];
+  const Basis& basis = g_basis[state.cls];
+  Var& var = state.vars[index];
+  Bn x1 = crt(var.r1, basis.m1, basis.M1.get());
+  Bn x2 = crt(var.r2, basis.m2, basis.M2.get());
+  var.valid = BN_cmp(x1.get(), x2.get()) == 0;
+  var.value = std::move(x1);
+  if (index == 1) state.mmk_checked = false;
+}
+
+Var& var_of(int slot, int index) {
+  Var& var = g_slots[slot].vars[index];
+  const Basis& basis = g_basis[g_slots[slot].cls];
+  if ((int)var.r1.size() != basis.h) {
+    var.r1.assign(basis.h, 0);
+    var.r2.assign(basis.h, 0);
+    var.valid = true;
+    var.value = bn_word(0);
+  }
+  return var;
+}
+
+void check_mmk(int slot) {
+  SlotState& state = g_slots[slot];
+  if (state.mmk_checked) return;
+  const Basis& basis = g_basis[state.cls];
+  Var& n = var_of(slot, 0);
+  Var& mmk = var_of(slot, 1);
+  for (int e = 0; e < basis.h; e++) {
+    uint64_t ninv = inverse_word(mod_word(n.value.get(), basis.m1[e]), basis.m1[e]);
+    uint32_t lambda =
+        uint32_t((basis.m1[e] - ninv) % basis.m1[e] * basis.inv_m1_hat[e] % basis.m1[e]);
+    uint32_t b2 = uint32_t((uint64_t)mod_word(n.value.get(), basis.m2[e]) * basis.m1_inv_b2[e] %
+                           basis.m2[e]);
+    if (mmk.r1[e] != lambda || mmk.r2[e] != b2) {
+      error("slot " + std::to_string(slot) + " VAR_MMK does not match N in channel " +
+            std::to_string(e));
+      break;
+    }
+  }
+  state.mmk_checked = true;
+}
+
+enum MacOp { MO_MM, MO_ADD, MO_SUB, MO_MULC, MO_CSWAP, MO_CSEL, MO_MOV, MO_ZERO, MO_CHINV,
+             MO_TSEL, MO_LDC, MO_PMUL };
+
+void exec(int slot, int op, int dst, int a, int b, int imm, int bit) {
+  SlotState& state = g_slots[slot];
+  const Basis& basis = g_basis[state.cls];
+  const int h = basis.h;
+  Var& va = var_of(slot, a);
+  Var& vb = var_of(slot, b);
+  var_of(slot, dst);
+  Var& vn = var_of(slot, 0);
+  Bn result = bn();
+  switch (op) {
+    case MO_MM: {
+      check_mmk(slot);
+      if (!va.valid || !vb.valid || !vn.valid) {
+        error("MM on a residue vector that is not a value");
+        return;
+      }
+      const BIGNUM* n = vn.value.get();
+      Bn product = bn(), limit = bn(), q = bn(), ninv = bn(), t = bn();
+      BN_mul(product.get(), va.value.get(), vb.value.get(), ctx());
+      BN_mul(limit.get(), basis.M1.get(), n, ctx());
+      if (BN_cmp(product.get(), limit.get()) >= 0) error("MM input bound a b < M1 N broken");
+      BN_mod_inverse(ninv.get(), n, basis.M1.get(), ctx());
+      BN_mod_mul(q.get(), product.get(), ninv.get(), basis.M1.get(), ctx());
+      if (!BN_is_zero(q.get())) BN_sub(q.get(), basis.M1.get(), q.get());
+      BN_mul(t.get(), q.get(), n, ctx());
+      BN_add(t.get(), t.get(), product.get());
+      BN_div(result.get(), nullptr, t.get(), basis.M1.get(), ctx());
+      if (g_rng() & 1) BN_add(result.get(), result.get(), n);
+      set_value(slot, dst, result.get());
+      state.mm_count++;
+      return;
+    }
+    case MO_ADD:
+    case MO_SUB:
+    case MO_MULC: {
+      Var out;
+      out.r1.resize(h);
+      out.r2.resize(h);
+      for (int e = 0; e < h; e++) {
+        uint64_t m1 = basis.m1[e], m2 = basis.m2[e];
+        if (op == MO_ADD) {
+          out.r1[e] = uint32_t((va.r1[e] + (uint64_t)vb.r1[e]) % m1);
+          out.r2[e] = uint32_t((va.r2[e] + (uint64_t)vb.r2[e]) % m2);
+        } else if (op == MO_SUB) {
+          out.r1[e] = uint32_t((va.r1[e] + m1 - vb.r1[e] + (uint64_t)imm * vn.r1[e] % m1) % m1);
+          out.r2[e] = uint32_t((va.r2[e] + m2 - vb.r2[e] + (uint64_t)imm * vn.r2[e] % m2) % m2);
+        } else {
+          out.r1[e] = uint32_t((uint64_t)va.r1[e] * imm % m1);
+          out.r2[e] = uint32_t((uint64_t)va.r2[e] * imm % m2);
+        }
+      }
+      bool value_level = va.valid && (op == MO_MULC || vb.valid);
+      if (value_level) {
+        if (op == MO_ADD) {
+          BN_add(result.get(), va.value.get(), vb.value.get());
+        } else if (op == MO_SUB) {
+          Bn multiple = bn(vn.value.get());
+          BN_mul_word(multiple.get(), imm);
+          BN_add(result.get(), va.value.get(), multiple.get());
+          BN_sub(result.get(), result.get(), vb.value.get());
+          if (BN_is_negative(result.get())) error("SUB went negative, multiple of N too small");
+        } else {
+          BN_copy(result.get(), va.value.get());
+          BN_mul_word(result.get(), imm);
+        }
+        if (!BN_is_negative(result.get())) set_value(slot, dst, result.get());
+      } else {
+        Var& target = state.vars[dst];
+        target.r1 = out.r1;
+        target.r2 = out.r2;
+        settle(slot, dst);
+      }
+      return;
+    }
+    case MO_CSWAP:
+      if (bit) std::swap(state.vars[a], state.vars[b]);
+      if (a == 1 || b == 1) state.mmk_checked = false;
+      return;
+    case MO_CSEL:
+    case MO_MOV:
+    case MO_TSEL: {
+      int source = op == MO_CSEL ? (bit ? b : a) : op == MO_TSEL ? a + imm : a;
+      Var copy;
+      Var& from = var_of(slot, source);
+      copy.r1 = from.r1;
+      copy.r2 = from.r2;
+      copy.valid = from.valid;
+      copy.value = bn(from.value.get());
+      int half = imm & 3;
+      Var& target = state.vars[dst];
+      if (op == MO_MOV && (half == 1 || half == 2)) {
+        if (half == 1) target.r1 = copy.r1;
+        if (half == 2) target.r2 = copy.r2;
+        settle(slot, dst);
+      } else {
+        target = std::move(copy);
+        if (dst == 1) state.mmk_checked = false;
+      }
+      return;
+    }
+    case MO_ZERO:
+      set_value(slot, dst, bn_word(0).get());
+      return;
+    case MO_CHINV:
+    case MO_LDC:
+    case MO_PMUL: {
+      Var& target = state.vars[dst];
+      std::vector<uint32_t> r1(h), r2(h);
+      for (int e = 0; e < h; e++) {
+        if (op == MO_CHINV) {
+          r1[e] = va.r1[e] ? inverse_word(va.r1[e], basis.m1[e]) : 0;
+          r2[e] = va.r2[e] ? inverse_word(va.r2[e], basis.m2[e]) : 0;
+        } else if (op == MO_PMUL) {
+          r1[e] = uint32_t((uint64_t)va.r1[e] * vb.r1[e] % basis.m1[e]);
+          r2[e] = uint32_t((uint64_t)va.r2[e] * vb.r2[e] % basis.m2[e]);
+        } else {
+          int i1 = imm & 0xff, i2 = (imm >> 8) & 0xff;
+          r1[e] = i1 == 0 ? basis.inv_m1_hat[e] : i1 == 1 ? basis.m2_mod_m1[e] : 0;
+          r2[e] = i2 == 2   ? basis.m1_inv_b2[e]
+                  : i2 == 3 ? basis.inv_m2_hat[e]
+                  : i2 == 4 ? basis.m1_mod_m2[e]
+                            : 0;
+          if (i1 > 1 || i2 < 2 || i2 > 4) error("constant load outside the channel constants");
+        }
+      }
+      target.r1 = r1;
+      target.r2 = r2;
+      settle(slot, dst);
+      return;
+    }
+    default:
+      error("unknown macro-instruction " + std::to_string(op));
+  }
+}
+
+uint64_t g_port_lfsr = 0xace1u;
+
+}  // namespace
+
+// ---------------------------------------------------------------------------------------------
+// engine model entry points
+
+extern "C" void mme_exec(int segment, int cls, int bank, int op, int dst, int src_a, int src_b,
+                         int imm, int bit_value, long long cycle) {
+  int slot = segment * 2 + bank;
+  SlotState& state = g_slots[slot];
+  if (state.cls != cls) error("engine class differs from the job class");
+  int public_imm = op == MO_TSEL ? 0 : imm;
+  state.trace.emplace_back(uint64_t(cycle) - state.start_cycle, op, dst, src_a, src_b, public_imm);
+  state.op_count++;
+  exec(slot, op, dst, src_a, src_b, imm, bit_value);
+}
+
+extern "C" int mme_port_free(int segment, long long cycle) {
+  (void)segment;
+  (void)cycle;
+  if (!g_random_ports) return 1;
+  g_port_lfsr = g_port_lfsr * 6364136223846793005ull + 1442695040888963407ull;
+  return ((g_port_lfsr >> 33) & 3) != 0;
+}
+
+int g_uop_width = 0;
+
+extern "C" void mme_uop_width(int width) { g_uop_width = width; }
+
+extern "C" void mme_zero(int segment, long long cycle) {
+  (void)segment;
+  (void)cycle;
+}
+
+namespace {
+
+// ---------------------------------------------------------------------------------------------
+// packed layouts
+
+// job_t
+const Layout kJob{3, 4, 4, 3, 4, 6, 8, 16, 8, 7, 16, 64, 64, 1};
+enum { J_SLOT, J_GEN, J_MASK, J_CLS, J_OP, J_QUEUE, J_TENANT, J_RID, J_FLAGS, J_HANDLE, J_EXP,
+       J_IN, J_OUT, J_SYS };
+// ld_req_t
+const Layout kLd{3, 4, 3, 4, 7, 2, 1, 64, 16, 16, 2, 7, 3, 1};
+enum { L_SLOT, L_GEN, L_CLS, L_MASK, L_DST, L_SRC, L_LE, L_ADDR, L_NBYTES, L_RID, L_CHECK,
+       L_KEY, L_COMP, L_TOBITS };
+const Layout kLdDone{3, 7, 1};
+// rev_req_t
+const Layout kRev{4, 3, 4, 3, 4, 7, 64, 16, 1, 7, 3};
+enum { R_OP, R_SLOT, R_GEN, R_CLS, R_MASK, R_SRC, R_ADDR, R_RID, R_LE, R_KEY, R_COMP };
+const Layout kRevDone{3, 1, 8};
+const Layout kBitWord{3, 32, 1};
+// key_req_t
+const Layout kKey{2, 3, 4, 3, 4, 7, 1, 3, 3, 7};
+enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VAR };
+// xfer_req_t
+const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
+enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
+
+enum Op { OP_ECDH = 6, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10, OP_MODEXP = 1 };
+enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_ABORTED = 12 };
+enum Comp { KC_N = 0, KC_E = 1, KC_D = 7 };
+enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
+             RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
+
+// ---------------------------------------------------------------------------------------------
+// key store, host memory and converter models
+
+struct KeyStore {
+  std::map<int, std::map<int, Bn>> comps;
+  std::map<std::pair<int, int>, std::pair<std::vector<uint32_t>, std::vector<uint32_t>>> vectors;
+  const BIGNUM* comp(int handle, int index) {
+    auto& entry = comps[handle][index];
+    if (!entry) {
+      error("key component " + std::to_string(index) + " of handle " + std::to_string(handle) +
+            " missing");
+      entry = bn_word(0);
+    }
+    return entry.get();
+  }
+};
+
+KeyStore g_keys;
+std::map<uint64_t, uint8_t> g_memory;
+
+Bn read_be(uint64_t addr, int bytes) {
+  std::vector<uint8_t> data(bytes);
+  for (int index = 0; index < bytes; index++) data[index] = g_memory[addr + index];
+  return Bn(BN_bin2bn(data.data(), bytes, nullptr));
+}
+
+void write_be(uint64_t addr, const BIGNUM* value, int bytes) {
+  std::vector<uint8_t> data(bytes);
+  BN_bn2binpad(value, data.data(), bytes);
+  for (int index = 0; index < bytes; index++) g_memory[addr + index] = data[index];
+}
+
+struct XferItem {
+  int op, seg, bank, addr;
+};
+
+// one queue of transfer requests per source, checked against what appears on the segment buses
+struct XferSource {
+  std::deque<XferItem> queue;
+  int source;
+  uint64_t offered = 0;
+  bool valid() const { return !queue.empty(); }
+};
+
+XferSource g_xfer_fwd{{}, 0}, g_xfer_keys{{}, 1}, g_xfer_rev{{}, 2};
+
+void queue_writes(XferSource& source, int slot, int cls, int mask, int op) {
+  const int h = kClasses[cls].channels;
+  const int lanes = kClasses[cls].segments * 16;
+  int lead = slot / 2;
+  (void)mask;
+  for (int e = 0; e < h; e++) {
+    int lane = e % lanes;
+    source.queue.push_back({op, lead + lane / 16, slot & 1, e / lanes});
+  }
+}
+
+struct Pending {
+  Packed payload;
+  uint64_t ready_at;
+};
+
+int delay(int base) { return g_random_ports ? base + int(g_rng() % 8) : base; }
+
+struct FwdModel {
+  std::deque<Pending> loads;
+  bool busy = false;
+  Packed current{133};
+  uint64_t done_at = 0;
+  bool wrote = false;
+  std::deque<std::pair<int, int>> done_events;  // slot, dst | fail << 8
+  std::map<int, std::deque<Bn>> rev_words;      // values from rev for LS_REV loads
+  std::map<int, std::deque<Bn>> to_rev;         // to-bits values for RV_BITS
+};
+
+struct RevModel {
+  std::deque<Packed> requests;
+  bool busy = false;
+  Packed current{116};
+  uint64_t done_at = 0;
+  bool queued = false;
+  std::deque<std::tuple<int, int, int>> done_events;  // slot, flag, status
+  std::deque<std::tuple<int, uint32_t, int>> bits;    // slot, word, last
+};
+
+struct KeyModel {
+  std::deque<Packed> requests;
+  bool busy = false;
+  Packed current{37};
+  uint64_t done_at = 0;
+  bool queued = false;
+  std::deque<int> done_events;
+  std::deque<std::tuple<int, uint32_t, int>> bits;
+};
+
+FwdModel g_fwd;
+RevModel g_rev;
+KeyModel g_key;
+
+// ---------------------------------------------------------------------------------------------
+// jobs
+
+struct Job {
+  std::string name;
+  int op = OP_ECDH;
+  int cls = 0;
+  int slot = 0;
+  int handle = 0;
+  int flags = 0;
+  uint64_t in_addr = 0, out_addr = 0;
+  int expect_status = ST_OK;
+  Bn expect_out;
+  std::function<void(Job&)> check;
+  // progress
+  int state = 0;  // 0 waiting, 1 resident, 2 done, 3 retired
+  int gen = 1;
+  uint64_t start_cycle = 0, done_cycle = 0;
+  int status = -1;
+  std::vector<std::tuple<uint64_t, int, int, int, int, int>> trace;
+  int mm_count = 0, op_count = 0;
+};
+
+int seg_mask_of(const Job& job) {
+  int count = kClasses[job.cls].segments;
+  int lead = job.slot / 2;
+  return ((1 << count) - 1) << lead;
+}
+
+// ---------------------------------------------------------------------------------------------
+// harness
+
+struct Bench {
+  Vwdw_seq* top;
+  std::vector<Job*> jobs;
+  bool preempt = false;
+  uint64_t slice = 3000;
+  int running[4] = {-1, -1, -1, -1};  // slot running on a segment
+  uint64_t slice_start[4] = {0, 0, 0, 0};
+  std::map<int, int> zero_count[4][2];
+  int zero_total[4][2] = {};
+  uint64_t seen_fwd = 0, seen_keys = 0, seen_rev = 0;
+
+  explicit Bench(Vwdw_seq* model) : top(model) {}
+
+  void tick();
+  void reset();
+  void run(uint64_t limit);
+};
+
+template <typename Port>
+Packed get_port(const Port& port, int width) {
+  Packed value(width);
+  load(value, port);
+  return value;
+}
+
+void Bench::reset() {
+  top->i_rst_n = 0;
+  top->i_job_start_valid = 0;
+  top->i_ctx_run = 0;
+  top->i_ctx_stop = 0;
+  top->i_ctx_retire = 0;
+  top->i_ld_ready = 0;
+  top->i_ld_done_valid = 0;
+  top->i_rev_ready = 0;
+  top->i_rev_done_valid = 0;
+  top->i_rev_bits_valid = 0;
+  top->i_key_ready = 0;
+  top->i_key_done_valid = 0;
+  top->i_key_bits_valid = 0;
+  top->i_fwd_xfer_valid = 0;
+  top->i_keys_xfer_valid = 0;
+  top->i_rev_xfer_valid = 0;
+  for (int cycle = 0; cycle < 8; cycle++) {
+    top->i_clk = 0;
+    top->eval();
+    top->i_clk = 1;
+    top->eval();
+  }
+  top->i_rst_n = 1;
+}
+
+void Bench::tick() {
+  g_cycle++;
+  top->i_clk = 0;
+
+  // scheduler
+  top->i_job_start_valid = 0;
+  for (Job* job : jobs) {
+    if (job->state != 0) continue;
+    bool busy = false;
+    for (Job* other : jobs)
+      if (other != job && other->state == 1 && (seg_mask_of(*other) & seg_mask_of(*job)) &&
+          (other->slot & 1) == (job->slot & 1))
+        busy = true;
+    if (busy || !((top->o_ctx_free >> job->slot) & 1) || top->o_scrubbing) continue;
+    Packed start(kJob.total);
+    kJob.put(start, J_SLOT, job->slot);
+    kJob.put(start, J_GEN, job->gen);
+    kJob.put(start, J_MASK, seg_mask_of(*job));
+    kJob.put(start, J_CLS, job->cls);
+    kJob.put(start, J_OP, job->op);
+    kJob.put(start, J_RID, 0x1234);
+    kJob.put(start, J_FLAGS, job->flags);
+    kJob.put(start, J_HANDLE, job->handle);
+    kJob.put(start, J_IN, job->in_addr);
+    kJob.put(start, J_OUT, job->out_addr);
+    kJob.put(start, J_SYS, job->op == OP_SYS_SETUP);
+    store(start, top->i_job_start);
+    top->i_job_start_valid = 1;
+    job->state = 1;
+    job->start_cycle = g_cycle;
+    SlotState& slot_state = g_slots[job->slot];
+    slot_state = SlotState();
+    slot_state.cls = job->cls;
+    slot_state.start_cycle = g_cycle + 1;
+    for (int var = 0; var < 128; var++) var_of(job->slot, var);
+    break;
+  }
+
+  // run control: a job holds all of its segments or none
+  uint32_t run = top->i_ctx_run;
+  uint32_t retire = 0;
+  for (Job* job : jobs) {
+    if (job->state != 1) continue;
+    int mask = seg_mask_of(*job);
+    int lead = job->slot / 2;
+    bool done = (top->o_ctx_done >> job->slot) & 1;
+    if (running[lead] == job->slot) {
+      int other = job->slot ^ 1;
+      bool other_ready = false;
+      for (Job* peer : jobs)
+        if (peer->state == 1 && peer->slot == other && ((top->o_ctx_ready >> other) & 1))
+          other_ready = true;
+      bool expire = preempt && kClasses[job->cls].segments == 1 &&
+                    g_cycle - slice_start[lead] > slice && other_ready &&
+                    !((top->o_ctx_last >> job->slot) & 1);
+      if (done || expire) run &= ~(1u << job->slot);
+      if (!((run >> job->slot) & 1) && ((top->o_ctx_drained >> job->slot) & 1))
+        for (int seg = 0; seg < 4; seg++)
+          if ((mask >> seg) & 1) running[seg] = -1;
+      continue;
+    }
+    if (done) continue;
+    bool clear = true;
+    for (int seg = 0; seg < 4; seg++)
+      if ((mask >> seg) & 1)
+        if (running[seg] >= 0 || !((top->o_ctx_drained >> (seg * 2 + ((job->slot & 1) ^ 1))) & 1))
+          clear = false;
+    if (clear) {
+      for (int seg = 0; seg < 4; seg++)
+        if ((mask >> seg) & 1) {
+          running[seg] = job->slot;
+          slice_start[seg] = g_cycle;
+        }
+      run |= 1u << job->slot;
+    }
+  }
+  top->i_ctx_run = run;
+
+  for (Job* job : jobs) {
+    if (job->state == 1 && ((top->o_ctx_done >> job->slot) & 1) && !((run >> job->slot) & 1) &&
+        ((top->o_ctx_drained >> job->slot) & 1)) {
+      job->state = 2;
+      job->done_cycle = g_cycle;
+      job->status = int((top->o_ctx_status >> (8 * job->slot)) & 0xff);
+      job->trace = g_slots[job->slot].trace;
+      job->mm_count = g_slots[job->slot].mm_count;
+      job->op_count = g_slots[job->slot].op_count;
+      retire |= 1u << job->slot;
+      job->state = 3;
+    }
+  }
+  top->i_ctx_retire = retire;
+  top->i_ctx_stop = 0;
+
+  // forward converter
+  top->i_ld_ready = g_random_ports ? (g_rng() % 4 != 0) : 1;
+  top->i_ld_done_valid = 0;
+  if (!g_fwd.done_events.empty()) {
+    auto event = g_fwd.done_events.front();
+    g_fwd.done_events.pop_front();
+    Packed done(kLdDone.total);
+    kLdDone.put(done, 0, event.first);
+    kLdDone.put(done, 1, event.second & 0x7f);
+    kLdDone.put(done, 2, event.second >> 8);
+    store(done, top->i_ld_done);
+    top->i_ld_done_valid = 1;
+  }
+
+  // reverse converter
+  top->i_rev_ready = g_random_ports ? (g_rng() % 3 != 0) : 1;
+  top->i_rev_done_valid = 0;
+  if (!g_rev.done_events.empty()) {
+    auto [slot, flag, status] = g_rev.done_events.front();
+    g_rev.done_events.pop_front();
+    Packed done(kRevDone.total);
+    kRevDone.put(done, 0, slot);
+    kRevDone.put(done, 1, flag);
+    kRevDone.put(done, 2, status);
+    store(done, top->i_rev_done);
+    top->i_rev_done_valid = 1;
+  }
+  top->i_rev_bits_valid = 0;
+  if (!g_rev.bits.empty()) {
+    auto [slot, word, last] = g_rev.bits.front();
+    Packed bits(kBitWord.total);
+    kBitWord.put(bits, 0, slot);
+    kBitWord.put(bits, 1, word);
+    kBitWord.put(bits, 2, last);
+    store(bits, top->i_rev_bits);
+    top->i_rev_bits_valid = 1;
+  }
+
+  // key store
+  top->i_key_ready = g_random_ports ? (g_rng() % 3 != 0) : 1;
+  top->i_key_done_valid = 0;
+  if (!g_key.done_events.empty()) {
+    top->i_key_done_slot = g_key.done_events.front();
+    g_key.done_events.pop_front();
+    top->i_key_done_valid = 1;
+  }
+  top->i_key_bits_valid = 0;
+  if (!g_key.bits.empty()) {
+    auto [slot, word, last] = g_key.bits.front();
+    Packed bits(kBitWord.total);
+    kBitWord.put(bits, 0, slot);
+    kBitWord.put(bits, 1, word);
+    kBitWord.put(bits, 2, last);
+    store(bits, top->i_key_bits);
+    top->i_key_bits_valid = 1;
+  }
+
+  // transfer sources
+  auto offer = [&](XferSource& source, auto& valid, auto& port) {
+    valid = source.valid();
+    if (source.valid()) {
+      Packed request(kXfer.total);
+      const XferItem& item = source.queue.front();
+      kXfer.put(request, X_OP, item.op);
+      kXfer.put(request, X_SEG, item.seg);
+      kXfer.put(request, X_MASK, 1 << item.seg);
+      kXfer.put(request, X_BANK, item.bank);
+      kXfer.put(request, X_ADDR, item.addr);
+      kXfer.put(request, X_HALF, 3);
+      kXfer.put(request, X_SRC, source.source);
+      store(request, port);
+    }
+  };
+  offer(g_xfer_fwd, top->i_fwd_xfer_valid, top->i_fwd_xfer);
+  offer(g_xfer_keys, top->i_keys_xfer_valid, top->i_keys_xfer);
+  offer(g_xfer_rev, top->i_rev_xfer_valid, top->i_rev_xfer);
+
+  top->eval();
+
+  // handshakes of this edge
+  bool ld_take = top->o_ld_valid && top->i_ld_ready;
+  bool rev_take = top->o_rev_valid && top->i_rev_ready;
+  bool key_take = top->o_key_valid && top->i_key_ready;
+  bool rev_bits_take = top->i_rev_bits_valid && top->o_rev_bits_ready;
+  bool key_bits_take = top->i_key_bits_valid && top->o_key_bits_ready;
+  bool fwd_xfer_take = top->i_fwd_xfer_valid && top->o_fwd_xfer_ready;
+  bool keys_xfer_take = top->i_keys_xfer_valid && top->o_keys_xfer_ready;
+  bool rev_xfer_take = top->i_rev_xfer_valid && top->o_rev_xfer_ready;
+  Packed ld = get_port(top->o_ld, kLd.total);
+  Packed rev = get_port(top->o_rev, kRev.total);
+  Packed key = get_port(top->o_key, kKey.total);
+
+  top->i_clk = 1;
+  top->eval();
+
+  // segment bus and engine outputs after the edge
+  Packed seg_xfer = get_port(top->o_seg_xfer, 4 * kXfer.total);
+  Packed seg_uop = get_port(top->o_seg_uop, 4 * g_uop_width);
+  for (int seg = 0; seg < 4; seg++) {
+    if ((top->o_seg_xfer_valid >> seg) & 1) {
+      int base = seg * kXfer.total;
+      int op = int(kXfer.get(seg_xfer, X_OP, base));
+      int src = int(kXfer.get(seg_xfer, X_SRC, base));
+      if (op != 3 && int(kXfer.get(seg_xfer, X_SEG, base)) != seg)
+        error("transfer on the wrong segment bus");
+      if (src == 3) {
+        int bank = int(kXfer.get(seg_xfer, X_BANK, base));
+        zero_count[seg][bank][int(kXfer.get(seg_xfer, X_ADDR, base))]++;
+        zero_total[seg][bank]++;
+      } else if (src == 0) {
+        seen_fwd++;
+      } else if (src == 1) {
+        seen_keys++;
+      } else {
+        seen_rev++;
+      }
+    }
+    int base = seg * g_uop_width;
+    if (seg_uop.get(base + 8, 8) == 0xa5) {
+      int engine = int(seg_uop.get(base, 2));
+      bool ok = false;
+      for (Job* job : jobs)
+        if (job->state == 1 && job->slot / 2 == engine && ((seg_mask_of(*job) >> seg) & 1))
+          ok = true;
+      if (!ok) error("segment " + std::to_string(seg) + " driven by the wrong engine");
+    }
+  }
+
+  // model updates for the handshakes
+  if (fwd_xfer_take) g_xfer_fwd.queue.pop_front();
+  if (keys_xfer_take) g_xfer_keys.queue.pop_front();
+  if (rev_xfer_take) g_xfer_rev.queue.pop_front();
+  if (ld_take) g_fwd.loads.push_back({ld, g_cycle + delay(30)});
+  if (rev_take) g_rev.requests.push_back(rev);
+  if (key_take) g_key.requests.push_back(key);
+  if (rev_bits_take) g_rev.bits.pop_front();
+  if (key_bits_take) {
+    bool last = std::get<2>(g_key.bits.front());
+    int slot = std::get<0>(g_key.bits.front());
+    g_key.bits.pop_front();
+    if (last) g_key.done_events.push_back(slot);
+  }
+
+  // forward converter: one load at a time, in order
+  if (!g_fwd.busy && !g_fwd.loads.empty() && g_fwd.loads.front().ready_at <= g_cycle) {
+    Packed& request = g_fwd.loads.front().payload;
+    int slot = int(kLd.get(request, L_SLOT));
+    int src = int(kLd.get(request, L_SRC));
+    bool start = src != 2 || !g_fwd.rev_words[slot].empty();
+    if (start) {
+      g_fwd.current = request;
+      g_fwd.loads.pop_front();
+      g_fwd.busy = true;
+      g_fwd.wrote = false;
+      g_fwd.done_at = g_cycle + delay(20);
+    }
+  }
+  if (g_fwd.busy && !g_fwd.wrote) {
+    Packed& request = g_fwd.current;
+    int slot = int(kLd.get(request, L_SLOT));
+    int cls = int(kLd.get(request, L_CLS));
+    bool to_bits = kLd.get(request, L_TOBITS);
+    if (!to_bits) queue_writes(g_xfer_fwd, slot, cls, int(kLd.get(request, L_MASK)), 0);
+    g_fwd.wrote = true;
+  }
+  if (g_fwd.busy && g_fwd.wrote && g_xfer_fwd.queue.empty() && g_fwd.done_at <= g_cycle) {
+    Packed& request = g_fwd.current;
+    int slot = int(kLd.get(request, L_SLOT));
+    int cls = int(kLd.get(request, L_CLS));
+    int dst = int(kLd.get(request, L_DST));
+    int src = int(kLd.get(request, L_SRC));
+    bool to_bits = kLd.get(request, L_TOBITS);
+    Bn value;
+    if (src == 0) {
+      value = read_be(kLd.get(request, L_ADDR), int(kLd.get(request, L_NBYTES)));
+      if (int(kLd.get(request, L_NBYTES)) != kClasses[cls].bytes) error("load length");
+    } else if (src == 2) {
+      value = std::move(g_fwd.rev_words[slot].front());
+      g_fwd.rev_words[slot].pop_front();
+    } else {
+      value = bn_word(0);
+      BN_rand(value.get(), kClasses[cls].bytes * 8, -1, 0);
+    }
+    int fail = 0;
+    int check = int(kLd.get(request, L_CHECK));
+    if (check != 0) {
+      const BIGNUM* limit =
+          g_keys.comp(int(kLd.get(request, L_KEY)), int(kLd.get(request, L_COMP)));
+      if (BN_cmp(value.get(), limit) >= 0) fail = 1;
+      if (check == 2 && BN_is_zero(value.get())) fail = 1;
+    }
+    if (to_bits)
+      g_fwd.to_rev[slot].push_back(std::move(value));
+    else
+      set_value(slot, dst, value.get());
+    g_fwd.done_events.push_back({slot, dst | (fail << 8)});
+    g_fwd.busy = false;
+  }
+
+  // reverse converter: in order
+  if (!g_rev.busy && !g_rev.requests.empty()) {
+    g_rev.current = g_rev.requests.front();
+    g_rev.requests.pop_front();
+    g_rev.busy = true;
+    g_rev.queued = false;
+    g_rev.done_at = g_cycle + delay(40);
+  }
+  if (g_rev.busy) {
+    Packed& request = g_rev.current;
+    int op = int(kRev.get(request, R_OP));
+    int slot = int(kRev.get(request, R_SLOT));
+    int cls = int(kRev.get(request, R_CLS));
+    bool reads = op == RV_STORE || op == RV_ZERO_TEST || op == RV_TO_FWD || op == RV_COMPARE;
+    if (!g_rev.queued) {
+      if (reads) queue_writes(g_xfer_rev, slot, cls, int(kRev.get(request, R_MASK)), 1);
+      g_rev.queued = true;
+    }
+    bool words_missing = op == RV_BITS && g_fwd.to_rev[slot].empty();
+    if (g_xfer_rev.queue.empty() && g_rev.done_at <= g_cycle && !words_missing) {
+      int handle = int(kRev.get(request, R_KEY));
+      int comp = int(kRev.get(request, R_COMP));
+      bool keyed = op != RV_BITS;
+      const BIGNUM* modulus = keyed ? g_keys.comp(handle, comp) : nullptr;
+      int words = kClasses[cls].bytes / 4;
+      int flag = 0;
+      if (reads) {
+        // the variable holds CRT weights of B1, the sum over them is the value mod M1
+        Var& var = var_of(slot, int(kRev.get(request, R_SRC)));
+        const Basis& basis = g_basis[cls];
+        Bn sum = bn_word(0);
+        for (int e = 0; e < basis.h; e++) {
+          Bn hat = bn(basis.M1.get());
+          BN_div_word(hat.get(), basis.m1[e]);
+          BN_mul_word(hat.get(), var.r1[e]);
+          BN_add(sum.get(), sum.get(), hat.get());
+        }
+        BN_mod(sum.get(), sum.get(), basis.M1.get(), ctx());
+        Bn reduced = bn();
+        BN_mod(reduced.get(), sum.get(), modulus, ctx());
+        if (op == RV_STORE) write_be(kRev.get(request, R_ADDR), reduced.get(), kClasses[cls].bytes);
+        if (op == RV_ZERO_TEST) flag = BN_is_zero(reduced.get());
+        if (op == RV_TO_FWD) g_fwd.rev_words[slot].push_back(std::move(reduced));
+      } else if (op == RV_KEY_TO_FWD) {
+        g_fwd.rev_words[slot].push_back(bn(modulus));
+      } else if (op == RV_M1_MOD_N) {
+        Bn a = bn();
+        BN_mod(a.get(), g_basis[cls].M1.get(), modulus, ctx());
+        g_fwd.rev_words[slot].push_back(std::move(a));
+      } else if (op == RV_BITS) {
+        if (g_fwd.to_rev[slot].empty()) error("RV_BITS without words");
+        else {
+          std::vector<uint32_t> list = words_msb_first(g_fwd.to_rev[slot].front().get(), words);
+          g_fwd.to_rev[slot].pop_front();
+          for (int index = 0; index < words; index++)
+            g_rev.bits.push_back({slot, list[index], index == words - 1});
+        }
+      } else {
+        error("rev operation not modelled " + std::to_string(op));
+      }
+      g_rev.done_events.push_back({slot, flag, ST_OK});
+      g_rev.busy = false;
+    }
+  }
+
+  // key store
+  if (!g_key.busy && !g_key.requests.empty()) {
+    g_key.current = g_key.requests.front();
+    g_key.requests.pop_front();
+    g_key.busy = true;
+    g_key.queued = false;
+    g_key.done_at = g_cycle + delay(12);
+  }
+  if (g_key.busy) {
+    Packed& request = g_key.current;
+    int op = int(kKey.get(request, K_OP));
+    int slot = int(kKey.get(request, K_SLOT));
+    int cls = int(kKey.get(request, K_CLS));
+    int handle = int(kKey.get(request, K_HANDLE));
+    int vec = int(kKey.get(request, K_VEC));
+    int index = int(kKey.get(request, K_VAR));
+    if (!g_key.queued) {
+      if (op != 2) queue_writes(g_xfer_keys, slot, cls, int(kKey.get(request, K_MASK)), op == 0 ? 0 : 1);
+      g_key.queued = true;
+    }
+    if (g_xfer_keys.queue.empty() && g_key.done_at <= g_cycle) {
+      if (op == 0) {
+        auto found = g_keys.vectors.find({handle, vec});
+        if (found == g_keys.vectors.end()) {
+          error("key vector missing");
+        } else {
+          Var& var = var_of(slot, index);
+          var.r1 = found->second.first;
+          var.r2 = found->second.second;
+          settle(slot, index);
+        }
+        g_key.done_events.push_back(slot);
+      } else if (op == 1) {
+        Var& var = var_of(slot, index);
+        g_keys.vectors[{handle, vec}] = {var.r1, var.r2};
+        g_key.done_events.push_back(slot);
+      } else {
+        int words = kClasses[cls].bytes / 4;
+        std::vector<uint32_t> list =
+            words_msb_first(g_keys.comp(handle, int(kKey.get(request, K_COMP))), words);
+        for (int item = 0; item < words; item++)
+          g_key.bits.push_back({slot, list[item], item == words - 1});
+      }
+      g_key.busy = false;
+    }
+  }
+}
+
+void Bench::run(uint64_t limit) {
+  uint64_t end = g_cycle + limit;
+  while (g_cycle < end) {
+    bool pending = false;
+    for (Job* job : jobs)
+      if (job->state < 2) pending = true;
+    if (!pending || g_errors.count > 200) break;
+    tick();
+  }
+  // let the zeroize finish
+  for (int cycle = 0; cycle < 600; cycle++) tick();
+}
+
+// ---------------------------------------------------------------------------------------------
+// curves
+
+struct Curve {
+  int cls;
+  int nid;
+  int p_handle, n_handle;
+  EC_GROUP* group;
+  Bn p, n, b;
+};
+
+Curve g_p256, g_p384;
+
+void init_curve(Curve& curve, int cls, int nid, int p_handle, int n_handle) {
+  curve.cls = cls;
+  curve.nid = nid;
+  curve.p_handle = p_handle;
+  curve.n_handle = n_handle;
+  curve.group = EC_GROUP_new_by_curve_name(nid);
+  curve.p = bn();
+  curve.n = bn();
+  curve.b = bn();
+  Bn a = bn();
+  EC_GROUP_get_curve(curve.group, curve.p.get(), a.get(), curve.b.get(), ctx());
+  EC_GROUP_get_order(curve.group, curve.n.get(), ctx());
+  g_keys.comps[p_handle][KC_N] = bn(curve.p.get());
+  g_keys.comps[p_handle][KC_E] = bn(curve.b.get());
+  g_keys.comps[n_handle][KC_N] = bn(curve.n.get());
+  g_keys.comps[n_handle][KC_E] = bn_word(0);
+}
+
+void random_point(const Curve& curve, Bn& x, Bn& y) {
+  EC_POINT* point = EC_POINT_new(curve.group);
+  Bn k = bn();
+  BN_rand_range(k.get(), curve.n.get());
+  if (BN_is_zero(k.get())) BN_one(k.get());
+  EC_POINT_mul(curve.group, point, k.get(), nullptr, nullptr, ctx());
+  x = bn();
+  y = bn();
+  EC_POINT_get_affine_coordinates(curve.group, point, x.get(), y.get(), ctx());
+  EC_POINT_free(point);
+}
+
+Bn shared_x(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y) {
+  EC_POINT* point = EC_POINT_new(curve.group);
+  EC_POINT* result = EC_POINT_new(curve.group);
+  EC_POINT_set_affine_coordinates(curve.group, point, x, y, ctx());
+  EC_POINT_mul(curve.group, result, nullptr, point, d, ctx());
+  Bn rx = bn(), ry = bn();
+  EC_POINT_get_affine_coordinates(curve.group, result, rx.get(), ry.get(), ctx());
+  EC_POINT_free(point);
+  EC_POINT_free(result);
+  return rx;
+}
+
+uint64_t g_next_buffer = 0x10000;
+int g_next_key = 10;
+
+Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y,
+              bool in_buffer, int expect, const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = OP_ECDH;
+  job->cls = curve.cls;
+  int bytes = kClasses[curve.cls].bytes;
+  job->in_addr = g_next_buffer;
+  job->out_addr = g_next_buffer + 0x400;
+  g_next_buffer += 0x800;
+  int field = 0;
+  if (in_buffer) {
+    job->flags = 1;
+    write_be(job->in_addr, d, bytes);
+    field = 1;
+  } else {
+    job->handle = g_next_key++;
+    g_keys.comps[job->handle][KC_D] = bn(d);
+  }
+  write_be(job->in_addr + field * bytes, x, bytes);
+  write_be(job->in_addr + (field + 1) * bytes, y, bytes);
+  for (int index = 0; index < bytes; index++) g_memory[job->out_addr + index] = 0xa5;
+  job->expect_status = expect;
+  if (expect == ST_OK) job->expect_out = shared_x(curve, d, x, y);
+  return job;
+}
+
+bool check_job(Job& job) {
+  bool ok = true;
+  if (job.status != job.expect_status) {
+    error(job.name + ": status " + std::to_string(job.status) + ", expected " +
+          std::to_string(job.expect_status));
+    ok = false;
+  }
+  int bytes = kClasses[job.cls].bytes;
+  if (job.op == OP_ECDH) {
+    Bn out = read_be(job.out_addr, bytes);
+    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
+      error(job.name + ": x = " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
+      ok = false;
+    }
+    if (job.expect_status != ST_OK) {
+      for (int index = 0; index < bytes; index++)
+        if (g_memory[job.out_addr + index] != 0xa5) {
+          error(job.name + ": output written on a failure");
+          ok = false;
+          break;
+        }
+    }
+  }
+  if (job.check) job.check(job);
+  return ok;
+}
+
+void check_setup(Job& job, const BIGNUM* n) {
+  const Basis& basis = g_basis[job.cls];
+  auto& nv = g_keys.vectors[{job.handle, 0}];
+  auto& mmk = g_keys.vectors[{job.handle, 1}];
+  auto& r2 = g_keys.vectors[{job.handle, 2}];
+  auto& r3 = g_keys.vectors[{job.handle, 3}];
+  if ((int)nv.first.size() != basis.h || (int)r3.first.size() != basis.h) {
+    error(job.name + ": vectors not stored");
+    return;
+  }
+  for (int e = 0; e < basis.h; e++) {
+    uint64_t m1 = basis.m1[e], m2 = basis.m2[e];
+    uint64_t ninv = inverse_word(mod_word(n, uint32_t(m1)), uint32_t(m1));
+    uint32_t lambda = uint32_t((m1 - ninv) % m1 * basis.inv_m1_hat[e] % m1);
+    uint32_t b2 = uint32_t(mod_word(n, uint32_t(m2)) * uint64_t(basis.m1_inv_b2[e]) % m2);
+    if (nv.first[e] != mod_word(n, uint32_t(m1)) || nv.second[e] != mod_word(n, uint32_t(m2)))
+      error(job.name + ": KV_N wrong in channel " + std::to_string(e));
+    if (mmk.first[e] != lambda || mmk.second[e] != b2)
+      error(job.name + ": KV_MMK wrong in channel " + std::to_string(e));
+  }
+  for (int power = 2; power <= 3; power++) {
+    auto& vec = power == 2 ? r2 : r3;
+    Bn x1 = crt(vec.first, basis.m1, basis.M1.get());
+    Bn x2 = crt(vec.second, basis.m2, basis.M2.get());
+    Bn expect = bn(), exponent = bn_word(power), got = bn(), bound = bn(n);
+    BN_mod_exp(expect.get(), basis.M1.get(), exponent.get(), n, ctx());
+    BN_mod(got.get(), x1.get(), n, ctx());
+    BN_mul_word(bound.get(), 3);
+    if (BN_cmp(x1.get(), x2.get()) != 0 || BN_cmp(got.get(), expect.get()) != 0 ||
+        BN_cmp(x1.get(), bound.get()) >= 0)
+      error(job.name + ": KV_R" + std::to_string(power) + " wrong");
+  }
+}
+
+Job* setup_job(int op, int cls, int handle, const BIGNUM* n, const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = op;
+  job->cls = cls;
+  job->handle = handle;
+  g_keys.comps[handle][KC_N] = bn(n);
+  Bn modulus = bn(n);
+  job->check = [modulus = std::shared_ptr<BIGNUM>(BN_dup(n), BN_free)](Job& self) {
+    if (self.status == ST_OK) check_setup(self, modulus.get());
+  };
+  return job;
+}
+
+int g_failures = 0;
+
+void report(const std::string& name, size_t errors_before) {
+  if (g_errors.size() == errors_before) {
+    printf("PASS %s\n", name.c_str());
+  } else {
+    printf("FAIL %s: %s\n", name.c_str(), g_errors[errors_before].c_str());
+    g_failures++;
+  }
+  fflush(stdout);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  build_bases();
+  auto* top = new Vwdw_seq();
+  Bench bench(top);
+  bench.reset();
+
+  // scrub
+  size_t before = g_errors.size();
+  uint64_t scrub_cycles = 0;
+  while (top->o_scrubbing && scrub_cycles < 5000) {
+    bench.tick();
+    scrub_cycles++;
+  }
+  for (int seg = 0; seg < 4; seg++)
+    for (int bank = 0; bank < 2; bank++)
+      if (bench.zero_count[seg][bank].size() != 256 || bench.zero_total[seg][bank] != 256)
+        error("scrub of segment " + std::to_string(seg) + " bank " + std::to_string(bank) +
+              " incomplete");
+  if (top->o_ctx_free != 0xff) error("slots not free after the scrub");
+  printf("scrub took %llu cycles\n", (unsigned long long)scrub_cycles);
+  report("scrub", before);
+
+  init_curve(g_p256, 0, NID_X9_62_prime256v1, 89, 90);
+  init_curve(g_p384, 1, NID_secp384r1, 91, 93);
+
+  // start-up key setup of the system moduli, one per segment and bank
+  before = g_errors.size();
+  Bn p25519 = bn_hex("7FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFED");
+  std::vector<Job*> setup = {
+      setup_job(OP_SYS_SETUP, 0, 89, g_p256.p.get(), "setup P-256 p"),
+      setup_job(OP_SYS_SETUP, 0, 90, g_p256.n.get(), "setup P-256 n"),
+      setup_job(OP_SYS_SETUP, 1, 91, g_p384.p.get(), "setup P-384 p"),
+      setup_job(OP_SYS_SETUP, 1, 93, g_p384.n.get(), "setup P-384 n"),
+      setup_job(OP_SYS_SETUP, 0, 95, p25519.get(), "setup 2^255-19")};
+  for (size_t index = 0; index < setup.size(); index++) setup[index]->slot = int(index * 2 % 8) + int(index / 4);
+  bench.jobs = setup;
+  for (Job* job : setup) bench.zero_total[job->slot / 2][job->slot & 1] = 0;
+  bench.run(2000000);
+  for (Job* job : setup) {
+    check_job(*job);
+    printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
+           (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count, job->mm_count);
+  }
+  for (Job* job : setup)
+    if (bench.zero_total[job->slot / 2][job->slot & 1] < 256)
+      error("bank of " + job->name + " not zeroized at retirement");
+  report("system key setup", before);
+
+  // key setup of tenant moduli in the larger classes (two and four segments)
+  before = g_errors.size();
+  {
+    std::vector<Job*> jobs;
+    int bits_of[3] = {1024, 1536, 2048};
+    int cls_of[3] = {2, 3, 4};
+    int slot_of[3] = {0, 5, 1};
+    for (int index = 0; index < 3; index++) {
+      Bn n = bn();
+      BN_rand(n.get(), bits_of[index], 0, 1);
+      Job* job = setup_job(OP_KEY_SETUP, cls_of[index], 30 + 20 * index, n.get(),
+                           "setup C" + std::to_string(bits_of[index]));
+      job->slot = slot_of[index];
+      jobs.push_back(job);
+    }
+    // the 2048 class needs the whole ring, so it runs after the others
+    bench.jobs = {jobs[0], jobs[1]};
+    bench.run(3000000);
+    bench.jobs = {jobs[2]};
+    bench.run(3000000);
+    for (Job* job : jobs) {
+      check_job(*job);
+      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
+             (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count,
+             job->mm_count);
+    }
+  }
+  report("tenant key setup", before);
+
+  // ECDH, correct cases on all four segments at once with preemption between banks
+  for (Curve* curve : {&g_p256, &g_p384}) {
+    before = g_errors.size();
+    std::string tag = curve == &g_p256 ? "P-256" : "P-384";
+    std::vector<Job*> jobs;
+    for (int index = 0; index < 6; index++) {
+      Bn d = bn(), x, y;
+      BN_rand_range(d.get(), curve->n.get());
+      if (index == 4) {
+        BN_copy(d.get(), curve->n.get());
+        BN_sub_word(d.get(), 1);
+      }
+      if (BN_is_zero(d.get())) BN_one(d.get());
+      random_point(*curve, x, y);
+      Job* job = ecdh_job(*curve, d.get(), x.get(), y.get(), index % 2 == 1, ST_OK,
+                          tag + " ECDH " + std::to_string(index));
+      job->slot = index;
+      jobs.push_back(job);
+    }
+    bench.jobs = jobs;
+    bench.preempt = true;
+    bench.run(20000000);
+    bench.preempt = false;
+    for (Job* job : jobs) {
+      check_job(*job);
+    }
+    printf("  %s ECDH: %llu cycles alone or shared, %d macro-instructions, %d MMs\n", tag.c_str(),
+           (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
+           jobs[0]->mm_count);
+    report(tag + " ECDH random keys", before);
+
+    // failures
+    before = g_errors.size();
+    std::vector<Job*> bad;
+    {
+      Bn d = bn(), x, y;
+      BN_rand_range(d.get(), curve->n.get());
+      random_point(*curve, x, y);
+      Bn y_bad = bn(y.get());
+      BN_add_word(y_bad.get(), 1);
+      bad.push_back(ecdh_job(*curve, d.get(), x.get(), y_bad.get(), false, ST_POINT_INVALID,
+                             tag + " point off the curve"));
+      Bn x_big = bn(x.get());
+      BN_add(x_big.get(), x_big.get(), curve->p.get());
+      Bn limit = bn_word(1);
+      BN_lshift(limit.get(), limit.get(), kClasses[curve->cls].bytes * 8);
+      if (BN_cmp(x_big.get(), limit.get()) >= 0) BN_copy(x_big.get(), curve->p.get());
+      bad.push_back(ecdh_job(*curve, d.get(), x_big.get(), y.get(), false, ST_RANGE,
+                             tag + " x at or above p"));
+      bad.push_back(ecdh_job(*curve, bn_word(0).get(), x.get(), y.get(), false, ST_POINT_INVALID,
+                             tag + " scalar 0 from the key slot"));
+      bad.push_back(ecdh_job(*curve, bn_word(0).get(), x.get(), y.get(), true, ST_RANGE,
+                             tag + " scalar 0 in the buffer"));
+      bad.push_back(ecdh_job(*curve, curve->n.get(), x.get(), y.get(), true, ST_RANGE,
+                             tag + " scalar n in the buffer"));
+      Bn y_big = bn(y.get());
+      BN_add(y_big.get(), y_big.get(), curve->p.get());
+      if (BN_cmp(y_big.get(), limit.get()) >= 0) BN_copy(y_big.get(), curve->p.get());
+      bad.push_back(ecdh_job(*curve, d.get(), x.get(), y_big.get(), true, ST_RANGE,
+                             tag + " y at or above p"));
+      for (size_t index = 0; index < bad.size(); index++) bad[index]->slot = int(index);
+    }
+    bench.jobs = bad;
+    bench.run(20000000);
+    for (Job* job : bad) check_job(*job);
+    report(tag + " ECDH invalid inputs", before);
+
+    // constant time: same trace and cycle count for every scalar, run alone with fixed latencies
+    before = g_errors.size();
+    g_random_ports = false;
+    std::vector<Job*> timing;
+    Bn x, y;
+    random_point(*curve, x, y);
+    for (int index = 0; index < 3; index++) {
+      Bn d = bn();
+      BN_rand_range(d.get(), curve->n.get());
+      if (index == 1) BN_one(d.get());
+      if (index == 2) {
+        BN_copy(d.get(), curve->n.get());
+        BN_sub_word(d.get(), 1);
+      }
+      Job* job = ecdh_job(*curve, d.get(), x.get(), y.get(), false, ST_OK,
+                          tag + " timing " + std::to_string(index));
+      job->slot = 2;
+      bench.jobs = {job};
+      bench.run(20000000);
+      check_job(*job);
+      timing.push_back(job);
+    }
+    for (Job* job : timing) {
+      if (job->trace != timing[0]->trace)
+        error(job->name + ": macro-instruction trace depends on the scalar");
+      if (job->done_cycle - job->start_cycle != timing[0]->done_cycle - timing[0]->start_cycle)
+        error(job->name + ": cycle count depends on the scalar");
+    }
+    printf("  %s ECDH alone: %llu cycles, %d macro-instructions, %d MMs\n", tag.c_str(),
+           (unsigned long long)(timing[0]->done_cycle - timing[0]->start_cycle),
+           timing[0]->op_count, timing[0]->mm_count);
+    g_random_ports = true;
+    report(tag + " ECDH constant time", before);
+  }
+
+  if (!g_errors.empty() && g_failures == 0) g_failures = 1;
+  top->final();
+  delete top;
+  if (g_failures) {
+    printf("FAIL seq: %zu errors\n", g_errors.size());
+    return 1;
+  }
+  printf("PASS seq\n");
+  return 0;
+}
