@@ -65,7 +65,8 @@ module wdw_fetch
   logic       [NUM_QUEUES-1:0]              pending_r;
   logic       [NUM_QUEUES-1:0]              enable_rise;
   logic       [NUM_QUEUES-1:0]              eligible;
-  logic       [NUM_QUEUES-1:0]              local_pending;
+  logic       [NUM_QUEUES-1:0]              local_taken;
+  logic       [NUM_QUEUES-1:0]              local_hold;
   logic       [NUM_QUEUES-1:0]              fetch_error;
 
   // issue
@@ -120,7 +121,12 @@ module wdw_fetch
 
   // completion writer
   logic       [NUM_QUEUES-1:0][INDEX_W-1:0] cpl_tail;
-  logic       [NUM_QUEUES-1:0]              local_taken;
+  logic       [NUM_QUEUES-1:0]              local_moved;
+  logic       [NUM_QUEUES-1:0]              local_stored;
+  logic                                     pop_valid;
+  logic       [   QUEUE_W-1:0]              pop_queue;
+  logic                                     pop_grant;
+  local_rec_t                               pop_record;
   logic       [NUM_QUEUES-1:0]              record_done;
   logic       [NUM_QUEUES-1:0]              write_fail;
 
@@ -197,7 +203,7 @@ module wdw_fetch
             take     = 1'b1;
           end
         end
-        SLOT_CPL:     if (local_taken[q]) slot_nxt = SLOT_EMPTY;
+        SLOT_CPL:     if (local_moved[q]) slot_nxt = SLOT_EMPTY;
         default:      slot_nxt = SLOT_EMPTY;
       endcase
     end
@@ -241,11 +247,13 @@ module wdw_fetch
     end
 
     always_ff @(posedge i_clk) begin
-      if (returned) info_r[q] <= write_info_r;
+      if (!i_rst_n) info_r[q] <= '0;
+      else if (returned) info_r[q] <= write_info_r;
     end
     assign eligible[q] = i_global_cfg.enable && i_queue_cfg[q].enable && enable_r[q] && !halted &&
         !scrub_r && slot_r[q] == SLOT_EMPTY && pending_r[q];
-    assign local_pending[q] = slot_r[q] == SLOT_CPL;
+    assign local_taken[q] = slot_r[q] == SLOT_CPL;
+    assign local_hold[q] = local_taken[q] || local_stored[q];
     assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok && !drop_head;
     assign o_head_info[q] = info_r[q];
 
@@ -424,36 +432,54 @@ module wdw_fetch
   assign o_desc       = desc_r;
   assign o_desc_index = desc_index_r;
 
+  // records of descriptors that fetch completes itself
+  wdw_fetch_records u_records (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_taken     (local_taken),
+      .i_status    (status_r),
+      .i_head      (head_r),
+      .o_moved     (local_moved),
+      .o_ram_req   (cpl_ram_req),
+      .o_ram_queue (cpl_ram_queue),
+      .i_ram_grant (cpl_ram_grant),
+      .i_ram_cookie(ram_desc.cookie),
+      .o_stored    (local_stored),
+      .i_pop_valid (pop_valid),
+      .i_pop_queue (pop_queue),
+      .o_pop_grant (pop_grant),
+      .o_pop_record(pop_record)
+  );
+
   // completion records
   wdw_fetch_cpl u_cpl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_queue_cfg    (i_queue_cfg),
-      .i_enable_rise  (enable_rise),
-      .i_drop         (cpl_fail_r),
-      .i_local_pending(local_pending),
-      .i_local_status (status_r),
-      .i_head         (head_r),
-      .o_local_taken  (local_taken),
-      .o_ram_req      (cpl_ram_req),
-      .o_ram_queue    (cpl_ram_queue),
-      .i_ram_grant    (cpl_ram_grant),
-      .i_ram_cookie   (ram_desc.cookie),
-      .i_cpl_valid    (i_cpl_valid),
-      .o_cpl_ready    (o_cpl_ready),
-      .i_cpl          (i_cpl),
-      .o_wr_req_valid (o_wr_req_valid),
-      .i_wr_req_ready (i_wr_req_ready),
-      .o_wr_req       (o_wr_req),
-      .o_wr_valid     (o_wr_valid),
-      .i_wr_ready     (i_wr_ready),
-      .o_wr_data      (o_wr_data),
-      .i_wr_rsp_valid (i_wr_rsp_valid),
-      .i_wr_rsp       (i_wr_rsp),
-      .o_cpl_tail     (cpl_tail),
-      .o_record_done  (record_done),
-      .o_write_fail   (write_fail),
-      .o_irq_cpl      (o_irq_cpl)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_queue_cfg   (i_queue_cfg),
+      .i_enable_rise (enable_rise),
+      .i_drop        (cpl_fail_r),
+      .i_local_hold  (local_hold),
+      .i_local_stored(local_stored),
+      .i_head        (head_r),
+      .o_pop_valid   (pop_valid),
+      .o_pop_queue   (pop_queue),
+      .i_pop_grant   (pop_grant),
+      .i_pop_record  (pop_record),
+      .i_cpl_valid   (i_cpl_valid),
+      .o_cpl_ready   (o_cpl_ready),
+      .i_cpl         (i_cpl),
+      .o_wr_req_valid(o_wr_req_valid),
+      .i_wr_req_ready(i_wr_req_ready),
+      .o_wr_req      (o_wr_req),
+      .o_wr_valid    (o_wr_valid),
+      .i_wr_ready    (i_wr_ready),
+      .o_wr_data     (o_wr_data),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .i_wr_rsp      (i_wr_rsp),
+      .o_cpl_tail    (cpl_tail),
+      .o_record_done (record_done),
+      .o_write_fail  (write_fail),
+      .o_irq_cpl     (o_irq_cpl)
   );
 
 `ifndef SYNTHESIS

@@ -24,6 +24,7 @@ module wdw_fetch_check
   logic      [      7:0] flags_allowed;
   logic                  field_bad;
   logic                  class_bad;
+  logic                  class_unused;
   logic                  length_bad;
 
   assign op            = decode_opcode(i_desc.opcode);
@@ -39,6 +40,7 @@ module wdw_fetch_check
     in_expected   = '0;
     out_expected  = '0;
     class_bad     = 1'b0;
+    class_unused  = 1'b0;
     case (op)
       OP_MODEXP: begin
         in_expected  = 12'(2 * bytes);
@@ -83,7 +85,7 @@ module wdw_fetch_check
           default:                class_bad = 1'b0;
         endcase
       end
-      OP_KEY_DELETE: class_bad = cls != CLS_256;
+      OP_KEY_DELETE: class_unused = 1'b1;
       default: names_key = 1'b0;
     endcase
     if (cls == CLS_4096 && !WDW_HAS_4096) class_bad = 1'b1;
@@ -95,6 +97,7 @@ module wdw_fetch_check
     if (op == OP_NONE || cls == CLS_NONE) field_bad = 1'b1;
     if (i_desc.cls[7:3] != '0 || i_desc.reserved_3 != '0 || i_desc.reserved_hi != '0)
       field_bad = 1'b1;
+    if (class_unused && cls != CLS_256) field_bad = 1'b1;
     if ((i_desc.flags & ~flags_allowed) != '0) field_bad = 1'b1;
     if (op == OP_KEY_SETUP && !(setup_type inside {[KT_MOD : KT_X25519_PRIV]})) field_bad = 1'b1;
     if (i_desc.key_handle[15:GRANULE_W] != '0) field_bad = 1'b1;

@@ -10,16 +10,13 @@ module wdw_fetch_cpl
     input logic       [NUM_QUEUES-1:0] i_drop,
 
     // records of descriptors that fetch completes itself
-    input  logic    [NUM_QUEUES-1:0]              i_local_pending,
-    input  status_e [NUM_QUEUES-1:0]              i_local_status,
-    input  logic    [NUM_QUEUES-1:0][INDEX_W-1:0] i_head,
-    output logic    [NUM_QUEUES-1:0]              o_local_taken,
-
-    // cookie read from the head buffer
-    output logic               o_ram_req,
-    output logic [QUEUE_W-1:0] o_ram_queue,
-    input  logic               i_ram_grant,
-    input  logic [       63:0] i_ram_cookie,
+    input  logic       [NUM_QUEUES-1:0]              i_local_hold,
+    input  logic       [NUM_QUEUES-1:0]              i_local_stored,
+    input  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] i_head,
+    output logic                                     o_pop_valid,
+    output logic       [   QUEUE_W-1:0]              o_pop_queue,
+    input  logic                                     i_pop_grant,
+    input  local_rec_t                               i_pop_record,
 
     // records from the scheduler
     input  logic     i_cpl_valid,
@@ -44,39 +41,41 @@ module wdw_fetch_cpl
 
   typedef enum logic [2:0] {
     CPL_IDLE,
-    CPL_READ,
-    CPL_COOKIE,
+    CPL_POP,
+    CPL_RECORD,
+    CPL_INDEX,
     CPL_ADDR,
     CPL_REQ,
     CPL_DATA
   } cpl_state_e;
 
-  cpl_state_e                               state_r;
-  logic       [NUM_QUEUES-1:0]              busy_r;
-  logic       [NUM_QUEUES-1:0]              full_r;
-  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] tail_r;
-  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] tail_nxt;
-  logic       [NUM_QUEUES-1:0]              local_go;
-  logic                                     local_valid;
-  logic       [   QUEUE_W-1:0]              local_queue;
-  logic                                     sched_go;
-  logic                                     take_sched;
-  logic                                     take_local;
-  logic                                     prefer_local_r;
-  logic       [   QUEUE_W-1:0]              rsp_queue;
-  logic                                     rsp_fail;
+  cpl_state_e                                  state_r;
+  logic       [   NUM_QUEUES-1:0]              busy_r;
+  logic       [   NUM_QUEUES-1:0]              full_r;
+  logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_r;
+  logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_nxt;
+  logic       [   NUM_QUEUES-1:0]              local_go;
+  logic                                        local_valid;
+  logic       [      QUEUE_W-1:0]              local_queue;
+  logic                                        sched_go;
+  logic                                        take_sched;
+  logic                                        take_local;
+  logic                                        prefer_local_r;
+  logic       [      QUEUE_W-1:0]              rsp_queue;
+  logic                                        rsp_fail;
 
   // record under way
-  logic       [   QUEUE_W-1:0]              queue_r;
-  logic       [   INDEX_W-1:0]              index_r;
-  logic       [          63:0]              cookie_r;
-  status_e                                  status_r;
-  logic       [    ADDR_W-1:0]              addr_r;
-  logic                                     phase_r;
-  logic       [NUM_QUEUES-1:0]              taken;
-  logic       [NUM_QUEUES-1:0]              dropped;
-  logic       [NUM_QUEUES-1:0]              answered;
-  cpl_rec_t                                 record;
+  logic       [      QUEUE_W-1:0]              queue_r;
+  logic       [      INDEX_W-1:0]              index_r;
+  logic       [             63:0]              cookie_r;
+  logic       [LOCAL_INDEX_W-1:0]              stored_index_r;
+  status_e                                     status_r;
+  logic       [       ADDR_W-1:0]              addr_r;
+  logic                                        phase_r;
+  logic       [   NUM_QUEUES-1:0]              taken;
+  logic       [   NUM_QUEUES-1:0]              dropped;
+  logic       [   NUM_QUEUES-1:0]              answered;
+  cpl_rec_t                                    record;
 
   assign rsp_queue = {i_wr_rsp.tag.slot[1:0], i_wr_rsp.tag.gen};
   assign rsp_fail  = i_wr_rsp_valid && i_wr_rsp.err;
@@ -104,7 +103,7 @@ module wdw_fetch_cpl
       end
     end
 
-    assign local_go[q] = i_local_pending[q] && !busy_r[q] && (!full_r[q] || i_drop[q]);
+    assign local_go[q] = i_local_stored[q] && !busy_r[q] && (!full_r[q] || i_drop[q]);
   end
 
   assign o_cpl_tail = tail_r;
@@ -123,7 +122,7 @@ module wdw_fetch_cpl
 
   // a record that fetch owes a queue goes before the scheduler's next one for it, so records
   // keep the order in which their jobs left
-  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] && !i_local_pending[i_cpl.queue] &&
+  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] && !i_local_hold[i_cpl.queue] &&
       (!full_r[i_cpl.queue] || i_drop[i_cpl.queue]);
   assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
   assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;
@@ -148,11 +147,12 @@ module wdw_fetch_cpl
             if (!i_drop[i_cpl.queue]) state_r <= CPL_ADDR;
           end else if (take_local) begin
             prefer_local_r <= 1'b0;
-            state_r        <= CPL_READ;
+            state_r        <= CPL_POP;
           end
         end
-        CPL_READ:   if (i_ram_grant) state_r <= CPL_COOKIE;
-        CPL_COOKIE: state_r <= i_drop[queue_r] ? CPL_IDLE : CPL_ADDR;
+        CPL_POP:    if (i_pop_grant) state_r <= CPL_RECORD;
+        CPL_RECORD: state_r <= i_drop[queue_r] ? CPL_IDLE : CPL_INDEX;
+        CPL_INDEX:  state_r <= CPL_ADDR;
         CPL_ADDR:   state_r <= CPL_REQ;
         CPL_REQ:    if (i_wr_req_ready) state_r <= CPL_DATA;
         CPL_DATA:   if (i_wr_ready) state_r <= CPL_IDLE;
@@ -168,11 +168,19 @@ module wdw_fetch_cpl
       cookie_r <= i_cpl.cookie;
       status_r <= i_cpl.status;
     end else if (take_local) begin
-      queue_r  <= local_queue;
-      index_r  <= i_head[local_queue] - INDEX_W'(1);
-      status_r <= i_local_status[local_queue];
+      queue_r <= local_queue;
     end
-    if (state_r == CPL_COOKIE) cookie_r <= i_ram_cookie;
+    if (state_r == CPL_RECORD) begin
+      cookie_r       <= i_pop_record.cookie;
+      status_r       <= status_e'(8'(i_pop_record.status));
+      stored_index_r <= i_pop_record.index;
+    end
+
+    // the stored index keeps only low bits, the head is never that far ahead of a stored record
+    if (state_r == CPL_INDEX) begin
+      index_r <= i_head[queue_r] -
+          INDEX_W'(LOCAL_INDEX_W'(i_head[queue_r][LOCAL_INDEX_W-1:0] - stored_index_r));
+    end
     if (state_r == CPL_ADDR) begin
       addr_r <= i_queue_cfg[queue_r].cpl_base +
           ADDR_W'({tail_r[queue_r] & ~(INDEX_W'(16'hffff) << i_queue_cfg[queue_r].cpl_size), 4'd0});
@@ -180,18 +188,14 @@ module wdw_fetch_cpl
     end
   end
 
-  assign o_ram_req   = state_r == CPL_READ;
-  assign o_ram_queue = queue_r;
+  assign o_pop_valid = state_r == CPL_POP;
+  assign o_pop_queue = queue_r;
 
   // a record for a queue halted by a failed completion write is dropped
   always_comb begin
-    dropped       = '0;
-    o_local_taken = '0;
+    dropped = '0;
     if (take_sched && i_drop[i_cpl.queue]) dropped[i_cpl.queue] = 1'b1;
-    if (state_r == CPL_COOKIE) begin
-      o_local_taken[queue_r] = 1'b1;
-      if (i_drop[queue_r]) dropped[queue_r] = 1'b1;
-    end
+    if (state_r == CPL_RECORD && i_drop[queue_r]) dropped[queue_r] = 1'b1;
   end
 
   assign o_record_done = dropped | answered;

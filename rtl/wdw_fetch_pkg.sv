@@ -21,6 +21,18 @@ package wdw_fetch_pkg;
   localparam int unsigned LEN_W = 12;
   localparam logic [COUNT_W-1:0] MAX_QUOTA = 5'd16;
 
+  // record of a descriptor that fetch completes itself, kept until its completion ring has room
+  localparam int unsigned LOCAL_SLOTS = 16;
+  localparam int unsigned LOCAL_SLOT_W = 4;
+  localparam int unsigned LOCAL_STATUS_W = 2;
+  localparam int unsigned LOCAL_INDEX_W = 12;
+
+  typedef struct packed {
+    logic [LOCAL_STATUS_W-1:0] status;
+    logic [LOCAL_INDEX_W-1:0]  index;
+    logic [63:0]               cookie;
+  } local_rec_t;
+
   function automatic logic [LEN_W-1:0] class_bytes(cls_e cls);
     case (cls)
       CLS_256:  return 12'd32;

@@ -113,6 +113,7 @@ uint8_t expected_status(const Desc& d) {
   bool reserved = false;
   for (int i = 40; i < 64; i++) reserved |= d[i] != 0;
   if (!known_op(op) || cls == 7 || (d[1] & 0xf8) || d[3] || reserved) return kMalformed;
+  if (op == 0x31 && cls != 0) return kMalformed;
   if (handle & 0xff80) return kMalformed;
   if (flags & ~allowed) return kMalformed;
   if (op == 0x30 && (type < 1 || type > 5)) return kMalformed;
@@ -135,7 +136,6 @@ uint8_t expected_status(const Desc& d) {
       if (type == 4) class_ok = curve(cls);
       if (type == 5) class_ok = cls == 0 && HAS_X25519;
       break;
-    case 0x31: class_ok = cls == 0; break;
     default: break;
   }
 
@@ -989,6 +989,23 @@ int main(int argc, char** argv) {
   bench.audit("not ready");
   bench.audit_all_done("not ready", early);
   if (bench.admissions != admitted) fail("admission while not ready");
+  restore_knobs(bench);
+
+  // records that fetch owes wait in its store, taking up to QUOTA more descriptors than the ring holds
+  const std::vector<int> owed = {35, 36};
+  bench.enable_queue(35, 4, 2, 3);
+  bench.enable_queue(36, 4, 2, 16);
+  bench.engine_ready = false;
+  bench.consume_percent = 0;
+  for (int i = 0; i < 12; i++) bench.post(35, bench.rng().chance(50) ? faulty_descriptor(bench.rng()) : good_descriptor(bench.rng()));
+  for (int i = 0; i < 16; i++) bench.post(36, faulty_descriptor(bench.rng()));
+  bench.run(3000);
+  if (bench.state(35).head != 7 || bench.state(35).cpl_tail != 4) fail("owed records with QUOTA 3");
+  if (bench.state(36).head != 16 || bench.state(36).cpl_tail != 4) fail("owed records with QUOTA 16");
+  bench.consume_percent = 50;
+  bench.drain("owed");
+  bench.audit("owed");
+  bench.audit_all_done("owed", owed);
   restore_knobs(bench);
 
   // descriptor read error halts one queue
