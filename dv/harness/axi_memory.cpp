@@ -1,7 +1,5 @@
 #include "axi_memory.h"
 
-#include <cstdio>
-
 #include "Vwdw_top.h"
 #include "bench.h"
 

@@ -42,6 +42,15 @@ int main(int argc, char** argv) {
     std::printf("PASS %s seed=%llu\n", name.c_str(), static_cast<unsigned long long>(seed));
     return 0;
   } catch (const std::exception& error) {
+    // WDW_TRANSFERS=N lists the last N AXI4 transfers of a failing run
+    if (const char* count = std::getenv("WDW_TRANSFERS")) {
+      const auto& log = bench.axi.log;
+      size_t first = log.size() > std::strtoul(count, nullptr, 0) ? log.size() - std::strtoul(count, nullptr, 0) : 0;
+      for (size_t i = first; i < log.size(); i++)
+        std::printf("%10llu %s id %u addr %s beats %u user %s resp %u\n",
+                    static_cast<unsigned long long>(log[i].cycle), log[i].write ? "W" : "R", log[i].id,
+                    wdw::hex(log[i].address).c_str(), log[i].beats, wdw::hex(log[i].user).c_str(), log[i].resp);
+    }
     std::printf("FAIL %s seed=%llu: %s (cycle %llu)\n", name.c_str(), static_cast<unsigned long long>(seed),
                 error.what(), static_cast<unsigned long long>(bench.cycle()));
     return 1;
