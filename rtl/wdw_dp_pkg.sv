@@ -188,6 +188,25 @@ package wdw_dp_pkg;
   localparam logic [1:0] SHORT_9 = 2'd1;
   localparam logic [1:0] SHORT_13 = 2'd2;
 
+  // constant-slice base of each class and slot
+  function automatic logic [NUM_CLASSES*MAX_SLOTS*CONST_ADDR_W-1:0] build_slice_bases();
+    logic [NUM_CLASSES*MAX_SLOTS*CONST_ADDR_W-1:0] bases;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        bases[(cls*MAX_SLOTS+slot)*CONST_ADDR_W+:CONST_ADDR_W] =
+            CONST_ADDR_W'(cslice_base(cls_e'(cls), slot));
+      end
+    end
+    return bases;
+  endfunction
+
+  localparam logic [NUM_CLASSES*MAX_SLOTS*CONST_ADDR_W-1:0] SLICE_BASES = build_slice_bases();
+
+  function automatic logic [CONST_ADDR_W-1:0] slice_base(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    if ((cls == CLS_NONE) || (slot >= SLOT_IDX_W'(MAX_SLOTS))) return '0;
+    return SLICE_BASES[(int'(cls)*MAX_SLOTS+int'(slot))*CONST_ADDR_W+:CONST_ADDR_W];
+  endfunction
+
   // multiplication schedule of a class
   typedef struct packed {
     logic [7:0] h;

@@ -122,8 +122,9 @@ module wdw_mme_mm
     return BANK_ADDR_W'(variable * slot_count + STEP_W'(slot));
   endfunction
 
-  function automatic logic [CONST_ADDR_W-1:0] const_addr(cls_e cls, int slot, int offset);
-    return CONST_ADDR_W'(cslice_base(cls, slot) + offset);
+  function automatic logic [CONST_ADDR_W-1:0] const_addr(cls_e cls, logic [1:0] slot,
+                                                         logic [8:0] offset);
+    return slice_base(cls, slot) + CONST_ADDR_W'(offset);
   endfunction
 
   // events of the schedule at the current step
@@ -199,7 +200,7 @@ module wdw_mme_mm
           // B2 step: u = r2 |M1^-1| + q |N M1^-1| + (1 - alpha1) |N|, sigma = u |(M2/m)^-1|
           if (step_r == pair_base + STEP_W'(2 * slot)) begin
             o_uop.cst_en     = 1'b1;
-            o_uop.cst_addr   = const_addr(i_cls, slot, 2 * int'(plan.h) + 2);
+            o_uop.cst_addr   = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 2));
             o_uop.mul_en     = 1'b1;
             o_uop.mul_opa    = OA_HOLD;
             o_uop.mul_hold_a = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
@@ -233,7 +234,7 @@ module wdw_mme_mm
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 8)) begin
             o_uop.cst_en    = 1'b1;
-            o_uop.cst_addr  = const_addr(i_cls, slot, 2 * int'(plan.h) + 3);
+            o_uop.cst_addr  = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 3));
             o_uop.mul_en    = 1'b1;
             o_uop.mul_opa   = OA_RES;
             o_uop.mul_opb   = OB_CDATA;
@@ -265,7 +266,7 @@ module wdw_mme_mm
           // B1 result: u1 = sum - alpha2 |M2|, written with u
           if (step_r == fix_base + STEP_W'(slot)) begin
             o_uop.cst_en    = 1'b1;
-            o_uop.cst_addr  = const_addr(i_cls, slot, 2 * int'(plan.h) + 1);
+            o_uop.cst_addr  = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 1));
             o_uop.cu_en     = 1'b1;
             o_uop.cu_cdata  = 1'b1;
             o_uop.cu_factor = CF_ALPHA;
@@ -292,7 +293,7 @@ module wdw_mme_mm
       if (in_be) begin
         o_uop.cst_en    = 1'b1;
         o_uop.cst_ring  = 1'b1;
-        o_uop.cst_addr  = const_addr(i_cls, int'(row), in_be2 ? int'(plan.h) : 0);
+        o_uop.cst_addr  = const_addr(i_cls, row, in_be2 ? 9'(plan.h) : 9'd0);
         o_uop.mul_en    = 1'b1;
         o_uop.mul_opa   = OA_CAR;
         o_uop.mul_opb   = OB_CDATA;

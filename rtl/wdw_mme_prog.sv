@@ -37,6 +37,15 @@ module wdw_mme_prog
   assign chain_end = chain_start + STEP_W'(CHAIN_PERIOD * EXP_STEPS);
   assign in_chain = (step_r >= chain_start) && (step_r < chain_end);
 
+  // table entry of the step: the step counts 0 to 33 within each slot of a table read
+  logic [4:0] table_entry;
+
+  always_comb begin
+    table_entry = step_r[4:0];
+    if (step_r >= STEP_W'(2 * TABLE_STRIDE)) table_entry = 5'(step_r - STEP_W'(2 * TABLE_STRIDE));
+    else if (step_r >= STEP_W'(TABLE_STRIDE)) table_entry = 5'(step_r - STEP_W'(TABLE_STRIDE));
+  end
+
   always_comb begin
     unique case (op_r.op)
       MO_PMUL:  length = STEP_W'(4 * slots + 8);
@@ -94,22 +103,26 @@ module wdw_mme_prog
   endfunction
 
   // constant number k of a slot: the five channel constants, then the value one
-  function automatic void load_constant(inout dp_uop_t uop, input cls_e cls, input int slot,
-                                        input logic [7:0] number, input logic basis);
+  function automatic dp_uop_t constant_uop(cls_e cls, logic [1:0] slot, logic [7:0] number,
+                                           logic basis);
+    dp_uop_t uop;
+    uop           = '0;
     uop.mul_en    = 1'b1;
     uop.mul_opb   = OB_ONE;
     uop.mul_basis = basis;
-    uop.mul_slot  = 2'(slot);
+    uop.mul_slot  = slot;
     uop.acc_idx   = 2'd3;
     uop.acc_clear = 1'b1;
     uop.acc_emit  = 1'b1;
     if (number < CONST_ONE) begin
-      uop.cst_en   = 1'b1;
-      uop.cst_addr = CONST_ADDR_W'(cslice_base(cls, slot) + 2 * cls_channels(cls) + int'(number));
-      uop.mul_opa  = OA_CDATA;
+      uop.cst_en = 1'b1;
+      uop.cst_addr = slice_base(cls, slot) + CONST_ADDR_W'(2 * cls_channels(cls)) +
+          CONST_ADDR_W'(number);
+      uop.mul_opa = OA_CDATA;
     end else begin
       uop.mul_opa = (number == CONST_ONE) ? OA_ONE : OA_ZERO;
     end
+    return uop;
   endfunction
 
   always_comb begin
@@ -166,10 +179,10 @@ module wdw_mme_prog
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (slot < int'(slots)) begin
               if (step_r == STEP_W'(4 * slot)) begin
-                load_constant(o_uop, i_cls, slot, op_r.imm[7:0], 1'b0);
+                o_uop = dp_uop_t'(o_uop | constant_uop(i_cls, 2'(slot), op_r.imm[7:0], 1'b0));
               end
               if (step_r == STEP_W'(4 * slot + 1)) begin
-                load_constant(o_uop, i_cls, slot, op_r.imm[15:8], 1'b1);
+                o_uop = dp_uop_t'(o_uop | constant_uop(i_cls, 2'(slot), op_r.imm[15:8], 1'b1));
               end
               if (step_r == STEP_W'(4 * slot + 8) || step_r == STEP_W'(4 * slot + 9)) begin
                 o_uop.hw_en  = 1'b1;
@@ -191,13 +204,12 @@ module wdw_mme_prog
         MO_TSEL: begin
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (slot < int'(slots)) begin
-              for (int entry = 0; entry < int'(TABLE_SIZE); entry++) begin
-                if (step_r == STEP_W'(TABLE_STRIDE * slot + entry)) begin
-                  o_uop.rd_en   = 1'b1;
-                  o_uop.rd_addr = var_addr(op_r.src_a + VAR_W'(entry), slots, 2'(slot));
-                  o_uop.ts_en   = 1'b1;
-                  o_uop.ts_sel  = (op_r.imm[4:0] == 5'(entry));
-                end
+              if ((step_r >= STEP_W'(TABLE_STRIDE * slot)) &&
+                  (step_r < STEP_W'(TABLE_STRIDE * slot + TABLE_SIZE))) begin
+                o_uop.rd_en   = 1'b1;
+                o_uop.rd_addr = var_addr(op_r.src_a + VAR_W'(table_entry), slots, 2'(slot));
+                o_uop.ts_en   = 1'b1;
+                o_uop.ts_sel  = (op_r.imm[4:0] == table_entry);
               end
               if (step_r == STEP_W'(TABLE_STRIDE * slot + TABLE_SIZE + 1)) begin
                 o_uop.wr_en   = 1'b1;

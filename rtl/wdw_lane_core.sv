@@ -1,0 +1,720 @@
+module wdw_lane_core
+  import wdw_pkg::*;
+  import wdw_primes_pkg::*;
+  import wdw_dp_pkg::*;
+#(
+    localparam int unsigned TABLE_ROWS = NUM_CLASSES * MAX_SLOTS
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic      [2*TABLE_ROWS*OFFSET_W-1:0] i_offsets,
+    input  logic      [     TABLE_ROWS*TAG_W-1:0] i_tags,
+    input  logic      [           TABLE_ROWS-1:0] i_present,
+    input  logic      [          NUM_CLASSES-1:0] i_job_lane_zero,
+    input  logic      [                SEG_W-1:0] i_segment,
+    input  logic      [               LANE_W-1:0] i_seg_lane,
+    input  dp_uop_t                               i_uop,
+    input  logic                                  i_xfer_valid,
+    input  xfer_req_t                             i_xfer,
+    output logic                                  o_xfer_rsp_valid,
+    output xfer_rsp_t                             o_xfer_rsp,
+    output dp_ring_t                              o_ring,
+    input  dp_bcast_t                             i_bcast
+);
+
+  function automatic int unsigned row_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    return (cls == CLS_NONE) ? 0 : int'(cls) * MAX_SLOTS + ((int'(slot) < MAX_SLOTS) ? int'(slot) : 0);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] offset_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot,
+                                                    logic basis);
+    return i_offsets[(row_of(cls, slot)*2+int'(basis))*OFFSET_W+:OFFSET_W];
+  endfunction
+
+  // bit of the Fermat exponent m - 2 = ~(c + 1)
+  function automatic logic exponent_bit(logic [OFFSET_W-1:0] offset,
+                                        logic [BIT_IDX_W-1:0] bit_index);
+    logic [WORD_W-1:0] exponent;
+    exponent = ~(WORD_W'(offset) + WORD_W'(1));
+    return exponent[bit_index];
+  endfunction
+
+  function automatic logic [WORD_W-1:0] mod_add(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
+                                                logic [OFFSET_W-1:0] offset);
+    logic [  WORD_W:0] sum;
+    logic [WORD_W+1:0] wrapped;
+    sum = {1'b0, x} + {1'b0, y};
+    wrapped = {1'b0, sum} + (WORD_W + 2)'(offset);
+    return (wrapped[WORD_W+1:WORD_W] != 2'b00) ? wrapped[WORD_W-1:0] : sum[WORD_W-1:0];
+  endfunction
+
+  function automatic logic [WORD_W-1:0] mod_sub(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
+                                                logic [OFFSET_W-1:0] offset);
+    logic [WORD_W:0] diff;
+    diff = {1'b0, x} - {1'b0, y};
+    return diff[WORD_W] ? diff[WORD_W-1:0] - WORD_W'(offset) : diff[WORD_W-1:0];
+  endfunction
+
+  // value below 2^32 + 2^22 to [0, m)
+  function automatic logic [WORD_W-1:0] final_subtract(logic [WORD_W:0] value,
+                                                       logic [OFFSET_W-1:0] offset);
+    logic [WORD_W+1:0] wrapped;
+    wrapped = {1'b0, value} + (WORD_W + 2)'(offset);
+    return (wrapped[WORD_W+1:WORD_W] != 2'b00) ? wrapped[WORD_W-1:0] : value[WORD_W-1:0];
+  endfunction
+
+  // bank words of the transfer port are written one cycle late so a half write can merge
+  logic                        xfer_hit;
+  logic                        xfer_read;
+  logic                        xfer_write;
+  logic                        xfer_const_write;
+  logic                        xfer_merge_r;
+  logic                        xfer_write_r;
+  logic                        xfer_read_r;
+  logic                        xfer_bank_r;
+  logic      [BANK_ADDR_W-1:0] xfer_addr_r;
+  logic      [           63:0] xfer_data_r;
+  logic      [            1:0] xfer_half_r;
+  xfer_src_e                   xfer_src_r;
+
+  // the segment field is implied by the bus the request arrives on
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [      SEG_W-1:0] xfer_seg_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign xfer_seg_unused = i_xfer.seg;
+  assign xfer_hit = i_xfer_valid && (i_xfer.lane == i_seg_lane);
+  assign xfer_read = xfer_hit && (i_xfer.op == XF_READ);
+  assign xfer_write = i_xfer_valid &&
+      ((i_xfer.op == XF_ZERO) || (xfer_hit && (i_xfer.op == XF_WRITE)));
+  assign xfer_const_write = xfer_hit && (i_xfer.op == XF_CWRITE) && i_xfer.seg_mask[i_segment];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xfer_write_r <= 1'b0;
+      xfer_read_r  <= 1'b0;
+      xfer_merge_r <= 1'b0;
+    end else begin
+      xfer_write_r <= xfer_write;
+      xfer_read_r  <= xfer_read;
+      xfer_merge_r <= xfer_write && (i_xfer.op == XF_WRITE) && (i_xfer.half_en != 2'b11);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    xfer_bank_r <= i_xfer.bank;
+    xfer_addr_r <= i_xfer.addr[BANK_ADDR_W-1:0];
+    xfer_data_r <= (i_xfer.op == XF_ZERO) ? 64'd0 : i_xfer.data;
+    xfer_half_r <= (i_xfer.op == XF_ZERO) ? 2'b11 : i_xfer.half_en;
+    xfer_src_r  <= i_xfer.src;
+  end
+
+  // register banks
+  logic [NUM_BANKS-1:0]                  bank_rd_en;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_rd_addr;
+  logic [NUM_BANKS-1:0]                  bank_wr_en;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_wr_addr;
+  logic [NUM_BANKS-1:0][           63:0] bank_wr_data;
+  logic [NUM_BANKS-1:0][           63:0] bank_rd_data;
+  logic [NUM_BANKS-1:0]                  bank_rd_high_r;
+  logic [NUM_BANKS-1:0]                  bank_bypass_r;
+  logic [NUM_BANKS-1:0][           63:0] bank_bypass_data_r;
+  logic                                  compute_bank_r;
+  logic [         63:0]                  compute_data;
+  logic [         63:0]                  xfer_old_data;
+  logic [         63:0]                  xfer_merged;
+  logic [         63:0]                  compute_wr_data;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [1:0][63:0] macro_rd_data;
+
+    always_comb begin
+      bank_rd_en[bank]   = 1'b0;
+      bank_rd_addr[bank] = i_uop.rd_addr;
+      if (i_uop.valid && i_uop.rd_en && (i_uop.bank == bank)) begin
+        bank_rd_en[bank] = 1'b1;
+      end else if ((xfer_read || (xfer_write && i_xfer.op == XF_WRITE && i_xfer.half_en != 2'b11))
+                   && (i_xfer.bank == bank)) begin
+        bank_rd_en[bank]   = 1'b1;
+        bank_rd_addr[bank] = i_xfer.addr[BANK_ADDR_W-1:0];
+      end
+    end
+
+    always_comb begin
+      bank_wr_en[bank]   = 1'b0;
+      bank_wr_addr[bank] = i_uop.wr_addr;
+      bank_wr_data[bank] = compute_wr_data;
+      if (i_uop.valid && i_uop.wr_en && (i_uop.bank == bank)) begin
+        bank_wr_en[bank] = 1'b1;
+      end else if (xfer_write_r && (xfer_bank_r == bank)) begin
+        bank_wr_en[bank]   = 1'b1;
+        bank_wr_addr[bank] = xfer_addr_r;
+        bank_wr_data[bank] = xfer_merged;
+      end
+    end
+
+    for (genvar half = 0; half < 2; half++) begin : g_macro
+      wdw_ram_1r1w #(
+          .DEPTH(BANK_WORDS / 2),
+          .WIDTH(64)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_wr_en  (bank_wr_en[bank] && (bank_wr_addr[bank][BANK_ADDR_W-1] == half)),
+          .i_wr_addr(bank_wr_addr[bank][BANK_ADDR_W-2:0]),
+          .i_wr_data(bank_wr_data[bank]),
+          .i_rd_en  (bank_rd_en[bank] && (bank_rd_addr[bank][BANK_ADDR_W-1] == half)),
+          .i_rd_addr(bank_rd_addr[bank][BANK_ADDR_W-2:0]),
+          .o_rd_data(macro_rd_data[half])
+      );
+    end
+
+    // a read in the cycle of a write to the same word returns the new word
+    always_ff @(posedge i_clk) begin
+      if (bank_rd_en[bank]) begin
+        bank_rd_high_r[bank]     <= bank_rd_addr[bank][BANK_ADDR_W-1];
+        bank_bypass_r[bank]      <= bank_wr_en[bank] && (bank_wr_addr[bank] == bank_rd_addr[bank]);
+        bank_bypass_data_r[bank] <= bank_wr_data[bank];
+      end
+    end
+
+    assign bank_rd_data[bank] = bank_bypass_r[bank] ? bank_bypass_data_r[bank] :
+        macro_rd_data[bank_rd_high_r[bank]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    compute_bank_r <= i_uop.bank;
+  end
+
+  assign compute_data = bank_rd_data[compute_bank_r];
+  assign xfer_old_data = bank_rd_data[xfer_bank_r];
+  assign xfer_merged = xfer_merge_r ? {
+    xfer_half_r[1] ? xfer_data_r[63:32] : xfer_old_data[63:32],
+    xfer_half_r[0] ? xfer_data_r[31:0] : xfer_old_data[31:0]
+  } : xfer_data_r;
+
+  // transfer read response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_xfer_rsp_valid <= 1'b0;
+    end else begin
+      o_xfer_rsp_valid <= xfer_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (xfer_read_r) begin
+      o_xfer_rsp.data <= xfer_old_data;
+      o_xfer_rsp.src  <= xfer_src_r;
+    end
+  end
+
+  // constant slice
+  logic                    const_en;
+  logic                    const_wr;
+  logic [CONST_ADDR_W-1:0] const_addr;
+  logic [      WORD_W-1:0] const_data;
+  logic                    inject;
+  logic [       TAG_W-1:0] inject_tag;
+  logic                    inject_valid;
+  logic [       TAG_W-1:0] next_tag;
+
+  assign next_tag = inject ? inject_tag : i_bcast.next_tag;
+
+  always_comb begin
+    const_en   = 1'b0;
+    const_wr   = 1'b0;
+    const_addr = i_uop.cst_addr + (i_uop.cst_ring ? CONST_ADDR_W'(next_tag) : '0);
+    if (i_uop.valid && i_uop.cst_en) begin
+      const_en = 1'b1;
+    end else if (xfer_const_write) begin
+      const_en   = 1'b1;
+      const_wr   = 1'b1;
+      const_addr = i_xfer.addr;
+    end
+  end
+
+  wdw_ram_sp #(
+      .DEPTH(CONST_WORDS),
+      .WIDTH(WORD_W)
+  ) u_const (
+      .i_clk    (i_clk),
+      .i_en     (const_en),
+      .i_wr_en  (const_wr),
+      .i_addr   (const_addr),
+      .i_wr_data(i_xfer.data[WORD_W-1:0]),
+      .o_rd_data(const_data)
+  );
+
+  // hold registers and latches
+  logic [HOLD_DEPTH-1:0][WORD_W-1:0] hold_r;
+  logic [          63:0]             x_r;
+  logic [    WORD_W-1:0]             y_r;
+  logic [          63:0]             sx_r;
+  logic [          63:0]             sy_r;
+  logic [          63:0]             as_r;
+  logic [          63:0]             select_r;
+  logic [    WORD_W-1:0]             res_r;
+  logic [    CORR_W-1:0]             corr_lo_r;
+  logic [    CORR_W-1:0]             corr_hi_r;
+
+  // ring injection
+  logic                              job_lane_zero;
+  logic                              inject_extra;
+
+  assign job_lane_zero = (i_uop.cls != CLS_NONE) && i_job_lane_zero[i_uop.cls];
+  assign inject_extra = i_uop.inj_extra && job_lane_zero;
+  assign inject = i_uop.valid && (i_uop.inj_en || inject_extra);
+  assign inject_tag = i_tags[row_of(i_uop.cls, i_uop.inj_slot)*TAG_W+:TAG_W];
+
+  // the last slot of job lane zero already rode the extra ring position in the first wave
+  always_comb begin
+    inject_valid = i_present[row_of(i_uop.cls, i_uop.inj_slot)];
+    if (inject_extra) begin
+      inject_valid = inject_valid && !i_uop.inj_kill;
+    end else if (job_lane_zero && (i_uop.inj_slot != 0) && (i_uop.inj_slot == SLOT_IDX_W'(cls_slots(
+            i_uop.cls
+        ) - 1))) begin
+      inject_valid = 1'b0;
+    end
+  end
+
+  assign o_ring.inject = inject;
+  assign o_ring.valid = inject_valid;
+  assign o_ring.tag = inject_tag;
+  assign o_ring.value = hold_r[i_uop.inj_hold];
+
+  // compute write data
+  always_comb begin
+    unique case (i_uop.wr_src)
+      WS_SPLIT: compute_wr_data = {hold_r[i_uop.wr_hold_hi], as_r[31:0]};
+      WS_AS:    compute_wr_data = as_r;
+      WS_CR:    compute_wr_data = {corr_hi_r[WORD_W-1:0], corr_lo_r[WORD_W-1:0]};
+      WS_SX:    compute_wr_data = sx_r;
+      WS_SEL:   compute_wr_data = (sx_r & ~{64{i_uop.wr_sel}}) | (sy_r & {64{i_uop.wr_sel}});
+      WS_SELN:  compute_wr_data = (sy_r & ~{64{i_uop.wr_sel}}) | (sx_r & {64{i_uop.wr_sel}});
+      WS_HOLD2: compute_wr_data = {hold_r[i_uop.wr_hold_hi], hold_r[i_uop.wr_hold_lo]};
+      WS_TSEL:  compute_wr_data = select_r;
+      default:  compute_wr_data = '0;
+    endcase
+  end
+
+  // hold write
+  logic [WORD_W-1:0] hold_wr_data;
+  logic              hold_wr_bit;
+
+  assign hold_wr_bit = exponent_bit(
+      offset_of(i_uop.cls, i_uop.hw_slot, i_uop.hw_basis), i_uop.hw_bit
+  );
+
+  always_comb begin
+    unique case (i_uop.hw_src)
+      HS_ASLO:   hold_wr_data = as_r[31:0];
+      HS_XLO:    hold_wr_data = x_r[31:0];
+      HS_XHI:    hold_wr_data = x_r[63:32];
+      HS_EXPSEL: hold_wr_data = hold_wr_bit ? res_r : hold_r[i_uop.hw_idx2];
+      default:   hold_wr_data = res_r;
+    endcase
+  end
+
+  // stage 1 controls
+  typedef struct packed {
+    logic                  valid;
+    cls_e                  cls;
+    rd_latch_e             rd_latch;
+    logic                  mul_en;
+    opa_e                  mul_opa;
+    opb_e                  mul_opb;
+    logic [HOLD_W-1:0]     mul_hold_a;
+    logic [HOLD_W-1:0]     mul_hold_b;
+    logic                  mul_basis;
+    logic [SLOT_IDX_W-1:0] mul_slot;
+    logic [BIT_IDX_W-1:0]  mul_bit;
+    logic [ACC_IDX_W-1:0]  acc_idx;
+    logic                  acc_clear;
+    logic                  acc_keep;
+    logic                  acc_emit;
+    logic                  acc_addend;
+    logic                  as_en;
+    as_x_e                 as_x;
+    as_y_e                 as_y;
+    logic                  as_neg;
+    logic [HOLD_W-1:0]     as_hold;
+    logic [SLOT_IDX_W-1:0] as_slot;
+    logic                  cu_en;
+    logic                  cu_cdata;
+    cu_factor_e            cu_factor;
+    logic [7:0]            cu_imm;
+    logic                  cu_addend;
+    logic [SLOT_IDX_W-1:0] cu_slot;
+    logic                  ts_en;
+    logic                  ts_sel;
+  } stage1_t;
+
+  // multiply and reduce controls
+  typedef struct packed {
+    logic                  valid;
+    cls_e                  cls;
+    logic                  basis;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [ACC_IDX_W-1:0]  acc_idx;
+    logic                  acc_clear;
+    logic                  acc_keep;
+    logic                  acc_emit;
+    logic                  acc_addend;
+  } mul_ctl_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  addend;
+    cls_e                  cls;
+    logic [SLOT_IDX_W-1:0] slot;
+  } cu_ctl_t;
+
+  stage1_t s1_r;
+  logic    zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_r   <= '0;
+      zero_r <= 1'b0;
+    end else begin
+      zero_r          <= i_uop.valid && i_uop.zero;
+      s1_r.valid      <= i_uop.valid && !i_uop.zero;
+      s1_r.cls        <= i_uop.cls;
+      s1_r.rd_latch   <= i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
+      s1_r.mul_en     <= i_uop.mul_en;
+      s1_r.mul_opa    <= i_uop.mul_opa;
+      s1_r.mul_opb    <= i_uop.mul_opb;
+      s1_r.mul_hold_a <= i_uop.mul_hold_a;
+      s1_r.mul_hold_b <= i_uop.mul_hold_b;
+      s1_r.mul_basis  <= i_uop.mul_basis;
+      s1_r.mul_slot   <= i_uop.mul_slot;
+      s1_r.mul_bit    <= i_uop.mul_bit;
+      s1_r.acc_idx    <= i_uop.acc_idx;
+      s1_r.acc_clear  <= i_uop.acc_clear;
+      s1_r.acc_keep   <= i_uop.acc_keep;
+      s1_r.acc_emit   <= i_uop.acc_emit;
+      s1_r.acc_addend <= i_uop.acc_addend;
+      s1_r.as_en      <= i_uop.as_en;
+      s1_r.as_x       <= i_uop.as_x;
+      s1_r.as_y       <= i_uop.as_y;
+      s1_r.as_neg     <= i_uop.as_neg;
+      s1_r.as_hold    <= i_uop.as_hold;
+      s1_r.as_slot    <= i_uop.as_slot;
+      s1_r.cu_en      <= i_uop.cu_en;
+      s1_r.cu_cdata   <= i_uop.cu_cdata;
+      s1_r.cu_factor  <= i_uop.cu_factor;
+      s1_r.cu_imm     <= i_uop.cu_imm;
+      s1_r.cu_addend  <= i_uop.cu_addend;
+      s1_r.cu_slot    <= i_uop.cu_slot;
+      s1_r.ts_en      <= i_uop.ts_en;
+      s1_r.ts_sel     <= i_uop.ts_sel;
+    end
+  end
+
+  // operand select
+  logic [WORD_W-1:0] opa;
+  logic [WORD_W-1:0] opb;
+  logic              opa_bit;
+  logic [WORD_W-1:0] car_value;
+
+  assign car_value = i_bcast.valid ? i_bcast.value : '0;
+  assign opa_bit   = exponent_bit(offset_of(s1_r.cls, s1_r.mul_slot, s1_r.mul_basis), s1_r.mul_bit);
+
+  always_comb begin
+    unique case (s1_r.mul_opa)
+      OA_ONE:    opa = WORD_W'(1);
+      OA_XLO:    opa = x_r[31:0];
+      OA_XHI:    opa = x_r[63:32];
+      OA_RES:    opa = res_r;
+      OA_CAR:    opa = car_value;
+      OA_HOLD:   opa = hold_r[s1_r.mul_hold_a];
+      OA_EXPSEL: opa = opa_bit ? res_r : hold_r[s1_r.mul_hold_a];
+      OA_CDATA:  opa = const_data;
+      default:   opa = '0;
+    endcase
+    unique case (s1_r.mul_opb)
+      OB_RLO:   opb = compute_data[31:0];
+      OB_RHI:   opb = compute_data[63:32];
+      OB_YHI:   opb = y_r;
+      OB_CDATA: opb = const_data;
+      OB_HOLD:  opb = hold_r[s1_r.mul_hold_b];
+      OB_OPA:   opb = opa;
+      default:  opb = WORD_W'(1);
+    endcase
+  end
+
+  // multiplier, two stages of 16 x 16 partial products
+  logic     [WORD_W-1:0]       mul_a_r;
+  logic     [WORD_W-1:0]       mul_b_r;
+  mul_ctl_t                    m0_r;
+  logic     [       3:0][31:0] partial_r;
+  mul_ctl_t                    m1_r;
+  logic     [      63:0]       product_r;
+  mul_ctl_t                    m2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m0_r <= '0;
+      m1_r <= '0;
+      m2_r <= '0;
+    end else begin
+      m0_r.valid      <= s1_r.valid && s1_r.mul_en;
+      m0_r.cls        <= s1_r.cls;
+      m0_r.basis      <= s1_r.mul_basis;
+      m0_r.slot       <= s1_r.mul_slot;
+      m0_r.acc_idx    <= s1_r.acc_idx;
+      m0_r.acc_clear  <= s1_r.acc_clear;
+      m0_r.acc_keep   <= s1_r.acc_keep;
+      m0_r.acc_emit   <= s1_r.acc_emit;
+      m0_r.acc_addend <= s1_r.acc_addend;
+      m1_r            <= zero_r ? '0 : m0_r;
+      m2_r            <= zero_r ? '0 : m1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      mul_a_r   <= '0;
+      mul_b_r   <= '0;
+      partial_r <= '0;
+      product_r <= '0;
+    end else begin
+      if (s1_r.valid && s1_r.mul_en) begin
+        mul_a_r <= opa;
+        mul_b_r <= opb;
+      end
+      partial_r[0] <= mul_a_r[15:0] * mul_b_r[15:0];
+      partial_r[1] <= mul_a_r[15:0] * mul_b_r[31:16];
+      partial_r[2] <= mul_a_r[31:16] * mul_b_r[15:0];
+      partial_r[3] <= mul_a_r[31:16] * mul_b_r[31:16];
+      product_r <= {partial_r[3], partial_r[0]} + {15'd0, {1'b0, partial_r[1]} +
+                                                     {1'b0, partial_r[2]}, 16'd0};
+    end
+  end
+
+  // accumulate
+  logic [ACC_COUNT-1:0][ACC_W-1:0] acc_r;
+  logic [    ACC_W-1:0]            acc_sum;
+  logic [    ACC_W-1:0]            acc_extra;
+  logic [    ACC_W-1:0]            reduce_in_r;
+  logic                            reduce_valid_r;
+  logic [ OFFSET_W-1:0]            reduce_offset_r;
+
+  assign acc_extra = !m2_r.acc_addend ? '0 : m2_r.basis ? ACC_W'(corr_hi_r) : ACC_W'(corr_lo_r);
+  assign acc_sum   = (m2_r.acc_clear ? '0 : acc_r[m2_r.acc_idx]) + ACC_W'(product_r) + acc_extra;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reduce_valid_r <= 1'b0;
+    end else begin
+      reduce_valid_r <= !zero_r && m2_r.valid && m2_r.acc_emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      acc_r           <= '0;
+      reduce_in_r     <= '0;
+      reduce_offset_r <= '0;
+    end else if (m2_r.valid) begin
+      if (m2_r.acc_keep) acc_r[m2_r.acc_idx] <= acc_sum;
+      if (m2_r.acc_emit) begin
+        reduce_in_r     <= acc_sum;
+        reduce_offset_r <= offset_of(m2_r.cls, m2_r.slot, m2_r.basis);
+      end
+    end
+  end
+
+  // folding reducer mod 2^32 - c, three folds and a final subtract
+  logic [        55:0] fold1_r;
+  logic [        37:0] fold2_r;
+  logic [OFFSET_W-1:0] fold1_offset_r;
+  logic [OFFSET_W-1:0] fold2_offset_r;
+  logic [    WORD_W:0] fold3;
+  logic                fold1_valid_r;
+  logic                fold2_valid_r;
+
+  assign fold3 = (WORD_W + 1)'(fold2_r[37:32] * fold2_offset_r) + (WORD_W + 1)'(fold2_r[31:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold1_valid_r <= 1'b0;
+      fold2_valid_r <= 1'b0;
+    end else begin
+      fold1_valid_r <= reduce_valid_r && !zero_r;
+      fold2_valid_r <= fold1_valid_r && !zero_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      fold1_r        <= '0;
+      fold2_r        <= '0;
+      fold1_offset_r <= '0;
+      fold2_offset_r <= '0;
+      res_r          <= '0;
+    end else begin
+      if (reduce_valid_r) begin
+        fold1_r <= 56'(reduce_in_r[ACC_W-1:32] * reduce_offset_r) + 56'(reduce_in_r[31:0]);
+        fold1_offset_r <= reduce_offset_r;
+      end
+      if (fold1_valid_r) begin
+        fold2_r        <= 38'(fold1_r[55:32] * fold1_offset_r) + 38'(fold1_r[31:0]);
+        fold2_offset_r <= fold1_offset_r;
+      end
+      if (fold2_valid_r) res_r <= final_subtract(fold3, fold2_offset_r);
+    end
+  end
+
+  // latches and table select
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      x_r      <= '0;
+      y_r      <= '0;
+      sx_r     <= '0;
+      sy_r     <= '0;
+      select_r <= '0;
+    end else if (s1_r.valid) begin
+      unique case (s1_r.rd_latch)
+        RL_X:    x_r <= compute_data;
+        RL_Y:    y_r <= compute_data[63:32];
+        RL_SX:   sx_r <= compute_data;
+        RL_SY:   sy_r <= compute_data;
+        default: ;
+      endcase
+      if (s1_r.ts_en) begin
+        select_r <= (compute_data & {64{s1_r.ts_sel}}) | (select_r & ~{64{s1_r.ts_sel}});
+      end
+    end
+  end
+
+  // modular add and subtract, both halves
+  logic [63:0] as_x;
+  logic [63:0] as_y;
+  logic [63:0] as_result;
+
+  always_comb begin
+    unique case (s1_r.as_x)
+      AX_HOLD: as_x = {32'd0, hold_r[s1_r.as_hold]};
+      AX_AS:   as_x = as_r;
+      default: as_x = sx_r;
+    endcase
+    as_y = (s1_r.as_y == AY_CR) ? {corr_hi_r[WORD_W-1:0], corr_lo_r[WORD_W-1:0]} : compute_data;
+    for (int half = 0; half < 2; half++) begin
+      as_result[half*32+:32] = s1_r.as_neg ? mod_sub(as_x[half*32+:32], as_y[half*32+:32],
+                                                     offset_of(s1_r.cls, s1_r.as_slot, half[0])) :
+          mod_add(as_x[half*32+:32], as_y[half*32+:32], offset_of(s1_r.cls, s1_r.as_slot, half[0]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      as_r <= '0;
+    end else if (s1_r.valid && s1_r.as_en) begin
+      as_r <= as_result;
+    end
+  end
+
+  // small-factor multiply and its reduction or bias
+  logic    [ 7:0]       cu_factor;
+  logic    [63:0]       cu_in;
+  logic    [ 1:0][39:0] cu_product_r;
+  cu_ctl_t              cu_ctl_r;
+
+  always_comb begin
+    unique case (s1_r.cu_factor)
+      CF_ALPHA:    cu_factor = i_bcast.alpha;
+      CF_ALPHA_M1: cu_factor = i_bcast.alpha - 8'd1;
+      default:     cu_factor = s1_r.cu_imm;
+    endcase
+    cu_in = s1_r.cu_cdata ? {const_data, const_data} : compute_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cu_ctl_r <= '0;
+    end else begin
+      cu_ctl_r.valid  <= s1_r.valid && s1_r.cu_en;
+      cu_ctl_r.addend <= s1_r.cu_addend;
+      cu_ctl_r.cls    <= s1_r.cls;
+      cu_ctl_r.slot   <= s1_r.cu_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      cu_product_r <= '0;
+    end else if (s1_r.valid && s1_r.cu_en) begin
+      cu_product_r[0] <= cu_factor * cu_in[31:0];
+      cu_product_r[1] <= cu_factor * cu_in[63:32];
+    end
+  end
+
+  // the addend form is m * 2^8 - f * k, which stays positive and adds a multiple of m
+  logic [1:0][CORR_W-1:0] cu_result;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      logic [OFFSET_W-1:0] offset;
+      offset = offset_of(cu_ctl_r.cls, cu_ctl_r.slot, half[0]);
+      if (cu_ctl_r.addend) begin
+        cu_result[half] = ((CORR_W'(1) << 40) - (CORR_W'(offset) << 8)) -
+            CORR_W'(cu_product_r[half]);
+      end else begin
+        cu_result[half] = CORR_W'(final_subtract(
+          (WORD_W + 1)'(cu_product_r[half][39:32] * offset) +
+            (WORD_W + 1)'(cu_product_r[half][31:0]),
+          offset
+        ));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (zero_r) begin
+      corr_lo_r <= '0;
+      corr_hi_r <= '0;
+    end else if (cu_ctl_r.valid) begin
+      corr_lo_r <= cu_result[0];
+      corr_hi_r <= cu_result[1];
+    end
+  end
+
+  // hold registers
+  always_ff @(posedge i_clk) begin
+    if (i_uop.valid && i_uop.zero) begin
+      hold_r <= '0;
+    end else if (i_uop.valid && i_uop.hw_en) begin
+      hold_r[i_uop.hw_idx] <= hold_wr_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_bank_read_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_uop.valid && i_uop.rd_en) |-> !((xfer_read || xfer_merge_read()) &&
+                                         (i_xfer.bank == i_uop.bank)))
+  else $error("wdw_lane_core %0d.%0d: transfer read on the compute bank", i_segment, i_seg_lane);
+
+  a_no_bank_write_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_uop.valid && i_uop.wr_en) |-> !(xfer_write_r && (xfer_bank_r == i_uop.bank)))
+  else $error("wdw_lane_core %0d.%0d: transfer write on the compute bank", i_segment, i_seg_lane);
+
+  a_no_const_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_uop.valid && i_uop.cst_en) |-> !xfer_const_write)
+  else $error("wdw_lane_core %0d.%0d: constant write during compute", i_segment, i_seg_lane);
+
+  a_reducer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fold2_valid_r |-> (fold3 < (WORD_W + 1)'(64'h1_0008_0000)))
+  else $error("wdw_lane_core %0d.%0d: reducer input out of range", i_segment, i_seg_lane);
+
+  function automatic logic xfer_merge_read();
+    return xfer_write && (i_xfer.op == XF_WRITE) && (i_xfer.half_en != 2'b11);
+  endfunction
+`endif
+
+endmodule
