@@ -215,75 +215,76 @@ package wdw_dp_pkg;
     logic [1:0] waves;
     logic [9:0] be_len;
     logic [9:0] be1_start;
+    logic [4:0] pair_delay;
+    logic [4:0] u_delay;
     logic [9:0] be2_gap;
+    logic [4:0] fix_delay;
     logic [9:0] ii;
     logic [9:0] latency;
     logic [2:0] inflight;
   } mm_plan_t;
 
   // The ring of a one-segment class is closed after its last channel, and a joined ring counts
-  // its return register, so every class needs waves * slots laps of ring_len cycles per basis
-  // extension. be1_start and be2_gap were chosen so that MMs started ii apart never share a
-  // multiplier, port, ring or alpha cycle.
+  // its return register, so a basis extension takes waves * slots laps of ring_len cycles. The
+  // delays place each step of an MM so that MMs started ii apart never share a multiplier, port,
+  // ring or alpha cycle, found by a search over the delays for the smallest ii.
   function automatic mm_plan_t mm_plan(cls_e cls);
     mm_plan_t plan;
     int unsigned h;
     int unsigned slots;
     int unsigned ring_len;
     int unsigned waves;
+    int unsigned be_len;
     int unsigned delay1;
+    int unsigned pair_delay;
+    int unsigned u_delay;
     int unsigned delay2;
+    int unsigned fix_delay;
     logic [9:0] ii;
     h = cls_channels(cls);
     slots = cls_slots(cls);
     ring_len = (cls_segs(cls) == 1) ? h : cls_lanes(cls) + 1;
     waves = (h > ring_len) ? 2 : 1;
+    be_len = waves * slots * ring_len;
+    delay1 = 0;
+    pair_delay = 0;
+    u_delay = 0;
+    delay2 = 0;
+    fix_delay = 0;
     case (cls)
       CLS_256: begin
-        delay1 = 7;
-        delay2 = 0;
-        ii = 46;
+        delay1 = 2;
+        u_delay = 5;
+        delay2 = 10;
+        fix_delay = 5;
+        ii = 10'd28;
       end
       CLS_384: begin
-        delay1 = 11;
-        delay2 = 0;
-        ii = 54;
+        delay1 = 6;
+        u_delay = 9;
+        delay2 = 14;
+        fix_delay = 9;
+        ii = 10'd36;
       end
-      CLS_1024: begin
-        delay1 = 0;
-        delay2 = 0;
-        ii = 172;
-      end
-      CLS_1536: begin
-        delay1 = 0;
-        delay2 = 0;
-        ii = 304;
-      end
-      CLS_2048: begin
-        delay1 = 0;
-        delay2 = 0;
-        ii = 300;
-      end
-      CLS_3072: begin
-        delay1 = 0;
-        delay2 = 0;
-        ii = 560;
-      end
-      default: begin
-        delay1 = 0;
-        delay2 = 0;
-        ii = 822;
-      end
+      CLS_1024: ii = 10'd172;
+      CLS_1536: ii = 10'd304;
+      CLS_2048: ii = 10'd300;
+      CLS_3072: ii = 10'd560;
+      default:  ii = 10'd822;
     endcase
     plan.h = 8'(h);
     plan.slots = 2'(slots);
     plan.ring_len = 7'(ring_len);
     plan.waves = 2'(waves);
-    plan.be_len = 10'(waves * slots * ring_len);
+    plan.be_len = 10'(be_len);
     plan.be1_start = 10'(2 * slots + 15 + delay1);
-    plan.be2_gap = 10'(22 + delay2);
+    plan.pair_delay = 5'(pair_delay);
+    plan.u_delay = 5'(u_delay);
+    plan.be2_gap = 10'(22 + pair_delay + u_delay + delay2);
+    plan.fix_delay = 5'(fix_delay);
     plan.ii = ii;
-    plan.latency = 10'(2 * slots + 15 + delay1 + 2 * waves * slots * ring_len + 22 + delay2 + 10);
+    plan.latency = 10'(2 * slots + 15 + delay1 + 2 * be_len + 22 + pair_delay + u_delay + delay2 +
+                       10 + fix_delay);
     plan.inflight = 3'((HOLD_DEPTH / (2 * slots) > 4) ? 4 : HOLD_DEPTH / (2 * slots));
     return plan;
   endfunction

@@ -64,8 +64,8 @@ module wdw_mme_mm
   assign be1_end = be1_start + STEP_W'(plan.be_len);
   assign be2_start = be1_end + STEP_W'(plan.be2_gap);
   assign be2_end = be2_start + STEP_W'(plan.be_len);
-  assign pair_base = be1_end + STEP_W'(7) - 2 * slots;
-  assign fix_base = be2_end + STEP_W'(6) - slots;
+  assign pair_base = be1_end + STEP_W'(7) - 2 * slots + STEP_W'(plan.pair_delay);
+  assign fix_base = be2_end + STEP_W'(6) - slots + STEP_W'(plan.fix_delay);
   assign in_be1 = (step_r >= be1_start) && (step_r < be1_end);
   assign in_be2 = (step_r >= be2_start) && (step_r < be2_end);
   assign in_be = in_be1 || in_be2;
@@ -212,16 +212,17 @@ module wdw_mme_mm
             o_uop.acc_keep   = 1'b1;
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 1)) begin
-            o_uop.rd_en      = 1'b1;
-            o_uop.rd_addr    = var_addr(VAR_MMK, slots, 2'(slot));
-            o_uop.mul_en     = 1'b1;
-            o_uop.mul_opa    = (slot == int'(plan.slots) - 1) ? OA_RES : OA_HOLD;
+            o_uop.rd_en = 1'b1;
+            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop.mul_en = 1'b1;
+            o_uop.mul_opa    = ((slot == int'(plan.slots) - 1) && (plan.pair_delay == '0)) ?
+                OA_RES : OA_HOLD;
             o_uop.mul_hold_a = hold_base_r + HOLD_W'(slot);
-            o_uop.mul_opb    = OB_RHI;
-            o_uop.mul_basis  = 1'b1;
-            o_uop.mul_slot   = 2'(slot);
-            o_uop.acc_idx    = 2'd3;
-            o_uop.acc_emit   = 1'b1;
+            o_uop.mul_opb = OB_RHI;
+            o_uop.mul_basis = 1'b1;
+            o_uop.mul_slot = 2'(slot);
+            o_uop.acc_idx = 2'd3;
+            o_uop.acc_emit = 1'b1;
             o_uop.acc_addend = 1'b1;
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 2)) begin
@@ -232,24 +233,25 @@ module wdw_mme_mm
             o_uop.cu_addend = 1'b1;
             o_uop.cu_slot   = 2'(slot);
           end
-          if (step_r == pair_base + STEP_W'(2 * slot + 8)) begin
-            o_uop.cst_en    = 1'b1;
-            o_uop.cst_addr  = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 3));
-            o_uop.mul_en    = 1'b1;
-            o_uop.mul_opa   = OA_RES;
-            o_uop.mul_opb   = OB_CDATA;
-            o_uop.mul_basis = 1'b1;
-            o_uop.mul_slot  = 2'(slot);
-            o_uop.acc_idx   = 2'd3;
-            o_uop.acc_clear = 1'b1;
-            o_uop.acc_emit  = 1'b1;
+          if (step_r == pair_base + STEP_W'(2 * slot + 8) + STEP_W'(plan.u_delay)) begin
+            o_uop.cst_en     = 1'b1;
+            o_uop.cst_addr   = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 3));
+            o_uop.mul_en     = 1'b1;
+            o_uop.mul_opa    = (plan.u_delay == '0) ? OA_RES : OA_HOLD;
+            o_uop.mul_hold_a = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.mul_opb    = OB_CDATA;
+            o_uop.mul_basis  = 1'b1;
+            o_uop.mul_slot   = 2'(slot);
+            o_uop.acc_idx    = 2'd3;
+            o_uop.acc_clear  = 1'b1;
+            o_uop.acc_emit   = 1'b1;
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 9)) begin
             o_uop.hw_en  = 1'b1;
             o_uop.hw_idx = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
             o_uop.hw_src = HS_RES;
           end
-          if (step_r == pair_base + STEP_W'(2 * slot + 16)) begin
+          if (step_r == pair_base + STEP_W'(2 * slot + 16) + STEP_W'(plan.u_delay)) begin
             o_uop.hw_en  = 1'b1;
             o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
             o_uop.hw_src = HS_RES;
