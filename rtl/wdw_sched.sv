@@ -237,6 +237,7 @@ module wdw_sched
   logic [NUM_SLOTS-1:0] holding;
   logic [CHARGE_W-1:0] charge_amount;
   logic [NUM_SLOTS-1:0] charge_pend;
+  logic [NUM_SLOTS-1:0] drain;
   logic charge_idle;
   logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
   logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
@@ -309,6 +310,7 @@ module wdw_sched
       .i_ctx_ready    (i_ctx_ready),
       .i_ctx_last     (i_ctx_last),
       .o_run          (o_ctx_run),
+      .o_drain        (drain),
       .o_holding      (holding),
       .o_expiry       (expiry),
       .o_charge_valid (charge_valid),
@@ -316,9 +318,23 @@ module wdw_sched
       .i_charge_idle  (charge_idle),
       .o_charge_slot  (charge_slot),
       .o_charge_amount(charge_amount),
-      .o_charge_pend  (charge_pend),
-      .o_ring_cfg     (o_ring_cfg)
+      .o_charge_pend  (charge_pend)
   );
+
+  // ring joins follow the jobs that hold their segments
+  always_comb begin
+    o_ring_cfg = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (o_ctx_run[s] || drain[s]) begin
+        case (slot_job_r[s].seg_mask)
+          4'b0011: o_ring_cfg.join_low = 1'b1;
+          4'b1100: o_ring_cfg.join_high = 1'b1;
+          4'b1111: o_ring_cfg.join_all = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
 
   assign o_ctx_stop = slot_stop_r;
 

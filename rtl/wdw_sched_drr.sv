@@ -158,48 +158,67 @@ module wdw_sched_drr
     end
   end
 
-  function automatic logic signed [DEFICIT_W:0] lesser(logic signed [DEFICIT_W:0] a,
-                                                       logic signed [DEFICIT_W:0] b);
-    return (a < b) ? a : b;
+  // the choice runs as a three-stage tournament, ties to the lower slot
+  typedef struct packed {
+    logic signed [DEFICIT_W:0] score;
+    logic [NUM_CELLS-1:0]      cells;
+  } entry_t;
+
+  function automatic entry_t higher(entry_t low, entry_t high);
+    return (high.score > low.score) ? high : low;
   endfunction
 
+  function automatic entry_t lower_of(entry_t a, entry_t b);
+    entry_t result;
+    result.score = (b.score < a.score) ? b.score : a.score;
+    result.cells = a.cells | b.cells;
+    return result;
+  endfunction
+
+  function automatic entry_t cell_entry(int c);
+    entry_t result;
+    result.score = cell_score_r[c];
+    result.cells = NUM_CELLS'(1) << c;
+    return result;
+  endfunction
+
+  entry_t one_a_r [4];
+  entry_t pair_a_r[4];
+  entry_t all_a_r [4];
+  entry_t one_b_r [2];
+  entry_t pair_b_r[2];
+  entry_t all_b_r [2];
+
   always_ff @(posedge i_clk) begin
-    logic signed [DEFICIT_W:0] best;
-    logic signed [DEFICIT_W:0] score;
-    logic [NUM_CELLS-1:0] chosen;
     if (!i_rst_n) begin
+      one_a_r    <= '{default: '0};
+      pair_a_r   <= '{default: '0};
+      all_a_r    <= '{default: '0};
+      one_b_r    <= '{default: '0};
+      pair_b_r   <= '{default: '0};
+      all_b_r    <= '{default: '0};
       res_one_r  <= '0;
       res_pair_r <= '0;
       res_all_r  <= '0;
     end else begin
-      best   = cell_score_r[0];
-      chosen = NUM_CELLS'(1);
-      for (int c = 1; c < NUM_CELLS; c++) begin
-        if (cell_score_r[c] > best) begin
-          best   = cell_score_r[c];
-          chosen = NUM_CELLS'(1) << c;
-        end
+      // single cells, pairs {0,1} and {2,3} of one bank, and the four cells of a bank
+      for (int i = 0; i < 4; i++) begin
+        one_a_r[i] <= higher(cell_entry(2 * i), cell_entry(2 * i + 1));
+        pair_a_r[i] <= lower_of(
+            cell_entry(4 * (i / 2) + i % 2), cell_entry(4 * (i / 2) + i % 2 + 2)
+        );
+        all_a_r[i] <= lower_of(
+            cell_entry(i % 2 + 4 * (i / 2)), cell_entry(i % 2 + 4 * (i / 2) + 2)
+        );
       end
-      res_one_r <= chosen;
-
-      best   = lesser(cell_score_r[0], cell_score_r[2]);
-      chosen = mask_cells(4'b0011, 1'b0);
-      for (int set = 1; set < 4; set++) begin
-        logic [SEG_W-1:0] lead;
-        lead  = set[1] ? 2'd2 : 2'd0;
-        score = lesser(cell_score_r[2*lead+set[0]], cell_score_r[2*(lead+1)+set[0]]);
-        if (score > best) begin
-          best   = score;
-          chosen = mask_cells(need_mask(NEED_PAIR, lead), set[0]);
-        end
+      for (int i = 0; i < 2; i++) begin
+        one_b_r[i]  <= higher(one_a_r[2*i], one_a_r[2*i+1]);
+        pair_b_r[i] <= higher(pair_a_r[2*i], pair_a_r[2*i+1]);
+        all_b_r[i]  <= lower_of(all_a_r[i], all_a_r[i+2]);
       end
-      res_pair_r <= chosen;
-
-      best = lesser(lesser(cell_score_r[0], cell_score_r[2]),
-                    lesser(cell_score_r[4], cell_score_r[6]));
-      score = lesser(lesser(cell_score_r[1], cell_score_r[3]),
-                     lesser(cell_score_r[5], cell_score_r[7]));
-      res_all_r <= (score > best) ? mask_cells(4'b1111, 1'b1) : mask_cells(4'b1111, 1'b0);
+      res_one_r  <= higher(one_b_r[0], one_b_r[1]).cells;
+      res_pair_r <= higher(pair_b_r[0], pair_b_r[1]).cells;
+      res_all_r  <= higher(all_b_r[0], all_b_r[1]).cells;
     end
   end
 

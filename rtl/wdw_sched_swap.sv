@@ -1,51 +1,59 @@
 module wdw_sched_swap
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned SEGS = NUM_SEGS,
+    parameter logic [SLICE_W-1:0] SLICE_FLOOR = MIN_SLICE,
+    parameter logic [SLICE_W-1:0] SLICE_START = DEFAULT_SLICE,
+    localparam int unsigned SLOTS = 2 * SEGS,
+    localparam int unsigned INDEX_W = $clog2(SLOTS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic [SLICE_W-1:0] i_slice,
 
     // resident jobs
-    input logic [NUM_SLOTS-1:0]               i_resident,
-    input logic [NUM_SLOTS-1:0]               i_live,
-    input logic [NUM_SLOTS-1:0]               i_stop,
-    input logic [NUM_SLOTS-1:0]               i_sys,
-    input logic [NUM_SLOTS-1:0]               i_positive,
-    input logic [NUM_SLOTS-1:0][  RANK_W-1:0] i_rank,
-    input logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] i_seg_mask,
+    input logic [SLOTS-1:0]             i_resident,
+    input logic [SLOTS-1:0]             i_live,
+    input logic [SLOTS-1:0]             i_stop,
+    input logic [SLOTS-1:0]             i_sys,
+    input logic [SLOTS-1:0]             i_positive,
+    input logic [SLOTS-1:0][RANK_W-1:0] i_rank,
+    input logic [SLOTS-1:0][  SEGS-1:0] i_seg_mask,
 
     // contexts
-    input logic [NUM_SLOTS-1:0] i_ctx_done,
-    input logic [NUM_SLOTS-1:0] i_ctx_drained,
-    input logic [NUM_SLOTS-1:0] i_ctx_ready,
-    input logic [NUM_SLOTS-1:0] i_ctx_last,
+    input logic [SLOTS-1:0] i_ctx_done,
+    input logic [SLOTS-1:0] i_ctx_drained,
+    input logic [SLOTS-1:0] i_ctx_ready,
+    input logic [SLOTS-1:0] i_ctx_last,
 
-    output logic [NUM_SLOTS-1:0] o_run,
-    output logic [NUM_SLOTS-1:0] o_holding,
-    output logic                 o_expiry,
+    output logic [SLOTS-1:0] o_run,
+    output logic [SLOTS-1:0] o_drain,
+    output logic [SLOTS-1:0] o_holding,
+    output logic             o_expiry,
 
     // lane-cycle charges
-    output logic                 o_charge_valid,
-    input  logic                 i_charge_ready,
-    input  logic                 i_charge_idle,
-    output logic [   SLOT_W-1:0] o_charge_slot,
-    output logic [ CHARGE_W-1:0] o_charge_amount,
-    output logic [NUM_SLOTS-1:0] o_charge_pend,
-
-    output ring_cfg_t o_ring_cfg
+    output logic                o_charge_valid,
+    input  logic                i_charge_ready,
+    input  logic                i_charge_idle,
+    output logic [ INDEX_W-1:0] o_charge_slot,
+    output logic [CHARGE_W-1:0] o_charge_amount,
+    output logic [   SLOTS-1:0] o_charge_pend
 );
 
-  logic [NUM_SLOTS-1:0] run_r;
-  logic [NUM_SLOTS-1:0] drain_r;
-  logic [NUM_SLOTS-1:0] claim_r;
-  logic [1:0] drain_count_r[NUM_SLOTS];
-  logic [CHARGE_W-1:0] charge_r[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] charge_pend_r;
+  logic [SLOTS-1:0] run_r;
+  logic [SLOTS-1:0] drain_r;
+  logic [SLOTS-1:0] claim_r;
+  logic [1:0] drain_count_r[SLOTS];
+  logic [CHARGE_W-1:0] charge_r[SLOTS];
+  logic [SLOTS-1:0] charge_pend_r;
+  logic [SLOTS-1:0] expiry_pend_r;
   logic [SLICE_W-1:0] slice_count_r;
   logic expiry_r;
   logic expiry_now;
+  logic [INDEX_W-1:0] turn_r;
+  logic [SLOTS-1:0] eligible_r;
   logic swap_now;
 
   // slice timer
@@ -53,10 +61,12 @@ module wdw_sched_swap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slice_count_r <= DEFAULT_SLICE;
+      slice_count_r <= SLICE_START;
       expiry_r      <= 1'b0;
+      turn_r        <= '0;
     end else begin
-      if (expiry_now) slice_count_r <= (i_slice < MIN_SLICE) ? MIN_SLICE : i_slice;
+      if (swap_now) turn_r <= turn_r + INDEX_W'(1);
+      if (expiry_now) slice_count_r <= (i_slice < SLICE_FLOOR) ? SLICE_FLOOR : i_slice;
       else slice_count_r <= slice_count_r - SLICE_W'(1);
       if (expiry_now) expiry_r <= 1'b1;
       else if (swap_now) expiry_r <= 1'b0;
@@ -66,17 +76,17 @@ module wdw_sched_swap
   assign o_expiry = expiry_r;
 
   // swaps are decided once every charge of the expiry has reached the deficits
-  assign swap_now = expiry_r && charge_pend_r == '0 && !expiry_now && i_charge_idle;
+  assign swap_now = expiry_r && expiry_pend_r == '0 && !expiry_now && i_charge_idle;
 
   // job states
-  logic [NUM_SLOTS-1:0] holding;
-  logic [NUM_SLOTS-1:0] ready;
-  logic [NUM_SLOTS-1:0] eligible;
-  logic [ NUM_SEGS-1:0] seg_held;
+  logic [SLOTS-1:0] holding;
+  logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] eligible;
+  logic [ SEGS-1:0] seg_held;
 
   always_comb begin
     seg_held = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       holding[s]  = run_r[s] || drain_r[s] || claim_r[s];
       ready[s]    = i_live[s] && !holding[s] && !i_stop[s] && i_ctx_ready[s];
       eligible[s] = ready[s] && i_positive[s];
@@ -86,18 +96,21 @@ module wdw_sched_swap
 
   assign o_holding = holding;
   assign o_run     = run_r;
+  assign o_drain   = drain_r;
 
   // segment hand-over
-  logic [NUM_SLOTS-1:0] run_nxt;
-  logic [NUM_SLOTS-1:0] drain_nxt;
-  logic [NUM_SLOTS-1:0] claim_nxt;
-  logic [NUM_SLOTS-1:0] leave;
+  logic [SLOTS-1:0] run_nxt;
+  logic [SLOTS-1:0] drain_nxt;
+  logic [SLOTS-1:0] claim_nxt;
+  logic [SLOTS-1:0] leave;
 
   always_comb begin
-    logic [NUM_SEGS-1:0] taken;
-    logic [NUM_SEGS-1:0] others;
+    logic [SEGS-1:0] taken;
+    logic [SEGS-1:0] others;
     logic best_valid;
-    logic [SLOT_W-1:0] best_slot;
+    logic [INDEX_W-1:0] best_slot;
+    logic [INDEX_W-1:0] pick;
+    pick       = '0;
     best_valid = 1'b0;
     best_slot  = '0;
     taken      = '0;
@@ -108,7 +121,7 @@ module wdw_sched_swap
     leave      = '0;
 
     // finished contexts give their segments back
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (run_r[s] && (i_ctx_done[s] || !i_resident[s])) begin
         run_nxt[s]   = 1'b0;
         drain_nxt[s] = 1'b1;
@@ -121,9 +134,9 @@ module wdw_sched_swap
     end
 
     // claimed jobs start once every segment is drained
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       others = '0;
-      for (int o = 0; o < NUM_SLOTS; o++) begin
+      for (int o = 0; o < SLOTS; o++) begin
         if (o != s && (run_r[o] || drain_r[o])) others |= i_seg_mask[o];
       end
       if (claim_nxt[s] && (others & i_seg_mask[s]) == '0) begin
@@ -134,18 +147,22 @@ module wdw_sched_swap
 
     if (swap_now) begin
       // eligible standby jobs take all of their segments at once
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (claim_r[s]) taken |= i_seg_mask[s];
       end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (eligible[s] && (taken & i_seg_mask[s]) == '0) begin
-          claim_nxt[s] = 1'b1;
-          taken |= i_seg_mask[s];
+      // jobs that were already waiting go first, and the first pick rotates between expiries
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          pick = INDEX_W'(k) + turn_r;
+          if (eligible[pick] && (eligible_r[pick] == (pass == 0)) && (taken & i_seg_mask[pick]) == '0) begin
+            claim_nxt[pick] = 1'b1;
+            taken |= i_seg_mask[pick];
+          end
         end
       end
 
       // a job that loses one segment leaves all, unless its last multiplication is in flight
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (run_r[s] && run_nxt[s] && !i_ctx_last[s] && (taken & i_seg_mask[s]) != '0) begin
           run_nxt[s]   = 1'b0;
           drain_nxt[s] = 1'b1;
@@ -154,7 +171,7 @@ module wdw_sched_swap
     end else begin
       // idle segments start a ready job at once, an eligible one first
       taken = seg_held;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (eligible[s] && (taken & i_seg_mask[s]) == '0) begin
           run_nxt[s] = 1'b1;
           taken |= i_seg_mask[s];
@@ -164,14 +181,14 @@ module wdw_sched_swap
       // otherwise the least overdrawn ready job, one a cycle, to keep debts even
       best_valid = 1'b0;
       best_slot  = '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (ready[s] && !run_nxt[s] && (taken & i_seg_mask[s]) == '0 && (!best_valid || $signed(
                 i_rank[s]
             ) > $signed(
                 i_rank[best_slot]
             ))) begin
           best_valid = 1'b1;
-          best_slot  = SLOT_W'(s);
+          best_slot  = INDEX_W'(s);
         end
       end
       if (best_valid) run_nxt[best_slot] = 1'b1;
@@ -183,29 +200,16 @@ module wdw_sched_swap
       run_r         <= '0;
       drain_r       <= '0;
       claim_r       <= '0;
+      eligible_r    <= '0;
       drain_count_r <= '{default: '0};
     end else begin
-      run_r   <= run_nxt;
-      drain_r <= drain_nxt;
-      claim_r <= claim_nxt;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      run_r      <= run_nxt;
+      drain_r    <= drain_nxt;
+      claim_r    <= claim_nxt;
+      eligible_r <= eligible;
+      for (int s = 0; s < SLOTS; s++) begin
         if (!drain_r[s]) drain_count_r[s] <= '0;
         else if (drain_count_r[s] != 2'd3) drain_count_r[s] <= drain_count_r[s] + 2'd1;
-      end
-    end
-  end
-
-  // ring joins follow the jobs that hold their segments
-  always_comb begin
-    o_ring_cfg = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (run_r[s] || drain_r[s]) begin
-        case (i_seg_mask[s])
-          4'b0011: o_ring_cfg.join_low = 1'b1;
-          4'b1100: o_ring_cfg.join_high = 1'b1;
-          4'b1111: o_ring_cfg.join_all = 1'b1;
-          default: ;
-        endcase
       end
     end
   end
@@ -214,10 +218,10 @@ module wdw_sched_swap
   always_comb begin
     o_charge_valid = 1'b0;
     o_charge_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (charge_pend_r[s]) begin
         o_charge_valid = 1'b1;
-        o_charge_slot  = SLOT_W'(s);
+        o_charge_slot  = INDEX_W'(s);
       end
     end
   end
@@ -229,30 +233,35 @@ module wdw_sched_swap
     if (!i_rst_n) begin
       charge_r      <= '{default: '0};
       charge_pend_r <= '0;
+      expiry_pend_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         logic taken_now;
         logic [CHARGE_W-1:0] base;
         logic [CHARGE_W-1:0] lanes;
-        taken_now = o_charge_valid && i_charge_ready && o_charge_slot == SLOT_W'(s);
+        taken_now = o_charge_valid && i_charge_ready && o_charge_slot == INDEX_W'(s);
         base = taken_now ? '0 : charge_r[s];
         lanes = CHARGE_W'(LANES_PER_SEG * $countones(i_seg_mask[s]));
         if (!holding[s] || base <= ~lanes) charge_r[s] <= holding[s] ? base + lanes : base;
-        if (taken_now) charge_pend_r[s] <= 1'b0;
+        if (taken_now) begin
+          charge_pend_r[s] <= 1'b0;
+          expiry_pend_r[s] <= 1'b0;
+        end
         if (((expiry_now && holding[s]) || leave[s]) && !i_sys[s]) charge_pend_r[s] <= 1'b1;
+        if (expiry_now && holding[s] && !i_sys[s]) expiry_pend_r[s] <= 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
   // one context on a segment at a time
-  logic [NUM_SEGS-1:0] segs_seen;
+  logic [SEGS-1:0] segs_seen;
   logic segs_overlap;
 
   always_comb begin
     segs_seen    = '0;
     segs_overlap = 1'b0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (run_r[s] || drain_r[s]) begin
         if ((segs_seen & i_seg_mask[s]) != '0) segs_overlap = 1'b1;
         segs_seen |= i_seg_mask[s];
@@ -264,7 +273,7 @@ module wdw_sched_swap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !segs_overlap)
   else $error("wdw_sched_swap: two contexts hold one segment");
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_checks
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     // one run flag drives every segment of the job, so it is active on all of them or on none
     a_run_on_resident :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[s] |-> i_resident[s])
