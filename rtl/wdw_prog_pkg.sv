@@ -45,8 +45,20 @@ package wdw_prog_pkg;
     CNT_IMM      = 4'd0,
     CNT_CLS_BITS = 4'd1,
     CNT_CLS_B16  = 4'd2,
-    CNT_EXP_BITS = 4'd3
+    CNT_EXP_BITS = 4'd3,
+    CNT_WINDOWS  = 4'd4
   } count_e;
+
+  // bit fetch lengths, in the field of a bit fetch
+  typedef enum logic [2:0] {
+    BC_IMM   = 3'd0,
+    BC_SKIP  = 3'd1,
+    BC_FIRST = 3'd2
+  } bits_count_e;
+
+  localparam int unsigned RSA_E_BITS = 64;
+  localparam int unsigned WINDOW_RECIPROCAL = 52429;
+  localparam int unsigned WINDOW_SHIFT = 18;
 
   // where a bit fetch takes its bits
   typedef enum logic [3:0] {
@@ -357,6 +369,13 @@ package wdw_prog_pkg;
     return word;
   endfunction
 
+  function automatic instr_t bits_by(bits_count_e count);
+    instr_t word;
+    word = bits(3'd0);
+    word.field = count;
+    return word;
+  endfunction
+
   function automatic instr_t const_bit(const_exp_e table_index);
     instr_t word;
     word = NOP;
@@ -381,6 +400,11 @@ package wdw_prog_pkg;
     word.sub = count;
     word.imm = imm;
     return word;
+  endfunction
+
+  // a count from the job that can be zero skips to exit
+  function automatic instr_t loop_or_skip(count_e count, logic [PC_W-1:0] exit);
+    return loop(count, 16'(exit));
   endfunction
 
   function automatic instr_t next();
@@ -442,6 +466,9 @@ package wdw_prog_pkg;
   localparam int unsigned ECDH_SLOT_LEN = 4;
   localparam int unsigned ECDH_BUFFER_LEN = 4;
   localparam int unsigned ECDH_BODY_LEN = 125;
+  localparam int unsigned MODEXP_LEN = 7;
+  localparam int unsigned RSA_PUB_LEN = 6;
+  localparam int unsigned EXP_BODY_LEN = 53;
   localparam int unsigned REFUSE_LEN = 1;
 
   localparam int unsigned SETUP_PC = 0;
@@ -449,7 +476,20 @@ package wdw_prog_pkg;
   localparam int unsigned ECDH_SLOT_PC = ECDH_PC + ECDH_HEAD_LEN;
   localparam int unsigned ECDH_BUFFER_PC = ECDH_SLOT_PC + ECDH_SLOT_LEN;
   localparam int unsigned ECDH_BODY_PC = ECDH_BUFFER_PC + ECDH_BUFFER_LEN;
-  localparam int unsigned REFUSE_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
+  localparam int unsigned MODEXP_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
+  localparam int unsigned RSA_PUB_PC = MODEXP_PC + MODEXP_LEN;
+  localparam int unsigned EXP_BODY_PC = RSA_PUB_PC + RSA_PUB_LEN;
+  localparam int unsigned REFUSE_PC = EXP_BODY_PC + EXP_BODY_LEN;
+
+  // exponentiation variables; the window table takes 32 variables from WINDOW_TABLE
+  localparam logic [VAR_W-1:0] V_BASE = 7'd9;
+  localparam logic [VAR_W-1:0] V_POWER = 7'd10;
+  localparam logic [VAR_W-1:0] V_ENTRY = 7'd11;
+  localparam logic [VAR_W-1:0] WINDOW_TABLE = 7'd32;
+
+  function automatic logic [VAR_W-1:0] wt(logic [VAR_W-1:0] index);
+    return WINDOW_TABLE + index;
+  endfunction
 
   // key setup of an odd modulus N (MOD keys and the system keys)
   localparam instr_t SETUP[SETUP_LEN] = '{
@@ -697,6 +737,101 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
+  // base^exponent mod N with the exponent from the input buffer
+  localparam instr_t MODEXP[MODEXP_LEN] = '{
+      key_load(VAR_N, KV_N, KS_DESC),
+      key_load(VAR_MMK, KV_MMK, KS_DESC),
+      key_load(VAR_R2, KV_R2, KS_DESC),
+      ld_input(V_BASE, 3'd0, CHK_BELOW, KS_DESC, KC_N),
+      ld_bits(3'd1, CHK_NONE, KS_DESC, KC_N),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+      jump(JC_ALWAYS, PC_W'(EXP_BODY_PC))
+  };
+
+  // x^e mod n with the public exponent of the key
+  localparam instr_t RSA_PUB[RSA_PUB_LEN] = '{
+      key_load(VAR_N, KV_N, KS_DESC),
+      key_load(VAR_MMK, KV_MMK, KS_DESC),
+      key_load(VAR_R2, KV_R2, KS_DESC),
+      ld_input(V_BASE, 3'd0, CHK_BELOW, KS_DESC, KC_N),
+      key_bits(KC_E, KS_DESC),
+      jump(JC_ALWAYS, PC_W'(EXP_BODY_PC))
+  };
+
+  // fixed window of 5 bits: every window squares five times and multiplies by a table entry,
+  // window 0 by the Montgomery one
+  localparam instr_t EXP_BODY[EXP_BODY_LEN] = '{
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      ldc(V_CW, 8'd3, 8'd0),
+      mm(V_ONEM, VAR_R2, V_ONE),
+
+      // table of base^i in Montgomery form
+      mov
+      (
+          wt(0), V_ONEM, HALF_BOTH
+      ),
+      mm(wt(1), V_BASE, VAR_R2),
+      mm(wt(2), wt(1), wt(1)),
+      mm(wt(3), wt(2), wt(1)),
+      mm(wt(4), wt(2), wt(2)),
+      mm(wt(5), wt(4), wt(1)),
+      mm(wt(6), wt(3), wt(3)),
+      mm(wt(7), wt(6), wt(1)),
+      mm(wt(8), wt(4), wt(4)),
+      mm(wt(9), wt(8), wt(1)),
+      mm(wt(10), wt(5), wt(5)),
+      mm(wt(11), wt(10), wt(1)),
+      mm(wt(12), wt(6), wt(6)),
+      mm(wt(13), wt(12), wt(1)),
+      mm(wt(14), wt(7), wt(7)),
+      mm(wt(15), wt(14), wt(1)),
+      mm(wt(16), wt(8), wt(8)),
+      mm(wt(17), wt(16), wt(1)),
+      mm(wt(18), wt(9), wt(9)),
+      mm(wt(19), wt(18), wt(1)),
+      mm(wt(20), wt(10), wt(10)),
+      mm(wt(21), wt(20), wt(1)),
+      mm(wt(22), wt(11), wt(11)),
+      mm(wt(23), wt(22), wt(1)),
+      mm(wt(24), wt(12), wt(12)),
+      mm(wt(25), wt(24), wt(1)),
+      mm(wt(26), wt(13), wt(13)),
+      mm(wt(27), wt(26), wt(1)),
+      mm(wt(28), wt(14), wt(14)),
+      mm(wt(29), wt(28), wt(1)),
+      mm(wt(30), wt(15), wt(15)),
+      mm(wt(31), wt(30), wt(1)),
+
+      // leading zero bits of the field, then the first window
+      bits_by
+      (
+          BC_SKIP
+      ),
+      bits_by(BC_FIRST),
+      tsel(V_POWER, WINDOW_TABLE),
+
+      loop_or_skip(CNT_WINDOWS, PC_W'(EXP_BODY_PC + 49)),
+      mm(V_POWER, V_POWER, V_POWER),
+      mm(V_POWER, V_POWER, V_POWER),
+      mm(V_POWER, V_POWER, V_POWER),
+      mm(V_POWER, V_POWER, V_POWER),
+      mm(V_POWER, V_POWER, V_POWER),
+      bits(3'd5),
+      tsel(V_ENTRY, WINDOW_TABLE),
+      mm(V_POWER, V_POWER, V_ENTRY),
+      next(),
+
+      // out of Montgomery form, as CRT weights
+      mm
+      (
+          V_POWER, V_POWER, V_ONE
+      ),
+      last(pmul(V_POWER, V_POWER, V_CW)),
+      rev(RV_STORE, V_POWER, 3'd0, KS_DESC, KC_N),
+      finish(ST_OK)
+  };
+
   localparam instr_t REFUSE[REFUSE_LEN] = '{finish(ST_UNSUPPORTED)};
 
   // the fetch unit refuses operations that are not built, this is a second line
@@ -705,6 +840,8 @@ package wdw_prog_pkg;
     case (op)
       OP_KEY_SETUP, OP_SYS_SETUP: return PC_W'(SETUP_PC);
       OP_ECDH:                    return PC_W'(ECDH_PC);
+      OP_MODEXP:                  return PC_W'(MODEXP_PC);
+      OP_RSA_PUB:                 return PC_W'(RSA_PUB_PC);
       default:                    return PC_W'(REFUSE_PC);
     endcase
   endfunction
@@ -716,7 +853,10 @@ package wdw_prog_pkg;
     if (address < ECDH_SLOT_PC) return ECDH_HEAD[address-ECDH_PC];
     if (address < ECDH_BUFFER_PC) return ECDH_SLOT[address-ECDH_SLOT_PC];
     if (address < ECDH_BODY_PC) return ECDH_BUFFER[address-ECDH_BUFFER_PC];
-    if (address < REFUSE_PC) return ECDH_BODY[address-ECDH_BODY_PC];
+    if (address < MODEXP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
+    if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
+    if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
+    if (address < REFUSE_PC) return EXP_BODY[address-EXP_BODY_PC];
     return REFUSE[0];
   endfunction
 

@@ -98,7 +98,10 @@ module wdw_seq_ctx
   logic    [              4:0] bitreg_r;
   logic                        prev_bit_r;
   logic                        bit_public_r;
-  logic    [              2:0] bit_step_r;
+  logic    [      COUNT_W-1:0] bit_step_r;
+  logic    [      COUNT_W-1:0] windows_r;
+  logic    [      COUNT_W-1:0] skip_r;
+  logic    [              2:0] first_r;
   logic    [      COUNT_W-1:0] const_pos_r;
 
   // scoreboard
@@ -149,6 +152,11 @@ module wdw_seq_ctx
   logic    [    GRANULE_W-1:0] key_handle;
   logic    [       ADDR_W-1:0] field_offset;
   logic                        bits_instr_done;
+  logic    [      COUNT_W-1:0] bits_count;
+  logic    [      COUNT_W-1:0] exp_length;
+  logic    [      COUNT_W-1:0] stream_length;
+  logic    [   COUNT_W+18-1:0] window_product;
+  logic    [      COUNT_W-1:0] window_count;
   logic                        shift_bit;
   logic                        new_bit;
   logic                        cur_bit;
@@ -216,8 +224,9 @@ module wdw_seq_ctx
   always_comb begin
     case (count_e'(ir_r.sub))
       CNT_CLS_BITS: count_value = COUNT_W'(cls_bytes(job_r.cls) * 8);
-      CNT_CLS_B16:  count_value = COUNT_W'(cls_bytes(job_r.cls) / 2);
+      CNT_CLS_B16:  count_value = COUNT_W'(cls_bytes(job_r.cls) >> 1);
       CNT_EXP_BITS: count_value = job_r.exp_bits[COUNT_W-1:0];
+      CNT_WINDOWS:  count_value = windows_r - 1'b1;
       default:      count_value = ir_r.imm[COUNT_W-1:0];
     endcase
   end
@@ -309,22 +318,39 @@ module wdw_seq_ctx
       && (i_engine_quiet || ir_r.sub[1:0] == KR_BITS) && (key_count_r != 3'(KEY_QUEUE));
 
   // one bit per cycle from the buffer or the constant table
-  assign shift_bit = active && ir_valid_r && ir_r.kind == IK_BITS
+  assign shift_bit = active && ir_valid_r && ir_r.kind == IK_BITS && bits_count != '0
       && (ir_r.sub == BSRC_CONST || (ir_r.sub == BSRC_BUFFER && bit_available));
   assign new_bit = (ir_r.sub == BSRC_CONST) ? const_exp_bit(
       job_r.cls, const_exp_e'(ir_r.imm[4:3]), const_pos_r[8:0]
   ) : cur_bit;
-  assign bits_instr_done = (ir_r.sub == BSRC_RESET) || (bit_step_r + 3'd1 >= ir_r.imm[2:0]);
+  always_comb begin
+    case (bits_count_e'(ir_r.field))
+      BC_SKIP:  bits_count = skip_r;
+      BC_FIRST: bits_count = COUNT_W'(first_r);
+      default:  bits_count = COUNT_W'(ir_r.imm[2:0]);
+    endcase
+  end
+
+  assign bits_instr_done = (ir_r.sub == BSRC_RESET) || (bit_step_r + 1'b1 >= bits_count);
+
+  // exponent windows of 5 bits, the first one shorter; ceil(length / 5) by a reciprocal multiply
+  assign exp_length = (i_job.op == OP_RSA_PUB) ? COUNT_W'(RSA_E_BITS) : i_job.exp_bits[COUNT_W-1:0];
+  assign stream_length = (i_job.op == OP_RSA_PUB) ? COUNT_W'(RSA_E_BITS) : COUNT_W'(cls_bytes(
+      i_job.cls
+  ) * 8);
+  assign window_product = (COUNT_W + 18)'(exp_length + 3'd4) * (COUNT_W + 18)'(WINDOW_RECIPROCAL);
+  assign window_count = COUNT_W'(window_product >> WINDOW_SHIFT);
 
   always_comb begin
     go = 1'b0;
     if (active && ir_valid_r) begin
       case (ir_r.kind)
-        IK_MAC:  go = pred_skip || (o_mac_valid && i_mac_take);
-        IK_LD:   go = i_ld_grant;
-        IK_REV:  go = i_rev_grant;
-        IK_KEY:  go = i_key_grant;
-        IK_BITS: go = (ir_r.sub == BSRC_RESET) || (shift_bit && bits_instr_done);
+        IK_MAC: go = pred_skip || (o_mac_valid && i_mac_take);
+        IK_LD: go = i_ld_grant;
+        IK_REV: go = i_rev_grant;
+        IK_KEY: go = i_key_grant;
+        IK_BITS:
+        go = (ir_r.sub == BSRC_RESET) || (bits_count == '0) || (shift_bit && bits_instr_done);
         IK_LOOP: go = (loop_sp_r != LOOP_DEPTH_W'(LOOP_DEPTH));
         IK_CALL: go = (call_sp_r != CALL_DEPTH_W'(CALL_DEPTH));
         IK_FAIL: go = operands_ready;
@@ -339,6 +365,7 @@ module wdw_seq_ctx
       IK_NEXT: begin
         if (loop_count_r[loop_top] != COUNT_W'(1)) pc_nxt = loop_start_r[loop_top];
       end
+      IK_LOOP: if (count_value == '0) pc_nxt = ir_r.imm[PC_W-1:0];
       IK_CALL: pc_nxt = ir_r.imm[PC_W-1:0];
       IK_RET:  pc_nxt = call_return_r[call_top];
       IK_JUMP: begin
@@ -376,6 +403,9 @@ module wdw_seq_ctx
       bit_step_r    <= '0;
       const_pos_r   <= '0;
       flag_r        <= 1'b0;
+      windows_r     <= '0;
+      skip_r        <= '0;
+      first_r       <= '0;
       for (int level = 0; level < LOOP_DEPTH; level++) begin
         loop_start_r[level] <= '0;
         loop_count_r[level] <= '0;
@@ -398,6 +428,9 @@ module wdw_seq_ctx
       bit_step_r   <= '0;
       const_pos_r  <= '0;
       flag_r       <= 1'b0;
+      windows_r    <= window_count;
+      skip_r       <= stream_length - exp_length;
+      first_r      <= 3'(exp_length - 3'd5 * (window_count - 1'b1));
     end else begin
       if (i_fetch_grant) begin
         ir_r       <= i_fetch_word;
@@ -410,9 +443,11 @@ module wdw_seq_ctx
         case (ir_r.kind)
           IK_MAC:  if (ir_r.last && !pred_skip) last_r <= 1'b1;
           IK_LOOP: begin
-            loop_start_r[loop_sp_r[0]] <= pc_r + 1'b1;
-            loop_count_r[loop_sp_r[0]] <= count_value;
-            loop_sp_r                  <= loop_sp_r + 1'b1;
+            if (count_value != '0) begin
+              loop_start_r[loop_sp_r[0]] <= pc_r + 1'b1;
+              loop_count_r[loop_sp_r[0]] <= count_value;
+              loop_sp_r                  <= loop_sp_r + 1'b1;
+            end
           end
           IK_NEXT: begin
             if (loop_count_r[loop_top] == COUNT_W'(1)) loop_sp_r <= loop_sp_r - 1'b1;
@@ -439,8 +474,10 @@ module wdw_seq_ctx
       end
 
       // bit fetch, one bit per cycle
+      // a window starts from zero, a single bit keeps the previous one
       if (shift_bit) begin
-        bitreg_r     <= {bitreg_r[3:0], new_bit};
+        if (bit_step_r == '0 && bits_count != COUNT_W'(1)) bitreg_r <= {4'd0, new_bit};
+        else bitreg_r <= {bitreg_r[3:0], new_bit};
         bit_public_r <= (ir_r.sub == BSRC_CONST);
         if (bit_step_r == '0) prev_bit_r <= bitreg_r[0];
         bit_step_r <= bits_instr_done ? '0 : bit_step_r + 1'b1;

@@ -439,6 +439,10 @@ extern "C" void mme_exec(int segment, int cls, int bank, int op, int dst, int sr
   int public_imm = op == MO_TSEL ? 0 : imm;
   state.trace.emplace_back(uint64_t(cycle) - state.start_cycle, op, dst, src_a, src_b, public_imm);
   state.op_count++;
+  static const char* trace_env = getenv("SEQ_TRACE");
+  if (trace_env && atoi(trace_env) == slot)
+    printf("trace slot %d cycle %lld op %d dst %d a %d b %d imm %d bit %d\n", slot, cycle, op, dst,
+           src_a, src_b, imm, bit_value);
   exec(slot, op, dst, src_a, src_b, imm, bit_value);
 }
 
@@ -485,7 +489,7 @@ enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VA
 const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
-enum Op { OP_ECDH = 6, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10, OP_MODEXP = 1 };
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDH = 6, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
 enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_ABORTED = 12 };
 enum Comp { KC_N = 0, KC_E = 1, KC_D = 7 };
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
@@ -600,6 +604,7 @@ struct Job {
   int slot = 0;
   int handle = 0;
   int flags = 0;
+  int exp_bits = 0;
   uint64_t in_addr = 0, out_addr = 0;
   int expect_status = ST_OK;
   Bn expect_out;
@@ -696,6 +701,7 @@ void Bench::tick() {
     kJob.put(start, J_RID, 0x1234);
     kJob.put(start, J_FLAGS, job->flags);
     kJob.put(start, J_HANDLE, job->handle);
+    kJob.put(start, J_EXP, job->exp_bits);
     kJob.put(start, J_IN, job->in_addr);
     kJob.put(start, J_OUT, job->out_addr);
     kJob.put(start, J_SYS, job->op == OP_SYS_SETUP);
@@ -1068,9 +1074,9 @@ void Bench::tick() {
         g_keys.vectors[{handle, vec}] = {var.r1, var.r2};
         g_key.done_events.push_back(slot);
       } else {
-        int words = kClasses[cls].bytes / 4;
-        std::vector<uint32_t> list =
-            words_msb_first(g_keys.comp(handle, int(kKey.get(request, K_COMP))), words);
+        int comp = int(kKey.get(request, K_COMP));
+        int words = comp == KC_E ? 2 : kClasses[cls].bytes / 4;
+        std::vector<uint32_t> list = words_msb_first(g_keys.comp(handle, comp), words);
         for (int item = 0; item < words; item++)
           g_key.bits.push_back({slot, list[item], item == words - 1});
       }
@@ -1088,6 +1094,14 @@ void Bench::run(uint64_t limit) {
     if (!pending || g_errors.count > 200) break;
     tick();
   }
+  for (Job* job : jobs)
+    if (job->state < 2)
+      fprintf(stderr,
+              "stuck %s: slot %d run %d ready %d drained %d done %d last %d running %d %d %d %d\n",
+              job->name.c_str(), job->slot, (top->i_ctx_run >> job->slot) & 1,
+              (top->o_ctx_ready >> job->slot) & 1, (top->o_ctx_drained >> job->slot) & 1,
+              (top->o_ctx_done >> job->slot) & 1, (top->o_ctx_last >> job->slot) & 1, running[0],
+              running[1], running[2], running[3]);
   // let the zeroize finish
   for (int cycle = 0; cycle < 600; cycle++) tick();
 }
@@ -1185,6 +1199,13 @@ bool check_job(Job& job) {
     ok = false;
   }
   int bytes = kClasses[job.cls].bytes;
+  if (job.op == OP_MODEXP || job.op == OP_RSA_PUB) {
+    Bn out = read_be(job.out_addr, bytes);
+    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
+      error(job.name + ": result " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
+      ok = false;
+    }
+  }
   if (job.op == OP_ECDH) {
     Bn out = read_be(job.out_addr, bytes);
     if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
@@ -1249,6 +1270,28 @@ Job* setup_job(int op, int cls, int handle, const BIGNUM* n, const std::string& 
   job->check = [modulus = std::shared_ptr<BIGNUM>(BN_dup(n), BN_free)](Job& self) {
     if (self.status == ST_OK) check_setup(self, modulus.get());
   };
+  return job;
+}
+
+Job* exp_job(int op, int cls, int handle, const BIGNUM* base, const BIGNUM* exponent,
+             int exp_bits, int expect, const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = op;
+  job->cls = cls;
+  job->handle = handle;
+  job->exp_bits = op == OP_MODEXP ? exp_bits : 0;
+  int bytes = kClasses[cls].bytes;
+  job->in_addr = g_next_buffer;
+  job->out_addr = g_next_buffer + 0x800;
+  g_next_buffer += 0x1000;
+  write_be(job->in_addr, base, bytes);
+  if (op == OP_MODEXP) write_be(job->in_addr + bytes, exponent, bytes);
+  job->expect_status = expect;
+  if (expect == ST_OK) {
+    job->expect_out = bn();
+    BN_mod_exp(job->expect_out.get(), base, exponent, g_keys.comp(handle, KC_N), ctx());
+  }
   return job;
 }
 
@@ -1343,6 +1386,59 @@ int main(int argc, char** argv) {
     }
   }
   report("tenant key setup", before);
+
+  // modular exponentiation and RSA public operations with the keys set up above
+  before = g_errors.size();
+  {
+    Bn n = bn();
+    BN_rand(n.get(), 256, 0, 1);
+    Job* setup_256 = setup_job(OP_KEY_SETUP, 0, 12, n.get(), "setup C256");
+    setup_256->slot = 6;
+    bench.jobs = {setup_256};
+    bench.run(1000000);
+    check_job(*setup_256);
+    g_keys.comps[70][KC_E] = bn_word(65537);
+    std::vector<Job*> jobs;
+    int lengths[] = {256, 64, 1, 5, 6, 11};
+    for (int index = 0; index < 6; index++) {
+      Bn base = bn(), exponent = bn();
+      BN_rand_range(base.get(), n.get());
+      BN_rand(exponent.get(), lengths[index], -1, 0);
+      jobs.push_back(exp_job(OP_MODEXP, 0, 12, base.get(), exponent.get(), lengths[index], ST_OK,
+                             "C256 modexp " + std::to_string(lengths[index]) + " bits"));
+    }
+    jobs.push_back(exp_job(OP_MODEXP, 0, 12, bn_word(0).get(), bn_word(0).get(), 3, ST_OK,
+                           "C256 modexp 0^0"));
+    jobs.push_back(exp_job(OP_MODEXP, 0, 12, n.get(), bn_word(3).get(), 2, ST_RANGE,
+                           "C256 modexp base N"));
+    for (size_t index = 0; index < jobs.size(); index++) jobs[index]->slot = int(index);
+    bench.jobs = jobs;
+    bench.preempt = true;
+    bench.run(10000000);
+    bench.preempt = false;
+    for (Job* job : jobs) check_job(*job);
+
+    Bn base = bn(), exponent = bn();
+    BN_rand_range(base.get(), g_keys.comp(30, KC_N));
+    BN_rand(exponent.get(), 64, -1, 0);
+    Job* wide = exp_job(OP_MODEXP, 2, 30, base.get(), exponent.get(), 64, ST_OK, "C1024 modexp");
+    wide->slot = 4;
+    BN_rand_range(base.get(), g_keys.comp(70, KC_N));
+    Job* rsa = exp_job(OP_RSA_PUB, 4, 70, base.get(), bn_word(65537).get(), 64, ST_OK,
+                       "C2048 RSA public");
+    rsa->slot = 1;
+    bench.jobs = {wide};
+    bench.run(10000000);
+    bench.jobs = {rsa};
+    bench.run(10000000);
+    for (Job* job : {wide, rsa}) {
+      check_job(*job);
+      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
+             (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count,
+             job->mm_count);
+    }
+  }
+  report("modexp and RSA public", before);
 
   // ECDH, correct cases on all four segments at once with preemption between banks
   for (Curve* curve : {&g_p256, &g_p384}) {
