@@ -293,6 +293,9 @@ class Sim {
   std::unique_ptr<Vtb_chan> top;
   uint64_t cycle = 0;
   std::deque<Xfer> xq[kSegs];
+  std::deque<Xfer> running_q[kSegs];
+  int running_engine[kSegs] = {0, 0, 0, 0};
+  int running_sent = 0;
   std::deque<std::pair<uint64_t, uint64_t>> rq[kSegs];
   std::deque<uint64_t> read_issue[kSegs];
   std::deque<Event> alphas[kSegs];
@@ -351,9 +354,18 @@ class Sim {
     // transfer inputs
     top->i_xf_valid = 0;
     for (int s = 0; s < kSegs; s++) {
-      if (xq[s].empty()) continue;
-      Xfer x = xq[s].front();
-      xq[s].pop_front();
+      Xfer x;
+      if (!xq[s].empty()) {
+        x = xq[s].front();
+        xq[s].pop_front();
+      } else if (!running_q[s].empty() && ((top->o_port_free >> running_engine[s]) & 1)) {
+        // the running bank only while its engine leaves the port free
+        x = running_q[s].front();
+        running_q[s].pop_front();
+        running_sent++;
+      } else {
+        continue;
+      }
       setf(top->i_xf_valid, s, 1, 1);
       setf(top->i_xf_op, 2 * s, 2, x.op);
       setf(top->i_xf_mask, 4 * s, 4, x.mask);
@@ -420,7 +432,8 @@ class Sim {
 
   bool queues_empty() const {
     for (int s = 0; s < kSegs; s++) {
-      if (!xq[s].empty() || !ops[s].empty() || !read_issue[s].empty()) return false;
+      if (!xq[s].empty() || !ops[s].empty() || !read_issue[s].empty() || !running_q[s].empty())
+        return false;
     }
     return true;
   }
@@ -878,6 +891,154 @@ void test_other_ops(Sim& sim, Job& job) {
   check_vector("tsel", job, read_var(sim, job, 34), table[index]);
 }
 
+// a random program of MMs and per-channel operations issued back to back, with transfers on
+// both banks while it runs; the model replays it with the alphas the ring produced
+void test_random_program(Sim& sim, Job& job, int length) {
+  const Basis& b = *job.basis;
+  const int kVars = 10;
+  const int kBase = 60;
+  const ClassInfo& info = b.info;
+  Bn N = job.N;
+  Bn three_n = mul(N, Bn(3));
+  std::vector<Bn> val(kVars);
+  std::vector<int> bound(kVars, 3);
+  for (int v = 0; v < kVars; v++) {
+    val[v] = random_below(three_n);
+    write_var(sim, job, kBase + v, residues(val[v], b));
+  }
+  sim.settle(1 << job.engine);
+  struct Step {
+    int code, dst, a, b, imm, bit;
+  };
+  std::vector<Step> prog;
+  for (int i = 0; i < length; i++) {
+    Step st{MO_NOP, 0, 0, 0, 0, 0};
+    int a = static_cast<int>(rng() % kVars), c = static_cast<int>(rng() % kVars);
+    int d = static_cast<int>(rng() % kVars);
+    int pick = static_cast<int>(rng() % 100);
+    if (pick < 40 && bound[a] * bound[c] <= 256) {
+      st = {MO_MM, d, a, c, 0, 0};
+      bound[d] = 3;
+    } else if (pick < 52 && bound[a] + bound[c] <= 16) {
+      st = {MO_ADD, d, a, c, 0, 0};
+      bound[d] = bound[a] + bound[c];
+    } else if (pick < 64 && bound[a] + bound[c] <= 16) {
+      st = {MO_SUB, d, a, c, bound[c], 0};
+      bound[d] = bound[a] + bound[c];
+    } else if (pick < 72 && bound[a] * 4 <= 16) {
+      int k = 1 + static_cast<int>(rng() % 4);
+      st = {MO_MULC, d, a, 0, k, 0};
+      bound[d] = bound[a] * k;
+    } else if (pick < 78) {
+      st = {MO_MOV, d, a, 0, 0, 0};
+      bound[d] = bound[a];
+    } else if (pick < 86) {
+      st = {MO_CSEL, d, a, c, 0, static_cast<int>(rng() & 1)};
+      bound[d] = std::max(bound[a], bound[c]);
+    } else if (pick < 95 && a != c) {
+      st = {MO_CSWAP, 0, a, c, 0, static_cast<int>(rng() & 1)};
+      bound[a] = bound[c] = std::max(bound[a], bound[c]);
+    } else {
+      st = {MO_ZERO, d, 0, 0, 0, 0};
+      bound[d] = 0;
+    }
+    prog.push_back(st);
+  }
+  // transfers beside the program: the other bank freely, the running bank when the port is free
+  int other = job.bank ^ 1;
+  std::vector<std::pair<int, uint64_t>> other_words;
+  for (int i = 0; i < 24; i++) {
+    uint64_t w = rng();
+    other_words.push_back({200 + i, w});
+  }
+  for (int s = 0; s < kSegs; s++) sim.alphas[s].clear();
+  for (const Step& st : prog) {
+    Sim::Op op;
+    op.code = st.code;
+    op.dst = kBase + st.dst;
+    op.a = kBase + st.a;
+    op.b = kBase + st.b;
+    op.imm = st.imm;
+    op.bit = st.bit;
+    sim.ops[job.engine].push_back(op);
+  }
+  for (auto& ow : other_words) {
+    sim.xq[job.lead].push_back({XF_WRITE, 0, other, 0, ow.first, 3, ow.second, 1});
+  }
+  int running_reads = 0;
+  for (int i = 0; i < 16; i++) {
+    sim.running_q[job.lead].push_back({XF_READ, 0, job.bank, 0, kVarN * info.slots, 3, 0, 2});
+    running_reads++;
+  }
+  sim.running_engine[job.lead] = job.engine;
+  for (int s = 0; s < kSegs; s++) sim.rq[s].clear();
+  uint64_t start = sim.cycle;
+  sim.settle(1 << job.engine);
+  uint64_t spent = sim.cycle - start;
+  // the N word of lane 0 came back on every read of the running bank
+  uint64_t n_word = (static_cast<uint64_t>(N.mod(b.m2[0])) << 32) | N.mod(b.m1[0]);
+  if (static_cast<int>(sim.rq[job.lead].size()) != running_reads) {
+    fail("random program: %zu reads of the running bank answered", sim.rq[job.lead].size());
+  }
+  for (auto& r : sim.rq[job.lead]) {
+    if (r.first != n_word) fail("random program: running-bank read returned %016llx",
+                                static_cast<unsigned long long>(r.first));
+  }
+  // replay
+  std::vector<int> a1, a2;
+  for (auto& ev : sim.alphas[job.lead]) (ev.b2 ? a2 : a1).push_back(ev.value);
+  size_t mm_index = 0;
+  for (const Step& st : prog) {
+    switch (st.code) {
+      case MO_MM: {
+        if (mm_index >= a1.size() || mm_index >= a2.size()) {
+          fail("random program: missing alphas");
+          return;
+        }
+        Residues ra = residues(val[st.a], b), rb = residues(val[st.b], b);
+        MmModel m = model_mm(job, ra, rb);
+        int h1 = a1[mm_index], h2 = a2[mm_index];
+        mm_index++;
+        stats[job.cls].mms++;
+        if (h1 != m.alpha1 && h1 != m.alpha1 + 1) fail("random program: alpha1 %d true %d", h1, m.alpha1);
+        Bn U = (h1 == m.alpha1) ? add(m.U0, N) : m.U0;
+        if (h2 != true_alpha2(b, U)) fail("random program: alpha2 %d", h2);
+        val[st.dst] = U;
+        break;
+      }
+      case MO_ADD: val[st.dst] = add(val[st.a], val[st.b]); break;
+      case MO_SUB: val[st.dst] = add(sub(val[st.a], val[st.b]), mul(Bn(st.imm), N)); break;
+      case MO_MULC: val[st.dst] = mul(val[st.a], Bn(st.imm)); break;
+      case MO_MOV: val[st.dst] = val[st.a]; break;
+      case MO_CSEL: val[st.dst] = st.bit ? val[st.b] : val[st.a]; break;
+      case MO_CSWAP:
+        if (st.bit) std::swap(val[st.a], val[st.b]);
+        break;
+      case MO_ZERO: val[st.dst] = Bn(0); break;
+      default: break;
+    }
+  }
+  if (mm_index != a1.size()) fail("random program: %zu alphas for %zu MMs", a1.size(), mm_index);
+  for (int v = 0; v < kVars; v++) {
+    check_vector("random program", job, read_var(sim, job, kBase + v), residues(val[v], b));
+  }
+  // the other bank kept what the transfer bus wrote
+  Job other_job = job;
+  other_job.bank = other;
+  for (auto& ow : other_words) {
+    sim.xq[job.lead].push_back({XF_READ, 0, other, 0, ow.first, 3, 0, 2});
+  }
+  for (int s = 0; s < kSegs; s++) sim.rq[s].clear();
+  sim.settle(0);
+  for (size_t i = 0; i < other_words.size() && i < sim.rq[job.lead].size(); i++) {
+    if (sim.rq[job.lead][i].first != other_words[i].second) fail("other bank word %zu lost", i);
+  }
+  if (verbose) {
+    std::printf("random program class %d: %d steps, %zu MMs in %llu cycles\n", info.bits, length,
+                mm_index, static_cast<unsigned long long>(spent));
+  }
+}
+
 struct Config {
   int cfg;
   const char* name;
@@ -953,6 +1114,7 @@ int main(int argc, char** argv) {
                       info.budget_ii);
         }
         if (c <= 2 || longer) test_other_ops(sim, job);
+        test_random_program(sim, job, longer ? 120 : (info.segs == 1 ? 60 : 24));
       }
     }
   }
