@@ -9,7 +9,7 @@ seeds=${WDW_SEEDS:-1}
 
 build() {
   local name=$1 has_4096=$2 has_x25519=$3
-  (cd "$root" && verilator --cc --exe --build -j "$(nproc)" --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
+  (cd "$root" && verilator --cc --exe --build -j "$(( $(nproc) / 2 + 1 ))" --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
     --assert --x-assign unique --x-initial unique -O3 \
     -GWDW_HAS_4096=$has_4096 -GWDW_HAS_X25519=$has_x25519 \
     -CFLAGS "-std=c++17 -O1 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
@@ -17,11 +17,13 @@ build() {
     -LDFLAGS -lcrypto \
     --Mdir "$out/$name" -o wdw_sim \
     dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp >"$out/$name.log" 2>&1) ||
-    { tail -n 30 "$out/$name.log"; echo "build $name failed"; exit 1; }
+    { tail -n 30 "$out/$name.log"; echo "build $name failed"; return 1; }
 }
 
-build full 1 1
-build reduced 0 0
+build full 1 1 &
+full_pid=$!
+build reduced 0 0 || exit 1
+wait "$full_pid" || exit 1
 
 # one line per run: build test seed
 mapfile -t tests < <(grep -v '^\s*\(#\|$\)' "$root/dv/tests/list.txt")
