@@ -67,6 +67,8 @@ module wdw_seq_core
   logic                                    mac_valid_r;
   mac_op_t                                 mac_op_r;
   logic                                    zero_temps_r;
+  logic                                    accepted_r;
+  logic                                    engine_empty;
   logic                                    fetch_turn_r;
 
   logic          [NUM_BANKS-1:0]           wants_run;
@@ -139,7 +141,7 @@ module wdw_seq_core
 
     assign owner_run[bank] = (state_r == ENG_RUN) && (owner_r == bank[0]);
     assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
-    assign engine_quiet[bank] = o_drained[bank] || (!mac_valid_r && mme_idle);
+    assign engine_quiet[bank] = o_drained[bank] || engine_empty;
   end
 
   // instruction fetch, the running context first
@@ -155,6 +157,9 @@ module wdw_seq_core
   assign fetch_word = fetch(fetch_pc[fetch_sel]);
   assign fetch_grant = fetch_req & (fetch_sel ? 2'b10 : 2'b01);
 
+  // The engine reports idle one cycle late, so the cycle after a hand-over does not count as empty.
+  assign engine_empty = !mac_valid_r && !accepted_r && mme_idle;
+
   // macro-instruction register
   assign mac_take = (state_r == ENG_RUN) && (!mac_valid_r || mme_ready);
 
@@ -162,11 +167,15 @@ module wdw_seq_core
     if (!i_rst_n) begin
       mac_valid_r <= 1'b0;
       mac_op_r    <= '0;
-    end else if (mac_take && mac_valid[owner_r]) begin
-      mac_valid_r <= 1'b1;
-      mac_op_r    <= mac_op[owner_r];
-    end else if (mme_ready) begin
-      mac_valid_r <= 1'b0;
+      accepted_r  <= 1'b0;
+    end else begin
+      accepted_r <= mac_valid_r && mme_ready;
+      if (mac_take && mac_valid[owner_r]) begin
+        mac_valid_r <= 1'b1;
+        mac_op_r    <= mac_op[owner_r];
+      end else if (mme_ready) begin
+        mac_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -178,7 +187,6 @@ module wdw_seq_core
       zero_temps_r <= 1'b0;
       fetch_turn_r <= 1'b0;
     end else begin
-      zero_temps_r <= 1'b0;
       fetch_turn_r <= !fetch_turn_r;
       case (state_r)
         ENG_IDLE: begin
@@ -192,12 +200,17 @@ module wdw_seq_core
         end
         ENG_RUN: if (!wants_run[owner_r]) state_r <= ENG_DRAIN;
         ENG_DRAIN: begin
-          if (!mac_valid_r && mme_idle) begin
+          if (engine_empty) begin
             state_r      <= ENG_ZERO;
             zero_temps_r <= 1'b1;
           end
         end
-        default: if (zero_done) state_r <= ENG_IDLE;
+        default: begin
+          if (zero_done) begin
+            state_r      <= ENG_IDLE;
+            zero_temps_r <= 1'b0;
+          end
+        end
       endcase
     end
   end
@@ -229,8 +242,8 @@ module wdw_seq_core
   else $error("wdw_seq_core: both banks of segment %0d told to run", SEGMENT);
 
   a_zero_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_temps_r |-> mme_idle)
-  else $error("wdw_seq_core: lane temporaries zeroized with work in flight");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_temps_r |-> !mac_valid_r)
+  else $error("wdw_seq_core: lane temporaries zeroized with work waiting");
 
   a_mac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

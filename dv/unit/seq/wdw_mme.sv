@@ -48,6 +48,7 @@ module wdw_mme
   longint last_mm_r;
   longint busy_until_r;
   int     zero_count_r;
+  logic   zero_seen_r;
   logic   port_free_r;
   logic   zero_done_r;
   longint operands_at;
@@ -78,6 +79,7 @@ module wdw_mme
       last_mm_r    <= -1000;
       busy_until_r <= 0;
       zero_count_r <= 0;
+      zero_seen_r  <= 1'b0;
       port_free_r  <= 1'b1;
       zero_done_r  <= 1'b0;
       for (int index = 0; index < 128; index++) ready_at_r[index] <= 0;
@@ -97,8 +99,11 @@ module wdw_mme
         end
         if (cycle_r + latency > busy_until_r) busy_until_r <= cycle_r + latency;
       end
-      if (i_zero_temps) begin
+      // the request is a level held until done
+      if (!i_zero_temps) zero_seen_r <= 1'b0;
+      if (i_zero_temps && !zero_seen_r && zero_count_r == 0) begin
         zero_count_r <= ZERO_CYCLES;
+        zero_seen_r  <= 1'b1;
         mme_zero(SEGMENT, cycle_r);
       end else if (zero_count_r != 0) begin
         zero_count_r <= zero_count_r - 1;
