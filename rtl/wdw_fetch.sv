@@ -54,81 +54,82 @@ module wdw_fetch
 );
 
   // per-queue state
-  slot_e      [NUM_QUEUES-1:0]              slot_r;
-  status_e    [NUM_QUEUES-1:0]              status_r;
-  head_info_t [NUM_QUEUES-1:0]              info_r;
-  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] head_r;
-  logic       [NUM_QUEUES-1:0][COUNT_W-1:0] outstanding_r;
-  logic       [NUM_QUEUES-1:0]              enable_r;
-  logic       [NUM_QUEUES-1:0]              fetch_fail_r;
-  logic       [NUM_QUEUES-1:0]              cpl_fail_r;
-  logic       [NUM_QUEUES-1:0]              pending_r;
-  logic       [NUM_QUEUES-1:0]              enable_rise;
-  logic       [NUM_QUEUES-1:0]              eligible;
-  logic       [NUM_QUEUES-1:0]              local_taken;
-  logic       [NUM_QUEUES-1:0]              local_hold;
-  logic       [NUM_QUEUES-1:0]              fetch_error;
+  slot_e      [NUM_QUEUES-1:0]                 slot_r;
+  status_e    [NUM_QUEUES-1:0]                 status_r;
+  head_info_t [NUM_QUEUES-1:0]                 info_r;
+  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] head_r;
+  logic       [NUM_QUEUES-1:0][   COUNT_W-1:0] outstanding_r;
+  logic       [NUM_QUEUES-1:0]                 enable_r;
+  logic       [NUM_QUEUES-1:0]                 fetch_fail_r;
+  logic       [NUM_QUEUES-1:0]                 cpl_fail_r;
+  logic       [NUM_QUEUES-1:0]                 pending_r;
+  logic       [NUM_QUEUES-1:0]                 enable_rise;
+  logic       [NUM_QUEUES-1:0]                 eligible;
+  logic       [NUM_QUEUES-1:0]                 local_taken;
+  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] local_count;
+  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] stored_count;
+  logic       [NUM_QUEUES-1:0]                 fetch_error;
 
   // issue
-  logic                                     pick_valid;
-  logic       [   QUEUE_W-1:0]              pick_queue;
-  logic                                     pick_fire;
-  logic                                     issue_r;
-  logic       [   QUEUE_W-1:0]              issue_queue_r;
-  logic                                     req_valid_r;
-  dma_req_t                                 req_r;
+  logic                                        pick_valid;
+  logic       [   QUEUE_W-1:0]                 pick_queue;
+  logic                                        pick_fire;
+  logic                                        issue_r;
+  logic       [   QUEUE_W-1:0]                 issue_queue_r;
+  logic                                        req_valid_r;
+  dma_req_t                                    req_r;
 
   // return and check pipeline
-  logic       [           1:0]              beat_r;
-  logic       [DESC_BEATS-2:0][ DATA_W-1:0] beats_r;
-  logic                                     beat_err_r;
-  logic                                     rd_fire;
-  logic       [   QUEUE_W-1:0]              rd_queue;
-  logic                                     check_valid_r;
-  logic       [   QUEUE_W-1:0]              check_queue_r;
-  logic                                     check_err_r;
-  desc_t                                    check_desc_r;
-  status_e                                  check_status;
-  head_info_t                               check_info;
-  logic                                     write_valid_r;
-  logic       [   QUEUE_W-1:0]              write_queue_r;
-  logic                                     write_err_r;
-  status_e                                  write_status_r;
-  head_info_t                               write_info_r;
-  desc_t                                    write_desc_r;
-  logic                                     write_fire;
-  logic                                     write_free;
-  logic                                     check_free;
+  logic       [           1:0]                 beat_r;
+  logic       [DESC_BEATS-2:0][    DATA_W-1:0] beats_r;
+  logic                                        beat_err_r;
+  logic                                        rd_fire;
+  logic       [   QUEUE_W-1:0]                 rd_queue;
+  logic                                        check_valid_r;
+  logic       [   QUEUE_W-1:0]                 check_queue_r;
+  logic                                        check_err_r;
+  desc_t                                       check_desc_r;
+  status_e                                     check_status;
+  head_info_t                                  check_info;
+  logic                                        write_valid_r;
+  logic       [   QUEUE_W-1:0]                 write_queue_r;
+  logic                                        write_err_r;
+  status_e                                     write_status_r;
+  head_info_t                                  write_info_r;
+  desc_t                                       write_desc_r;
+  logic                                        write_fire;
+  logic                                        write_free;
+  logic                                        check_free;
 
   // head buffer RAM
-  logic                                     scrub_r;
-  logic       [   QUEUE_W-1:0]              scrub_row_r;
-  logic                                     ram_en;
-  logic                                     ram_wr_en;
-  logic       [   QUEUE_W-1:0]              ram_addr;
-  logic       [    DESC_W-1:0]              ram_rd_data;
-  desc_t                                    ram_desc;
-  logic                                     cpl_ram_req;
-  logic       [   QUEUE_W-1:0]              cpl_ram_queue;
-  logic                                     cpl_ram_grant;
+  logic                                        scrub_r;
+  logic       [   QUEUE_W-1:0]                 scrub_row_r;
+  logic                                        ram_en;
+  logic                                        ram_wr_en;
+  logic       [   QUEUE_W-1:0]                 ram_addr;
+  logic       [    DESC_W-1:0]                 ram_rd_data;
+  desc_t                                       ram_desc;
+  logic                                        cpl_ram_req;
+  logic       [   QUEUE_W-1:0]                 cpl_ram_queue;
+  logic                                        cpl_ram_grant;
 
   // admission
-  logic                                     admit_r;
-  logic       [   INDEX_W-1:0]              admit_index_r;
-  logic                                     desc_valid_r;
-  desc_t                                    desc_r;
-  logic       [   INDEX_W-1:0]              desc_index_r;
+  logic                                        admit_r;
+  logic       [   INDEX_W-1:0]                 admit_index_r;
+  logic                                        desc_valid_r;
+  desc_t                                       desc_r;
+  logic       [   INDEX_W-1:0]                 desc_index_r;
 
   // completion writer
-  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] cpl_tail;
-  logic       [NUM_QUEUES-1:0]              local_moved;
-  logic       [NUM_QUEUES-1:0]              local_stored;
-  logic                                     pop_valid;
-  logic       [   QUEUE_W-1:0]              pop_queue;
-  logic                                     pop_grant;
-  local_rec_t                               pop_record;
-  logic       [NUM_QUEUES-1:0]              record_done;
-  logic       [NUM_QUEUES-1:0]              write_fail;
+  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] cpl_tail;
+  logic       [NUM_QUEUES-1:0]                 local_moved;
+  logic       [NUM_QUEUES-1:0]                 local_stored;
+  logic                                        pop_valid;
+  logic       [   QUEUE_W-1:0]                 pop_queue;
+  logic                                        pop_grant;
+  local_rec_t                                  pop_record;
+  logic       [NUM_QUEUES-1:0]                 record_done;
+  logic       [NUM_QUEUES-1:0]                 write_fail;
 
   // per-queue control
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -253,7 +254,7 @@ module wdw_fetch
     assign eligible[q] = i_global_cfg.enable && i_queue_cfg[q].enable && enable_r[q] && !halted &&
         !scrub_r && slot_r[q] == SLOT_EMPTY && pending_r[q];
     assign local_taken[q] = slot_r[q] == SLOT_CPL;
-    assign local_hold[q] = local_taken[q] || local_stored[q];
+    assign local_count[q] = stored_count[q] + (LOCAL_SLOT_W + 1)'(local_taken[q]);
     assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok && !drop_head;
     assign o_head_info[q] = info_r[q];
 
@@ -445,6 +446,7 @@ module wdw_fetch
       .i_ram_grant (cpl_ram_grant),
       .i_ram_cookie(ram_desc.cookie),
       .o_stored    (local_stored),
+      .o_count     (stored_count),
       .i_pop_valid (pop_valid),
       .i_pop_queue (pop_queue),
       .o_pop_grant (pop_grant),
@@ -458,7 +460,7 @@ module wdw_fetch
       .i_queue_cfg   (i_queue_cfg),
       .i_enable_rise (enable_rise),
       .i_drop        (cpl_fail_r),
-      .i_local_hold  (local_hold),
+      .i_local_count (local_count),
       .i_local_stored(local_stored),
       .i_head        (head_r),
       .o_pop_valid   (pop_valid),

@@ -10,13 +10,13 @@ module wdw_fetch_cpl
     input logic       [NUM_QUEUES-1:0] i_drop,
 
     // records of descriptors that fetch completes itself
-    input  logic       [NUM_QUEUES-1:0]              i_local_hold,
-    input  logic       [NUM_QUEUES-1:0]              i_local_stored,
-    input  logic       [NUM_QUEUES-1:0][INDEX_W-1:0] i_head,
-    output logic                                     o_pop_valid,
-    output logic       [   QUEUE_W-1:0]              o_pop_queue,
-    input  logic                                     i_pop_grant,
-    input  local_rec_t                               i_pop_record,
+    input  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] i_local_count,
+    input  logic       [NUM_QUEUES-1:0]                 i_local_stored,
+    input  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] i_head,
+    output logic                                        o_pop_valid,
+    output logic       [   QUEUE_W-1:0]                 o_pop_queue,
+    input  logic                                        i_pop_grant,
+    input  local_rec_t                                  i_pop_record,
 
     // records from the scheduler
     input  logic     i_cpl_valid,
@@ -58,6 +58,10 @@ module wdw_fetch_cpl
   logic                                        local_valid;
   logic       [      QUEUE_W-1:0]              local_queue;
   logic                                        sched_go;
+  logic                                        sched_seen_r;
+  logic                                        sched_first;
+  logic                                        pop_of_sched_queue;
+  logic       [   LOCAL_SLOT_W:0]              older_r;
   logic                                        take_sched;
   logic                                        take_local;
   logic                                        prefer_local_r;
@@ -103,7 +107,8 @@ module wdw_fetch_cpl
       end
     end
 
-    assign local_go[q] = i_local_stored[q] && !busy_r[q] && (!full_r[q] || i_drop[q]);
+    assign local_go[q] = i_local_stored[q] && !busy_r[q] && (!full_r[q] || i_drop[q]) &&
+        !(sched_first && i_cpl.queue == QUEUE_W'(q));
   end
 
   assign o_cpl_tail = tail_r;
@@ -120,9 +125,26 @@ module wdw_fetch_cpl
       .o_index  (local_queue)
   );
 
-  // a record that fetch owes a queue goes before the scheduler's next one for it, so records
-  // keep the order in which their jobs left
-  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue] && !i_local_hold[i_cpl.queue] &&
+  // records of one queue leave in the order their jobs ended, so a scheduler record waits for
+  // the records fetch already owed its queue when it arrived, and younger ones wait for it
+  assign pop_of_sched_queue = i_pop_grant && queue_r == i_cpl.queue;
+  assign sched_first = i_cpl_valid && sched_seen_r && older_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_seen_r <= 1'b0;
+      older_r      <= '0;
+    end else if (!i_cpl_valid || o_cpl_ready) begin
+      sched_seen_r <= 1'b0;
+    end else if (!sched_seen_r) begin
+      sched_seen_r <= 1'b1;
+      older_r      <= i_local_count[i_cpl.queue] - (LOCAL_SLOT_W + 1)'(pop_of_sched_queue);
+    end else if (pop_of_sched_queue) begin
+      older_r <= older_r - (LOCAL_SLOT_W + 1)'(1);
+    end
+  end
+
+  assign sched_go = sched_first && !busy_r[i_cpl.queue] &&
       (!full_r[i_cpl.queue] || i_drop[i_cpl.queue]);
   assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
   assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;
@@ -224,6 +246,11 @@ module wdw_fetch_cpl
   assign o_wr_valid     = state_r == CPL_DATA;
 
 `ifndef SYNTHESIS
+  a_older_records_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_of_sched_queue && sched_seen_r |-> older_r != '0)
+  else $error("wdw_fetch_cpl: record popped ahead of an older scheduler record");
+
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_rsp_valid |-> busy_r[rsp_queue] && !i_wr_rsp.tag.is_job)

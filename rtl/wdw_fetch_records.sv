@@ -18,11 +18,12 @@ module wdw_fetch_records
     input  logic [       63:0] i_ram_cookie,
 
     // stored records, oldest first per queue
-    output logic       [NUM_QUEUES-1:0] o_stored,
-    input  logic                        i_pop_valid,
-    input  logic       [   QUEUE_W-1:0] i_pop_queue,
-    output logic                        o_pop_grant,
-    output local_rec_t                  o_pop_record
+    output logic       [NUM_QUEUES-1:0]                 o_stored,
+    output logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] o_count,
+    input  logic                                        i_pop_valid,
+    input  logic       [   QUEUE_W-1:0]                 i_pop_queue,
+    output logic                                        o_pop_grant,
+    output local_rec_t                                  o_pop_record
 );
 
   typedef enum logic [1:0] {
@@ -121,6 +122,7 @@ module wdw_fetch_records
     end
 
     assign o_stored[q] = count_r[q] != '0;
+    assign o_count[q]  = count_r[q];
   end
 
   // cookies of the last tenant must not survive a reset

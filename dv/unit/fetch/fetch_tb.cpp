@@ -230,6 +230,7 @@ struct Expect {
   uint8_t status = 0;
   bool admitted = false;
   bool recorded = false;
+  uint64_t retired = 0;
 };
 
 struct HostQueue {
@@ -251,6 +252,7 @@ struct HostQueue {
   int irq_err_expected = 0;
   int irq_err_seen = 0;
   std::map<uint16_t, Expect> expect;
+  uint64_t last_retired = 0;
   std::set<uint16_t> fail_reads;
   std::set<uint16_t> fail_cpls;
   std::vector<bool> unconsumed;
@@ -554,8 +556,9 @@ class Bench {
       const uint16_t moved = static_cast<uint16_t>(s.head - h.head);
       if (moved > 1) fail("HEAD of queue " + std::to_string(q) + " jumped");
       if (moved == 1) {
-        if (h.expect.find(h.head) == h.expect.end())
-          fail("take of an unposted descriptor on queue " + std::to_string(q));
+        auto it = h.expect.find(h.head);
+        if (it == h.expect.end()) fail("take of an unposted descriptor on queue " + std::to_string(q));
+        if (!it->second.admitted) it->second.retired = ++retire_count_;
         h.head = s.head;
       }
       if (h.enabled && !h.halted_cpl) {
@@ -648,6 +651,7 @@ class Bench {
           cpl_job_ = jobs_[i];
           jobs_.erase(jobs_.begin() + i);
           cpl_valid_ = true;
+          queues_[cpl_job_.queue].expect[cpl_job_.index].retired = ++retire_count_;
           break;
         }
       }
@@ -824,7 +828,9 @@ class Bench {
     if (rec[8] != want)
       fail("record status on queue " + std::to_string(q) + " index " + std::to_string(index) + ": got " +
            std::to_string(rec[8]) + ", expected " + std::to_string(want));
-           e.recorded = true;
+           if (e.retired < h.last_retired) fail("records out of retirement order on queue " + std::to_string(q));
+    h.last_retired = e.retired;
+    e.recorded = true;
     records++;
     if (rec[8] < 16) status_count[rec[8]]++;
     if (!e.admitted) local_records++;
@@ -856,6 +862,7 @@ class Bench {
   int wr_queue_ = 0;
   uint64_t wr_addr_ = 0;
   uint64_t now_ = 0;
+  uint64_t retire_count_ = 0;
 };
 
 
