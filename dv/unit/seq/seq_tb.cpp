@@ -605,6 +605,8 @@ struct Job {
   int handle = 0;
   int flags = 0;
   int exp_bits = 0;
+  uint64_t stop_after = 0;  // assert stop this many cycles after the start
+  bool hold = false;        // never given the segment
   uint64_t in_addr = 0, out_addr = 0;
   int expect_status = ST_OK;
   Bn expect_out;
@@ -740,7 +742,7 @@ void Bench::tick() {
           if ((mask >> seg) & 1) running[seg] = -1;
       continue;
     }
-    if (done) continue;
+    if (done || job->hold) continue;
     bool clear = true;
     for (int seg = 0; seg < 4; seg++)
       if ((mask >> seg) & 1)
@@ -771,7 +773,11 @@ void Bench::tick() {
     }
   }
   top->i_ctx_retire = retire;
-  top->i_ctx_stop = 0;
+  uint32_t stop = 0;
+  for (Job* job : jobs)
+    if (job->state == 1 && job->stop_after && g_cycle >= job->start_cycle + job->stop_after)
+      stop |= 1u << job->slot;
+  top->i_ctx_stop = stop;
 
   // forward converter
   top->i_ld_ready = g_random_ports ? (g_rng() % 4 != 0) : 1;
@@ -1439,6 +1445,32 @@ int main(int argc, char** argv) {
     }
   }
   report("modexp and RSA public", before);
+
+  // aborts of a running job, a job that waits for its segment and a job between its loads
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* running = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_ABORTED, "abort active");
+    running->slot = 0;
+    running->stop_after = 40000;
+    Job* standby = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_ABORTED, "abort standby");
+    standby->slot = 1;
+    standby->hold = true;
+    standby->stop_after = 3000;
+    Job* early = ecdh_job(g_p384, d.get(), x.get(), y.get(), true, ST_ABORTED, "abort loading");
+    early->slot = 2;
+    early->stop_after = 5;
+    Job* after = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "after the aborts");
+    after->slot = 3;
+    bench.jobs = {running, standby, early, after};
+    bench.run(2000000);
+    for (Job* job : bench.jobs) check_job(*job);
+    if (running->done_cycle - running->start_cycle > 40000 + 400)
+      error("abort active: stopped late");
+  }
+  report("ECDH aborts", before);
 
   // ECDH, correct cases on all four segments at once with preemption between banks
   for (Curve* curve : {&g_p256, &g_p384}) {

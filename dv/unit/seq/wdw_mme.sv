@@ -62,7 +62,7 @@ module wdw_mme
     if (ready_at_r[0] > operands_at) operands_at = ready_at_r[0];
     if (ready_at_r[1] > operands_at) operands_at = ready_at_r[1];
     if (i_op.op == MO_TSEL) operands_at = busy_until_r;
-    interval = (i_cls == CLS_256) ? 24 : (i_cls == CLS_384) ? 32 : 144;
+    interval = (i_cls == CLS_256) ? 28 : (i_cls == CLS_384) ? 36 : 172;
     case (i_op.op)
       MO_MM:    latency = (i_cls == CLS_256) ? 92 : (i_cls == CLS_384) ? 100 : 185;
       MO_CHINV: latency = 70;
