@@ -39,28 +39,35 @@ module wdw_lane_core
     return exponent[bit_index];
   endfunction
 
+  // each modular step computes both candidates side by side and selects on the carry
   function automatic logic [WORD_W-1:0] mod_add(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
                                                 logic [OFFSET_W-1:0] offset);
-    logic [  WORD_W:0] sum;
+    logic [WORD_W-1:0] sum;
     logic [WORD_W+1:0] wrapped;
-    sum = {1'b0, x} + {1'b0, y};
-    wrapped = {1'b0, sum} + (WORD_W + 2)'(offset);
+    sum = x + y;
+    wrapped = (WORD_W + 2)'(x) + (WORD_W + 2)'(y) + (WORD_W + 2)'(offset);
     return (wrapped[WORD_W+1:WORD_W] != 2'b00) ? wrapped[WORD_W-1:0] : sum[WORD_W-1:0];
   endfunction
 
   function automatic logic [WORD_W-1:0] mod_sub(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
                                                 logic [OFFSET_W-1:0] offset);
-    logic [WORD_W:0] diff;
-    diff = {1'b0, x} - {1'b0, y};
-    return diff[WORD_W] ? diff[WORD_W-1:0] - WORD_W'(offset) : diff[WORD_W-1:0];
+    logic [  WORD_W:0] diff;
+    logic [WORD_W-1:0] wrapped;
+    diff = (WORD_W + 1)'(x) - (WORD_W + 1)'(y);
+    wrapped = x - y - WORD_W'(offset);
+    return diff[WORD_W] ? wrapped[WORD_W-1:0] : diff[WORD_W-1:0];
   endfunction
 
-  // value below 2^32 + 2^22 to [0, m)
-  function automatic logic [WORD_W-1:0] final_subtract(logic [WORD_W:0] value,
-                                                       logic [OFFSET_W-1:0] offset);
+  // last fold: high * c + low, less m when that reaches m
+  function automatic logic [WORD_W-1:0] fold_final(logic [7:0] high, logic [WORD_W-1:0] low,
+                                                   logic [OFFSET_W-1:0] offset);
+    logic [WORD_W-1:0] plain;
     logic [WORD_W+1:0] wrapped;
-    wrapped = {1'b0, value} + (WORD_W + 2)'(offset);
-    return (wrapped[WORD_W+1:WORD_W] != 2'b00) ? wrapped[WORD_W-1:0] : value[WORD_W-1:0];
+    logic [       8:0] high_next;
+    high_next = {1'b0, high} + 9'd1;
+    plain = WORD_W'(high * offset) + low;
+    wrapped = (WORD_W + 2)'(high_next * offset) + (WORD_W + 2)'(low);
+    return (wrapped[WORD_W+1:WORD_W] != 2'b00) ? wrapped[WORD_W-1:0] : plain[WORD_W-1:0];
   endfunction
 
   // bank words of the transfer port are written one cycle late so a half write can merge
@@ -531,11 +538,11 @@ module wdw_lane_core
   logic [        37:0] fold2_r;
   logic [OFFSET_W-1:0] fold1_offset_r;
   logic [OFFSET_W-1:0] fold2_offset_r;
-  logic [    WORD_W:0] fold3;
+  logic [  WORD_W+1:0] fold3;
   logic                fold1_valid_r;
   logic                fold2_valid_r;
 
-  assign fold3 = (WORD_W + 1)'(fold2_r[37:32] * fold2_offset_r) + (WORD_W + 1)'(fold2_r[31:0]);
+  assign fold3 = (WORD_W + 2)'(fold2_r[37:32] * fold2_offset_r) + (WORD_W + 2)'(fold2_r[31:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -563,7 +570,7 @@ module wdw_lane_core
         fold2_r        <= 38'(fold1_r[55:32] * fold1_offset_r) + 38'(fold1_r[31:0]);
         fold2_offset_r <= fold1_offset_r;
       end
-      if (fold2_valid_r) res_r <= final_subtract(fold3, fold2_offset_r);
+      if (fold2_valid_r) res_r <= fold_final(8'(fold2_r[37:32]), fold2_r[31:0], fold2_offset_r);
     end
   end
 
@@ -662,11 +669,8 @@ module wdw_lane_core
         cu_result[half] = ((CORR_W'(1) << 40) - (CORR_W'(offset) << 8)) -
             CORR_W'(cu_product_r[half]);
       end else begin
-        cu_result[half] = CORR_W'(final_subtract(
-          (WORD_W + 1)'(cu_product_r[half][39:32] * offset) +
-            (WORD_W + 1)'(cu_product_r[half][31:0]),
-          offset
-        ));
+        cu_result[half] =
+            CORR_W'(fold_final(cu_product_r[half][39:32], cu_product_r[half][31:0], offset));
       end
     end
   end
@@ -709,7 +713,7 @@ module wdw_lane_core
 
   a_reducer_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fold2_valid_r |-> (fold3 < (WORD_W + 1)'(64'h1_0008_0000)))
+      fold2_valid_r |-> (fold3 < (WORD_W + 2)'(64'h1_0008_0000)))
   else $error("wdw_lane_core %0d.%0d: reducer input out of range", i_segment, i_seg_lane);
 
   function automatic logic xfer_merge_read();

@@ -29,8 +29,15 @@ module wdw_mme
   /* verilator lint_off UNUSEDSIGNAL */
   mm_plan_t plan;
   /* verilator lint_on UNUSEDSIGNAL */
+  cls_e     cls_r;
 
-  assign plan = mm_plan(i_cls);
+  // the schedule follows a registered copy of the class, so nothing issues in the cycle it changes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cls_r <= CLS_NONE;
+    else cls_r <= i_cls;
+  end
+
+  assign plan = mm_plan(cls_r);
 
   // operation classes
   logic is_mm;
@@ -77,7 +84,7 @@ module wdw_mme
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_start    (mm_start[i]),
-        .i_cls      (i_cls),
+        .i_cls      (cls_r),
         .i_src_a    (i_op.src_a),
         .i_src_b    (i_op.src_b),
         .i_dst      (i_op.dst),
@@ -134,7 +141,7 @@ module wdw_mme
       .i_rst_n  (i_rst_n),
       .i_start  (short_start),
       .i_op     (i_op),
-      .i_cls    (i_cls),
+      .i_cls    (cls_r),
       .i_rd_busy(window_rd),
       .i_wr_busy(window_wr),
       .i_as_busy(window_as),
@@ -153,7 +160,7 @@ module wdw_mme
       .i_rst_n(i_rst_n),
       .i_start(prog_start),
       .i_op   (i_op),
-      .i_cls  (i_cls),
+      .i_cls  (cls_r),
       .o_busy (prog_busy),
       .o_uop  (prog_uop)
   );
@@ -191,10 +198,10 @@ module wdw_mme
       o_ring_ctl <= '0;
     end else begin
       o_uop <= line_r[0];
-      o_uop.cls <= i_cls;
+      o_uop.cls <= cls_r;
       o_uop.bank <= i_bank;
       o_ring_ctl <= line_ctl_r[0];
-      o_ring_ctl.short_ring <= (i_cls == CLS_256) ? SHORT_9 : (i_cls == CLS_384) ? SHORT_13 :
+      o_ring_ctl.short_ring <= (cls_r == CLS_256) ? SHORT_9 : (cls_r == CLS_384) ? SHORT_13 :
           SHORT_NONE;
       for (int k = 0; k < int'(TIMELINE) - 1; k++) begin
         line_r[k]     <= line_r[k+1];
@@ -301,7 +308,7 @@ module wdw_mme
       (running_count < plan.inflight) && ((mm_run == '0) || (phase_r == '0));
   assign short_ok = is_short && !hazard;
   assign prog_ok = is_prog && (mm_busy == '0) && !short_busy && !prog_busy && line_empty;
-  assign accept = i_op_valid && !short_pending && !prog_busy && !zero_busy_r &&
+  assign accept = i_op_valid && (cls_r == i_cls) && !short_pending && !prog_busy && !zero_busy_r &&
       (is_nop || mm_ok || short_ok || prog_ok);
 
   assign o_op_ready = accept;
