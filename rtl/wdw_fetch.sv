@@ -62,7 +62,7 @@ module wdw_fetch
   logic       [NUM_QUEUES-1:0]                 enable_r;
   logic       [NUM_QUEUES-1:0]                 fetch_fail_r;
   logic       [NUM_QUEUES-1:0]                 cpl_fail_r;
-  logic       [NUM_QUEUES-1:0]                 pending_r;
+  logic       [NUM_QUEUES-1:0]                 in_range_r;
   logic       [NUM_QUEUES-1:0]                 enable_rise;
   logic       [NUM_QUEUES-1:0]                 eligible;
   logic       [NUM_QUEUES-1:0]                 local_taken;
@@ -154,7 +154,7 @@ module wdw_fetch
     assign enable_rise[q] = i_queue_cfg[q].enable && !enable_r[q];
     assign halted         = fetch_fail_r[q] || cpl_fail_r[q];
     assign stop_fetch     = !i_queue_cfg[q].enable || halted;
-    assign drop_head      = !i_queue_cfg[q].enable || halted || !pending_r[q];
+    assign drop_head      = !i_queue_cfg[q].enable || halted || !in_range_r[q];
     assign quota_ok       = outstanding_r[q] < i_queue_cfg[q].quota;
     assign picked         = pick_fire && pick_queue == QUEUE_W'(q);
     assign returned       = write_fire && write_queue_r == QUEUE_W'(q);
@@ -234,7 +234,7 @@ module wdw_fetch
         enable_r[q]      <= 1'b0;
         fetch_fail_r[q]  <= 1'b0;
         cpl_fail_r[q]    <= 1'b0;
-        pending_r[q]     <= 1'b0;
+        in_range_r[q]    <= 1'b0;
       end else begin
         slot_r[q]        <= slot_nxt;
         status_r[q]      <= status_nxt;
@@ -243,7 +243,7 @@ module wdw_fetch
         enable_r[q]      <= i_queue_cfg[q].enable;
         fetch_fail_r[q]  <= (fetch_fail_r[q] && !enable_rise[q]) || fetch_error[q];
         cpl_fail_r[q]    <= (cpl_fail_r[q] && !enable_rise[q]) || write_fail[q];
-        pending_r[q]     <= range_nxt;
+        in_range_r[q]    <= range_nxt;
       end
     end
 
@@ -251,8 +251,9 @@ module wdw_fetch
       if (!i_rst_n) info_r[q] <= '0;
       else if (returned) info_r[q] <= write_info_r;
     end
+
     assign eligible[q] = i_global_cfg.enable && i_queue_cfg[q].enable && enable_r[q] && !halted &&
-        !scrub_r && slot_r[q] == SLOT_EMPTY && pending_r[q];
+        !scrub_r && slot_r[q] == SLOT_EMPTY && in_range_r[q];
     assign local_taken[q] = slot_r[q] == SLOT_CPL;
     assign local_count[q] = stored_count[q] + (LOCAL_SLOT_W + 1)'(local_taken[q]);
     assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok && !drop_head;
@@ -271,6 +272,11 @@ module wdw_fetch
     a_outstanding_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r[q] <= MAX_QUOTA)
     else $error("wdw_fetch: outstanding count of a queue above the largest quota");
+
+    a_taken_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_r[q] == SLOT_CPL |-> outstanding_r[q] != '0)
+    else $error("wdw_fetch: record owed for a queue with no outstanding job");
 
     a_record_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) record_done[q] |-> outstanding_r[q] != '0)
@@ -489,6 +495,10 @@ module wdw_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     scrub_r |-> !i_admit_valid && !write_valid_r && !cpl_ram_req)
   else $error("wdw_fetch: head buffer used during its scrub");
+
+  a_desc_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_valid == $past(i_admit_valid, 2))
+  else $error("wdw_fetch: descriptor not handed over two cycles after its admission");
 
   a_admit_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
