@@ -70,7 +70,8 @@ package wdw_prog_pkg;
   // constant public exponents
   typedef enum logic [1:0] {
     CE_P_MINUS_2 = 2'd0,
-    CE_N_MINUS_2 = 2'd1
+    CE_N_MINUS_2 = 2'd1,
+    CE_25519_MINUS_2 = 2'd2
   } const_exp_e;
 
   typedef enum logic [3:0] {
@@ -165,7 +166,12 @@ package wdw_prog_pkg;
     128'h581A0DB248B0A77AECEC196ACCC52971
   };
 
+  localparam logic [254:0] P25519_MINUS_2 =
+      255'h7FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFEB;
+
+  // the 2^255 - 19 exponent is one bit shorter and starts at index 0 like the others
   function automatic logic const_exp_bit(cls_e cls, const_exp_e table_index, logic [8:0] index);
+    if (table_index == CE_25519_MINUS_2) return P25519_MINUS_2[8'd254-index[7:0]];
     if (cls == CLS_384) begin
       if (table_index == CE_N_MINUS_2) return P384_N_MINUS_2[9'd383-index];
       return P384_P_MINUS_2[9'd383-index];
@@ -369,6 +375,14 @@ package wdw_prog_pkg;
     return word;
   endfunction
 
+  // scalar bit with the X25519 clamp applied by stream position
+  function automatic instr_t bits_clamped();
+    instr_t word;
+    word = bits(3'd1);
+    word.imm[3] = 1'b1;
+    return word;
+  endfunction
+
   function automatic instr_t bits_by(bits_count_e count);
     instr_t word;
     word = bits(3'd0);
@@ -469,6 +483,10 @@ package wdw_prog_pkg;
   localparam int unsigned MODEXP_LEN = 7;
   localparam int unsigned RSA_PUB_LEN = 6;
   localparam int unsigned EXP_BODY_LEN = 53;
+  localparam int unsigned X25519_HEAD_LEN = 6;
+  localparam int unsigned X25519_SLOT_LEN = 3;
+  localparam int unsigned X25519_BUFFER_LEN = 3;
+  localparam int unsigned X25519_BODY_LEN = 50;
   localparam int unsigned REFUSE_LEN = 1;
 
   localparam int unsigned SETUP_PC = 0;
@@ -479,7 +497,21 @@ package wdw_prog_pkg;
   localparam int unsigned MODEXP_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
   localparam int unsigned RSA_PUB_PC = MODEXP_PC + MODEXP_LEN;
   localparam int unsigned EXP_BODY_PC = RSA_PUB_PC + RSA_PUB_LEN;
-  localparam int unsigned REFUSE_PC = EXP_BODY_PC + EXP_BODY_LEN;
+  localparam int unsigned X25519_PC = EXP_BODY_PC + EXP_BODY_LEN;
+  localparam int unsigned X25519_SLOT_PC = X25519_PC + X25519_HEAD_LEN;
+  localparam int unsigned X25519_BUFFER_PC = X25519_SLOT_PC + X25519_SLOT_LEN;
+  localparam int unsigned X25519_BODY_PC = X25519_BUFFER_PC + X25519_BUFFER_LEN;
+  localparam int unsigned REFUSE_PC = X25519_BODY_PC + X25519_BODY_LEN;
+
+  // Montgomery ladder points (x2, z2) and (x3, z3), renamed by loop parity like L_X0
+  localparam logic [VAR_W-1:0] M_X2 = 7'd16;
+  localparam logic [VAR_W-1:0] M_Z2 = 7'd17;
+  localparam logic [VAR_W-1:0] M_X3 = 7'd18;
+  localparam logic [VAR_W-1:0] M_Z3 = 7'd19;
+  localparam logic [VAR_W-1:0] M_X2N = 7'd24;
+  localparam logic [VAR_W-1:0] M_Z2N = 7'd25;
+  localparam logic [VAR_W-1:0] M_X3N = 7'd26;
+  localparam logic [VAR_W-1:0] M_Z3N = 7'd27;
 
   // exponentiation variables; the window table takes 32 variables from WINDOW_TABLE
   localparam logic [VAR_W-1:0] V_BASE = 7'd9;
@@ -832,6 +864,97 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
+  // X25519 (RFC 7748): the curve constant a24 and u, then the scalar from the key slot or the buffer
+  localparam instr_t X25519_HEAD[X25519_HEAD_LEN] = '{
+      key_load(VAR_N, KV_N, KS_SYS_P),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_P),
+      key_load(VAR_R2, KV_R2, KS_SYS_P),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
+      ld_rev(V_T0),
+      jump(JC_KEY_IN_BUFFER, PC_W'(X25519_BUFFER_PC))
+  };
+
+  localparam instr_t X25519_SLOT[X25519_SLOT_LEN] = '{
+      ld_input(V_QX, 3'd0, CHK_NONE, KS_SYS_P, KC_N),
+      key_bits(KC_D, KS_DESC),
+      jump(JC_ALWAYS, PC_W'(X25519_BODY_PC))
+  };
+
+  localparam instr_t X25519_BUFFER[X25519_BUFFER_LEN] = '{
+      ld_bits(3'd0, CHK_NONE, KS_SYS_P, KC_N),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+      ld_input(V_QX, 3'd1, CHK_NONE, KS_SYS_P, KC_N)
+  };
+
+  localparam instr_t X25519_BODY[X25519_BODY_LEN] = '{
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      ldc(V_CW, 8'd3, 8'd0),
+      mm(V_ONEM, VAR_R2, V_ONE),
+      mm(V_QY, V_QX, VAR_R2),
+      mm(V_B, V_T0, VAR_R2),
+
+      // the loop runs 255 times, so it starts from the renamed set
+      mov
+      (
+          M_X2N, V_ONEM, HALF_BOTH
+      ),
+      zero(M_Z2N),
+      mov(M_X3N, V_QY, HALF_BOTH),
+      mov(M_Z3N, V_ONEM, HALF_BOTH),
+      bits_clamped(),
+
+      loop(CNT_IMM, 16'd255),
+      bits_clamped(),
+      pp(cswap(M_X2, M_X3, BS_XOR)),
+      pp(cswap(M_Z2, M_Z3, BS_XOR)),
+      pp(add(lt(0), M_X2, M_Z2)),
+      pp(sub(lt(1), M_X2, M_Z2, 16'd3)),
+      pp(add(lt(2), M_X3, M_Z3)),
+      pp(sub(lt(3), M_X3, M_Z3, 16'd3)),
+      pp(mm(lt(4), lt(0), lt(0))),
+      pp(mm(lt(5), lt(1), lt(1))),
+      pp(mm(lt(6), lt(3), lt(0))),
+      pp(mm(lt(7), lt(2), lt(1))),
+      pp(sub(lt(8), lt(4), lt(5), 16'd3)),
+      pp(mm(M_X2N, lt(4), lt(5))),
+      pp(mm(lt(11), V_B, lt(8))),
+      pp(add(lt(9), lt(6), lt(7))),
+      pp(sub(lt(10), lt(6), lt(7), 16'd3)),
+      pp(mm(M_X3N, lt(9), lt(9))),
+      pp(mm(lt(12), lt(10), lt(10))),
+      pp(add(lt(13), lt(4), lt(11))),
+      pp(mm(M_Z2N, lt(8), lt(13))),
+      pp(mm(M_Z3N, V_QY, lt(12))),
+      next(),
+      cswap(M_X2, M_X3, BS_CUR),
+      cswap(M_Z2, M_Z3, BS_CUR),
+
+      // z2^(p-2)
+      mov
+      (
+          V_T2, V_ONEM, HALF_BOTH
+      ),
+      const_rewind(),
+      loop(CNT_IMM, 16'd255),
+      const_bit(CE_25519_MINUS_2),
+      mm(V_T2, V_T2, V_T2),
+      when_bit(mm(V_T2, V_T2, M_Z2)),
+      next(),
+
+      // u out of Montgomery form, an all-zero result fails
+      mm
+      (
+          V_T1, M_X2, V_T2
+      ),
+      mm(V_T1, V_T1, V_ONE),
+      last(pmul(V_T1, V_T1, V_CW)),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
+      fail_if(1'b1, ST_RESULT_ZERO),
+      rev(RV_STORE, V_T1, 3'd0, KS_SYS_P, KC_N),
+      finish(ST_OK)
+  };
+
   localparam instr_t REFUSE[REFUSE_LEN] = '{finish(ST_UNSUPPORTED)};
 
   // the fetch unit refuses operations that are not built, this is a second line
@@ -842,6 +965,7 @@ package wdw_prog_pkg;
       OP_ECDH:                    return PC_W'(ECDH_PC);
       OP_MODEXP:                  return PC_W'(MODEXP_PC);
       OP_RSA_PUB:                 return PC_W'(RSA_PUB_PC);
+      OP_X25519:                  return PC_W'(X25519_PC);
       default:                    return PC_W'(REFUSE_PC);
     endcase
   endfunction
@@ -856,7 +980,11 @@ package wdw_prog_pkg;
     if (address < MODEXP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
     if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
     if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
-    if (address < REFUSE_PC) return EXP_BODY[address-EXP_BODY_PC];
+    if (address < X25519_PC) return EXP_BODY[address-EXP_BODY_PC];
+    if (address < X25519_SLOT_PC) return X25519_HEAD[address-X25519_PC];
+    if (address < X25519_BUFFER_PC) return X25519_SLOT[address-X25519_SLOT_PC];
+    if (address < X25519_BODY_PC) return X25519_BUFFER[address-X25519_BUFFER_PC];
+    if (address < REFUSE_PC) return X25519_BODY[address-X25519_BODY_PC];
     return REFUSE[0];
   endfunction
 

@@ -320,9 +320,18 @@ module wdw_seq_ctx
   // one bit per cycle from the buffer or the constant table
   assign shift_bit = active && ir_valid_r && ir_r.kind == IK_BITS && bits_count != '0
       && (ir_r.sub == BSRC_CONST || (ir_r.sub == BSRC_BUFFER && bit_available));
-  assign new_bit = (ir_r.sub == BSRC_CONST) ? const_exp_bit(
-      job_r.cls, const_exp_e'(ir_r.imm[4:3]), const_pos_r[8:0]
-  ) : cur_bit;
+  // X25519 clamp by stream position: bits 255, 2, 1 and 0 cleared, bit 254 set
+  always_comb begin
+    if (ir_r.sub == BSRC_CONST) begin
+      new_bit = const_exp_bit(job_r.cls, const_exp_e'(ir_r.imm[4:3]), const_pos_r[8:0]);
+    end else if (ir_r.imm[3]) begin
+      if (rd_pos_r == (BIT_POS_W + 1)'(1)) new_bit = 1'b1;
+      else if (rd_pos_r == '0 || rd_pos_r >= (BIT_POS_W + 1)'(253)) new_bit = 1'b0;
+      else new_bit = cur_bit;
+    end else begin
+      new_bit = cur_bit;
+    end
+  end
   always_comb begin
     case (bits_count_e'(ir_r.field))
       BC_SKIP:  bits_count = skip_r;

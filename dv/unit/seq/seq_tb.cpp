@@ -4,6 +4,7 @@
 
 #include <openssl/bn.h>
 #include <openssl/ec.h>
+#include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 
 #include <verilated.h>
@@ -489,8 +490,8 @@ enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VA
 const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
-enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDH = 6, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
-enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_ABORTED = 12 };
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
+enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
 enum Comp { KC_N = 0, KC_E = 1, KC_D = 7 };
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
              RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
@@ -519,6 +520,18 @@ Bn read_be(uint64_t addr, int bytes) {
   std::vector<uint8_t> data(bytes);
   for (int index = 0; index < bytes; index++) data[index] = g_memory[addr + index];
   return Bn(BN_bin2bn(data.data(), bytes, nullptr));
+}
+
+Bn read_le(uint64_t addr, int bytes) {
+  std::vector<uint8_t> data(bytes);
+  for (int index = 0; index < bytes; index++) data[index] = g_memory[addr + index];
+  return Bn(BN_lebin2bn(data.data(), bytes, nullptr));
+}
+
+void write_le(uint64_t addr, const BIGNUM* value, int bytes) {
+  std::vector<uint8_t> data(bytes);
+  BN_bn2lebinpad(value, data.data(), bytes);
+  for (int index = 0; index < bytes; index++) g_memory[addr + index] = data[index];
 }
 
 void write_be(uint64_t addr, const BIGNUM* value, int bytes) {
@@ -952,7 +965,11 @@ void Bench::tick() {
     int src = int(kLd.get(request, L_SRC));
     bool to_bits = kLd.get(request, L_TOBITS);
     Bn value;
-    if (src == 0) {
+    if (src == 0 && kLd.get(request, L_LE)) {
+      // little-endian loads are X25519 strings, whose bit 255 is cleared
+      value = read_le(kLd.get(request, L_ADDR), int(kLd.get(request, L_NBYTES)));
+      BN_clear_bit(value.get(), 255);
+    } else if (src == 0) {
       value = read_be(kLd.get(request, L_ADDR), int(kLd.get(request, L_NBYTES)));
       if (int(kLd.get(request, L_NBYTES)) != kClasses[cls].bytes) error("load length");
     } else if (src == 2) {
@@ -1018,7 +1035,10 @@ void Bench::tick() {
         BN_mod(sum.get(), sum.get(), basis.M1.get(), ctx());
         Bn reduced = bn();
         BN_mod(reduced.get(), sum.get(), modulus, ctx());
-        if (op == RV_STORE) write_be(kRev.get(request, R_ADDR), reduced.get(), kClasses[cls].bytes);
+        if (op == RV_STORE && kRev.get(request, R_LE))
+          write_le(kRev.get(request, R_ADDR), reduced.get(), kClasses[cls].bytes);
+        else if (op == RV_STORE)
+          write_be(kRev.get(request, R_ADDR), reduced.get(), kClasses[cls].bytes);
         if (op == RV_ZERO_TEST) flag = BN_is_zero(reduced.get());
         if (op == RV_TO_FWD) g_fwd.rev_words[slot].push_back(std::move(reduced));
       } else if (op == RV_KEY_TO_FWD) {
@@ -1212,6 +1232,13 @@ bool check_job(Job& job) {
       ok = false;
     }
   }
+  if (job.op == OP_X25519) {
+    Bn out = read_le(job.out_addr, bytes);
+    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
+      error(job.name + ": u = " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
+      ok = false;
+    }
+  }
   if (job.op == OP_ECDH) {
     Bn out = read_be(job.out_addr, bytes);
     if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
@@ -1298,6 +1325,45 @@ Job* exp_job(int op, int cls, int handle, const BIGNUM* base, const BIGNUM* expo
     job->expect_out = bn();
     BN_mod_exp(job->expect_out.get(), base, exponent, g_keys.comp(handle, KC_N), ctx());
   }
+  return job;
+}
+
+// scalar and u as 32-byte little-endian strings; the expected u comes from OpenSSL
+Job* x25519_job(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& u, bool in_buffer,
+                const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = OP_X25519;
+  job->cls = 0;
+  job->in_addr = g_next_buffer;
+  job->out_addr = g_next_buffer + 0x400;
+  g_next_buffer += 0x800;
+  int field = 0;
+  if (in_buffer) {
+    job->flags = 1;
+    for (int index = 0; index < 32; index++) g_memory[job->in_addr + index] = scalar[index];
+    field = 1;
+  } else {
+    job->handle = g_next_key++;
+    g_keys.comps[job->handle][KC_D] = Bn(BN_lebin2bn(scalar.data(), 32, nullptr));
+  }
+  for (int index = 0; index < 32; index++) g_memory[job->in_addr + 32 * field + index] = u[index];
+  for (int index = 0; index < 32; index++) g_memory[job->out_addr + index] = 0xa5;
+  EVP_PKEY* own = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, scalar.data(), 32);
+  EVP_PKEY* peer = EVP_PKEY_new_raw_public_key(EVP_PKEY_X25519, nullptr, u.data(), 32);
+  EVP_PKEY_CTX* derive = EVP_PKEY_CTX_new(own, nullptr);
+  std::vector<uint8_t> secret(32, 0);
+  size_t length = 32;
+  EVP_PKEY_derive_init(derive);
+  EVP_PKEY_derive_set_peer(derive, peer);
+  bool zero = EVP_PKEY_derive(derive, secret.data(), &length) <= 0;
+  bool all_zero = true;
+  for (uint8_t byte : secret) all_zero = all_zero && byte == 0;
+  job->expect_status = (zero || all_zero) ? ST_RESULT_ZERO : ST_OK;
+  job->expect_out = Bn(BN_lebin2bn(secret.data(), 32, nullptr));
+  EVP_PKEY_CTX_free(derive);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
   return job;
 }
 
@@ -1471,6 +1537,62 @@ int main(int argc, char** argv) {
       error("abort active: stopped late");
   }
   report("ECDH aborts", before);
+
+  // X25519 with the scalar in the key slot and in the buffer, u at or above p, top bit set,
+  // and small-order points that give an all-zero result
+  before = g_errors.size();
+  {
+    g_keys.comps[95][KC_N] = bn(p25519.get());
+    g_keys.comps[95][KC_E] = bn_word(121665);
+    std::vector<Job*> jobs;
+    auto random_bytes = [](int count) {
+      std::vector<uint8_t> data(count);
+      for (uint8_t& byte : data) byte = uint8_t(g_rng());
+      return data;
+    };
+    for (int index = 0; index < 8; index++) {
+      std::vector<uint8_t> scalar = random_bytes(32), u = random_bytes(32);
+      std::string kind = "random";
+      if (index == 2) {
+        Bn big = bn(p25519.get());
+        BN_add_word(big.get(), 7);
+        BN_bn2lebinpad(big.get(), u.data(), 32);
+        kind = "u above p";
+      }
+      if (index == 3) {
+        u[31] |= 0x80;
+        kind = "u top bit";
+      }
+      if (index == 4) {
+        u.assign(32, 0);
+        kind = "u zero";
+      }
+      if (index == 5) {
+        u.assign(32, 0);
+        u[0] = 1;
+        kind = "u one";
+      }
+      if (index == 6) {
+        u.assign(32, 0xff);
+        u[0] = 0xec;
+        u[31] = 0x7f;
+        kind = "u p - 1";
+      }
+      if (index < 4) u[31] &= index == 3 ? 0xff : 0x7f;
+      Job* job = x25519_job(scalar, u, index % 2 == 1, "X25519 " + kind);
+      job->slot = index;
+      jobs.push_back(job);
+    }
+    bench.jobs = jobs;
+    bench.preempt = true;
+    bench.run(10000000);
+    bench.preempt = false;
+    for (Job* job : jobs) check_job(*job);
+    printf("  X25519: %llu cycles, %d macro-instructions, %d MMs\n",
+           (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
+           jobs[0]->mm_count);
+  }
+  report("X25519", before);
 
   // ECDH, correct cases on all four segments at once with preemption between banks
   for (Curve* curve : {&g_p256, &g_p384}) {
