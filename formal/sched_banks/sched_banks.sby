@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top wdw_sched_banks_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched.sv wdw_sched_banks_formal.sv
+prep -top wdw_sched_banks_formal
+
+[files]
+../../rtl/wdw_primes_pkg.sv
+../../rtl/wdw_pkg.sv
+../../rtl/wdw_sched_pkg.sv
+../../rtl/wdw_sched_drr.sv
+../../rtl/wdw_sched_swap.sv
+../../rtl/wdw_sched.sv
+wdw_sched_banks_formal.sv
