@@ -474,6 +474,7 @@ package wdw_prog_pkg;
     return LADDER_TEMP + index;
   endfunction
 
+  // verilog_format: off
   // program layout
   localparam int unsigned SETUP_LEN = 32;
   localparam int unsigned ECDH_HEAD_LEN = 4;
@@ -529,10 +530,7 @@ package wdw_prog_pkg;
       ld_rev(VAR_N),
 
       // lambda1 in B1, N M1^-1 in B2
-      chinv
-      (
-          V_NINV, VAR_N
-      ),
+      chinv(V_NINV, VAR_N),
       ldc(V_T0, 8'd2, 8'd0),
       pmul(V_T1, V_NINV, V_T0),
       pmul(V_T2, VAR_N, V_T0),
@@ -542,20 +540,14 @@ package wdw_prog_pkg;
       mov(VAR_MMK, V_T1, HALF_B1),
 
       // A = M1 mod N, as a value and as bits
-      rev
-      (
-          RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N
-      ),
+      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
       ld_rev(V_A),
       rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
       ld_rev_bits(),
       rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
 
       // R2 = A * A by Horner over the bits of A, masked because A is secret for a private prime
-      zero
-      (
-          V_ACC
-      ),
+      zero(V_ACC),
       loop(CNT_CLS_B16, 16'd0),
       loop(CNT_IMM, 16'd16),
       bits(3'd1),
@@ -569,10 +561,7 @@ package wdw_prog_pkg;
       last(mm(VAR_R3, VAR_R2, VAR_R2)),
 
       // store
-      key_store
-      (
-          VAR_N, KV_N
-      ),
+      key_store(VAR_N, KV_N),
       key_store(VAR_MMK, KV_MMK),
       key_store(VAR_R2, KV_R2),
       key_store(VAR_R3, KV_R3),
@@ -606,27 +595,18 @@ package wdw_prog_pkg;
       ld_rev(V_T0),
 
       // integer one, its Montgomery form and the CRT weight constants
-      chinv
-      (
-          V_NINV, VAR_N
-      ),
+      chinv(V_NINV, VAR_N),
       pmul(V_ONE, VAR_N, V_NINV),
       ldc(V_CW, 8'd3, 8'd0),
       mm(V_ONEM, VAR_R2, V_ONE),
 
       // Q and b in Montgomery form
-      mm
-      (
-          L_X1, V_QX, VAR_R2
-      ),
+      mm(L_X1, V_QX, VAR_R2),
       mm(L_Y1, V_QY, VAR_R2),
       mm(V_B, V_T0, VAR_R2),
 
       // on-curve test of y^2 + 3x - x^3 - b
-      mm
-      (
-          V_T1, L_Y1, L_Y1
-      ),
+      mm(V_T1, L_Y1, L_Y1),
       mm(V_T2, L_X1, L_X1),
       mulc(V_T3, L_X1, 16'd3),
       mm(V_T2, V_T2, L_X1),
@@ -639,19 +619,13 @@ package wdw_prog_pkg;
       fail_if(1'b0, ST_POINT_INVALID),
 
       // R0 at infinity, R1 = Q
-      zero
-      (
-          L_X0
-      ),
+      zero(L_X0),
       mov(L_Y0, V_ONEM, HALF_BOTH),
       zero(L_Z0),
       mov(L_Z1, V_ONEM, HALF_BOTH),
 
       // ladder step: swap on a bit change, then R1 = R0 + R1 and R0 = 2 R0 into the other set
-      loop
-      (
-          CNT_CLS_BITS, 16'd0
-      ),
+      loop(CNT_CLS_BITS, 16'd0),
       bits(3'd1),
       pp(cswap(L_X0, L_X1, BS_XOR)),
       pp(cswap(L_Y0, L_Y1, BS_XOR)),
@@ -738,19 +712,13 @@ package wdw_prog_pkg;
       cswap(L_Z0, L_Z1, BS_CUR),
 
       // result at infinity
-      mm
-      (
-          V_T1, L_Z0, V_ONE
-      ),
+      mm(V_T1, L_Z0, V_ONE),
       pmul(V_T1, V_T1, V_CW),
       rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
       fail_if(1'b1, ST_POINT_INVALID),
 
       // Z^(p-2)
-      mov
-      (
-          V_T2, V_ONEM, HALF_BOTH
-      ),
+      mov(V_T2, V_ONEM, HALF_BOTH),
       const_rewind(),
       loop(CNT_CLS_BITS, 16'd0),
       const_bit(CE_P_MINUS_2),
@@ -759,10 +727,7 @@ package wdw_prog_pkg;
       next(),
 
       // affine x out of Montgomery form, as CRT weights
-      mm
-      (
-          V_T1, L_X0, V_T2
-      ),
+      mm(V_T1, L_X0, V_T2),
       mm(V_T1, V_T1, V_ONE),
       last(pmul(V_T1, V_T1, V_CW)),
       rev(RV_STORE, V_T1, 3'd0, KS_SYS_P, KC_N),
@@ -799,10 +764,7 @@ package wdw_prog_pkg;
       mm(V_ONEM, VAR_R2, V_ONE),
 
       // table of base^i in Montgomery form
-      mov
-      (
-          wt(0), V_ONEM, HALF_BOTH
-      ),
+      mov(wt(0), V_ONEM, HALF_BOTH),
       mm(wt(1), V_BASE, VAR_R2),
       mm(wt(2), wt(1), wt(1)),
       mm(wt(3), wt(2), wt(1)),
@@ -836,10 +798,7 @@ package wdw_prog_pkg;
       mm(wt(31), wt(30), wt(1)),
 
       // leading zero bits of the field, then the first window
-      bits_by
-      (
-          BC_SKIP
-      ),
+      bits_by(BC_SKIP),
       bits_by(BC_FIRST),
       tsel(V_POWER, WINDOW_TABLE),
 
@@ -855,10 +814,7 @@ package wdw_prog_pkg;
       next(),
 
       // out of Montgomery form, as CRT weights
-      mm
-      (
-          V_POWER, V_POWER, V_ONE
-      ),
+      mm(V_POWER, V_POWER, V_ONE),
       last(pmul(V_POWER, V_POWER, V_CW)),
       rev(RV_STORE, V_POWER, 3'd0, KS_DESC, KC_N),
       finish(ST_OK)
@@ -895,10 +851,7 @@ package wdw_prog_pkg;
       mm(V_B, V_T0, VAR_R2),
 
       // the loop runs 255 times, so it starts from the renamed set
-      mov
-      (
-          M_X2N, V_ONEM, HALF_BOTH
-      ),
+      mov(M_X2N, V_ONEM, HALF_BOTH),
       zero(M_Z2N),
       mov(M_X3N, V_QY, HALF_BOTH),
       mov(M_Z3N, V_ONEM, HALF_BOTH),
@@ -931,10 +884,7 @@ package wdw_prog_pkg;
       cswap(M_Z2, M_Z3, BS_CUR),
 
       // z2^(p-2)
-      mov
-      (
-          V_T2, V_ONEM, HALF_BOTH
-      ),
+      mov(V_T2, V_ONEM, HALF_BOTH),
       const_rewind(),
       loop(CNT_IMM, 16'd255),
       const_bit(CE_25519_MINUS_2),
@@ -943,10 +893,7 @@ package wdw_prog_pkg;
       next(),
 
       // u out of Montgomery form, an all-zero result fails
-      mm
-      (
-          V_T1, M_X2, V_T2
-      ),
+      mm(V_T1, M_X2, V_T2),
       mm(V_T1, V_T1, V_ONE),
       last(pmul(V_T1, V_T1, V_CW)),
       rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
@@ -956,6 +903,8 @@ package wdw_prog_pkg;
   };
 
   localparam instr_t REFUSE[REFUSE_LEN] = '{finish(ST_UNSUPPORTED)};
+
+  // verilog_format: on
 
   // the fetch unit refuses operations that are not built, this is a second line
   function automatic logic [PC_W-1:0] entry_pc(op_e op, cls_e cls, bit has_4096, bit has_x25519);

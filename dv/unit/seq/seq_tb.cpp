@@ -1367,6 +1367,26 @@ Job* x25519_job(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& 
   return job;
 }
 
+// runs each job alone with fixed latencies and compares traces and cycle counts
+void constant_time(Bench& bench, std::vector<Job*> jobs) {
+  g_random_ports = false;
+  for (Job* job : jobs) {
+    job->slot = 2;
+    bench.jobs = {job};
+    bench.run(20000000);
+    check_job(*job);
+  }
+  for (Job* job : jobs) {
+    if (job->trace != jobs[0]->trace) error(job->name + ": macro-instruction trace differs");
+    if (job->done_cycle - job->start_cycle != jobs[0]->done_cycle - jobs[0]->start_cycle)
+      error(job->name + ": cycle count differs");
+  }
+  printf("  %s alone: %llu cycles, %d macro-instructions, %d MMs\n", jobs[0]->name.c_str(),
+         (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
+         jobs[0]->mm_count);
+  g_random_ports = true;
+}
+
 int g_failures = 0;
 
 void report(const std::string& name, size_t errors_before) {
@@ -1512,6 +1532,27 @@ int main(int argc, char** argv) {
   }
   report("modexp and RSA public", before);
 
+  before = g_errors.size();
+  {
+    Bn base = bn();
+    BN_rand_range(base.get(), g_keys.comp(12, KC_N));
+    std::vector<Job*> jobs;
+    for (int index = 0; index < 3; index++) {
+      Bn exponent = bn();
+      BN_rand(exponent.get(), 64, -1, 0);
+      if (index == 1) BN_zero(exponent.get());
+      if (index == 2) {
+        BN_one(exponent.get());
+        BN_lshift(exponent.get(), exponent.get(), 64);
+        BN_sub_word(exponent.get(), 1);
+      }
+      jobs.push_back(exp_job(OP_MODEXP, 0, 12, base.get(), exponent.get(), 64, ST_OK,
+                             "C256 modexp timing " + std::to_string(index)));
+    }
+    constant_time(bench, jobs);
+  }
+  report("modexp constant time", before);
+
   // aborts of a running job, a job that waits for its segment and a job between its loads
   before = g_errors.size();
   {
@@ -1593,6 +1634,22 @@ int main(int argc, char** argv) {
            jobs[0]->mm_count);
   }
   report("X25519", before);
+
+  before = g_errors.size();
+  {
+    std::vector<uint8_t> u(32);
+    for (uint8_t& byte : u) byte = uint8_t(g_rng());
+    u[31] &= 0x7f;
+    std::vector<Job*> jobs;
+    for (int index = 0; index < 3; index++) {
+      std::vector<uint8_t> scalar(32, index == 1 ? 0 : 0xff);
+      if (index == 0)
+        for (uint8_t& byte : scalar) byte = uint8_t(g_rng());
+      jobs.push_back(x25519_job(scalar, u, false, "X25519 timing " + std::to_string(index)));
+    }
+    constant_time(bench, jobs);
+  }
+  report("X25519 constant time", before);
 
   // ECDH, correct cases on all four segments at once with preemption between banks
   for (Curve* curve : {&g_p256, &g_p384}) {
