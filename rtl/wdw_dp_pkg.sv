@@ -78,7 +78,8 @@ package wdw_dp_pkg;
     WS_SEL   = 4'd5,
     WS_SELN  = 4'd6,
     WS_HOLD2 = 4'd7,
-    WS_TSEL  = 4'd8
+    WS_TSEL  = 4'd8,
+    WS_SPLIT_RES = 4'd9
   } wr_src_e;
 
   // lane micro-operation, one per cycle, broadcast to every lane of the job
@@ -126,6 +127,7 @@ package wdw_dp_pkg;
     logic                  inj_en;
     logic                  inj_extra;
     logic                  inj_kill;
+    logic                  inj_res;
     logic [HOLD_W-1:0]     inj_hold;
     logic [SLOT_IDX_W-1:0] inj_slot;
 
@@ -266,26 +268,34 @@ package wdw_dp_pkg;
         fix_delay = 9;
         ii = 10'd36;
       end
-      CLS_1024: ii = 10'd172;
-      CLS_1536: ii = 10'd304;
-      CLS_2048: ii = 10'd300;
-      CLS_3072: ii = 10'd560;
-      default:  ii = 10'd822;
+      CLS_1024: ii = 10'd168;
+      CLS_1536: ii = 10'd300;
+      CLS_2048: ii = 10'd296;
+      CLS_3072: ii = 10'd556;
+      default:  ii = 10'd818;
     endcase
     plan.h = 8'(h);
     plan.slots = 2'(slots);
     plan.ring_len = 7'(ring_len);
     plan.waves = 2'(waves);
     plan.be_len = 10'(be_len);
-    plan.be1_start = 10'(2 * slots + 15 + delay1);
     plan.pair_delay = 5'(pair_delay);
     plan.u_delay = 5'(u_delay);
-    plan.be2_gap = 10'(22 + pair_delay + u_delay + delay2);
     plan.fix_delay = 5'(fix_delay);
     plan.ii = ii;
-    plan.latency = 10'(2 * slots + 15 + delay1 + 2 * be_len + 22 + pair_delay + u_delay + delay2 +
-                       10 + fix_delay);
     plan.inflight = 3'((HOLD_DEPTH / (2 * slots) > 4) ? 4 : HOLD_DEPTH / (2 * slots));
+    // with several slots the extra ring position takes the last slot straight from the reducer
+    // and the last row of the B1 result takes its alpha correction in the accumulator
+    if (slots > 1) begin
+      plan.be1_start = 10'(2 * slots + 13);
+      plan.be2_gap   = 10'd20;
+      plan.latency   = 10'(2 * slots + 13 + 2 * be_len + 20 + 8);
+    end else begin
+      plan.be1_start = 10'(2 * slots + 15 + delay1);
+      plan.be2_gap = 10'(22 + pair_delay + u_delay + delay2);
+      plan.latency = 10'(2 * slots + 15 + delay1 + 2 * be_len + 22 + pair_delay + u_delay + delay2 +
+                         10 + fix_delay);
+    end
     return plan;
   endfunction
 

@@ -288,7 +288,7 @@ module wdw_lane_core
   assign o_ring.inject = inject;
   assign o_ring.valid = inject_valid;
   assign o_ring.tag = inject_tag;
-  assign o_ring.value = hold_r[i_uop.inj_hold];
+  assign o_ring.value = i_uop.inj_res ? res_r : hold_r[i_uop.inj_hold];
 
   // compute write data
   always_comb begin
@@ -301,6 +301,7 @@ module wdw_lane_core
       WS_SELN:  compute_wr_data = (sy_r & ~{64{i_uop.wr_sel}}) | (sx_r & {64{i_uop.wr_sel}});
       WS_HOLD2: compute_wr_data = {hold_r[i_uop.wr_hold_hi], hold_r[i_uop.wr_hold_lo]};
       WS_TSEL:  compute_wr_data = select_r;
+      WS_SPLIT_RES: compute_wr_data = {hold_r[i_uop.wr_hold_hi], res_r};
       default:  compute_wr_data = '0;
     endcase
   end

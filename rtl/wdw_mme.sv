@@ -19,8 +19,8 @@ module wdw_mme
     output logic        o_zero_done
 );
 
-  localparam int unsigned TIMELINE = 8;
   localparam int unsigned WINDOW = 6;
+  localparam int unsigned TIMELINE = WINDOW + 1;
   localparam int unsigned NUM_MM = 4;
   localparam int unsigned ZERO_CYCLES = 2;
   localparam int unsigned ZERO_WAIT = TIMELINE + 4;
@@ -39,7 +39,11 @@ module wdw_mme
 
   assign plan = mm_plan(cls_r);
 
-  // operation classes
+  // operation classes and issue
+  logic mm_ok;
+  logic short_ok;
+  logic prog_ok;
+  logic accept;
   logic is_mm;
   logic is_short;
   logic is_prog;
@@ -170,6 +174,7 @@ module wdw_mme
     logic [$bits(dp_uop_t)-1:0] uop_bits;
     logic [$bits(dp_ringctl_t)-1:0] ctl_bits;
     dp_uop_t zero_uop;
+    dp_uop_t first_uop;
     dp_ringctl_t zero_ctl;
     zero_uop       = '0;
     zero_uop.valid = 1'b1;
@@ -185,6 +190,15 @@ module wdw_mme
     if (zero_busy_r && (zero_count_r < 5'(ZERO_CYCLES))) begin
       uop_bits = uop_bits | zero_uop;
       ctl_bits = ctl_bits | zero_ctl;
+    end
+    // the first step of a new MM, its read of the first operand, leaves with the acceptance
+    first_uop = '0;
+    if (accept && is_mm) begin
+      first_uop.valid    = 1'b1;
+      first_uop.rd_en    = 1'b1;
+      first_uop.rd_addr  = BANK_ADDR_W'(i_op.src_a * plan.slots);
+      first_uop.rd_latch = RL_X;
+      uop_bits           = uop_bits | first_uop;
     end
     tail_uop = dp_uop_t'(uop_bits);
     tail_ctl = dp_ringctl_t'(ctl_bits);
@@ -299,10 +313,6 @@ module wdw_mme
   end
 
   // issue
-  logic mm_ok;
-  logic short_ok;
-  logic prog_ok;
-  logic accept;
 
   assign mm_ok = is_mm && !hazard && (free_mm != '0) &&
       (running_count < plan.inflight) && ((mm_run == '0) || (phase_r == '0));

@@ -55,6 +55,7 @@ module wdw_mme_mm
   logic              in_be2;
   logic              in_be;
   logic              extra_ring;
+  logic              several;
 
   assign slots = STEP_W'(plan.slots);
   assign ring_len = STEP_W'(plan.ring_len);
@@ -65,7 +66,9 @@ module wdw_mme_mm
   assign be2_start = be1_end + STEP_W'(plan.be2_gap);
   assign be2_end = be2_start + STEP_W'(plan.be_len);
   assign pair_base = be1_end + STEP_W'(7) - 2 * slots + STEP_W'(plan.pair_delay);
-  assign fix_base = be2_end + STEP_W'(6) - slots + STEP_W'(plan.fix_delay);
+  assign several = plan.slots > 2'd1;
+  assign fix_base = several ? be2_end + STEP_W'(1) :
+      be2_end + STEP_W'(6) - slots + STEP_W'(plan.fix_delay);
   assign in_be1 = (step_r >= be1_start) && (step_r < be1_end);
   assign in_be2 = (step_r >= be2_start) && (step_r < be2_end);
   assign in_be = in_be1 || in_be2;
@@ -81,7 +84,7 @@ module wdw_mme_mm
     end else if (i_start) begin
       run_r  <= 1'b1;
       busy_r <= 1'b1;
-      step_r <= '0;
+      step_r <= STEP_W'(1);
       pos_r  <= '0;
       lap_r  <= '0;
     end else if (busy_r) begin
@@ -266,7 +269,23 @@ module wdw_mme_mm
           end
 
           // B1 result: u1 = sum - alpha2 |M2|, written with u
-          if (step_r == fix_base + STEP_W'(slot)) begin
+          if (several && (slot == int'(plan.slots) - 1)) begin
+            if (step_r == be2_end) begin
+              o_uop.cst_en    = 1'b1;
+              o_uop.cst_addr  = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 1));
+              o_uop.cu_en     = 1'b1;
+              o_uop.cu_cdata  = 1'b1;
+              o_uop.cu_factor = CF_ALPHA;
+              o_uop.cu_addend = 1'b1;
+              o_uop.cu_slot   = 2'(slot);
+            end
+            if (step_r == be2_end + STEP_W'(7)) begin
+              o_uop.wr_en      = 1'b1;
+              o_uop.wr_addr    = var_addr(dst_r, slots, 2'(slot));
+              o_uop.wr_src     = WS_SPLIT_RES;
+              o_uop.wr_hold_hi = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            end
+          end else if (step_r == fix_base + STEP_W'(slot)) begin
             o_uop.cst_en    = 1'b1;
             o_uop.cst_addr  = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 1));
             o_uop.cu_en     = 1'b1;
@@ -274,7 +293,7 @@ module wdw_mme_mm
             o_uop.cu_factor = CF_ALPHA;
             o_uop.cu_slot   = 2'(slot);
           end
-          if (step_r == fix_base + STEP_W'(slot + 2)) begin
+          if ((step_r == fix_base + STEP_W'(slot + 2)) && !(several && (slot == int'(plan.slots) - 1))) begin
             o_uop.as_en   = 1'b1;
             o_uop.as_x    = AX_HOLD;
             o_uop.as_hold = hold_base_r + HOLD_W'(slot);
@@ -282,7 +301,7 @@ module wdw_mme_mm
             o_uop.as_neg  = 1'b1;
             o_uop.as_slot = 2'(slot);
           end
-          if (step_r == fix_base + STEP_W'(slot + 4)) begin
+          if ((step_r == fix_base + STEP_W'(slot + 4)) && !(several && (slot == int'(plan.slots) - 1))) begin
             o_uop.wr_en      = 1'b1;
             o_uop.wr_addr    = var_addr(dst_r, slots, 2'(slot));
             o_uop.wr_src     = WS_SPLIT;
@@ -305,6 +324,7 @@ module wdw_mme_mm
         o_uop.acc_clear = (wave == 2'd0) && (pos_r == '0);
         o_uop.acc_emit  = wave_last && (pos_r == 7'(ring_len - 1'b1));
         o_uop.acc_keep  = !o_uop.acc_emit;
+        o_uop.acc_addend = in_be2 && several && o_uop.acc_emit && (row == 2'(plan.slots - 1'b1));
         if ((row == 2'd0) && (pos_r == '0)) begin
           o_uop.inj_en   = 1'b1;
           o_uop.inj_hold = hold_base_r + HOLD_W'(wave);
@@ -313,6 +333,7 @@ module wdw_mme_mm
         if ((row == 2'd0) && (pos_r == 7'd1) && extra_ring) begin
           o_uop.inj_extra = 1'b1;
           o_uop.inj_kill  = (wave != 2'd0);
+          o_uop.inj_res   = (wave == 2'd0);
           o_uop.inj_hold  = hold_base_r + HOLD_W'(plan.slots) - 1'b1;
           o_uop.inj_slot  = 2'(plan.slots - 1'b1);
         end
