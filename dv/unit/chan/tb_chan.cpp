@@ -1039,6 +1039,45 @@ void test_random_program(Sim& sim, Job& job, int length) {
   }
 }
 
+// half-word writes merge with the other half, back to back on one word, and a zeroize clears
+// the word in every lane of the segment
+void test_transfers(Sim& sim, int seg) {
+  const int addr = 250;
+  std::vector<uint64_t> words(kLanesPerSeg);
+  for (int lane = 0; lane < kLanesPerSeg; lane++) {
+    words[lane] = rng();
+    sim.xq[seg].push_back({XF_WRITE, 0, 1, lane, addr, 3, words[lane], 0});
+  }
+  for (int lane = 0; lane < kLanesPerSeg; lane += 2) {
+    uint64_t lo = rng(), hi = rng();
+    sim.xq[seg].push_back({XF_WRITE, 0, 1, lane, addr, 1, lo, 0});
+    sim.xq[seg].push_back({XF_WRITE, 0, 1, lane, addr, 2, hi, 0});
+    words[lane] = (hi & 0xffffffff00000000ull) | (lo & 0xffffffffull);
+  }
+  uint64_t hi = rng();
+  sim.xq[seg].push_back({XF_WRITE, 0, 1, 1, addr, 2, hi, 0});
+  sim.xq[seg].push_back({XF_READ, 0, 1, 1, addr, 3, 0, 1});
+  words[1] = (hi & 0xffffffff00000000ull) | (words[1] & 0xffffffffull);
+  for (int lane = 0; lane < kLanesPerSeg; lane++) {
+    sim.xq[seg].push_back({XF_READ, 0, 1, lane, addr, 3, 0, 1});
+  }
+  sim.xq[seg].push_back({XF_ZERO, 0, 1, 0, addr, 3, 0, 3});
+  for (int lane = 0; lane < kLanesPerSeg; lane++) {
+    sim.xq[seg].push_back({XF_READ, 0, 1, lane, addr, 3, 0, 1});
+  }
+  for (int s = 0; s < kSegs; s++) sim.rq[s].clear();
+  sim.settle(0);
+  if (sim.rq[seg].size() != 1 + 2 * kLanesPerSeg) {
+    fail("transfers: %zu responses", sim.rq[seg].size());
+    return;
+  }
+  if (sim.rq[seg][0].first != words[1]) fail("transfers: read right after a half write is stale");
+  for (int lane = 0; lane < kLanesPerSeg; lane++) {
+    if (sim.rq[seg][1 + lane].first != words[lane]) fail("transfers: lane %d word differs", lane);
+    if (sim.rq[seg][1 + kLanesPerSeg + lane].first != 0) fail("transfers: lane %d not zeroized", lane);
+  }
+}
+
 struct Config {
   int cfg;
   const char* name;
@@ -1118,6 +1157,8 @@ int main(int argc, char** argv) {
       }
     }
   }
+
+  for (int seg = 0; seg < kSegs; seg++) test_transfers(sim, seg);
 
   // a 32-lane ring beside two 16-lane rings, all three running at once
   {
