@@ -90,114 +90,93 @@ module wdw_sched
     KIND_UNMARK
   } adm_kind_e;
 
-  typedef enum logic [2:0] {
-    BL_IDLE,
-    BL_DESC,
-    BL_CMD,
-    BL_END,
-    BL_CPL
-  } bl_state_e;
 
   // slot records
-  slot_state_e                                    slot_state_r      [ NUM_SLOTS];
-  job_t                                           slot_job_r        [ NUM_SLOTS];
-  logic        [                 15:0]            slot_index_r      [ NUM_SLOTS];
-  logic        [                 63:0]            slot_cookie_r     [ NUM_SLOTS];
-  key_type_e                                      slot_key_type_r   [ NUM_SLOTS];
-  logic        [        NUM_SLOTS-1:0]            slot_uses_key_r;
-  logic        [        NUM_SLOTS-1:0]            slot_lock_r;
-  logic        [        NUM_SLOTS-1:0]            slot_setup_r;
-  logic        [        NUM_SLOTS-1:0]            slot_started_r;
-  logic        [        NUM_SLOTS-1:0]            slot_start_pend_r;
-  logic        [        NUM_SLOTS-1:0]            slot_stop_r;
-  logic        [        NUM_SLOTS-1:0]            slot_fixed_r;
-  status_e                                        slot_status_r     [ NUM_SLOTS];
-  logic        [        NUM_SLOTS-1:0]            slot_cmd_pend_r;
-  logic        [        NUM_SLOTS-1:0]            slot_end_ok_r;
-  logic        [        NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
-  logic        [                  1:0]            slot_wait_r       [ NUM_SLOTS];
+  slot_state_e                             slot_state_r      [ NUM_SLOTS];
+  job_t                                    slot_job_r        [ NUM_SLOTS];
+  logic        [          15:0]            slot_index_r      [ NUM_SLOTS];
+  logic        [          63:0]            slot_cookie_r     [ NUM_SLOTS];
+  key_type_e                               slot_key_type_r   [ NUM_SLOTS];
+  logic        [ NUM_SLOTS-1:0]            slot_uses_key_r;
+  logic        [ NUM_SLOTS-1:0]            slot_lock_r;
+  logic        [ NUM_SLOTS-1:0]            slot_setup_r;
+  logic        [ NUM_SLOTS-1:0]            slot_started_r;
+  logic        [ NUM_SLOTS-1:0]            slot_start_pend_r;
+  logic        [ NUM_SLOTS-1:0]            slot_stop_r;
+  logic        [ NUM_SLOTS-1:0]            slot_fixed_r;
+  status_e                                 slot_status_r     [ NUM_SLOTS];
+  logic        [ NUM_SLOTS-1:0]            slot_cmd_pend_r;
+  logic        [ NUM_SLOTS-1:0]            slot_end_ok_r;
+  logic        [ NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic        [           1:0]            slot_wait_r       [ NUM_SLOTS];
 
 
   // per-queue head flags
-  logic        [       NUM_QUEUES-1:0]            head_valid_r;
-  logic        [       NUM_QUEUES-1:0]            took_r;
-  logic        [       NUM_QUEUES-1:0]            held_r;
-  logic        [       NUM_QUEUES-1:0]            probed_r;
-  logic        [       NUM_QUEUES-1:0]            committed_r;
-  logic        [       NUM_QUEUES-1:0]            marked_r;
-  logic        [       NUM_QUEUES-1:0]            unmark_r;
-  logic        [        GRANULE_W-1:0]            mark_handle_r     [NUM_QUEUES];
-  logic        [          QUEUE_W-1:0]            probe_pointer_r;
-  logic        [          QUEUE_W-1:0]            unmark_pointer_r;
+  logic        [NUM_QUEUES-1:0]            head_valid_r;
+  logic        [NUM_QUEUES-1:0]            took_r;
+  logic        [NUM_QUEUES-1:0]            held_r;
+  logic        [NUM_QUEUES-1:0]            probed_r;
+  logic        [NUM_QUEUES-1:0]            committed_r;
+  logic        [NUM_QUEUES-1:0]            marked_r;
+  logic        [NUM_QUEUES-1:0]            unmark_r;
+  logic        [ GRANULE_W-1:0]            mark_handle_r     [NUM_QUEUES];
+  logic        [   QUEUE_W-1:0]            probe_pointer_r;
+  logic        [   QUEUE_W-1:0]            unmark_pointer_r;
 
   // admission
-  adm_state_e                                     adm_state_r;
-  adm_kind_e                                      adm_kind_r;
-  logic        [          QUEUE_W-1:0]            adm_queue_r;
-  logic                                           adm_first_r;
-  logic        [           SLOT_W-1:0]            adm_slot_r;
-  logic        [         NUM_SEGS-1:0]            adm_mask_r;
-  logic                                           adm_bankless_r;
-  logic                                           adm_fail_r;
-  status_e                                        adm_status_r;
-  logic        [                 63:0]            adm_cookie_r;
-  logic        [                 15:0]            adm_index_r;
-  logic        [                  1:0]            adm_settle_r;
+  adm_state_e                              adm_state_r;
+  adm_kind_e                               adm_kind_r;
+  logic        [   QUEUE_W-1:0]            adm_queue_r;
+  logic                                    adm_first_r;
+  logic        [    SLOT_W-1:0]            adm_slot_r;
+  logic        [  NUM_SEGS-1:0]            adm_mask_r;
+  logic                                    adm_bankless_r;
+  logic                                    adm_fail_r;
+  status_e                                 adm_status_r;
+  logic        [          63:0]            adm_cookie_r;
+  logic        [          15:0]            adm_index_r;
+  logic        [           1:0]            adm_settle_r;
 
   // bankless jobs
-  bl_state_e                                      bl_state_r;
-  logic        [          QUEUE_W-1:0]            bl_queue_r;
-  op_e                                            bl_op_r;
-  key_type_e                                      bl_key_type_r;
-  cls_e                                           bl_cls_r;
-  logic        [        GRANULE_W-1:0]            bl_handle_r;
-  logic        [         TENANT_W-1:0]            bl_tenant_r;
-  logic        [            RID_W-1:0]            bl_rid_r;
-  logic        [           ADDR_W-1:0]            bl_addr_r;
-  logic        [                 15:0]            bl_index_r;
-  logic        [                 63:0]            bl_cookie_r;
-  status_e                                        bl_status_r;
-  logic                                           bl_abort_r;
-  logic                                           bl_cmd_pend_r;
+  logic                                    bl_idle;
+  logic                                    bl_cmd_pend;
+  key_cmd_t                                bl_cmd;
+  logic                                    bl_cpl_valid;
+  cpl_req_t                                bl_cpl;
 
   // key command port
-  logic                                           kc_busy_r;
-  logic                                           kc_bankless_r;
-  logic        [           SLOT_W-1:0]            kc_slot_r;
-  logic                                           kc_valid_r;
-  key_cmd_t                                       kc_cmd_r;
+  logic                                    kc_busy_r;
+  logic                                    kc_bankless_r;
+  logic        [    SLOT_W-1:0]            kc_slot_r;
+  logic                                    kc_valid_r;
+  key_cmd_t                                kc_cmd_r;
 
   // completion queue
-  cpl_req_t                                       cpl_mem_r         [ CPL_DEPTH];
-  logic        [$clog2(CPL_DEPTH)-1:0]            cpl_rd_r;
-  logic        [$clog2(CPL_DEPTH)-1:0]            cpl_wr_r;
-  logic        [  $clog2(CPL_DEPTH):0]            cpl_count_r;
-  logic                                           cpl_push;
-  cpl_req_t                                       cpl_push_data;
-  logic                                           cpl_space;
-
+  logic                                    cpl_push;
+  cpl_req_t                                cpl_push_data;
+  logic                                    cpl_space;
 
   // drr
-  logic                                           expiry;
-  logic        [       NUM_QUEUES-1:0]            positive;
-  logic                                           cand_valid;
-  logic        [          QUEUE_W-1:0]            cand_queue;
-  logic                                           cand_first;
-  logic        [           SLOT_W-1:0]            cand_slot;
-  logic        [         NUM_SEGS-1:0]            cand_mask;
-  logic        [        NUM_CELLS-1:0]            res_cells;
-  logic                                           refilling;
-  logic                                           charge_valid;
-  logic                                           charge_ready;
-  logic        [           SLOT_W-1:0]            charge_slot;
+  logic                                    expiry;
+  logic        [NUM_QUEUES-1:0]            positive;
+  logic                                    cand_valid;
+  logic        [   QUEUE_W-1:0]            cand_queue;
+  logic                                    cand_first;
+  logic        [    SLOT_W-1:0]            cand_slot;
+  logic        [  NUM_SEGS-1:0]            cand_mask;
+  logic        [ NUM_CELLS-1:0]            res_cells;
+  logic                                    refilling;
+  logic                                    charge_valid;
+  logic                                    charge_ready;
+  logic        [    SLOT_W-1:0]            charge_slot;
 
   // head summaries
-  need_e       [       NUM_QUEUES-1:0]            need;
-  logic        [       NUM_QUEUES-1:0]            bankless;
-  logic        [       NUM_QUEUES-1:0]            waiting;
-  logic        [       NUM_QUEUES-1:0]            resident;
-  logic        [       NUM_QUEUES-1:0][      7:0] weight;
-  logic        [       NUM_QUEUES-1:0]            enable;
+  need_e       [NUM_QUEUES-1:0]            need;
+  logic        [NUM_QUEUES-1:0]            bankless;
+  logic        [NUM_QUEUES-1:0]            waiting;
+  logic        [NUM_QUEUES-1:0]            resident;
+  logic        [NUM_QUEUES-1:0][      7:0] weight;
+  logic        [NUM_QUEUES-1:0]            enable;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
     assign need[q] = head_need(i_head_info[q].op, i_head_info[q].cls, i_head_info[q].key_type);
@@ -364,29 +343,16 @@ module wdw_sched
   end
 
   // completion queue
-  assign cpl_space   = cpl_count_r < ($clog2(CPL_DEPTH) + 1)'(CPL_DEPTH);
-  assign o_cpl_valid = cpl_count_r != '0;
-  assign o_cpl       = cpl_mem_r[cpl_rd_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpl_rd_r    <= '0;
-      cpl_wr_r    <= '0;
-      cpl_count_r <= '0;
-    end else begin
-      if (cpl_push) cpl_wr_r <= cpl_wr_r + 1'b1;
-      if (o_cpl_valid && i_cpl_ready) cpl_rd_r <= cpl_rd_r + 1'b1;
-      cpl_count_r <= cpl_count_r + ($clog2(
-          CPL_DEPTH
-      ) + 1)'(cpl_push) - ($clog2(
-          CPL_DEPTH
-      ) + 1)'(o_cpl_valid && i_cpl_ready);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cpl_push) cpl_mem_r[cpl_wr_r] <= cpl_push_data;
-  end
+  wdw_sched_cpl u_cpl (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (cpl_push),
+      .i_push_data(cpl_push_data),
+      .o_space    (cpl_space),
+      .o_valid    (o_cpl_valid),
+      .i_ready    (i_cpl_ready),
+      .o_data     (o_cpl)
+  );
 
   // retirement, one slot a cycle
   logic retire_valid;
@@ -410,7 +376,7 @@ module wdw_sched
   logic bl_push;
   logic adm_push;
 
-  assign bl_push  = bl_state_r == BL_CPL && !retire_valid && cpl_space;
+  assign bl_push  = bl_cpl_valid && !retire_valid && cpl_space;
   assign adm_push = adm_state_r == ADM_FAIL && !retire_valid && !bl_push && cpl_space;
   assign cpl_push = (retire_valid && !slot_job_r[retire_slot].sys) || bl_push || adm_push;
 
@@ -421,10 +387,7 @@ module wdw_sched
       cpl_push_data.cookie = slot_cookie_r[retire_slot];
       cpl_push_data.status = slot_status_r[retire_slot];
     end else if (bl_push) begin
-      cpl_push_data.queue  = bl_queue_r;
-      cpl_push_data.index  = bl_index_r;
-      cpl_push_data.cookie = bl_cookie_r;
-      cpl_push_data.status = bl_status_r;
+      cpl_push_data = bl_cpl;
     end else begin
       cpl_push_data.queue  = adm_queue_r;
       cpl_push_data.index  = adm_index_r;
@@ -495,23 +458,13 @@ module wdw_sched
         kc_pick_slot  = SLOT_W'(s);
       end
     end
-    if (!kc_pick_valid && bl_cmd_pend_r) begin
+    if (!kc_pick_valid && bl_cmd_pend) begin
       kc_pick_valid    = 1'b1;
       kc_pick_bankless = 1'b1;
     end
     kc_pick = '0;
     if (kc_pick_bankless) begin
-      kc_pick.cmd = (bl_op_r == OP_KEY_DELETE) ? KCMD_DELETE
-                  : (bl_state_r == BL_END) ? KCMD_SETUP_END : KCMD_SETUP_BEGIN;
-      kc_pick.ok = bl_status_r == ST_OK && !bl_abort_r;
-      kc_pick.key_type = bl_key_type_r;
-      kc_pick.cls = bl_cls_r;
-      kc_pick.handle = bl_handle_r;
-      kc_pick.tenant = bl_tenant_r;
-      kc_pick.slot = {1'b0, bl_queue_r[5:4]};
-      kc_pick.gen = bl_queue_r[3:0];
-      kc_pick.rid = bl_rid_r;
-      kc_pick.blob_addr = bl_addr_r;
+      kc_pick = bl_cmd;
     end else begin
       kc_pick.cmd = (slot_state_r[kc_pick_slot] == SLOT_END) ? KCMD_SETUP_END : KCMD_SETUP_BEGIN;
       kc_pick.ok = slot_end_ok_r[kc_pick_slot];
@@ -558,6 +511,33 @@ module wdw_sched
   assign kc_done_slot     = i_key_cmd_done_valid && kc_busy_r && !kc_bankless_r;
   assign kc_done_bankless = i_key_cmd_done_valid && kc_busy_r && kc_bankless_r;
 
+  wdw_sched_bankless u_bankless (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (o_admit_valid && adm_kind_r == KIND_PROBE && adm_bankless_r && !adm_fail_r),
+      .i_queue      (adm_queue_r),
+      .i_op         (i_head_info[adm_queue_r].op),
+      .i_key_type   (i_head_info[adm_queue_r].key_type),
+      .i_cls        (i_head_info[adm_queue_r].cls),
+      .i_handle     (i_head_info[adm_queue_r].key_handle),
+      .i_tenant     (i_queue_cfg[adm_queue_r].tenant),
+      .i_rid        (i_queue_cfg[adm_queue_r].rid),
+      .i_desc_valid (i_desc_valid),
+      .i_desc_addr  (i_desc.in_addr),
+      .i_desc_index (i_desc_index),
+      .i_desc_cookie(i_desc.cookie),
+      .i_queue_abort(i_queue_abort),
+      .o_idle       (bl_idle),
+      .o_cmd_pend   (bl_cmd_pend),
+      .o_cmd        (bl_cmd),
+      .i_cmd_take   (kc_take && kc_pick_bankless),
+      .i_cmd_done   (kc_done_bankless),
+      .i_cmd_status (i_key_cmd_done_status),
+      .o_cpl_valid  (bl_cpl_valid),
+      .o_cpl        (bl_cpl),
+      .i_cpl_take   (bl_push)
+  );
+
   // admission decisions
   logic adm_probe_valid;
   logic [QUEUE_W-1:0] adm_probe_queue;
@@ -570,7 +550,7 @@ module wdw_sched
   logic key_event;
 
   assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
-                      & {NUM_QUEUES{bl_state_r == BL_IDLE}};
+                      & {NUM_QUEUES{bl_idle}};
   assign adm_probe_valid = probe_vector != '0;
   assign adm_probe_queue = rotate_pick(probe_vector, probe_pointer_r);
   assign sys_need = (i_sys_req_cls == CLS_384) ? NEED_ONE : head_need(
@@ -936,76 +916,6 @@ module wdw_sched
 
   assign o_slot_gen = slot_gen_r;
 
-  // bankless jobs: key delete and the key setups that never touch a bank
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bl_state_r    <= BL_IDLE;
-      bl_queue_r    <= '0;
-      bl_op_r       <= OP_NONE;
-      bl_key_type_r <= KT_NONE;
-      bl_cls_r      <= CLS_256;
-      bl_handle_r   <= '0;
-      bl_tenant_r   <= '0;
-      bl_rid_r      <= '0;
-      bl_addr_r     <= '0;
-      bl_index_r    <= '0;
-      bl_cookie_r   <= '0;
-      bl_status_r   <= ST_OK;
-      bl_abort_r    <= 1'b0;
-      bl_cmd_pend_r <= 1'b0;
-    end else begin
-      if (kc_take && kc_pick_bankless) bl_cmd_pend_r <= 1'b0;
-      if (bl_state_r != BL_IDLE && i_queue_abort[bl_queue_r] && bl_op_r == OP_KEY_SETUP) begin
-        bl_abort_r <= 1'b1;
-      end
-      case (bl_state_r)
-        BL_IDLE: begin
-          if (o_admit_valid && adm_kind_r == KIND_PROBE && adm_bankless_r && !adm_fail_r) begin
-            bl_state_r    <= BL_DESC;
-            bl_queue_r    <= adm_queue_r;
-            bl_op_r       <= i_head_info[adm_queue_r].op;
-            bl_key_type_r <= i_head_info[adm_queue_r].key_type;
-            bl_cls_r      <= i_head_info[adm_queue_r].cls;
-            bl_handle_r   <= i_head_info[adm_queue_r].key_handle;
-            bl_tenant_r   <= i_queue_cfg[adm_queue_r].tenant;
-            bl_rid_r      <= i_queue_cfg[adm_queue_r].rid;
-            bl_status_r   <= ST_OK;
-            bl_abort_r    <= 1'b0;
-          end
-        end
-        BL_DESC: begin
-          if (i_desc_valid) begin
-            bl_addr_r     <= i_desc.in_addr;
-            bl_index_r    <= i_desc_index;
-            bl_cookie_r   <= i_desc.cookie;
-            bl_cmd_pend_r <= 1'b1;
-            bl_state_r    <= BL_CMD;
-          end
-        end
-        BL_CMD: begin
-          if (kc_done_bankless) begin
-            bl_status_r <= i_key_cmd_done_status;
-            if (bl_op_r == OP_KEY_SETUP) begin
-              bl_cmd_pend_r <= 1'b1;
-              bl_state_r    <= BL_END;
-            end else begin
-              bl_state_r <= BL_CPL;
-            end
-          end
-        end
-        BL_END: begin
-          if (kc_done_bankless) begin
-            if (bl_abort_r && bl_status_r == ST_OK) bl_status_r <= ST_ABORTED;
-            bl_state_r <= BL_CPL;
-          end
-        end
-        default: begin
-          if (bl_push) bl_state_r <= BL_IDLE;
-        end
-      endcase
-    end
-  end
-
 `ifndef SYNTHESIS
   // exclusive bank ownership
   logic [NUM_CELLS-1:0] cells_seen;
@@ -1057,9 +967,6 @@ module wdw_sched
     stall_count_r < 8'd64 || !i_engine_ready || !cpl_space || unmark_r != '0 || i_sys_req_valid)
   else $error("wdw_sched: admission stalled with an open bank set");
 
-  a_cpl_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_space)
-  else $error("wdw_sched: completion queue overflow");
 `endif
 
 endmodule

@@ -1,4 +1,6 @@
 ../wdw_sched_pkg.sv
 ../wdw_sched_drr.sv
 ../wdw_sched_swap.sv
+../wdw_sched_bankless.sv
+../wdw_sched_cpl.sv
 ../wdw_sched.sv

@@ -160,7 +160,7 @@ class Bench {
                 (unsigned long)r->wdw_sched__DOT__held_r, (unsigned long)r->wdw_sched__DOT__probed_r,
                 (unsigned long)r->wdw_sched__DOT__positive, r->wdw_sched__DOT__cand_valid,
                 r->wdw_sched__DOT__cand_queue);
-    std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__bl_state_r,
+    std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__u_bankless__DOT__state_r,
                 (unsigned long)r->wdw_sched__DOT__committed_r, r->wdw_sched__DOT__kc_busy_r,
                 r->wdw_sched__DOT__kc_valid_r, r->wdw_sched__DOT__adm_settle_r);
     for (int s = 0; s < kSlots; s++)
