@@ -40,16 +40,18 @@ module wdw_fwd
     output ld_done_t o_ld_done,
 
     // reverse converter
-    input  logic      i_rev_word_valid,
-    output logic      o_rev_word_ready,
-    input  rev_word_t i_rev_word,
-    output logic      o_fwd_word_valid,
-    input  logic      i_fwd_word_ready,
-    output fwd_word_t o_fwd_word,
-    input  logic      i_chk_valid,
+    input  logic                   i_rev_word_valid,
+    output logic                   o_rev_word_ready,
+    input  rev_word_t              i_rev_word,
+    output logic                   o_rev_want_valid,
+    output logic      [SLOT_W-1:0] o_rev_want_slot,
+    output logic                   o_fwd_word_valid,
+    input  logic                   i_fwd_word_ready,
+    output fwd_word_t              o_fwd_word,
+    input  logic                   i_chk_valid,
     // the reverse converter does not know the destination, so only slot and result are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ld_done_t  i_chk,
+    input  ld_done_t               i_chk,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // transfer bus
@@ -72,56 +74,76 @@ module wdw_fwd
   } load_state_e;
 
   // load queue
-  ld_req_t                    entry_r         [LD_DEPTH];
-  logic        [LD_DEPTH-1:0] dead_r;
-  logic        [LD_DEPTH-1:0] fetched_r;
-  logic        [   PTR_W-1:0] head_r;
-  logic        [   PTR_W-1:0] issue_r;
-  logic        [   PTR_W-1:0] tail_r;
-  logic        [ COUNT_W-1:0] count_r;
-  logic        [ COUNT_W-1:0] unissued_r;
-  logic                       push;
-  logic                       pop;
+  ld_req_t                     entry_r         [ LD_DEPTH];
+  logic        [ LD_DEPTH-1:0] dead_r;
+  logic        [ LD_DEPTH-1:0] fetched_r;
+  logic        [    PTR_W-1:0] head_r;
+  logic        [    PTR_W-1:0] issue_r;
+  logic        [    PTR_W-1:0] tail_r;
+  logic        [  COUNT_W-1:0] count_r;
+  logic        [  COUNT_W-1:0] unissued_r;
+  logic                        push;
+  logic                        pop;
   // the issue stage and the converter each read their own fields of a queued request
   /* verilator lint_off UNUSEDSIGNAL */
-  ld_req_t                    head;
-  ld_req_t                    next_issue;
+  ld_req_t                     head;
+  ld_req_t                     next_issue;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // operand requests
-  logic                       issuing_r;
-  logic        [ BEATS_W-1:0] issue_left_r;
-  logic        [  ADDR_W-1:0] issue_addr_r;
-  logic                       issue_step;
-  logic                       issue_skip;
-  logic                       issue_finish;
+  logic                        issuing_r;
+  logic        [  BEATS_W-1:0] issue_left_r;
+  logic        [   ADDR_W-1:0] issue_addr_r;
+  logic                        issue_step;
+  logic                        issue_skip;
+  logic                        issue_finish;
 
   // load in progress
-  load_state_e                state_r;
-  logic                       head_dead;
-  logic                       kill;
-  logic                       start;
-  logic                       feed_busy;
-  logic                       feed_done;
-  logic                       conv_busy;
-  logic                       conv_done;
-  logic                       feed_finished_r;
-  logic                       conv_finished_r;
-  logic                       chk_seen_r;
-  logic                       range_fail_r;
-  logic                       needs_chk;
+  load_state_e                 state_r;
+  logic                        head_dead;
+  logic                        kill;
+  logic                        start;
+  logic                        feed_busy;
+  logic                        feed_done;
+  logic                        conv_busy;
+  logic                        conv_done;
+  logic                        feed_finished_r;
+  logic                        conv_finished_r;
+  logic                        chk_seen_r;
+  logic                        range_fail_r;
+  logic                        needs_chk;
+  logic                        start_head;
+  logic                        start_park;
+  logic                        head_ready;
+  logic                        retire;
 
-  logic                       word_valid;
-  logic                       word_take;
-  logic        [  WORD_W-1:0] word;
-  logic                       word_last;
-  logic                       conv_xfer_valid;
-  logic                       conv_xfer_ready;
-  xfer_req_t                  conv_xfer;
-  logic                       conv_flushed;
-  logic                       boot_xfer_valid;
-  logic                       boot_xfer_ready;
-  xfer_req_t                  boot_xfer;
+  // parked LS_REV loads, one per slot
+  ld_req_t                     park_r          [NUM_SLOTS];
+  logic        [NUM_SLOTS-1:0] park_valid_r;
+  logic                        head_parked;
+  logic                        to_park;
+  logic                        running_park_r;
+  logic        [   SLOT_W-1:0] want_slot_r;
+  logic        [   SLOT_W-1:0] next_want;
+  logic                        stream_ended_r;
+  logic                        cur_park;
+  logic                        cur_dead;
+  // the converter and the feed read their own fields of the running load
+  /* verilator lint_off UNUSEDSIGNAL */
+  ld_req_t                     cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                        word_valid;
+  logic                        word_take;
+  logic        [   WORD_W-1:0] word;
+  logic                        word_last;
+  logic                        conv_xfer_valid;
+  logic                        conv_xfer_ready;
+  xfer_req_t                   conv_xfer;
+  logic                        conv_flushed;
+  logic                        boot_xfer_valid;
+  logic                        boot_xfer_ready;
+  xfer_req_t                   boot_xfer;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(LD_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -209,18 +231,34 @@ module wdw_fwd
     end
   end
 
+  // Every LS_REV load waits in its slot's park until the reverse converter offers its stream, so
+  // a long key-setup stream holds back only the later loads of its own slot.
+  assign head_parked = park_valid_r[head.slot];
+  assign head_ready = (count_r != '0) && (head_r != issue_r || unissued_r == '0 || issuing_r);
+  assign to_park = (state_r == LD_IDLE) && head_ready && (head.src == LS_REV) && !head_dead
+      && !head_parked && !(i_flush_valid && head.slot == i_flush_slot);
+  assign start_park = (state_r == LD_IDLE) && park_valid_r[want_slot_r] && i_rev_word_valid
+      && !(i_flush_valid && want_slot_r == i_flush_slot);
+
   // one load at a time through feed, conversion and check
-  assign needs_chk = (head.src == LS_INPUT) && (head.check != CHK_NONE);
   // the head starts once its requests are under way, because a little-endian operand can have more
   // beats than the dma buffers and only drains through the converter
-  assign start = (state_r == LD_IDLE) && (count_r != '0)
-      && (head_r != issue_r || unissued_r == '0 || issuing_r)
+  assign start_head = (state_r == LD_IDLE) && !start_park && head_ready
+      && (head_dead || (head.src != LS_REV && !head_parked))
       && !(i_flush_valid && head.slot == i_flush_slot && !head_dead);
-  assign kill = i_flush_valid && (head.slot == i_flush_slot) && (state_r != LD_IDLE);
+  assign start = start_park || start_head;
+
+  // the load in the pipeline, from the park or the queue head
+  assign cur_park = (state_r == LD_IDLE) ? start_park : running_park_r;
+  assign cur = cur_park ? park_r[want_slot_r] : head;
+  assign cur_dead = cur_park ? !park_valid_r[want_slot_r] : head_dead;
+  assign needs_chk = (cur.src == LS_INPUT) && (cur.check != CHK_NONE);
+  assign kill = i_flush_valid && (cur.slot == i_flush_slot) && (state_r != LD_IDLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= LD_IDLE;
+      running_park_r  <= 1'b0;
       feed_finished_r <= 1'b0;
       conv_finished_r <= 1'b0;
       chk_seen_r      <= 1'b0;
@@ -230,8 +268,9 @@ module wdw_fwd
         LD_IDLE: begin
           if (start) begin
             state_r         <= LD_RUN;
+            running_park_r  <= start_park;
             feed_finished_r <= 1'b0;
-            conv_finished_r <= head.to_bits || head_dead;
+            conv_finished_r <= cur.to_bits || cur_dead;
             chk_seen_r      <= 1'b0;
             range_fail_r    <= 1'b0;
           end
@@ -244,29 +283,74 @@ module wdw_fwd
           end
         end
         LD_CHECK: begin
-          if (head_dead || !needs_chk || chk_seen_r) state_r <= LD_IDLE;
+          if (retire) begin
+            state_r        <= LD_IDLE;
+            running_park_r <= 1'b0;
+          end
         end
         default: state_r <= LD_IDLE;
       endcase
 
-      if (i_chk_valid && state_r != LD_IDLE && i_chk.slot == head.slot) begin
+      if (i_chk_valid && state_r != LD_IDLE && i_chk.slot == cur.slot) begin
         chk_seen_r   <= 1'b1;
         range_fail_r <= i_chk.range_fail;
       end
     end
   end
 
-  // retire the head
-  assign pop = (state_r == LD_CHECK) && (head_dead || !needs_chk || chk_seen_r);
+  // parks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= '0;
+    end else begin
+      if (to_park) park_valid_r[head.slot] <= 1'b1;
+      if (retire && running_park_r) park_valid_r[want_slot_r] <= 1'b0;
+      if (i_flush_valid) park_valid_r[i_flush_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (to_park) park_r[head.slot] <= head;
+  end
+
+  // The wanted slot rotates over the parks while no word is offered, and holds from the first
+  // offered word to the end of the load. It is withdrawn after the last word, so the next stream
+  // of the slot waits for the next load, and in the cycle the slot is flushed.
+  always_comb begin
+    next_want = want_slot_r;
+    for (int step = NUM_SLOTS - 1; step >= 1; step--) begin
+      if (park_valid_r[SLOT_W'(int'(want_slot_r)+step)])
+        next_want = SLOT_W'(int'(want_slot_r) + step);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      want_slot_r    <= '0;
+      stream_ended_r <= 1'b0;
+    end else begin
+      if (!running_park_r && !i_rev_word_valid && !start_park) want_slot_r <= next_want;
+      if (start_park) stream_ended_r <= 1'b0;
+      else if (i_rev_word_valid && o_rev_word_ready && i_rev_word.last) stream_ended_r <= 1'b1;
+    end
+  end
+
+  assign o_rev_want_valid = park_valid_r[want_slot_r] && !(running_park_r && stream_ended_r)
+      && !(i_flush_valid && i_flush_slot == want_slot_r);
+  assign o_rev_want_slot = want_slot_r;
+
+  // retire the load
+  assign retire = (state_r == LD_CHECK) && (cur_dead || !needs_chk || chk_seen_r);
+  assign pop = (retire && !running_park_r) || to_park;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ld_done_valid <= 1'b0;
       o_ld_done       <= '0;
     end else begin
-      o_ld_done_valid <= pop && !head_dead && !kill;
-      o_ld_done.slot <= head.slot;
-      o_ld_done.dst <= head.dst;
+      o_ld_done_valid <= retire && !cur_dead && !kill;
+      o_ld_done.slot <= cur.slot;
+      o_ld_done.dst <= cur.dst;
       o_ld_done.range_fail <= range_fail_r;
     end
   end
@@ -275,16 +359,16 @@ module wdw_fwd
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (start),
-      .i_src           ((head_dead && !fetched_r[head_r]) ? LS_ENTROPY : head.src),
-      .i_little_endian (head.little_endian),
-      .i_to_bits       (head.to_bits),
-      .i_nbytes        (head.nbytes),
-      .i_slot          (head.slot),
-      .i_cls           (head.cls),
-      .i_check         (head.check),
-      .i_check_key     (head.check_key),
-      .i_check_comp    (head.check_comp),
-      .i_kill          (kill || (start && head_dead)),
+      .i_src           ((cur_dead && !cur_park && !fetched_r[head_r]) ? LS_ENTROPY : cur.src),
+      .i_little_endian (cur.little_endian),
+      .i_to_bits       (cur.to_bits),
+      .i_nbytes        (cur.nbytes),
+      .i_slot          (cur.slot),
+      .i_cls           (cur.cls),
+      .i_check         (cur.check),
+      .i_check_key     (cur.check_key),
+      .i_check_comp    (cur.check_comp),
+      .i_kill          (kill || (start && cur_dead)),
       .o_busy          (feed_busy),
       .o_done          (feed_done),
       .i_op_valid      (i_op_valid),
@@ -310,10 +394,10 @@ module wdw_fwd
   ) u_conv (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (start && !head.to_bits && !head_dead),
-      .i_cls       (head.cls),
-      .i_slot      (head.slot),
-      .i_dst       (head.dst),
+      .i_start     (start && !cur.to_bits && !cur_dead),
+      .i_cls       (cur.cls),
+      .i_slot      (cur.slot),
+      .i_dst       (cur.dst),
       .i_kill      (kill),
       .o_busy      (conv_busy),
       .o_done      (conv_done),
@@ -366,7 +450,7 @@ module wdw_fwd
 
   a_ld_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> (!i_ld.to_bits || i_ld.src == LS_INPUT)
+      push |-> (!i_ld.to_bits || i_ld.src != LS_ENTROPY)
       && (i_ld.src != LS_INPUT || (i_ld.nbytes[3:0] == 4'd0 && i_ld.nbytes != '0))
       && (i_ld.src != LS_ENTROPY || (i_ld.nbytes[1:0] == 2'd0 && i_ld.nbytes != '0))
       && (i_ld.to_bits || i_ld.cls != CLS_NONE))
@@ -385,6 +469,46 @@ module wdw_fwd
       o_op_req
   ))
   else $error("wdw_fwd: operand request changed while stalled");
+
+  // A bank write or an operand copy may be withdrawn without ready only in the cycle its slot is
+  // flushed, so nothing of the old job lands after the bank zeroize starts. Boot-table writes
+  // are never withdrawn.
+  a_xfer_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_xfer_valid && !i_xfer_ready |=>
+      (o_xfer_valid && $stable(
+      o_xfer
+  )) || (!$past(
+      boot_xfer_valid
+  ) && kill))
+  else $error("wdw_fwd: bank write withdrawn outside a flush of its slot");
+
+  a_fwd_word_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fwd_word_valid && !i_fwd_word_ready |=>
+      (o_fwd_word_valid && $stable(
+      o_fwd_word
+  )) || (i_flush_valid && i_flush_slot == $past(
+      o_fwd_word.slot
+  )))
+  else $error("wdw_fwd: operand copy withdrawn outside a flush of its slot");
+
+  a_rev_word_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rev_word_valid && o_rev_word_ready |-> o_rev_want_valid && i_rev_word.slot == o_rev_want_slot)
+  else $error("wdw_fwd: rev_word taken for a slot that is not wanted");
+
+  a_park_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_park |-> i_rev_word.slot == want_slot_r && park_r[want_slot_r].src == LS_REV)
+  else $error("wdw_fwd: parked load started on another slot's word");
+
+  a_want_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rev_word_valid && !o_rev_word_ready |=> $stable(
+      want_slot_r
+  ))
+  else $error("wdw_fwd: wanted slot moved under an offered word");
 
   a_idle_units :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -59,6 +59,7 @@ module wdw_fwd_boot
   logic                     done_r;
   logic                     dma_error_r;
   logic                     len_error_r;
+  logic                     param_error_r;
   logic                     stop_r;
   logic  [      ADDR_W-1:0] addr_r;
   logic  [       RID_W-1:0] rid_r;
@@ -94,7 +95,8 @@ module wdw_fwd_boot
           busy: busy_r,
           done: done_r,
           dma_error: dma_error_r,
-          len_error: len_error_r
+          len_error: len_error_r,
+          param_error: param_error_r
       };
 
   // requests
@@ -103,25 +105,27 @@ module wdw_fwd_boot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r       <= 1'b0;
-      done_r       <= 1'b0;
-      dma_error_r  <= 1'b0;
-      len_error_r  <= 1'b0;
-      stop_r       <= 1'b0;
-      addr_r       <= '0;
-      rid_r        <= '0;
-      bytes_left_r <= '0;
-      beats_owed_r <= '0;
-      o_req_valid  <= 1'b0;
-      o_req        <= '0;
+      busy_r        <= 1'b0;
+      done_r        <= 1'b0;
+      dma_error_r   <= 1'b0;
+      len_error_r   <= 1'b0;
+      param_error_r <= 1'b0;
+      stop_r        <= 1'b0;
+      addr_r        <= '0;
+      rid_r         <= '0;
+      bytes_left_r  <= '0;
+      beats_owed_r  <= '0;
+      o_req_valid   <= 1'b0;
+      o_req         <= '0;
     end else if (!busy_r) begin
       if (i_start && !done_r) begin
-        dma_error_r  <= 1'b0;
-        stop_r       <= 1'b0;
-        addr_r       <= {i_global_cfg.boot_base[ADDR_W-1:4], 4'd0};
-        rid_r        <= i_global_cfg.sys_rid;
-        bytes_left_r <= BYTES_W'(BOOT_BYTES);
-        beats_owed_r <= '0;
+        dma_error_r   <= 1'b0;
+        param_error_r <= 1'b0;
+        stop_r        <= 1'b0;
+        addr_r        <= {i_global_cfg.boot_base[ADDR_W-1:4], 4'd0};
+        rid_r         <= i_global_cfg.sys_rid;
+        bytes_left_r  <= BYTES_W'(BOOT_BYTES);
+        beats_owed_r  <= '0;
         if (i_global_cfg.boot_len == 32'(BOOT_BYTES)) begin
           busy_r      <= 1'b1;
           len_error_r <= 1'b0;
@@ -151,8 +155,8 @@ module wdw_fwd_boot
         stop_r      <= 1'b1;
       end
       if (take_word && part_r == PT_PARAM && !skip_class && word != PARAM_WORD) begin
-        len_error_r <= 1'b1;
-        stop_r      <= 1'b1;
+        param_error_r <= 1'b1;
+        stop_r        <= 1'b1;
       end
 
       if ((bytes_left_r == '0 || stop_r) && !o_req_valid && beats_owed_r == '0

@@ -48,34 +48,46 @@ module wdw_fwd_feed
   localparam int unsigned BEATS_W = DMA_LEN_W - 4;
   localparam int unsigned WORDS_W = DMA_LEN_W - 2;
 
-  logic                      active_r;
-  ld_src_e                   src_r;
-  logic                      little_endian_r;
-  logic                      to_bits_r;
-  logic                      dead_r;
-  logic      [   SLOT_W-1:0] slot_r;
-  chk_e                      check_r;
-  cls_e                      cls_r;
-  logic      [GRANULE_W-1:0] key_r;
-  key_comp_e                 comp_r;
-  logic      [  BEATS_W-1:0] beats_left_r;
-  logic      [  WORDS_W-1:0] words_left_r;
-  logic                      rev_last_r;
-  logic                      first_beat_r;
+  logic                                  active_r;
+  ld_src_e                               src_r;
+  logic                                  little_endian_r;
+  logic                                  to_bits_r;
+  logic                                  dead_r;
+  logic      [   SLOT_W-1:0]             slot_r;
+  chk_e                                  check_r;
+  cls_e                                  cls_r;
+  logic      [GRANULE_W-1:0]             key_r;
+  key_comp_e                             comp_r;
+  logic      [  BEATS_W-1:0]             beats_left_r;
+  logic      [  WORDS_W-1:0]             words_left_r;
+  logic                                  rev_last_r;
+  logic                                  first_beat_r;
 
-  logic      [   DATA_W-1:0] beat_r;
-  logic      [          2:0] beat_words_r;
-  logic                      copy_pending_r;
-  logic                      copy_first_r;
-  logic                      copy_last_r;
+  logic      [   DATA_W-1:0]             beat_r;
+  logic      [          2:0]             beat_words_r;
+  logic                                  copy_pending_r;
+  logic                                  copy_first_r;
+  logic                                  copy_last_r;
+  logic      [   DATA_W-1:0]             copy_r;
+  logic      [          1:0]             held_words_r;
+  logic      [         95:0]             held_r;
+  logic                                  copy_started_r;
 
-  logic                      empty;
-  logic                      take_op;
-  logic                      take_ent;
-  logic                      take_rev;
-  logic                      finished;
-  logic      [   DATA_W-1:0] op_numeric;
-  logic      [          1:0] word_index;
+  // words of an entropy or rev beat packed into copy beats
+  logic      [          1:0]             in_words;
+  logic      [         63:0]             in_data;
+  logic                                  in_last;
+  logic      [          2:0]             packed_words;
+  logic      [          4:0][WORD_W-1:0] packed_list;
+  logic                                  pack_emit;
+
+  logic                                  empty;
+  logic                                  take_op;
+  logic                                  take_ent;
+  logic                                  take_rev;
+  logic                                  finished;
+  logic      [   DATA_W-1:0]             op_numeric;
+  logic      [          1:0]             word_index;
 
   assign o_busy = active_r;
   assign empty  = (beat_words_r == '0) && !copy_pending_r;
@@ -92,7 +104,8 @@ module wdw_fwd_feed
   assign o_op_ready = i_rst_n && active_r && (src_r == LS_INPUT) && empty && (beats_left_r != '0);
   assign o_ent_ready = i_rst_n && active_r && (src_r == LS_ENTROPY) && empty && !dead_r
       && (words_left_r != '0);
-  assign o_rev_word_ready = i_rst_n && active_r && (src_r == LS_REV) && empty && !dead_r && !rev_last_r;
+  assign o_rev_word_ready = i_rst_n && active_r && (src_r == LS_REV) && empty && !dead_r
+      && !rev_last_r && (i_rev_word.slot == slot_r);
   assign take_op = o_op_ready && i_op_valid;
   assign take_ent = o_ent_ready && i_ent_valid;
   assign take_rev = o_rev_word_ready && i_rev_word_valid;
@@ -128,6 +141,8 @@ module wdw_fwd_feed
       copy_pending_r  <= 1'b0;
       copy_first_r    <= 1'b0;
       copy_last_r     <= 1'b0;
+      held_words_r    <= '0;
+      copy_started_r  <= 1'b0;
     end else if (i_start) begin
       active_r        <= 1'b1;
       src_r           <= i_src;
@@ -145,6 +160,11 @@ module wdw_fwd_feed
       first_beat_r    <= 1'b1;
       beat_words_r    <= '0;
       copy_pending_r  <= 1'b0;
+      // an entropy operand that is not a whole number of copy beats is padded with zero words
+      // at the top of its first beat
+      held_r          <= '0;
+      held_words_r    <= (i_src == LS_ENTROPY) ? 2'(3'd4 - 3'(i_nbytes[3:2])) : 2'd0;
+      copy_started_r  <= 1'b0;
     end else begin
       if (o_done) active_r <= 1'b0;
 
@@ -163,17 +183,64 @@ module wdw_fwd_feed
         copy_pending_r <= !dead_r;
         copy_first_r   <= first_beat_r;
         copy_last_r    <= (beats_left_r == BEATS_W'(1));
-      end else if (take_ent) begin
-        beat_words_r <= (words_left_r == WORDS_W'(1)) ? 3'd1 : 3'd2;
-      end else if (take_rev) begin
-        beat_words_r <= 3'd1;
-        rev_last_r   <= i_rev_word.last;
+      end else if (take_ent || take_rev) begin
+        beat_words_r <= to_bits_r ? 3'd0 : 3'(in_words);
+        if (take_rev) rev_last_r <= i_rev_word.last;
+        held_words_r <= 2'(packed_words);
+        for (int w = 0; w < 3; w++) held_r[WORD_W*(2-w)+:WORD_W] <= packed_list[w];
+        if (pack_emit) begin
+          held_words_r   <= 2'(packed_words - 3'd4);
+          held_r[95:64]  <= packed_list[4];
+          copy_pending_r <= 1'b1;
+          copy_first_r   <= !copy_started_r;
+          copy_last_r    <= in_last;
+          copy_started_r <= 1'b1;
+        end
+        if (!pack_emit && in_last) begin
+          copy_pending_r <= 1'b1;
+          copy_first_r   <= !copy_started_r;
+          copy_last_r    <= 1'b1;
+        end
       end else begin
         if (i_word_take) begin
           beat_words_r <= beat_words_r - 1'b1;
           words_left_r <= words_left_r - 1'b1;
         end
         if (o_fwd_word_valid && i_fwd_word_ready) copy_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // pack entropy and rev words, most significant first
+  assign in_words = take_rev ? 2'd1 : ((words_left_r == WORDS_W'(1)) ? 2'd1 : 2'd2);
+  assign in_data  = take_rev ? {32'd0, i_rev_word.data} : i_ent_data;
+  assign in_last  = take_rev ? i_rev_word.last : (words_left_r <= WORDS_W'(2));
+
+  always_comb begin
+    packed_list = '0;
+    for (int w = 0; w < 3; w++) begin
+      if (w < int'(held_words_r)) packed_list[w] = held_r[WORD_W*(2-w)+:WORD_W];
+    end
+    if (in_words == 2'd2) begin
+      packed_list[held_words_r]   = in_data[63:32];
+      packed_list[held_words_r+1] = in_data[31:0];
+    end else begin
+      packed_list[held_words_r] = in_data[31:0];
+    end
+    packed_words = 3'(held_words_r) + 3'(in_words);
+    pack_emit = packed_words >= 3'd4;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_ent || take_rev) begin
+      if (pack_emit) begin
+        copy_r <= {packed_list[0], packed_list[1], packed_list[2], packed_list[3]};
+      end else begin
+        // a short last beat keeps its words at the top, where the reverse converter expects them
+        copy_r <= '0;
+        for (int w = 0; w < 3; w++) begin
+          if (w < int'(packed_words)) copy_r[WORD_W*(3-w)+:WORD_W] <= packed_list[w];
+        end
       end
     end
   end
@@ -193,13 +260,15 @@ module wdw_fwd_feed
 
   assign o_fwd_word_valid = copy_pending_r && !i_kill;
   assign o_fwd_word.slot = slot_r;
-  assign o_fwd_word.data = beat_r;
+  assign o_fwd_word.data = (src_r == LS_INPUT) ? beat_r : copy_r;
   assign o_fwd_word.first = copy_first_r;
   assign o_fwd_word.last = copy_last_r;
-  assign o_fwd_word.check = check_r;
+  assign o_fwd_word.check = (src_r == LS_INPUT) ? check_r : CHK_NONE;
   assign o_fwd_word.cls = cls_r;
   assign o_fwd_word.key = key_r;
   assign o_fwd_word.comp = comp_r;
+  assign o_fwd_word.to_bits = to_bits_r;
+  assign o_fwd_word.little_endian = little_endian_r;
 
 `ifndef SYNTHESIS
   a_start_idle :

@@ -222,6 +222,7 @@ package wdw_pkg;
   } global_cfg_t;
 
   typedef struct packed {
+    logic param_error;
     logic busy;
     logic done;
     logic dma_error;
@@ -520,6 +521,8 @@ package wdw_pkg;
     cls_e              cls;
     logic [GRANULE_W-1:0] key;
     key_comp_e         comp;
+    logic              to_bits;
+    logic              little_endian;
   } fwd_word_t;
 
   // key-store requests from a sequencer

@@ -37,9 +37,11 @@ module wdw_rev
     output logic      o_chk_valid,
     output ld_done_t  o_chk,
 
-    output logic      o_rev_word_valid,
-    input  logic      i_rev_word_ready,
-    output rev_word_t o_rev_word,
+    output logic                   o_rev_word_valid,
+    input  logic                   i_rev_word_ready,
+    output rev_word_t              o_rev_word,
+    input  logic                   i_rev_want_valid,
+    input  logic      [SLOT_W-1:0] i_rev_want_slot,
 
     output logic                     o_krd_valid,
     output key_rd_req_t              o_krd,
@@ -199,6 +201,12 @@ module wdw_rev
           head = 1'b0;
         end
       end
+      // a stream starts only for a slot whose load waits in the forward converter, and RV_BITS
+      // only once its operand is in, so neither context can wait on a load stuck behind it
+      if (table_r[entry].op inside {RV_M1_MOD_N, RV_TO_FWD, RV_KEY_TO_FWD, RV_MOD_N}) begin
+        head = head && i_rev_want_valid && (i_rev_want_slot == table_r[entry].slot);
+      end
+      if (table_r[entry].op == RV_BITS) head = head && ob_fresh[table_r[entry].slot];
       job_ready[entry]   = head && (table_r[entry].op != RV_M1_MOD_N);
       setup_ready[entry] = head && (table_r[entry].op == RV_M1_MOD_N);
     end
@@ -474,6 +482,8 @@ module wdw_rev
       .o_rev_word_valid   (o_rev_word_valid),
       .i_rev_word_ready   (i_rev_word_ready),
       .o_rev_word         (o_rev_word),
+      .i_want_valid       (i_rev_want_valid),
+      .i_want_slot        (i_rev_want_slot),
       .o_bits_valid       (o_bits_valid),
       .i_bits_ready       (i_bits_ready),
       .o_bits             (o_bits),
@@ -535,6 +545,33 @@ module wdw_rev
       i_rev
   ))
   else $error("wdw_rev: request changed while waiting");
+
+  // A stalled word may be withdrawn only in the cycle its slot is flushed. The forward converter
+  // drops its want for the slot in that cycle, so the old job's stream never reaches a later load.
+  a_rev_word_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rev_word_valid && !i_rev_word_ready |=>
+      (o_rev_word_valid && $stable(
+      o_rev_word
+  )) || (i_flush_valid && i_flush_slot == $past(
+      o_rev_word.slot
+  )))
+  else $error("wdw_rev: rev_word withdrawn outside a flush of its slot");
+
+  a_want_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rev_word_valid && !i_rev_word_ready |=>
+      (i_rev_want_valid && i_rev_want_slot == $past(
+      i_rev_want_slot
+  )) || (i_flush_valid && i_flush_slot == $past(
+      i_rev_want_slot
+  )))
+  else $error("wdw_rev: wanted slot changed under an offered word");
+
+  a_word_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rev_word_valid |-> i_rev_want_valid && o_rev_word.slot == i_rev_want_slot)
+  else $error("wdw_rev: word offered for a slot the forward converter does not want");
 
   a_quiet_in_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,7 +8,10 @@ module wdw_rev_chk
 
     input  logic      i_fwd_word_valid,
     output logic      o_fwd_word_ready,
+    // operands arrive in numeric order whatever their byte order, so the flag is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fwd_word_t i_fwd_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_chk_valid,
     output ld_done_t  o_chk,
 
@@ -180,7 +183,7 @@ module wdw_rev_chk
         beat_r      <= beat_index + 1'b1;
         if (beat_store) begin
           ob_words_r[i_fwd_word.slot] <= (OB_WORD_W + 1)'({beat_index, 2'b00}) + (OB_WORD_W + 1)'(4);
-          if (i_fwd_word.last) fresh_r[i_fwd_word.slot] <= 1'b1;
+          if (i_fwd_word.last && i_fwd_word.to_bits) fresh_r[i_fwd_word.slot] <= 1'b1;
         end
         if (checked) begin
           key_count_r <= '0;

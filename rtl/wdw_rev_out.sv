@@ -24,9 +24,11 @@ module wdw_rev_out
     input  logic       i_wr_ready,
     output dma_wdata_t o_wr_data,
 
-    output logic      o_rev_word_valid,
-    input  logic      i_rev_word_ready,
-    output rev_word_t o_rev_word,
+    output logic                   o_rev_word_valid,
+    input  logic                   i_rev_word_ready,
+    output rev_word_t              o_rev_word,
+    input  logic                   i_want_valid,
+    input  logic      [SLOT_W-1:0] i_want_slot,
 
     output logic      o_bits_valid,
     input  logic      i_bits_ready,
@@ -71,6 +73,8 @@ module wdw_rev_out
   logic                                   cap_valid_r;
   logic                                   port_valid;
   logic                                   port_take;
+  logic                                   job_wanted;
+  logic                                   setup_wanted;
 
   assign fifo_clear[CTX_JOB]   = i_job_discard;
   assign fifo_clear[CTX_SETUP] = i_setup_discard;
@@ -97,12 +101,16 @@ module wdw_rev_out
   assign job_word = fifo_data[CTX_JOB][WORD_W-1:0];
   assign job_word_last = fifo_data[CTX_JOB][WORD_W];
 
-  // forward port, held by one stream from its first word to its last
+  // forward port, held by one stream from its first word to its last, and open only to the slot
+  // whose load the forward converter is running
+  assign job_wanted = i_want_valid && (i_job_slot == i_want_slot);
+  assign setup_wanted = i_want_valid && (i_setup_slot == i_want_slot);
+
   always_comb begin
     owner = owner_r;
     if (owner_r == OWN_NONE) begin
-      if (job_word_valid && i_job_dest == DEST_FWD && !i_job_discard) owner = OWN_JOB;
-      else if (fifo_valid[CTX_SETUP] && !i_setup_discard) owner = OWN_SETUP;
+      if (job_word_valid && i_job_dest == DEST_FWD && !i_job_discard && job_wanted) owner = OWN_JOB;
+      else if (fifo_valid[CTX_SETUP] && !i_setup_discard && setup_wanted) owner = OWN_SETUP;
     end
   end
 
@@ -128,7 +136,8 @@ module wdw_rev_out
     endcase
   end
 
-  assign o_rev_word_valid = port_valid && !(cap_valid_r && cap_count_r == 2'd3);
+  assign o_rev_word_valid = port_valid && i_want_valid && (o_rev_word.slot == i_want_slot)
+      && !(cap_valid_r && cap_count_r == 2'd3);
   assign port_take = o_rev_word_valid && i_rev_word_ready;
 
   assign o_bits_valid = job_word_valid && (i_job_dest == DEST_BITS);
@@ -242,12 +251,16 @@ module wdw_rev_out
   assign o_setup_idle = !fifo_valid[CTX_SETUP] && (owner_r != OWN_SETUP);
 
 `ifndef SYNTHESIS
+  // a word is withdrawn only when the forward converter stops wanting its slot, which it does
+  // in the cycle the slot is flushed
   a_rev_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rev_word_valid && !i_rev_word_ready && !i_job_discard && !i_setup_discard |=>
-      o_rev_word_valid && $stable(
+      o_rev_word_valid && !i_rev_word_ready |=>
+      (o_rev_word_valid && $stable(
       o_rev_word
-  ))
+  )) || !(i_want_valid && i_want_slot == $past(
+      o_rev_word.slot
+  )))
   else $error("wdw_rev_out: rev_word changed while stalled");
 
   a_beat_stable :

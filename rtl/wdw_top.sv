@@ -184,6 +184,8 @@ module wdw_top
   logic                                         rev_word_valid;
   logic                                         rev_word_ready;
   rev_word_t                                    rev_word;
+  logic                                         rev_want_valid;
+  logic         [    SLOT_W-1:0]                rev_want_slot;
   logic                                         krd_valid;
   key_rd_req_t                                  krd;
   logic                                         krd_rsp_valid;
@@ -510,7 +512,9 @@ module wdw_top
       .o_ring_ctl       (ring_ctl)
   );
 
-  wdw_fwd u_fwd (
+  wdw_fwd #(
+      .WDW_HAS_4096(WDW_HAS_4096)
+  ) u_fwd (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_global_cfg      (global_cfg),
@@ -539,6 +543,8 @@ module wdw_top
       .i_rev_word_valid  (rev_word_valid),
       .o_rev_word_ready  (rev_word_ready),
       .i_rev_word        (rev_word),
+      .o_rev_want_valid  (rev_want_valid),
+      .o_rev_want_slot   (rev_want_slot),
       .o_fwd_word_valid  (fwd_word_valid),
       .i_fwd_word_ready  (fwd_word_ready),
       .o_fwd_word        (fwd_word),
@@ -584,6 +590,8 @@ module wdw_top
       .o_rev_word_valid (rev_word_valid),
       .i_rev_word_ready (rev_word_ready),
       .o_rev_word       (rev_word),
+      .i_rev_want_valid (rev_want_valid),
+      .i_rev_want_slot  (rev_want_slot),
       .o_krd_valid      (krd_valid),
       .o_krd            (krd),
       .i_krd_valid      (krd_rsp_valid),

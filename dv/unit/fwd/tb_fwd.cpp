@@ -35,8 +35,8 @@ constexpr int kCfgQuantum = 0, kCfgSlice = 32, kCfgSysRid = 64, kCfgBootLen = 80
 constexpr int kLdToBits = 0, kLdComp = 1, kLdKey = 4, kLdCheck = 11, kLdRid = 13, kLdNbytes = 29, kLdAddr = 45,
               kLdLittle = 109, kLdSrc = 110, kLdDst = 112, kLdSegMask = 119, kLdCls = 123, kLdGen = 126,
               kLdSlot = 130;
-constexpr int kFwComp = 0, kFwKey = 3, kFwCls = 10, kFwCheck = 13, kFwLast = 15, kFwFirst = 16, kFwData = 17,
-              kFwSlot = 145;
+constexpr int kFwLe = 0, kFwToBits = 1, kFwComp = 2, kFwKey = 5, kFwCls = 12, kFwCheck = 15, kFwLast = 17,
+              kFwFirst = 18, kFwData = 19, kFwSlot = 147;
 constexpr int kXfSrc = 0, kXfData = 2, kXfHalf = 66, kXfAddr = 68, kXfLane = 79, kXfBank = 83, kXfMask = 84,
               kXfSeg = 88, kXfOp = 90;
 constexpr int kReqTag = 0, kReqRid = 8, kReqNbytes = 24, kReqAddr = 40;
@@ -98,6 +98,8 @@ struct Load {
   bool range_fail = false;
   std::map<std::tuple<int, int, int>, uint64_t> expect_writes;
   int beats_to_rev = 0;
+  int copies = 0;
+  uint64_t rev_ready_at = 0;
   uint64_t issue_cycle = 0;
   uint64_t done_cycle = 0;
 };
@@ -136,6 +138,10 @@ class Bench {
 
   // reverse converter model
   std::deque<std::tuple<int, int, uint32_t>> rev_stream;  // load id, slot, word
+  std::map<int, uint64_t> rev_ready_at;                   // load id -> first cycle its stream is out
+  int rev_offer = -1;                                     // index into rev_stream offered this cycle
+  int active_id = -1;                                     // load in the pipeline
+  std::map<int, uint64_t> done_at;                        // load id -> cycle of its done
   std::deque<std::pair<uint64_t, std::pair<int, bool>>> chk_due;
   int rev_load_index = 0;
   uint64_t entropy_next = 0;
@@ -190,6 +196,7 @@ class Bench {
         for (int k = 3; k >= 0; k--) l.value.push_back(uint8_t(w >> (8 * k)));
         rev_stream.push_back({l.id, l.slot, w});
       }
+      rev_ready_at[l.id] = l.issue_cycle + l.rev_ready_at;
     }
     if (!l.to_bits) fill_expect(l);
   }
@@ -291,11 +298,20 @@ class Bench {
     }
     top->i_ent_data = entropy_next;
 
-    bool rev_valid = !rev_stream.empty();
-    top->i_rev_word_valid = rev_valid;
-    if (rev_valid) {
-      auto& w = rev_stream.front();
-      bool last = rev_stream.size() == 1 || std::get<0>(rev_stream[1]) != std::get<0>(w);
+    // the reverse converter offers only the wanted slot's stream, once it is out
+    top->eval();
+    rev_offer = -1;
+    if (top->o_rev_want_valid) {
+      for (size_t i = 0; i < rev_stream.size(); i++) {
+        if (std::get<1>(rev_stream[i]) != int(top->o_rev_want_slot)) continue;
+        if (rev_ready_at[std::get<0>(rev_stream[i])] <= cycle) rev_offer = int(i);
+        break;
+      }
+    }
+    top->i_rev_word_valid = rev_offer >= 0;
+    if (rev_offer >= 0) {
+      auto& w = rev_stream[rev_offer];
+      bool last = size_t(rev_offer) + 1 == rev_stream.size() || std::get<0>(rev_stream[rev_offer + 1]) != std::get<0>(w);
       set_bits(top->i_rev_word, 0, 1, last);
       set_bits(top->i_rev_word, 1, 32, std::get<2>(w));
       set_bits(top->i_rev_word, 33, 3, std::get<1>(w));
@@ -374,7 +390,11 @@ class Bench {
       if (!l || l->src != kEntropy) fail("entropy taken outside an entropy load");
       else l->entropy.push_back(entropy_next);
     }
-    if (top->i_rev_word_valid && top->o_rev_word_ready) rev_stream.pop_front();
+    if (top->i_rev_word_valid && top->o_rev_word_ready) {
+      Load* l = current_load(std::get<1>(rev_stream[rev_offer]));
+      if (!l || l->src != kRev || l->id != std::get<0>(rev_stream[rev_offer])) fail("rev word taken by the wrong load");
+      rev_stream.erase(rev_stream.begin() + rev_offer);
+    }
 
     if (top->o_fwd_word_valid && top->i_fwd_word_ready) check_fwd_word();
     if (top->o_xfer_valid && top->i_xfer_ready) check_xfer();
@@ -432,21 +452,72 @@ class Bench {
     boot_beats.clear();
     boot_expect.clear();
     entropy_taken = false;
+    active_id = -1;
     if (top->o_boot_status != 0 || top->o_xfer_valid || top->o_op_req_valid || top->o_boot_req_valid ||
         top->o_fwd_word_valid || top->o_ld_done_valid)
       fail("state left over after reset");
   }
 
-  Load* current_load() {
+  // The pipeline runs one load at a time. A rev word starts the oldest open LS_REV load of its
+  // slot, and anything else the oldest open load of another source, because LS_REV loads wait
+  // aside for their streams.
+  Load* current_load(int rev_slot = -1) {
     for (auto& l : loads)
-      if (!l.killed) return &l;
+      if (l.id == active_id) return &l;
+    active_id = -1;
+    for (auto& l : loads) {
+      if (l.killed) continue;
+      if (rev_slot >= 0 ? (l.src == kRev && l.slot == rev_slot) : l.src != kRev) {
+        active_id = l.id;
+        return &l;
+      }
+    }
     return nullptr;
+  }
+
+  // copy beats of an entropy or rev load, most significant word first; an entropy operand is
+  // padded at the top of its first beat, a short last rev beat is filled with zero words
+  std::vector<uint32_t> copy_words(const Load& l) {
+    std::vector<uint32_t> seq;
+    if (l.src == kRev) {
+      seq = l.rev_words;
+      while (seq.size() % 4) seq.push_back(0);
+      return seq;
+    }
+    uint32_t words = l.nbytes / 4;
+    seq.assign((4 - words % 4) % 4, 0);
+    uint32_t got = 0;
+    for (uint64_t e : l.entropy) {
+      if (words - got >= 2) {
+        seq.push_back(uint32_t(e >> 32));
+        seq.push_back(uint32_t(e));
+        got += 2;
+      } else {
+        seq.push_back(uint32_t(e));
+        got++;
+      }
+    }
+    return seq;
+  }
+
+  int copy_total(const Load& l) {
+    if (l.src == kInput) return int(l.nbytes / 16);
+    if (l.src == kRev) return int((l.rev_words.size() + 3) / 4);
+    uint32_t words = l.nbytes / 4;
+    return int((words + (4 - words % 4) % 4) / 4);
   }
 
   void check_fwd_word() {
     Load* l = current_load();
-    if (!l || l->src != kInput) {
-      fail("operand copy without an input load");
+    if (!l) {
+      fail("operand copy without a load");
+      return;
+    }
+    if (get_bits(top->o_fwd_word, kFwToBits, 1) != l->to_bits ||
+        get_bits(top->o_fwd_word, kFwLe, 1) != l->little_endian)
+      fail("operand copy to_bits or little_endian flag");
+    if (l->src != kInput) {
+      check_copy(*l);
       return;
     }
     int total = int(l->nbytes / 16);
@@ -469,6 +540,26 @@ class Bench {
       l->range_fail = chance(30);
       chk_due.push_back({cycle + 1 + pick(25), {l->slot, l->range_fail}});
     }
+  }
+
+  void check_copy(Load& l) {
+    int index = l.copies++;
+    int total = copy_total(l);
+    std::vector<uint32_t> seq = copy_words(l);
+    bool first = get_bits(top->o_fwd_word, kFwFirst, 1);
+    bool last = get_bits(top->o_fwd_word, kFwLast, 1);
+    if (first != (index == 0) || last != (index == total - 1)) fail("entropy or rev copy first or last flag");
+    if (int(get_bits(top->o_fwd_word, kFwSlot, 3)) != l.slot) fail("entropy or rev copy slot");
+    if (get_bits(top->o_fwd_word, kFwCheck, 2) != 0) fail("entropy or rev copy asks for a range check");
+    if (seq.size() < size_t(4 * index + 4)) {
+      fail("entropy or rev copy ahead of its words");
+      return;
+    }
+    for (int q = 0; q < 4; q++)
+      if (uint32_t(get_bits(top->o_fwd_word, kFwData + 32 * (3 - q), 32)) != seq[4 * index + q]) {
+        fail("entropy or rev copy data, load " + std::to_string(l.id) + " beat " + std::to_string(index));
+        break;
+      }
   }
 
   void check_xfer() {
@@ -536,6 +627,7 @@ class Bench {
       return;
     }
     if (slot != l->slot || dst != l->dst) fail("load done out of order");
+    if (l->src != kInput && l->copies != copy_total(*l)) fail("load done before its words reached rev");
     if (l->check != 0 && l->src == kInput && range_fail != l->range_fail) fail("range result not passed on");
     for (auto& kv : l->expect_writes)
       if (!kv.second) {
@@ -544,6 +636,8 @@ class Bench {
       }
     if (l->src == kInput && l->beats_to_rev != 0) fail("load done before its operand reached rev");
     l->done_cycle = cycle;
+    done_at[l->id] = cycle;
+    active_id = -1;
     last_latency = cycle - l->issue_cycle;
     done_count++;
     for (auto it = loads.begin(); it != loads.end(); ++it)
@@ -581,6 +675,7 @@ class Bench {
     l.nbytes = ci.bytes;
     if (longer) l.nbytes = std::min<uint32_t>(512, 2 * ci.bytes + 16 * pick(4));
     if (src == kEntropy) l.nbytes = chance(30) ? 8 + 4 * pick(3) : ci.bytes;
+    if (src == kRev) l.rev_ready_at = pick(400);
     l.check = (src == kInput && chance(50)) ? 1 + int(pick(2)) : 0;
     l.to_bits = to_bits;
     l.issue_cycle = cycle + pick(30);
@@ -697,7 +792,7 @@ int main(int argc, char** argv) {
   pass &= report("boot length error", b, b.boot(base, 4096, 0x1, 1000));
   b.build_boot_table(base, true);
   uint64_t before = b.boot_writes;
-  pass &= report("boot parameter error", b, b.boot(base, kBootWords * 4, 0x1, 200000));
+  pass &= report("boot parameter error", b, b.boot(base, kBootWords * 4, 0x10, 200000));
   b.boot_expect.clear();
   b.build_boot_table(base, false);
   b.error_beats.insert(base + 16 * 3000);
@@ -740,9 +835,48 @@ int main(int argc, char** argv) {
   for (int n = 0; n < 40; n++) {
     int cls = int(pick(top_class));
     Source src = Source(pick(3));
-    b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), src == kInput && chance(15)));
+    b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), src != kEntropy && chance(15)));
   }
   pass &= report("random loads", b, b.run_until_quiet(800000));
+
+  // Slot 2 waits long for its stream while slot 5's comes at once. Slot 5 and the other slots'
+  // loads must finish first, each stream must reach only its own load, and slot 2's next load
+  // must follow its own.
+  {
+    b.xfer_ready_percent = 80;
+    b.rev_ready_percent = 80;
+    b.entropy_percent = 70;
+    Load slow = b.make_load(0, kRev, false, false, false);
+    slow.slot = 2;
+    slow.issue_cycle = b.cycle;
+    slow.rev_ready_at = 6000;
+    b.queue_load(slow);
+    Load fast = b.make_load(1, kRev, false, false, false);
+    fast.slot = 5;
+    fast.issue_cycle = b.cycle + 2;
+    fast.rev_ready_at = 0;
+    b.queue_load(fast);
+    std::vector<int> others;
+    for (int slot : {0, 1, 3, 6}) {
+      Load l = b.make_load(int(pick(2)), chance(50) ? kInput : kEntropy, false, false, false);
+      l.slot = slot;
+      l.issue_cycle = b.cycle + 4;
+      others.push_back(l.id);
+      b.queue_load(l);
+    }
+    Load next = b.make_load(0, kInput, false, false, false);
+    next.slot = 2;
+    next.issue_cycle = b.cycle + 4;
+    b.queue_load(next);
+    ok = b.run_until_quiet(100000);
+    if (ok) {
+      if (b.done_at[fast.id] >= b.done_at[slow.id]) b.fail("slot 5 waited for slot 2's stream");
+      for (int id : others)
+        if (b.done_at[id] >= b.done_at[slow.id]) b.fail("another slot's load waited for slot 2's stream");
+      if (b.done_at[next.id] <= b.done_at[slow.id]) b.fail("slot 2's loads completed out of order");
+    }
+    pass &= report("rev streams out of order", b, ok);
+  }
 
   // a flush in the middle of a slot's loads drops them and leaves the other slots alone
   b.xfer_ready_percent = 70;

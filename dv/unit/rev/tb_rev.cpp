@@ -22,8 +22,8 @@ constexpr int kComp = 0, kKey = 3, kLe = 10, kRid = 11, kAddr = 27, kSrc = 91, k
               kCls = 102, kGen = 105, kSlot = 109, kOp = 112;
 }
 namespace fwd_f {
-constexpr int kComp = 0, kKey = 3, kCls = 10, kCheck = 13, kLast = 15, kFirst = 16, kData = 17,
-              kSlot = 145;
+constexpr int kLe = 0, kToBits = 1, kComp = 2, kKey = 5, kCls = 12, kCheck = 15, kLast = 17, kFirst = 18,
+              kData = 19, kSlot = 147;
 }
 namespace xfer_f {
 constexpr int kSrc = 0, kData = 2, kHalf = 66, kAddr = 68, kLane = 79, kBank = 83, kSegMask = 84,
@@ -277,6 +277,7 @@ struct Beat {
   std::vector<uint32_t> words;  // most significant first
   bool first, last;
   int check, cls, key, comp;
+  bool to_bits = false;
 };
 
 struct WriteReq {
@@ -325,6 +326,15 @@ class Bench {
   int wr_beats_left = 0;
   std::deque<std::pair<uint64_t, int>> wr_rsps;  // due, tag
   std::map<int, Request> active_by_slot;
+
+  // forward converter model: LS_REV loads parked per slot, one wanted slot at a time, and the
+  // received streams copied back as operand beats
+  bool auto_park = true;
+  std::map<int, int> parked;
+  int want_slot = 0;
+  std::map<int, std::vector<uint32_t>> stream_in;
+  std::map<int, std::vector<int>> take_order;  // slot -> cycles its words were taken
+  std::vector<int> last_order;                 // slots in the order their streams ended
 
   Bench() : context(new VerilatedContext), top(new Vwdw_rev(context.get())) {}
 
@@ -401,7 +411,33 @@ class Bench {
       set_bits(top->i_fwd_word, fwd_f::kCls, 3, b.cls);
       set_bits(top->i_fwd_word, fwd_f::kKey, 7, b.key);
       set_bits(top->i_fwd_word, fwd_f::kComp, 3, b.comp);
+      set_bits(top->i_fwd_word, fwd_f::kToBits, 1, b.to_bits);
     }
+
+    // a flush drops the slot's parked loads and copies in its own cycle
+    if (top->i_flush_valid) drop_slot(top->i_flush_slot);
+
+    // the wanted slot moves on only while no word is offered
+    bool offered = top->o_rev_word_valid;
+    if (!offered && !(parked.count(want_slot) && parked[want_slot] > 0)) {
+      for (int step = 1; step <= 8; step++) {
+        int slot = (want_slot + step) % 8;
+        if (parked.count(slot) && parked[slot] > 0) {
+          want_slot = slot;
+          break;
+        }
+      }
+    } else if (!offered && chance(30)) {
+      for (int step = 1; step <= 8; step++) {
+        int slot = (want_slot + step) % 8;
+        if (parked.count(slot) && parked[slot] > 0) {
+          want_slot = slot;
+          break;
+        }
+      }
+    }
+    top->i_rev_want_valid = parked.count(want_slot) && parked[want_slot] > 0;
+    top->i_rev_want_slot = want_slot;
 
     // sinks
     top->i_rev_word_ready = chance(ready_percent);
@@ -436,10 +472,22 @@ class Bench {
     }
     if (top->i_fwd_word_valid && top->o_fwd_word_ready) beats.pop_front();
     if (top->o_chk_valid) checks.push_back({int(get_bits(top->o_chk, 8, 3)), bool(top->o_chk & 1)});
+    if (top->o_rev_word_valid) {
+      int slot = int(get_bits(top->o_rev_word, 33, 3));
+      if (!top->i_rev_want_valid || slot != int(top->i_rev_want_slot)) fail("rev word for a slot not wanted");
+    }
     if (top->o_rev_word_valid && top->i_rev_word_ready) {
       int slot = int(get_bits(top->o_rev_word, 33, 3));
-      rev_words[slot].push_back(uint32_t(get_bits(top->o_rev_word, 1, 32)));
-      if (top->o_rev_word & 1) rev_word_lasts[slot]++;
+      uint32_t word = uint32_t(get_bits(top->o_rev_word, 1, 32));
+      rev_words[slot].push_back(word);
+      stream_in[slot].push_back(word);
+      take_order[slot].push_back(int(cycle));
+      if (top->o_rev_word & 1) {
+        rev_word_lasts[slot]++;
+        last_order.push_back(slot);
+        if (parked[slot] > 0) parked[slot]--;
+        copy_stream(slot);
+      }
     }
     if (top->o_bits_valid && top->i_bits_ready) {
       int slot = int(get_bits(top->o_bits, 33, 3));
@@ -529,7 +577,31 @@ class Bench {
     return true;
   }
 
-  void submit(const Request& r) { requests.push_back(r); }
+  static bool forwards(int op) { return op == kToFwd || op == kM1ModN || op == kKeyToFwd || op == kModN; }
+
+  void submit(const Request& r) {
+    requests.push_back(r);
+    if (auto_park && forwards(r.op)) parked[r.slot]++;
+  }
+
+  // the forward converter copies a taken stream back, four words to a beat
+  void copy_stream(int slot) {
+    std::vector<uint32_t>& w = stream_in[slot];
+    int cls = slot_class.count(slot) ? slot_class[slot] : 0;
+    size_t count = (w.size() + 3) / 4;
+    for (size_t b = 0; b < count; b++) {
+      Beat beat{slot, {0, 0, 0, 0}, b == 0, b + 1 == count, kNone, cls, 0, kN};
+      for (size_t q = 0; q < 4 && 4 * b + q < w.size(); q++) beat.words[q] = w[4 * b + q];
+      beats.push_back(beat);
+    }
+    w.clear();
+  }
+
+  void drop_slot(int slot) {
+    parked.erase(slot);
+    stream_in.erase(slot);
+    for (auto it = beats.begin(); it != beats.end();) it = (it->slot == slot) ? beats.erase(it) : it + 1;
+  }
 
   bool wait_done(int slot, Done* out, uint64_t limit) {
     size_t seen = dones.size();
@@ -550,13 +622,13 @@ class Bench {
     return false;
   }
 
-  void load_operand(int slot, int cls, const Num& value, int check, int key, int comp) {
+  void load_operand(int slot, int cls, const Num& value, int check, int key, int comp, bool to_bits = false) {
     int words = kClasses[cls].bits / 32;
     std::vector<uint32_t> w;
     for (int i = words - 1; i >= 0; i--) w.push_back(word_of(value, i));
     for (int b = 0; b < words / 4; b++) {
       Beat beat{slot, {w[4 * b], w[4 * b + 1], w[4 * b + 2], w[4 * b + 3]}, b == 0,
-                b == words / 4 - 1, check, cls, key, comp};
+                b == words / 4 - 1, check, cls, key, comp, to_bits};
       beats.push_back(beat);
     }
   }
@@ -707,7 +779,7 @@ void test_bits(Bench& tb) {
   for (int cls : {0, 6}) {
     int slot = 5;
     Num v = rand_bits(kClasses[cls].bits, false);
-    tb.load_operand(slot, cls, v, kNone, 0, kN);
+    tb.load_operand(slot, cls, v, kNone, 0, kN, true);
     tb.run_until([&] { return tb.beats.empty(); }, 10000);
     tb.bit_words[slot].clear();
     tb.bit_lasts[slot] = 0;
@@ -743,7 +815,7 @@ void test_bits_order(Bench& tb) {
   tb.run_until([] { return false; }, 300);
   if (tb.dones.size() != dones || !tb.bit_words[slot].empty()) why = "bits sent before the load";
   Num d = rand_bits(384, false), qx = rand_bits(384, false);
-  tb.load_operand(slot, cls, d, kScalar, 0, kN);
+  tb.load_operand(slot, cls, d, kScalar, 0, kN, true);
   tb.load_operand(slot, cls, qx, kNone, 0, kN);
   Done done;
   if (why.empty() && !tb.wait_done(slot, &done, 20000)) why = "bits did not finish";
@@ -840,6 +912,45 @@ void test_blind_garner(Bench& tb) {
   report("blind_garner", why.empty() && tb.failure.empty(), why + tb.failure);
 }
 
+// Slot 4 asks for M1 mod N and slot 3 then for a forwarded value, with both loads waiting in the
+// forward converter. Slot 3's stream must reach only slot 3's load, whichever ends first, and
+// a stream whose load has not arrived yet must wait in rev.
+void test_wanted_slot(Bench& tb) {
+  std::string why;
+  int cls = 4;
+  Num n = modulus_of(cls);
+  tb.keys[70][kN] = n;
+  Num v = rand_below(add(n, n));
+  tb.variables[{3, 12}] = v;
+  tb.rev_words[4].clear();
+  tb.rev_words[3].clear();
+  tb.last_order.clear();
+  tb.submit({kM1ModN, 4, 0, cls, 0, 0, 0, false, 70, kN});
+  tb.submit({kToFwd, 3, 0, cls, 12, 0, 0, false, 70, kN});
+  Done d4, d3;
+  if (!tb.wait_done(3, &d3, 100000)) why = "forwarded value did not finish";
+  else if (!tb.wait_done(4, &d4, 400000)) why = "m1 mod n did not finish";
+  else if (tb.last_order.size() != 2 || tb.last_order[0] != 3) why = "the shorter stream did not end first";
+  else if (!equal(from_words(tb.rev_words[3]), mod(v, n))) why = "slot 3 stream";
+  else if (!equal(from_words(tb.rev_words[4]), mod(basis(cls).m1, n))) why = "slot 4 stream";
+
+  // a stream waits until its load is parked
+  if (why.empty()) {
+    tb.run_until([&] { return tb.beats.empty(); }, 10000);
+    tb.auto_park = false;
+    tb.rev_words[3].clear();
+    size_t dones = tb.dones.size();
+    tb.submit({kToFwd, 3, 0, cls, 12, 0, 0, false, 70, kN});
+    tb.run_until([] { return false; }, 20000);
+    if (!tb.rev_words[3].empty() || tb.dones.size() != dones) why = "stream sent without a waiting load";
+    tb.parked[3]++;
+    tb.auto_park = true;
+    if (why.empty() && !tb.wait_done(3, &d3, 100000)) why = "stream did not follow its load";
+    else if (why.empty() && !equal(from_words(tb.rev_words[3]), mod(v, n))) why = "late stream value";
+  }
+  report("wanted_slot", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
 // flush in the middle of a conversion and of M1 mod N, then the slots work again
 void test_flush(Bench& tb) {
   std::string why;
@@ -931,6 +1042,8 @@ void test_reset(Bench& tb) {
   tb.wr_rsps.clear();
   tb.wr_active = false;
   tb.active_by_slot.clear();
+  tb.parked.clear();
+  tb.stream_in.clear();
   tb.top->i_rst_n = 0;
   for (int i = 0; i < 8; i++) tb.tick();
   tb.top->i_rst_n = 1;
@@ -1013,6 +1126,7 @@ int main(int argc, char** argv) {
   test_bits_order(tb);
   test_compare_mod(tb);
   test_blind_garner(tb);
+  test_wanted_slot(tb);
   for (int cls = 0; cls < 7; cls++) {
     int bits = kClasses[cls].bits;
     test_m1(tb, cls, add(shl(Num(1), bits - 1), Num(1)), "bottom");
