@@ -76,27 +76,14 @@ module wdw_sched
     output logic     [   SLOT_W-1:0]            o_flush_slot
 );
 
-  typedef enum logic [2:0] {
-    ADM_IDLE,
-    ADM_CHECK,
-    ADM_DESC,
-    ADM_FAIL,
-    ADM_SETTLE
-  } adm_state_e;
-
-  typedef enum logic [1:0] {
-    KIND_ADMIT,
-    KIND_PROBE,
-    KIND_UNMARK
-  } adm_kind_e;
 
 
   // slot records
-  slot_state_e                             slot_state_r      [ NUM_SLOTS];
-  job_t                                    slot_job_r        [ NUM_SLOTS];
-  logic        [          15:0]            slot_index_r      [ NUM_SLOTS];
-  logic        [          63:0]            slot_cookie_r     [ NUM_SLOTS];
-  key_type_e                               slot_key_type_r   [ NUM_SLOTS];
+  slot_state_e                             slot_state_r      [NUM_SLOTS];
+  job_t                                    slot_job_r        [NUM_SLOTS];
+  logic        [          15:0]            slot_index_r      [NUM_SLOTS];
+  logic        [          63:0]            slot_cookie_r     [NUM_SLOTS];
+  key_type_e                               slot_key_type_r   [NUM_SLOTS];
   logic        [ NUM_SLOTS-1:0]            slot_uses_key_r;
   logic        [ NUM_SLOTS-1:0]            slot_lock_r;
   logic        [ NUM_SLOTS-1:0]            slot_setup_r;
@@ -104,24 +91,12 @@ module wdw_sched
   logic        [ NUM_SLOTS-1:0]            slot_start_pend_r;
   logic        [ NUM_SLOTS-1:0]            slot_stop_r;
   logic        [ NUM_SLOTS-1:0]            slot_fixed_r;
-  status_e                                 slot_status_r     [ NUM_SLOTS];
+  status_e                                 slot_status_r     [NUM_SLOTS];
   logic        [ NUM_SLOTS-1:0]            slot_cmd_pend_r;
   logic        [ NUM_SLOTS-1:0]            slot_end_ok_r;
   logic        [ NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
-  logic        [           1:0]            slot_wait_r       [ NUM_SLOTS];
+  logic        [           1:0]            slot_wait_r       [NUM_SLOTS];
 
-
-  // per-queue head flags
-  logic        [NUM_QUEUES-1:0]            head_valid_r;
-  logic        [NUM_QUEUES-1:0]            took_r;
-  logic        [NUM_QUEUES-1:0]            held_r;
-  logic        [NUM_QUEUES-1:0]            probed_r;
-  logic        [NUM_QUEUES-1:0]            committed_r;
-  logic        [NUM_QUEUES-1:0]            marked_r;
-  logic        [NUM_QUEUES-1:0]            unmark_r;
-  logic        [ GRANULE_W-1:0]            mark_handle_r     [NUM_QUEUES];
-  logic        [   QUEUE_W-1:0]            probe_pointer_r;
-  logic        [   QUEUE_W-1:0]            unmark_pointer_r;
 
   // admission
   adm_state_e                              adm_state_r;
@@ -132,10 +107,9 @@ module wdw_sched
   logic        [  NUM_SEGS-1:0]            adm_mask_r;
   logic                                    adm_bankless_r;
   logic                                    adm_fail_r;
-  status_e                                 adm_status_r;
-  logic        [          63:0]            adm_cookie_r;
-  logic        [          15:0]            adm_index_r;
-  logic        [           1:0]            adm_settle_r;
+  logic        [NUM_QUEUES-1:0]            took_r;
+  logic        [NUM_QUEUES-1:0]            held_r;
+  cpl_req_t                                adm_cpl;
 
   // bankless jobs
   logic                                    bl_idle;
@@ -172,7 +146,6 @@ module wdw_sched
 
   // head summaries
   need_e       [NUM_QUEUES-1:0]            need;
-  logic        [NUM_QUEUES-1:0]            bankless;
   logic        [NUM_QUEUES-1:0]            waiting;
   logic        [NUM_QUEUES-1:0]            resident;
   logic        [NUM_QUEUES-1:0][      7:0] weight;
@@ -180,7 +153,6 @@ module wdw_sched
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
     assign need[q] = head_need(i_head_info[q].op, i_head_info[q].cls, i_head_info[q].key_type);
-    assign bankless[q] = is_bankless(i_head_info[q].op, i_head_info[q].key_type);
     assign waiting[q] = i_head_valid[q] && !held_r[q] && !took_r[q];
     assign weight[q] = i_queue_cfg[q].weight;
     assign enable[q] = i_queue_cfg[q].enable;
@@ -389,10 +361,7 @@ module wdw_sched
     end else if (bl_push) begin
       cpl_push_data = bl_cpl;
     end else begin
-      cpl_push_data.queue  = adm_queue_r;
-      cpl_push_data.index  = adm_index_r;
-      cpl_push_data.cookie = adm_cookie_r;
-      cpl_push_data.status = adm_status_r;
+      cpl_push_data = adm_cpl;
     end
   end
 
@@ -538,200 +507,58 @@ module wdw_sched
       .i_cpl_take   (bl_push)
   );
 
-  // admission decisions
-  logic adm_probe_valid;
-  logic [QUEUE_W-1:0] adm_probe_queue;
-  logic [NUM_QUEUES-1:0] probe_vector;
-  logic sys_open;
-  logic [SLOT_W+NUM_SEGS-1:0] sys_set;
-  need_e sys_need;
-  logic cand_ok;
-  logic check_answered;
-  logic key_event;
+  // admission
+  logic unmark_pending;
+  logic [NUM_QUEUES-1:0][TENANT_W-1:0] tenant;
 
-  assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
-                      & {NUM_QUEUES{bl_idle}};
-  assign adm_probe_valid = probe_vector != '0;
-  assign adm_probe_queue = rotate_pick(probe_vector, probe_pointer_r);
-  assign sys_need = (i_sys_req_cls == CLS_384) ? NEED_ONE : head_need(
-      OP_SYS_SETUP, i_sys_req_cls, KT_MOD
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) tenant[q] = i_queue_cfg[q].tenant;
+  end
+
+  wdw_sched_admit u_admit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_engine_ready  (i_engine_ready),
+      .i_tenant        (tenant),
+      .i_head_valid    (i_head_valid),
+      .i_head_info     (i_head_info),
+      .i_cand_valid    (cand_valid),
+      .i_cand_queue    (cand_queue),
+      .i_cand_first    (cand_first),
+      .i_cand_slot     (cand_slot),
+      .i_cand_mask     (cand_mask),
+      .i_refilling     (refilling),
+      .i_cell_busy     (cell_busy),
+      .i_res_cells     (res_cells),
+      .i_bankless_idle (bl_idle),
+      .i_cpl_space     (cpl_space),
+      .i_sys_req_valid (i_sys_req_valid),
+      .i_sys_req_cls   (i_sys_req_cls),
+      .o_sys_req_ready (o_sys_req_ready),
+      .o_key_chk_valid (o_key_chk_valid),
+      .o_key_chk       (o_key_chk),
+      .i_key_chk_valid (i_key_chk_valid),
+      .i_key_chk       (i_key_chk),
+      .i_key_event     ((o_key_use_valid && !o_key_use.acquire) || i_key_cmd_done_valid),
+      .o_admit_valid   (o_admit_valid),
+      .o_admit_queue   (o_admit_queue),
+      .i_desc_valid    (i_desc_valid),
+      .i_desc_cookie   (i_desc.cookie),
+      .i_desc_index    (i_desc_index),
+      .o_state         (adm_state_r),
+      .o_kind          (adm_kind_r),
+      .o_queue         (adm_queue_r),
+      .o_first         (adm_first_r),
+      .o_slot          (adm_slot_r),
+      .o_mask          (adm_mask_r),
+      .o_bankless      (adm_bankless_r),
+      .o_fail          (adm_fail_r),
+      .o_fail_cpl      (adm_cpl),
+      .i_fail_taken    (adm_push),
+      .o_took          (took_r),
+      .o_held          (held_r),
+      .o_unmark_pending(unmark_pending)
   );
-  assign sys_open = set_open(sys_need, ~cell_busy & ~res_cells);
-  assign sys_set = set_pick(sys_need, ~cell_busy & ~res_cells);
-  assign cand_ok = cand_valid && i_head_valid[cand_queue] && !took_r[cand_queue] && !held_r[cand_queue]
-                && !refilling && i_engine_ready;
-  assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
-  assign key_event = (o_key_use_valid && !o_key_use.acquire) || i_key_cmd_done_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      adm_state_r      <= ADM_IDLE;
-      adm_kind_r       <= KIND_ADMIT;
-      adm_queue_r      <= '0;
-      adm_first_r      <= 1'b0;
-      adm_slot_r       <= '0;
-      adm_mask_r       <= '0;
-      adm_bankless_r   <= 1'b0;
-      adm_fail_r       <= 1'b0;
-      adm_status_r     <= ST_OK;
-      adm_cookie_r     <= '0;
-      adm_index_r      <= '0;
-      adm_settle_r     <= '0;
-      o_admit_valid    <= 1'b0;
-      o_admit_queue    <= '0;
-      o_key_chk_valid  <= 1'b0;
-      o_key_chk        <= '0;
-      o_sys_req_ready  <= 1'b0;
-      probe_pointer_r  <= '0;
-      unmark_pointer_r <= '0;
-    end else begin
-      o_admit_valid   <= 1'b0;
-      o_key_chk_valid <= 1'b0;
-      o_sys_req_ready <= 1'b0;
-      case (adm_state_r)
-        ADM_IDLE: begin
-          if (unmark_r != '0) begin
-            // a dropped head releases the mark its check left on the key
-            adm_kind_r       <= KIND_UNMARK;
-            adm_queue_r      <= rotate_pick(unmark_r, unmark_pointer_r);
-            unmark_pointer_r <= rotate_pick(unmark_r, unmark_pointer_r) + QUEUE_W'(1);
-            o_key_chk_valid  <= 1'b1;
-            o_key_chk        <= '0;
-            o_key_chk.op     <= OP_NONE;
-            o_key_chk.handle <= mark_handle_r[rotate_pick(unmark_r, unmark_pointer_r)];
-            o_key_chk.tenant <= i_queue_cfg[rotate_pick(unmark_r, unmark_pointer_r)].tenant;
-            adm_state_r      <= ADM_SETTLE;
-          end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
-            o_sys_req_ready <= 1'b1;
-            adm_slot_r      <= sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS];
-            adm_mask_r      <= sys_set[NUM_SEGS-1:0];
-            adm_state_r     <= ADM_SETTLE;
-          end else if (cand_ok && cpl_space && adm_settle_r == '0) begin
-            adm_kind_r              <= KIND_ADMIT;
-            adm_queue_r             <= cand_queue;
-            adm_first_r             <= cand_first;
-            adm_slot_r              <= cand_slot;
-            adm_mask_r              <= cand_mask;
-            adm_bankless_r          <= 1'b0;
-            o_key_chk_valid         <= !committed_r[cand_queue];
-            o_key_chk.op            <= i_head_info[cand_queue].op;
-            o_key_chk.cls           <= i_head_info[cand_queue].cls;
-            o_key_chk.key_type      <= i_head_info[cand_queue].key_type;
-            o_key_chk.key_in_buffer <= i_head_info[cand_queue].key_in_buffer;
-            o_key_chk.handle        <= i_head_info[cand_queue].key_handle;
-            o_key_chk.tenant        <= i_queue_cfg[cand_queue].tenant;
-            adm_state_r             <= ADM_CHECK;
-          end else if (adm_probe_valid && cpl_space && adm_settle_r == '0 && i_engine_ready) begin
-            adm_kind_r              <= KIND_PROBE;
-            adm_queue_r             <= adm_probe_queue;
-            adm_bankless_r          <= bankless[adm_probe_queue];
-            probe_pointer_r         <= adm_probe_queue + QUEUE_W'(1);
-            o_key_chk_valid         <= 1'b1;
-            o_key_chk.op            <= i_head_info[adm_probe_queue].op;
-            o_key_chk.cls           <= i_head_info[adm_probe_queue].cls;
-            o_key_chk.key_type      <= i_head_info[adm_probe_queue].key_type;
-            o_key_chk.key_in_buffer <= i_head_info[adm_probe_queue].key_in_buffer;
-            o_key_chk.handle        <= i_head_info[adm_probe_queue].key_handle;
-            o_key_chk.tenant        <= i_queue_cfg[adm_probe_queue].tenant;
-            adm_state_r             <= ADM_CHECK;
-          end
-          if (refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
-          else if (adm_settle_r != '0) adm_settle_r <= adm_settle_r - 2'd1;
-        end
-
-        ADM_CHECK: begin
-          // committed key changes skip the check, their key is already marked
-          if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]
-                                  && !o_key_chk_valid)) begin
-            if (!i_key_chk_valid || i_key_chk == KCHK_OK) begin
-              if (adm_kind_r == KIND_ADMIT || adm_bankless_r) begin
-                o_admit_valid <= 1'b1;
-                o_admit_queue <= adm_queue_r;
-                adm_fail_r    <= 1'b0;
-                adm_state_r   <= ADM_DESC;
-              end else begin
-                adm_state_r <= ADM_SETTLE;
-              end
-            end else if (i_key_chk == KCHK_WAIT) begin
-              adm_state_r <= ADM_SETTLE;
-            end else begin
-              o_admit_valid <= 1'b1;
-              o_admit_queue <= adm_queue_r;
-              adm_fail_r    <= 1'b1;
-              adm_status_r  <= (i_key_chk == KCHK_OWNER) ? ST_KEY_OWNER : ST_KEY_INVALID;
-              adm_state_r   <= ADM_DESC;
-            end
-          end
-        end
-
-        ADM_DESC: begin
-          if (i_desc_valid) begin
-            adm_cookie_r <= i_desc.cookie;
-            adm_index_r  <= i_desc_index;
-            adm_state_r  <= adm_fail_r ? ADM_FAIL : ADM_SETTLE;
-          end
-        end
-
-        ADM_FAIL: begin
-          if (adm_push) adm_state_r <= ADM_SETTLE;
-        end
-
-        default: begin
-          adm_settle_r <= 2'(SETTLE_CYCLES);
-          adm_state_r  <= ADM_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // per-queue head flags
-  logic [NUM_QUEUES-1:0] head_dropped;
-
-  assign head_dropped = head_valid_r & ~i_head_valid & ~took_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_valid_r  <= '0;
-      took_r        <= '0;
-      held_r        <= '0;
-      probed_r      <= '0;
-      committed_r   <= '0;
-      marked_r      <= '0;
-      unmark_r      <= '0;
-      mark_handle_r <= '{default: '0};
-    end else begin
-      head_valid_r <= i_head_valid;
-      if (key_event) held_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (!i_head_valid[q]) begin
-          took_r[q]      <= 1'b0;
-          held_r[q]      <= 1'b0;
-          probed_r[q]    <= 1'b0;
-          committed_r[q] <= 1'b0;
-          marked_r[q]    <= 1'b0;
-        end
-        if (head_dropped[q] && marked_r[q]) unmark_r[q] <= 1'b1;
-      end
-      if (adm_state_r == ADM_IDLE && unmark_r != '0) begin
-        unmark_r[rotate_pick(unmark_r, unmark_pointer_r)] <= 1'b0;
-      end
-      if (o_admit_valid) begin
-        took_r[o_admit_queue]      <= 1'b1;
-        committed_r[o_admit_queue] <= 1'b0;
-        marked_r[o_admit_queue]    <= 1'b0;
-      end
-      if (check_answered && adm_kind_r != KIND_UNMARK) begin
-        if (i_key_chk == KCHK_WAIT) held_r[adm_queue_r] <= 1'b1;
-        if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
-        if ((i_head_info[adm_queue_r].op == OP_KEY_SETUP || i_head_info[adm_queue_r].op == OP_KEY_DELETE)
-            && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT)) begin
-          marked_r[adm_queue_r]      <= 1'b1;
-          mark_handle_r[adm_queue_r] <= i_head_info[adm_queue_r].key_handle;
-          if (i_key_chk == KCHK_OK) committed_r[adm_queue_r] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // slot records
   logic [SLOT_W-1:0] sys_slot;
@@ -964,7 +791,7 @@ module wdw_sched
 
   a_admission_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stall_count_r < 8'd64 || !i_engine_ready || !cpl_space || unmark_r != '0 || i_sys_req_valid)
+    stall_count_r < 8'd64 || !i_engine_ready || !cpl_space || unmark_pending || i_sys_req_valid)
   else $error("wdw_sched: admission stalled with an open bank set");
 
 `endif

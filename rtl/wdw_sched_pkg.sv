@@ -28,6 +28,21 @@ package wdw_sched_pkg;
     SLOT_RETIRE
   } slot_state_e;
 
+  // admission steps
+  typedef enum logic [2:0] {
+    ADM_IDLE,
+    ADM_CHECK,
+    ADM_DESC,
+    ADM_FAIL,
+    ADM_SETTLE
+  } adm_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_ADMIT,
+    KIND_PROBE,
+    KIND_UNMARK
+  } adm_kind_e;
+
   // bank-set shapes
   typedef enum logic [1:0] {
     NEED_NONE = 2'd0,

@@ -6,7 +6,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top wdw_sched_banks_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched.sv wdw_sched_banks_formal.sv
+read_slang -D SYNTHESIS --top wdw_sched_banks_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_banks_formal.sv
 prep -top wdw_sched_banks_formal
 
 [files]
@@ -15,5 +15,8 @@ prep -top wdw_sched_banks_formal
 ../../rtl/wdw_sched_pkg.sv
 ../../rtl/wdw_sched_drr.sv
 ../../rtl/wdw_sched_swap.sv
+../../rtl/wdw_sched_admit.sv
+../../rtl/wdw_sched_bankless.sv
+../../rtl/wdw_sched_cpl.sv
 ../../rtl/wdw_sched.sv
 wdw_sched_banks_formal.sv

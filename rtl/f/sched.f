@@ -1,6 +1,7 @@
 ../wdw_sched_pkg.sv
 ../wdw_sched_drr.sv
 ../wdw_sched_swap.sv
+../wdw_sched_admit.sv
 ../wdw_sched_bankless.sv
 ../wdw_sched_cpl.sv
 ../wdw_sched.sv

@@ -157,12 +157,12 @@ class Bench {
                 "positive %016lx cand %d/%d\n",
                 r->wdw_sched__DOT__adm_state_r, r->wdw_sched__DOT__adm_kind_r, r->wdw_sched__DOT__adm_queue_r,
                 (unsigned long)dut_->i_head_valid, (unsigned long)r->wdw_sched__DOT__took_r,
-                (unsigned long)r->wdw_sched__DOT__held_r, (unsigned long)r->wdw_sched__DOT__probed_r,
+                (unsigned long)r->wdw_sched__DOT__held_r, (unsigned long)r->wdw_sched__DOT__u_admit__DOT__probed_r,
                 (unsigned long)r->wdw_sched__DOT__positive, r->wdw_sched__DOT__cand_valid,
                 r->wdw_sched__DOT__cand_queue);
     std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__u_bankless__DOT__state_r,
-                (unsigned long)r->wdw_sched__DOT__committed_r, r->wdw_sched__DOT__kc_busy_r,
-                r->wdw_sched__DOT__kc_valid_r, r->wdw_sched__DOT__adm_settle_r);
+                (unsigned long)r->wdw_sched__DOT__u_admit__DOT__committed_r, r->wdw_sched__DOT__kc_busy_r,
+                r->wdw_sched__DOT__kc_valid_r, r->wdw_sched__DOT__u_admit__DOT__adm_settle_r);
     for (int s = 0; s < kSlots; s++)
       std::printf("slot %d state %d stub %d done %d load %d rem %d run %d\n", s,
                   r->wdw_sched__DOT__slot_state_r[s], slot_[s].state, slot_[s].done, slot_[s].load,

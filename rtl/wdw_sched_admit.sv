@@ -1,0 +1,308 @@
+module wdw_sched_admit
+  import wdw_pkg::*;
+  import wdw_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                                      i_engine_ready,
+    input logic       [NUM_QUEUES-1:0][TENANT_W-1:0] i_tenant,
+    input logic       [NUM_QUEUES-1:0]               i_head_valid,
+    input head_info_t [NUM_QUEUES-1:0]               i_head_info,
+
+    // candidates and bank state
+    input logic                 i_cand_valid,
+    input logic [  QUEUE_W-1:0] i_cand_queue,
+    input logic                 i_cand_first,
+    input logic [   SLOT_W-1:0] i_cand_slot,
+    input logic [ NUM_SEGS-1:0] i_cand_mask,
+    input logic                 i_refilling,
+    input logic [NUM_CELLS-1:0] i_cell_busy,
+    input logic [NUM_CELLS-1:0] i_res_cells,
+    input logic                 i_bankless_idle,
+    input logic                 i_cpl_space,
+
+    // start-up key setups
+    input  logic i_sys_req_valid,
+    input  cls_e i_sys_req_cls,
+    output logic o_sys_req_ready,
+
+    // key checks
+    output logic         o_key_chk_valid,
+    output key_chk_req_t o_key_chk,
+    input  logic         i_key_chk_valid,
+    input  key_chk_e     i_key_chk,
+    input  logic         i_key_event,
+
+    // fetch
+    output logic               o_admit_valid,
+    output logic [QUEUE_W-1:0] o_admit_queue,
+    input  logic               i_desc_valid,
+    input  logic [       63:0] i_desc_cookie,
+    input  logic [       15:0] i_desc_index,
+
+    // the admission in progress
+    output adm_state_e                  o_state,
+    output adm_kind_e                   o_kind,
+    output logic       [   QUEUE_W-1:0] o_queue,
+    output logic                        o_first,
+    output logic       [    SLOT_W-1:0] o_slot,
+    output logic       [  NUM_SEGS-1:0] o_mask,
+    output logic                        o_bankless,
+    output logic                        o_fail,
+    output cpl_req_t                    o_fail_cpl,
+    input  logic                        i_fail_taken,
+    output logic       [NUM_QUEUES-1:0] o_took,
+    output logic       [NUM_QUEUES-1:0] o_held,
+    output logic                        o_unmark_pending
+);
+
+  // per-queue head flags
+  logic       [NUM_QUEUES-1:0] head_valid_r;
+  logic       [NUM_QUEUES-1:0] took_r;
+  logic       [NUM_QUEUES-1:0] held_r;
+  logic       [NUM_QUEUES-1:0] probed_r;
+  logic       [NUM_QUEUES-1:0] committed_r;
+  logic       [NUM_QUEUES-1:0] marked_r;
+  logic       [NUM_QUEUES-1:0] unmark_r;
+  logic       [ GRANULE_W-1:0] mark_handle_r    [NUM_QUEUES];
+  logic       [   QUEUE_W-1:0] probe_pointer_r;
+  logic       [   QUEUE_W-1:0] unmark_pointer_r;
+
+  // admission
+  adm_state_e                  adm_state_r;
+  adm_kind_e                   adm_kind_r;
+  logic       [   QUEUE_W-1:0] adm_queue_r;
+  logic                        adm_first_r;
+  logic       [    SLOT_W-1:0] adm_slot_r;
+  logic       [  NUM_SEGS-1:0] adm_mask_r;
+  logic                        adm_bankless_r;
+  logic                        adm_fail_r;
+  status_e                     adm_status_r;
+  logic       [          63:0] adm_cookie_r;
+  logic       [          15:0] adm_index_r;
+  logic       [           1:0] adm_settle_r;
+
+  assign o_state           = adm_state_r;
+  assign o_kind            = adm_kind_r;
+  assign o_queue           = adm_queue_r;
+  assign o_first           = adm_first_r;
+  assign o_slot            = adm_slot_r;
+  assign o_mask            = adm_mask_r;
+  assign o_bankless        = adm_bankless_r;
+  assign o_fail            = adm_fail_r;
+  assign o_fail_cpl.queue  = adm_queue_r;
+  assign o_fail_cpl.index  = adm_index_r;
+  assign o_fail_cpl.cookie = adm_cookie_r;
+  assign o_fail_cpl.status = adm_status_r;
+  assign o_took            = took_r;
+  assign o_held            = held_r;
+  assign o_unmark_pending  = unmark_r != '0;
+
+  // admission decisions
+  logic adm_probe_valid;
+  logic [QUEUE_W-1:0] adm_probe_queue;
+  logic [NUM_QUEUES-1:0] probe_vector;
+  logic sys_open;
+  logic [SLOT_W+NUM_SEGS-1:0] sys_set;
+  need_e sys_need;
+  logic cand_ok;
+  logic check_answered;
+
+  assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
+                      & {NUM_QUEUES{i_bankless_idle}};
+  assign adm_probe_valid = probe_vector != '0;
+  assign adm_probe_queue = rotate_pick(probe_vector, probe_pointer_r);
+  assign sys_need = (i_sys_req_cls == CLS_384) ? NEED_ONE : head_need(
+      OP_SYS_SETUP, i_sys_req_cls, KT_MOD
+  );
+  assign sys_open = set_open(sys_need, ~i_cell_busy & ~i_res_cells);
+  assign sys_set = set_pick(sys_need, ~i_cell_busy & ~i_res_cells);
+  assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && !took_r[i_cand_queue] && !held_r[i_cand_queue]
+                && !i_refilling && i_engine_ready;
+  assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_state_r      <= ADM_IDLE;
+      adm_kind_r       <= KIND_ADMIT;
+      adm_queue_r      <= '0;
+      adm_first_r      <= 1'b0;
+      adm_slot_r       <= '0;
+      adm_mask_r       <= '0;
+      adm_bankless_r   <= 1'b0;
+      adm_fail_r       <= 1'b0;
+      adm_status_r     <= ST_OK;
+      adm_cookie_r     <= '0;
+      adm_index_r      <= '0;
+      adm_settle_r     <= '0;
+      o_admit_valid    <= 1'b0;
+      o_admit_queue    <= '0;
+      o_key_chk_valid  <= 1'b0;
+      o_key_chk        <= '0;
+      o_sys_req_ready  <= 1'b0;
+      probe_pointer_r  <= '0;
+      unmark_pointer_r <= '0;
+    end else begin
+      o_admit_valid   <= 1'b0;
+      o_key_chk_valid <= 1'b0;
+      o_sys_req_ready <= 1'b0;
+      case (adm_state_r)
+        ADM_IDLE: begin
+          if (unmark_r != '0) begin
+            // a dropped head releases the mark its check left on the key
+            adm_kind_r       <= KIND_UNMARK;
+            adm_queue_r      <= rotate_pick(unmark_r, unmark_pointer_r);
+            unmark_pointer_r <= rotate_pick(unmark_r, unmark_pointer_r) + QUEUE_W'(1);
+            o_key_chk_valid  <= 1'b1;
+            o_key_chk        <= '0;
+            o_key_chk.op     <= OP_NONE;
+            o_key_chk.handle <= mark_handle_r[rotate_pick(unmark_r, unmark_pointer_r)];
+            o_key_chk.tenant <= i_tenant[rotate_pick(unmark_r, unmark_pointer_r)];
+            adm_state_r      <= ADM_SETTLE;
+          end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
+            o_sys_req_ready <= 1'b1;
+            adm_slot_r      <= sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS];
+            adm_mask_r      <= sys_set[NUM_SEGS-1:0];
+            adm_state_r     <= ADM_SETTLE;
+          end else if (cand_ok && i_cpl_space && adm_settle_r == '0) begin
+            adm_kind_r              <= KIND_ADMIT;
+            adm_queue_r             <= i_cand_queue;
+            adm_first_r             <= i_cand_first;
+            adm_slot_r              <= i_cand_slot;
+            adm_mask_r              <= i_cand_mask;
+            adm_bankless_r          <= 1'b0;
+            o_key_chk_valid         <= !committed_r[i_cand_queue];
+            o_key_chk.op            <= i_head_info[i_cand_queue].op;
+            o_key_chk.cls           <= i_head_info[i_cand_queue].cls;
+            o_key_chk.key_type      <= i_head_info[i_cand_queue].key_type;
+            o_key_chk.key_in_buffer <= i_head_info[i_cand_queue].key_in_buffer;
+            o_key_chk.handle        <= i_head_info[i_cand_queue].key_handle;
+            o_key_chk.tenant        <= i_tenant[i_cand_queue];
+            adm_state_r             <= ADM_CHECK;
+          end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
+            adm_kind_r <= KIND_PROBE;
+            adm_queue_r <= adm_probe_queue;
+            adm_bankless_r <= is_bankless(
+                i_head_info[adm_probe_queue].op, i_head_info[adm_probe_queue].key_type
+            );
+            probe_pointer_r <= adm_probe_queue + QUEUE_W'(1);
+            o_key_chk_valid <= 1'b1;
+            o_key_chk.op <= i_head_info[adm_probe_queue].op;
+            o_key_chk.cls <= i_head_info[adm_probe_queue].cls;
+            o_key_chk.key_type <= i_head_info[adm_probe_queue].key_type;
+            o_key_chk.key_in_buffer <= i_head_info[adm_probe_queue].key_in_buffer;
+            o_key_chk.handle <= i_head_info[adm_probe_queue].key_handle;
+            o_key_chk.tenant <= i_tenant[adm_probe_queue];
+            adm_state_r <= ADM_CHECK;
+          end
+          if (i_refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
+          else if (adm_settle_r != '0) adm_settle_r <= adm_settle_r - 2'd1;
+        end
+
+        ADM_CHECK: begin
+          // committed key changes skip the check, their key is already marked
+          if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]
+                                  && !o_key_chk_valid)) begin
+            if (!i_key_chk_valid || i_key_chk == KCHK_OK) begin
+              if (adm_kind_r == KIND_ADMIT || adm_bankless_r) begin
+                o_admit_valid <= 1'b1;
+                o_admit_queue <= adm_queue_r;
+                adm_fail_r    <= 1'b0;
+                adm_state_r   <= ADM_DESC;
+              end else begin
+                adm_state_r <= ADM_SETTLE;
+              end
+            end else if (i_key_chk == KCHK_WAIT) begin
+              adm_state_r <= ADM_SETTLE;
+            end else begin
+              o_admit_valid <= 1'b1;
+              o_admit_queue <= adm_queue_r;
+              adm_fail_r    <= 1'b1;
+              adm_status_r  <= (i_key_chk == KCHK_OWNER) ? ST_KEY_OWNER : ST_KEY_INVALID;
+              adm_state_r   <= ADM_DESC;
+            end
+          end
+        end
+
+        ADM_DESC: begin
+          if (i_desc_valid) begin
+            adm_cookie_r <= i_desc_cookie;
+            adm_index_r  <= i_desc_index;
+            adm_state_r  <= adm_fail_r ? ADM_FAIL : ADM_SETTLE;
+          end
+        end
+
+        ADM_FAIL: begin
+          if (i_fail_taken) adm_state_r <= ADM_SETTLE;
+        end
+
+        default: begin
+          adm_settle_r <= 2'(SETTLE_CYCLES);
+          adm_state_r  <= ADM_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // per-queue head flags
+  logic [NUM_QUEUES-1:0] head_dropped;
+
+  assign head_dropped = head_valid_r & ~i_head_valid & ~took_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= '0;
+      took_r        <= '0;
+      held_r        <= '0;
+      probed_r      <= '0;
+      committed_r   <= '0;
+      marked_r      <= '0;
+      unmark_r      <= '0;
+      mark_handle_r <= '{default: '0};
+    end else begin
+      head_valid_r <= i_head_valid;
+      if (i_key_event) held_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!i_head_valid[q]) begin
+          took_r[q]      <= 1'b0;
+          held_r[q]      <= 1'b0;
+          probed_r[q]    <= 1'b0;
+          committed_r[q] <= 1'b0;
+          marked_r[q]    <= 1'b0;
+        end
+        if (head_dropped[q] && marked_r[q]) unmark_r[q] <= 1'b1;
+      end
+      if (adm_state_r == ADM_IDLE && unmark_r != '0) begin
+        unmark_r[rotate_pick(unmark_r, unmark_pointer_r)] <= 1'b0;
+      end
+      if (o_admit_valid) begin
+        took_r[o_admit_queue]      <= 1'b1;
+        committed_r[o_admit_queue] <= 1'b0;
+        marked_r[o_admit_queue]    <= 1'b0;
+      end
+      if (check_answered && adm_kind_r != KIND_UNMARK) begin
+        if (i_key_chk == KCHK_WAIT) held_r[adm_queue_r] <= 1'b1;
+        if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
+        if ((i_head_info[adm_queue_r].op == OP_KEY_SETUP || i_head_info[adm_queue_r].op == OP_KEY_DELETE)
+            && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT)) begin
+          marked_r[adm_queue_r]      <= 1'b1;
+          mark_handle_r[adm_queue_r] <= i_head_info[adm_queue_r].key_handle;
+          if (i_key_chk == KCHK_OK) committed_r[adm_queue_r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_check_only_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_key_chk_valid |-> adm_state_r == ADM_CHECK || adm_state_r == ADM_SETTLE)
+  else $error("wdw_sched_admit: key check outside an admission step");
+
+  a_admit_taken_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_admit_valid |-> i_head_valid[o_admit_queue])
+  else $error("wdw_sched_admit: admission of a queue without a head");
+`endif
+
+endmodule
