@@ -111,6 +111,8 @@ module wdw_seq_ctx
   logic    [OUTSTANDING_W-1:0] key_count_r;
   logic    [        VAR_W-1:0] key_var_r       [ KEY_QUEUE];
   logic    [    KEY_QUEUE-1:0] key_has_var_r;
+  logic    [    KEY_QUEUE-1:0] key_store_r;
+  logic    [OUTSTANDING_W-1:0] store_count_r;
   logic    [              1:0] key_head_r;
   logic    [              1:0] key_tail_r;
   logic                        flag_r;
@@ -193,10 +195,13 @@ module wdw_seq_ctx
   // a skipped predicated macro needs a public bit
   assign pred_skip = ir_r.pred && bit_public_r && !bitreg_r[0];
 
+  // Macro-instructions also wait for every request that may still read the bank, so a later
+  // write never overtakes a conversion or a key store.
   always_comb begin
     mac_operands = !pending_r[dst] && !pending_r[src_a] && !pending_r[src_b]
         && !pending_r[VAR_N] && !pending_r[VAR_MMK];
     if (ir_r.sub == MO_TSEL) mac_operands = (pending_r == '0);
+    if (rev_count_r != '0 || store_count_r != '0) mac_operands = 1'b0;
   end
 
   always_comb begin
@@ -521,6 +526,8 @@ module wdw_seq_ctx
       rev_count_r   <= '0;
       key_count_r   <= '0;
       key_has_var_r <= '0;
+      key_store_r   <= '0;
+      store_count_r <= '0;
       key_head_r    <= '0;
       key_tail_r    <= '0;
       for (int entry = 0; entry < KEY_QUEUE; entry++) key_var_r[entry] <= '0;
@@ -530,13 +537,16 @@ module wdw_seq_ctx
       if (i_ld_grant && !ir_r.to_bits) pending_r[dst] <= 1'b1;
       if (key_push && ir_r.sub[1:0] == KR_LOAD) pending_r[dst] <= 1'b1;
 
-      ld_count_r  <= ld_count_r + OUTSTANDING_W'(i_ld_grant) - OUTSTANDING_W'(i_ld_done_valid);
+      ld_count_r <= ld_count_r + OUTSTANDING_W'(i_ld_grant) - OUTSTANDING_W'(i_ld_done_valid);
       rev_count_r <= rev_count_r + OUTSTANDING_W'(i_rev_grant) - OUTSTANDING_W'(i_rev_done_valid);
       key_count_r <= key_count_r + OUTSTANDING_W'(key_push) - OUTSTANDING_W'(key_pop);
+      store_count_r <= store_count_r + OUTSTANDING_W'(key_push && ir_r.sub[1:0] == KR_STORE)
+          - OUTSTANDING_W'(key_pop && key_store_r[key_head_r]);
 
       if (key_push) begin
         key_var_r[key_tail_r]     <= dst;
         key_has_var_r[key_tail_r] <= (ir_r.sub[1:0] == KR_LOAD);
+        key_store_r[key_tail_r]   <= (ir_r.sub[1:0] == KR_STORE);
         key_tail_r                <= key_tail_r + 1'b1;
       end
       if (key_pop) key_head_r <= key_head_r + 1'b1;

@@ -1,5 +1,4 @@
 #!/bin/sh
-# builds and runs the sequencer testbench in the given build directory
 set -e
 build=${1:?usage: run.sh <build-dir>}
 shift

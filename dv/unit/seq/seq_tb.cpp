@@ -22,7 +22,6 @@
 
 namespace {
 
-// ---------------------------------------------------------------------------------------------
 // big numbers
 
 struct BnFree {
@@ -68,7 +67,6 @@ std::vector<uint32_t> words_msb_first(const BIGNUM* value, int count) {
   return words;
 }
 
-// ---------------------------------------------------------------------------------------------
 // classes and residues
 
 struct ClassInfo {
@@ -182,7 +180,6 @@ Bn crt(const std::vector<uint32_t>& residues, const std::vector<uint32_t>& modul
   return sum;
 }
 
-// ---------------------------------------------------------------------------------------------
 // lane variables
 
 struct Var {
@@ -429,7 +426,6 @@ uint64_t g_port_lfsr = 0xace1u;
 
 }  // namespace
 
-// ---------------------------------------------------------------------------------------------
 // engine model entry points
 
 extern "C" void mme_exec(int segment, int cls, int bank, int op, int dst, int src_a, int src_b,
@@ -466,7 +462,6 @@ extern "C" void mme_zero(int segment, long long cycle) {
 
 namespace {
 
-// ---------------------------------------------------------------------------------------------
 // packed layouts
 
 // job_t
@@ -496,7 +491,6 @@ enum Comp { KC_N = 0, KC_E = 1, KC_D = 7 };
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
              RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
 
-// ---------------------------------------------------------------------------------------------
 // key store, host memory and converter models
 
 struct KeyStore {
@@ -607,7 +601,6 @@ FwdModel g_fwd;
 RevModel g_rev;
 KeyModel g_key;
 
-// ---------------------------------------------------------------------------------------------
 // jobs
 
 struct Job {
@@ -639,7 +632,6 @@ int seg_mask_of(const Job& job) {
   return ((1 << count) - 1) << lead;
 }
 
-// ---------------------------------------------------------------------------------------------
 // harness
 
 struct Bench {
@@ -783,6 +775,9 @@ void Bench::tick() {
       job->op_count = g_slots[job->slot].op_count;
       retire |= 1u << job->slot;
       job->state = 3;
+      // the scheduler's flush at retirement drops converter state of the slot
+      g_fwd.to_rev[job->slot].clear();
+      g_fwd.rev_words[job->slot].clear();
     }
   }
   top->i_ctx_retire = retire;
@@ -991,6 +986,10 @@ void Bench::tick() {
       g_fwd.to_rev[slot].push_back(std::move(value));
     else
       set_value(slot, dst, value.get());
+    static const char* trace_env = getenv("SEQ_TRACE");
+    if (trace_env && atoi(trace_env) == slot)
+      printf("trace slot %d cycle %llu load done dst %d fail %d to_bits %d\n", slot,
+             (unsigned long long)g_cycle, dst, fail, int(to_bits));
     g_fwd.done_events.push_back({slot, dst | (fail << 8)});
     g_fwd.busy = false;
   }
@@ -1132,7 +1131,6 @@ void Bench::run(uint64_t limit) {
   for (int cycle = 0; cycle < 600; cycle++) tick();
 }
 
-// ---------------------------------------------------------------------------------------------
 // curves
 
 struct Curve {
@@ -1190,6 +1188,13 @@ Bn shared_x(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* 
 uint64_t g_next_buffer = 0x10000;
 int g_next_key = 10;
 
+// private keys of the tests take handles 10 to 29, away from the moduli and the system keys
+int next_key() {
+  int handle = g_next_key;
+  g_next_key = g_next_key == 29 ? 10 : g_next_key + 1;
+  return handle;
+}
+
 Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y,
               bool in_buffer, int expect, const std::string& name) {
   Job* job = new Job();
@@ -1206,7 +1211,7 @@ Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM
     write_be(job->in_addr, d, bytes);
     field = 1;
   } else {
-    job->handle = g_next_key++;
+    job->handle = next_key();
     g_keys.comps[job->handle][KC_D] = bn(d);
   }
   write_be(job->in_addr + field * bytes, x, bytes);
@@ -1344,7 +1349,7 @@ Job* x25519_job(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& 
     for (int index = 0; index < 32; index++) g_memory[job->in_addr + index] = scalar[index];
     field = 1;
   } else {
-    job->handle = g_next_key++;
+    job->handle = next_key();
     g_keys.comps[job->handle][KC_D] = Bn(BN_lebin2bn(scalar.data(), 32, nullptr));
   }
   for (int index = 0; index < 32; index++) g_memory[job->in_addr + 32 * field + index] = u[index];
@@ -1454,22 +1459,25 @@ int main(int argc, char** argv) {
   before = g_errors.size();
   {
     std::vector<Job*> jobs;
-    int bits_of[3] = {1024, 1536, 2048};
-    int cls_of[3] = {2, 3, 4};
-    int slot_of[3] = {0, 5, 1};
-    for (int index = 0; index < 3; index++) {
+    int bits_of[5] = {1024, 1536, 2048, 3072, 4096};
+    int cls_of[5] = {2, 3, 4, 5, 6};
+    int slot_of[5] = {0, 5, 1, 0, 1};
+    int handle_of[5] = {30, 40, 70, 100, 110};
+    for (int index = 0; index < 5; index++) {
       Bn n = bn();
       BN_rand(n.get(), bits_of[index], 0, 1);
-      Job* job = setup_job(OP_KEY_SETUP, cls_of[index], 30 + 20 * index, n.get(),
+      Job* job = setup_job(OP_KEY_SETUP, cls_of[index], handle_of[index], n.get(),
                            "setup C" + std::to_string(bits_of[index]));
       job->slot = slot_of[index];
       jobs.push_back(job);
     }
-    // the 2048 class needs the whole ring, so it runs after the others
+    // the larger classes need the whole ring, so they run after the others
     bench.jobs = {jobs[0], jobs[1]};
     bench.run(3000000);
-    bench.jobs = {jobs[2]};
-    bench.run(3000000);
+    for (int index = 2; index < 5; index++) {
+      bench.jobs = {jobs[index]};
+      bench.run(3000000);
+    }
     for (Job* job : jobs) {
       check_job(*job);
       printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
@@ -1484,7 +1492,7 @@ int main(int argc, char** argv) {
   {
     Bn n = bn();
     BN_rand(n.get(), 256, 0, 1);
-    Job* setup_256 = setup_job(OP_KEY_SETUP, 0, 12, n.get(), "setup C256");
+    Job* setup_256 = setup_job(OP_KEY_SETUP, 0, 120, n.get(), "setup C256");
     setup_256->slot = 6;
     bench.jobs = {setup_256};
     bench.run(1000000);
@@ -1496,12 +1504,12 @@ int main(int argc, char** argv) {
       Bn base = bn(), exponent = bn();
       BN_rand_range(base.get(), n.get());
       BN_rand(exponent.get(), lengths[index], -1, 0);
-      jobs.push_back(exp_job(OP_MODEXP, 0, 12, base.get(), exponent.get(), lengths[index], ST_OK,
+      jobs.push_back(exp_job(OP_MODEXP, 0, 120, base.get(), exponent.get(), lengths[index], ST_OK,
                              "C256 modexp " + std::to_string(lengths[index]) + " bits"));
     }
-    jobs.push_back(exp_job(OP_MODEXP, 0, 12, bn_word(0).get(), bn_word(0).get(), 3, ST_OK,
+    jobs.push_back(exp_job(OP_MODEXP, 0, 120, bn_word(0).get(), bn_word(0).get(), 3, ST_OK,
                            "C256 modexp 0^0"));
-    jobs.push_back(exp_job(OP_MODEXP, 0, 12, n.get(), bn_word(3).get(), 2, ST_RANGE,
+    jobs.push_back(exp_job(OP_MODEXP, 0, 120, n.get(), bn_word(3).get(), 2, ST_RANGE,
                            "C256 modexp base N"));
     for (size_t index = 0; index < jobs.size(); index++) jobs[index]->slot = int(index);
     bench.jobs = jobs;
@@ -1535,7 +1543,7 @@ int main(int argc, char** argv) {
   before = g_errors.size();
   {
     Bn base = bn();
-    BN_rand_range(base.get(), g_keys.comp(12, KC_N));
+    BN_rand_range(base.get(), g_keys.comp(120, KC_N));
     std::vector<Job*> jobs;
     for (int index = 0; index < 3; index++) {
       Bn exponent = bn();
@@ -1546,7 +1554,7 @@ int main(int argc, char** argv) {
         BN_lshift(exponent.get(), exponent.get(), 64);
         BN_sub_word(exponent.get(), 1);
       }
-      jobs.push_back(exp_job(OP_MODEXP, 0, 12, base.get(), exponent.get(), 64, ST_OK,
+      jobs.push_back(exp_job(OP_MODEXP, 0, 120, base.get(), exponent.get(), 64, ST_OK,
                              "C256 modexp timing " + std::to_string(index)));
     }
     constant_time(bench, jobs);

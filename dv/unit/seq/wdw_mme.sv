@@ -1,4 +1,3 @@
-// testbench model of the multiplication engine: timing here, values in C++ over DPI
 module wdw_mme
   import wdw_pkg::*;
   import wdw_dp_pkg::*;
