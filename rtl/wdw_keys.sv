@@ -41,10 +41,7 @@ module wdw_keys
     output dma_req_t   o_rd_req,
     input  logic       i_rd_valid,
     output logic       o_rd_ready,
-    // blob beats return in request order, so their tag is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dma_rdata_t i_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // sequencers
     input  logic                   i_key_req_valid,
@@ -76,19 +73,6 @@ module wdw_keys
   localparam int unsigned SYS_KEYS = WDW_HAS_X25519 ? 5 : 4;
   localparam int unsigned SYS_WRITES = WDW_HAS_X25519 ? SYS_WORDS : 60;
 
-  typedef enum logic [3:0] {
-    CMD_SCRUB,
-    CMD_BOOT,
-    CMD_SYS_WRITE,
-    CMD_IDLE,
-    CMD_BLOB_REQ,
-    CMD_BLOB,
-    CMD_CMP_A,
-    CMD_CMP_B,
-    CMD_CMP_EVAL,
-    CMD_ZERO,
-    CMD_DONE
-  } cmd_state_e;
 
   // granule metadata in flops; type, class and counts live on the first granule of a key
   logic       [NUM_GRANULES-1:0]                   used_r;
@@ -281,389 +265,45 @@ module wdw_keys
     end
   end
 
-  // command engine
-  cmd_state_e cmd_state_r;
-  key_type_e cmd_type_r;
-  cls_e cmd_cls_r;
-  logic [GRANULE_W-1:0] cmd_handle_r;
-  logic [KEY_ADDR_W-1:0] cmd_count_r;
-  logic [KEY_ADDR_W-1:0] cmd_addr_r;
-  status_e cmd_status_r;
-  logic cmd_fail_r;
-  logic cmd_err_r;
-  logic cmd_free_r;
-  logic [GRANULE_W-1:0] cmd_base_r;
-  logic [GRAN_COUNT_W-1:0] cmd_gran_r;
-
-  // blob stream
-  logic [3:0][WORD_W-1:0] beat_words_r;
-  logic [2:0] beat_left_r;
-  logic blob_last_seen_r;
-  logic [2:0] field_r;
-  logic [KEY_OFFSET_W-1:0] field_word_r;
-  logic [KEY_OFFSET_W-1:0] blob_word_r;
-  logic e_high_zero_r;
-  logic high_set_r;
-  logic d_nonzero_r;
-
-  // compares
-  logic [1:0] cmp_index_r;
-  logic [KEY_OFFSET_W-1:0] cmp_word_r;
-  logic [WORD_W-1:0] cmp_a_r;
-  logic cmp_phase_r;
-
-  // start-up
-  logic [6:0] sys_index_r;
+  // setup, delete, scrub and the system blobs
+  logic sys_init;
+  logic cmd_free;
+  logic [GRANULE_W-1:0] cmd_base;
+  logic [GRAN_COUNT_W-1:0] cmd_gran;
   logic [2:0] sys_req_index_r;
   logic [2:0] sys_done_count_r;
-  logic sys_init_r;
   logic sys_error_r;
 
-  key_type_e cmd_type;
-  cls_e cmd_cls;
-  key_comp_e cmd_comp;
-  int unsigned cmd_field_words;
-  int unsigned cmd_blob_words;
-  logic [WORD_W-1:0] cmd_word;
-  logic [WORD_W-1:0] cmd_word_be;
-
-  assign cmd_type = cmd_type_r;
-  assign cmd_cls = cmd_cls_r;
-  assign cmd_comp = field_comp(cmd_type, field_r);
-  assign cmd_field_words = comp_words(cmd_type, cmd_cls, cmd_comp);
-  assign cmd_blob_words = blob_bytes(cmd_type, cmd_cls) / 4;
-  assign cmd_word = beat_words_r[2'(3'd4-beat_left_r)];
-  assign cmd_word_be = {cmd_word[7:0], cmd_word[15:8], cmd_word[23:16], cmd_word[31:24]};
-
-  // blob word placement and checks
-  logic [WORD_W-1:0] blob_value;
-  logic [KEY_OFFSET_W-1:0] blob_offset;
-  logic blob_word_live;
-  logic blob_field_end;
-  logic blob_word_bad;
-  logic blob_high;
-
-  always_comb begin
-    cls_e comp_cls;
-    blob_value = (cmd_type == KT_X25519_PRIV) ? cmd_word : cmd_word_be;
-    blob_word_live = 32'(blob_word_r) < cmd_blob_words;
-    blob_field_end = 32'(field_word_r) + 1 == cmd_field_words;
-    if (cmd_type == KT_X25519_PRIV) begin
-      blob_offset = field_word_r;
-    end else begin
-      blob_offset = KEY_OFFSET_W'(comp_base(cmd_type, cmd_cls, cmd_comp) + cmd_field_words - 1) -
-          field_word_r;
-    end
-    comp_cls = (cmd_comp == KC_P || cmd_comp == KC_Q) ? half_cls(cmd_cls) : cmd_cls;
-    blob_high = 32'(field_word_r) + low_words(comp_cls) < cmd_field_words && blob_value != '0;
-    blob_word_bad = 1'b0;
-    case (cmd_comp)
-      KC_N, KC_P, KC_Q: blob_word_bad = blob_field_end && !blob_value[0];
-      KC_E: begin
-        if (cmd_type != KT_MOD && blob_field_end) begin
-          blob_word_bad = !blob_value[0] || (e_high_zero_r && blob_value == 32'd1);
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  // compare pairs: dp < p, dq < q, qinv < p for CRT keys, and d < n for EC keys
-  logic [KEY_ADDR_W-1:0] cmp_a_addr;
-  logic [KEY_ADDR_W-1:0] cmp_b_addr;
-  logic [KEY_OFFSET_W-1:0] cmp_words;
-  logic [1:0] cmp_last;
-
-  always_comb begin
-    logic [KEY_ADDR_W-1:0] key_base;
-    key_base  = KEY_ADDR_W'(cmd_handle_r) << GRANULE_SHIFT;
-    cmp_words = KEY_OFFSET_W'(cls_words(cmd_cls) / 2);
-    cmp_last  = 2'd2;
-    case (cmp_index_r)
-      2'd0: begin
-        cmp_a_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_DP));
-        cmp_b_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_P));
-      end
-      2'd1: begin
-        cmp_a_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_DQ));
-        cmp_b_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_Q));
-      end
-      default: begin
-        cmp_a_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_QINV));
-        cmp_b_addr = key_base + KEY_ADDR_W'(comp_base(cmd_type, cmd_cls, KC_P));
-      end
-    endcase
-    if (cmd_type == KT_EC_PRIV) begin
-      cmp_a_addr = key_base;
-      cmp_b_addr = KEY_ADDR_W'(cmd_cls == CLS_384 ? SYS_P384_N : SYS_P256_N) << GRANULE_SHIFT;
-      cmp_words  = KEY_OFFSET_W'(cls_words(cmd_cls));
-      cmp_last   = 2'd0;
-    end
-  end
-
-  // command engine requests to the RAM
-  always_comb begin
-    cmd_ram_req   = 1'b0;
-    cmd_ram_we    = 1'b0;
-    cmd_ram_addr  = cmd_addr_r;
-    cmd_ram_wdata = '0;
-    case (cmd_state_r)
-      CMD_SCRUB, CMD_ZERO: begin
-        cmd_ram_req = 1'b1;
-        cmd_ram_we  = 1'b1;
-      end
-      CMD_SYS_WRITE: begin
-        cmd_ram_req = 1'b1;
-        cmd_ram_we = 1'b1;
-        cmd_ram_addr = (KEY_ADDR_W'(sys_word(32'(sys_index_r)) [KEY_OFFSET_W+WORD_W+:GRANULE_W]) <<
-                        GRANULE_SHIFT) +
-            KEY_ADDR_W'(sys_word(32'(sys_index_r)) [WORD_W+:KEY_OFFSET_W]);
-        cmd_ram_wdata = sys_word(32'(sys_index_r)) [WORD_W-1:0];
-      end
-      CMD_BLOB: begin
-        cmd_ram_req   = beat_left_r != '0 && blob_word_live;
-        cmd_ram_we    = 1'b1;
-        cmd_ram_addr  = (KEY_ADDR_W'(cmd_handle_r) << GRANULE_SHIFT) + KEY_ADDR_W'(blob_offset);
-        cmd_ram_wdata = blob_value;
-      end
-      CMD_CMP_A: begin
-        cmd_ram_req  = 1'b1;
-        cmd_ram_addr = cmp_a_addr + KEY_ADDR_W'(cmp_word_r);
-      end
-      CMD_CMP_B: begin
-        cmd_ram_req  = 1'b1;
-        cmd_ram_addr = cmp_b_addr + KEY_ADDR_W'(cmp_word_r);
-      end
-      default: ;
-    endcase
-  end
-
-  assign o_scrubbing = cmd_state_r == CMD_SCRUB;
-  assign o_key_cmd_ready = cmd_state_r == CMD_IDLE;
-  assign o_rd_ready = cmd_state_r == CMD_BLOB && beat_left_r == '0 && !blob_last_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_state_r           <= CMD_SCRUB;
-      cmd_type_r            <= KT_NONE;
-      cmd_cls_r             <= CLS_NONE;
-      cmd_handle_r          <= '0;
-      cmd_count_r           <= '0;
-      cmd_addr_r            <= '0;
-      cmd_status_r          <= ST_OK;
-      cmd_fail_r            <= 1'b0;
-      cmd_err_r             <= 1'b0;
-      cmd_free_r            <= 1'b0;
-      cmd_base_r            <= '0;
-      cmd_gran_r            <= '0;
-      beat_words_r          <= '0;
-      beat_left_r           <= '0;
-      blob_last_seen_r      <= 1'b0;
-      field_r               <= '0;
-      field_word_r          <= '0;
-      blob_word_r           <= '0;
-      e_high_zero_r         <= 1'b0;
-      high_set_r            <= 1'b0;
-      d_nonzero_r           <= 1'b0;
-      cmp_index_r           <= '0;
-      cmp_word_r            <= '0;
-      cmp_a_r               <= '0;
-      cmp_phase_r           <= 1'b0;
-      sys_index_r           <= '0;
-      sys_init_r            <= 1'b0;
-      o_key_cmd_done_valid  <= 1'b0;
-      o_key_cmd_done_status <= ST_OK;
-      o_rd_req_valid        <= 1'b0;
-      o_rd_req              <= '0;
-    end else begin
-      o_key_cmd_done_valid <= 1'b0;
-      sys_init_r           <= 1'b0;
-      case (cmd_state_r)
-        CMD_SCRUB: begin
-          if (cmd_ram_grant) begin
-            cmd_addr_r <= cmd_addr_r + KEY_ADDR_W'(1);
-            if (cmd_addr_r == KEY_ADDR_W'(KEY_WORDS - 1)) cmd_state_r <= CMD_BOOT;
-          end
-        end
-
-        CMD_BOOT: begin
-          sys_index_r <= '0;
-          if (i_boot_done) cmd_state_r <= CMD_SYS_WRITE;
-        end
-
-        CMD_SYS_WRITE: begin
-          if (cmd_ram_grant) begin
-            sys_index_r <= sys_index_r + 7'd1;
-            if (32'(sys_index_r) == SYS_WRITES - 1) begin
-              sys_init_r  <= 1'b1;
-              cmd_state_r <= CMD_IDLE;
-            end
-          end
-        end
-
-        CMD_IDLE: begin
-          if (i_key_cmd_valid) begin
-            cmd_type_r   <= i_key_cmd.key_type;
-            cmd_cls_r    <= i_key_cmd.cls;
-            cmd_handle_r <= i_key_cmd.handle;
-            cmd_status_r <= ST_OK;
-            cmd_fail_r   <= 1'b0;
-            cmd_err_r    <= 1'b0;
-            cmd_base_r   <= i_key_cmd.handle;
-            case (i_key_cmd.cmd)
-              KCMD_SETUP_BEGIN: begin
-                if (i_key_cmd.tenant == SYSTEM_TAG) begin
-                  cmd_state_r <= CMD_DONE;
-                end else begin
-                  o_rd_req_valid <= 1'b1;
-                  o_rd_req.addr <= i_key_cmd.blob_addr;
-                  o_rd_req.nbytes <= DMA_LEN_W'((blob_bytes(
-                      i_key_cmd.key_type, i_key_cmd.cls
-                  ) + 15) & ~32'd15);
-                  o_rd_req.rid <= i_key_cmd.rid;
-                  o_rd_req.tag.is_job       <= i_key_cmd.key_type != KT_EC_PRIV
-                                            && i_key_cmd.key_type != KT_X25519_PRIV;
-                  o_rd_req.tag.slot <= i_key_cmd.slot;
-                  o_rd_req.tag.gen <= i_key_cmd.gen;
-                  beat_left_r <= '0;
-                  blob_last_seen_r <= 1'b0;
-                  field_r <= '0;
-                  field_word_r <= '0;
-                  blob_word_r <= '0;
-                  e_high_zero_r <= 1'b0;
-                  high_set_r <= 1'b0;
-                  d_nonzero_r <= 1'b0;
-                  cmd_state_r <= CMD_BLOB_REQ;
-                end
-              end
-              KCMD_SETUP_END: begin
-                if (i_key_cmd.ok) begin
-                  cmd_state_r <= CMD_DONE;
-                end else begin
-                  cmd_gran_r  <= count_r[i_key_cmd.handle];
-                  cmd_addr_r  <= KEY_ADDR_W'(i_key_cmd.handle) << GRANULE_SHIFT;
-                  cmd_count_r <= KEY_ADDR_W'(count_r[i_key_cmd.handle]) << GRANULE_SHIFT;
-                  cmd_state_r <= CMD_ZERO;
-                end
-              end
-              default: begin
-                cmd_gran_r  <= count_r[i_key_cmd.handle];
-                cmd_addr_r  <= KEY_ADDR_W'(i_key_cmd.handle) << GRANULE_SHIFT;
-                cmd_count_r <= KEY_ADDR_W'(count_r[i_key_cmd.handle]) << GRANULE_SHIFT;
-                cmd_state_r <= CMD_ZERO;
-              end
-            endcase
-          end
-        end
-
-        CMD_BLOB_REQ: begin
-          if (i_rd_req_ready) begin
-            o_rd_req_valid <= 1'b0;
-            cmd_state_r    <= CMD_BLOB;
-          end
-        end
-
-        CMD_BLOB: begin
-          if (o_rd_ready && i_rd_valid) begin
-            beat_words_r     <= i_rd_data.data;
-            beat_left_r      <= 3'd4;
-            blob_last_seen_r <= i_rd_data.last;
-            if (i_rd_data.err) cmd_err_r <= 1'b1;
-          end else if (beat_left_r != '0 && (!blob_word_live || cmd_ram_grant)) begin
-            beat_left_r <= beat_left_r - 3'd1;
-            blob_word_r <= blob_word_r + KEY_OFFSET_W'(1);
-            if (blob_word_live) begin
-              if (blob_word_bad) cmd_fail_r <= 1'b1;
-              if (blob_high) high_set_r <= 1'b1;
-              if (blob_value != '0) d_nonzero_r <= 1'b1;
-              if (cmd_comp == KC_E && field_word_r == '0) e_high_zero_r <= blob_value == '0;
-              if (blob_field_end) begin
-                field_r      <= field_r + 3'd1;
-                field_word_r <= '0;
-                // every modulus needs a bit in its upper range
-                if ((cmd_comp == KC_N || cmd_comp == KC_P || cmd_comp == KC_Q)
-                    && !high_set_r && !blob_high) begin
-                  cmd_fail_r <= 1'b1;
-                end
-                high_set_r <= 1'b0;
-              end else begin
-                field_word_r <= field_word_r + KEY_OFFSET_W'(1);
-              end
-            end
-          end else if (beat_left_r == '0 && blob_last_seen_r) begin
-            if (cmd_err_r) begin
-              cmd_status_r <= ST_DMA_READ;
-              cmd_state_r  <= CMD_DONE;
-            end else if (cmd_type == KT_EC_PRIV && !d_nonzero_r) begin
-              cmd_status_r <= ST_KEY_INVALID;
-              cmd_state_r  <= CMD_DONE;
-            end else if (cmd_fail_r) begin
-              cmd_status_r <= ST_KEY_INVALID;
-              cmd_state_r  <= CMD_DONE;
-            end else if (cmd_type == KT_RSA_CRT || cmd_type == KT_EC_PRIV) begin
-              cmp_index_r <= '0;
-              cmp_word_r  <= cmp_words - KEY_OFFSET_W'(1);
-              cmp_phase_r <= 1'b0;
-              cmd_state_r <= CMD_CMP_A;
-            end else begin
-              cmd_state_r <= CMD_DONE;
-            end
-          end
-        end
-
-        // most significant word first, a below b passes
-        CMD_CMP_A: begin
-          if (cmd_ram_grant) cmd_state_r <= CMD_CMP_B;
-          cmp_phase_r <= 1'b0;
-        end
-
-        CMD_CMP_B: begin
-          if (!cmp_phase_r) cmp_a_r <= ram_rdata;
-          cmp_phase_r <= 1'b1;
-          if (cmd_ram_grant) cmd_state_r <= CMD_CMP_EVAL;
-        end
-
-        CMD_CMP_EVAL: begin
-          if (cmp_a_r < ram_rdata || (cmp_a_r == ram_rdata && cmp_word_r == '0)) begin
-            if (cmp_a_r == ram_rdata) cmd_fail_r <= 1'b1;
-            if (cmp_index_r == cmp_last || cmp_a_r == ram_rdata) begin
-              cmd_state_r  <= CMD_DONE;
-              cmd_status_r <= (cmp_a_r == ram_rdata) ? ST_KEY_INVALID : ST_OK;
-            end else begin
-              cmp_index_r <= cmp_index_r + 2'd1;
-              cmp_word_r  <= cmp_words - KEY_OFFSET_W'(1);
-              cmd_state_r <= CMD_CMP_A;
-            end
-          end else if (cmp_a_r > ram_rdata) begin
-            cmd_fail_r   <= 1'b1;
-            cmd_status_r <= ST_KEY_INVALID;
-            cmd_state_r  <= CMD_DONE;
-          end else begin
-            cmp_word_r  <= cmp_word_r - KEY_OFFSET_W'(1);
-            cmd_state_r <= CMD_CMP_A;
-          end
-        end
-
-        CMD_ZERO: begin
-          if (cmd_ram_grant) begin
-            cmd_addr_r  <= cmd_addr_r + KEY_ADDR_W'(1);
-            cmd_count_r <= cmd_count_r - KEY_ADDR_W'(1);
-            if (cmd_count_r <= KEY_ADDR_W'(1)) begin
-              cmd_free_r  <= 1'b1;
-              cmd_state_r <= CMD_DONE;
-            end
-          end
-        end
-
-        default: begin
-          cmd_free_r            <= 1'b0;
-          o_key_cmd_done_valid  <= 1'b1;
-          o_key_cmd_done_status <= cmd_status_r;
-          cmd_state_r           <= CMD_IDLE;
-        end
-      endcase
-    end
-  end
+  wdw_keys_cmd #(
+      .SYS_WRITES(SYS_WRITES)
+  ) u_cmd (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_boot_done   (i_boot_done),
+      .i_cmd_valid   (i_key_cmd_valid),
+      .o_cmd_ready   (o_key_cmd_ready),
+      .i_cmd         (i_key_cmd),
+      .i_cmd_count   (count_r[i_key_cmd.handle]),
+      .o_done_valid  (o_key_cmd_done_valid),
+      .o_done_status (o_key_cmd_done_status),
+      .o_rd_req_valid(o_rd_req_valid),
+      .i_rd_req_ready(i_rd_req_ready),
+      .o_rd_req      (o_rd_req),
+      .i_rd_valid    (i_rd_valid),
+      .o_rd_ready    (o_rd_ready),
+      .i_rd_data     (i_rd_data),
+      .o_ram_req     (cmd_ram_req),
+      .o_ram_we      (cmd_ram_we),
+      .o_ram_addr    (cmd_ram_addr),
+      .o_ram_wdata   (cmd_ram_wdata),
+      .i_ram_grant   (cmd_ram_grant),
+      .i_ram_rdata   (ram_rdata),
+      .o_scrubbing   (o_scrubbing),
+      .o_sys_init    (sys_init),
+      .o_free        (cmd_free),
+      .o_free_base   (cmd_base),
+      .o_free_count  (cmd_gran)
+  );
 
   // start-up key setups
   always_ff @(posedge i_clk) begin
@@ -675,7 +315,7 @@ module wdw_keys
       sys_done_count_r <= '0;
       sys_error_r      <= 1'b0;
     end else begin
-      if (sys_init_r) begin
+      if (sys_init) begin
         sys_req_index_r <= '0;
         o_sys_req_valid <= 1'b1;
         o_sys_req_handle <= SYS_P256_P;
@@ -717,8 +357,8 @@ module wdw_keys
 
   always_comb begin
     for (int g = 0; g < NUM_GRANULES; g++) begin
-      free_range[g] = cmd_free_r && GRANULE_W'(g) >= cmd_base_r
-                   && 32'(g) < 32'(cmd_base_r) + 32'(cmd_gran_r);
+      free_range[g] = cmd_free && GRANULE_W'(g) >= cmd_base
+                   && 32'(g) < 32'(cmd_base) + 32'(cmd_gran);
     end
   end
 
@@ -786,7 +426,7 @@ module wdw_keys
       end
 
       // setup and delete
-      if (cmd_state_r == CMD_IDLE && i_key_cmd_valid) begin
+      if (o_key_cmd_ready && i_key_cmd_valid) begin
         if (i_key_cmd.cmd == KCMD_SETUP_BEGIN && i_key_cmd.tenant != SYSTEM_TAG) begin
           valid_r[i_key_cmd.handle] <= 1'b0;
           type_r[i_key_cmd.handle]  <= i_key_cmd.key_type;
@@ -813,7 +453,7 @@ module wdw_keys
       end
 
       // system keys are under setup until their jobs finish
-      if (sys_init_r) begin
+      if (sys_init) begin
         for (int k = 0; k < int'(SYS_KEYS); k++) begin
           logic [GRANULE_W-1:0] h;
           cls_e c;
@@ -845,7 +485,7 @@ module wdw_keys
   wdw_keys_seq u_seq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_enable        (cmd_state_r != CMD_SCRUB),
+      .i_enable        (!o_scrubbing),
       .i_key_req_valid (i_key_req_valid),
       .o_key_req_ready (o_key_req_ready),
       .i_key_req       (i_key_req),
@@ -902,13 +542,6 @@ module wdw_keys
   a_owner_on_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & ~used_r) == '0)
   else $error("wdw_keys: valid key on a free granule");
-
-  a_cmd_handshake_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
-      o_rd_req
-  ))
-  else $error("wdw_keys: blob request changed before it was taken");
 
   a_sys_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
