@@ -439,9 +439,14 @@ module wdw_mme
       short_insert |-> (((short_rd & window_rd) == '0) && ((short_wr & window_wr) == '0)))
   else $error("wdw_mme %0d: short operation overlaps the timeline", SEGMENT);
 
-  a_ready_stable :
+  a_ready_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_ready |-> i_op_valid)
   else $error("wdw_mme %0d: ready without valid", SEGMENT);
+
+  a_class_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_op_ready && !is_nop) |-> (cls_r != CLS_NONE))
+  else $error("wdw_mme %0d: operation accepted without a class", SEGMENT);
 `endif
 
 endmodule
