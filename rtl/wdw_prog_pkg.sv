@@ -42,11 +42,12 @@ package wdw_prog_pkg;
 
   // loop counts, all public
   typedef enum logic [3:0] {
-    CNT_IMM      = 4'd0,
-    CNT_CLS_BITS = 4'd1,
-    CNT_CLS_B16  = 4'd2,
-    CNT_EXP_BITS = 4'd3,
-    CNT_WINDOWS  = 4'd4
+    CNT_IMM         = 4'd0,
+    CNT_CLS_BITS    = 4'd1,
+    CNT_CLS_B16     = 4'd2,
+    CNT_EXP_BITS    = 4'd3,
+    CNT_WINDOWS     = 4'd4,
+    CNT_CLS_BITS_64 = 4'd5
   } count_e;
 
   // bit fetch lengths, in the field of a bit fetch
@@ -144,6 +145,23 @@ package wdw_prog_pkg;
   localparam logic [VAR_W-1:0] L_Y1N = 7'd28;
   localparam logic [VAR_W-1:0] L_Z1N = 7'd29;
   localparam logic [VAR_W-1:0] LADDER_TEMP = 7'd32;
+
+  // ECDSA, above the ladder temporaries
+  localparam logic [VAR_W-1:0] V_Z = 7'd104;
+  localparam logic [VAR_W-1:0] V_K = 7'd105;
+  localparam logic [VAR_W-1:0] V_BETA = 7'd106;
+  localparam logic [VAR_W-1:0] V_D = 7'd107;
+  localparam logic [VAR_W-1:0] V_R = 7'd108;
+  localparam logic [VAR_W-1:0] V_RW = 7'd109;
+  localparam logic [VAR_W-1:0] V_KM = 7'd110;
+  localparam logic [VAR_W-1:0] V_BM = 7'd111;
+  localparam logic [VAR_W-1:0] V_ZM = 7'd112;
+  localparam logic [VAR_W-1:0] V_RM = 7'd113;
+  localparam logic [VAR_W-1:0] V_DM = 7'd114;
+  localparam logic [VAR_W-1:0] V_KB = 7'd115;
+  localparam logic [VAR_W-1:0] V_RD = 7'd116;
+  localparam logic [VAR_W-1:0] V_KI = 7'd117;
+  localparam logic [VAR_W-1:0] V_S = 7'd118;
 
   // key setup
   localparam logic [VAR_W-1:0] V_A = 7'd9;
@@ -309,6 +327,15 @@ package wdw_prog_pkg;
     instr_t word;
     word = ld_rev(V_NONE);
     word.to_bits = 1'b1;
+    return word;
+  endfunction
+
+  // entropy words for the reverse converter only, nbytes long
+  function automatic instr_t ld_entropy_bits(logic [15:0] nbytes);
+    instr_t word;
+    word = ld_entropy(V_NONE);
+    word.to_bits = 1'b1;
+    word.imm = nbytes;
     return word;
   endfunction
 
@@ -480,7 +507,10 @@ package wdw_prog_pkg;
   localparam int unsigned ECDH_HEAD_LEN = 4;
   localparam int unsigned ECDH_SLOT_LEN = 4;
   localparam int unsigned ECDH_BUFFER_LEN = 4;
-  localparam int unsigned ECDH_BODY_LEN = 125;
+  localparam int unsigned ECDH_BODY_LEN = 31;
+  localparam int unsigned LADDER_STEP_LEN = 82;
+  localparam int unsigned AFFINE_X_LEN = 16;
+  localparam int unsigned ECDSA_SIGN_LEN = 68;
   localparam int unsigned MODEXP_LEN = 7;
   localparam int unsigned RSA_PUB_LEN = 6;
   localparam int unsigned EXP_BODY_LEN = 53;
@@ -495,7 +525,10 @@ package wdw_prog_pkg;
   localparam int unsigned ECDH_SLOT_PC = ECDH_PC + ECDH_HEAD_LEN;
   localparam int unsigned ECDH_BUFFER_PC = ECDH_SLOT_PC + ECDH_SLOT_LEN;
   localparam int unsigned ECDH_BODY_PC = ECDH_BUFFER_PC + ECDH_BUFFER_LEN;
-  localparam int unsigned MODEXP_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
+  localparam int unsigned LADDER_STEP_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
+  localparam int unsigned AFFINE_X_PC = LADDER_STEP_PC + LADDER_STEP_LEN;
+  localparam int unsigned ECDSA_SIGN_PC = AFFINE_X_PC + AFFINE_X_LEN;
+  localparam int unsigned MODEXP_PC = ECDSA_SIGN_PC + ECDSA_SIGN_LEN;
   localparam int unsigned RSA_PUB_PC = MODEXP_PC + MODEXP_LEN;
   localparam int unsigned EXP_BODY_PC = RSA_PUB_PC + RSA_PUB_LEN;
   localparam int unsigned X25519_PC = EXP_BODY_PC + EXP_BODY_LEN;
@@ -624,8 +657,18 @@ package wdw_prog_pkg;
       zero(L_Z0),
       mov(L_Z1, V_ONEM, HALF_BOTH),
 
-      // ladder step: swap on a bit change, then R1 = R0 + R1 and R0 = 2 R0 into the other set
+      // ladder over the scalar bits
       loop(CNT_CLS_BITS, 16'd0),
+      call(PC_W'(LADDER_STEP_PC)),
+      next(),
+      call(PC_W'(AFFINE_X_PC)),
+      last(pmul(V_T1, V_T1, V_CW)),
+      rev(RV_STORE, V_T1, 3'd0, KS_SYS_P, KC_N),
+      finish(ST_OK)
+  };
+
+  // swap on a bit change, then R1 = R0 + R1 and R0 = 2 R0 into the other set
+  localparam instr_t LADDER_STEP[LADDER_STEP_LEN] = '{
       bits(3'd1),
       pp(cswap(L_X0, L_X1, BS_XOR)),
       pp(cswap(L_Y0, L_Y1, BS_XOR)),
@@ -707,7 +750,11 @@ package wdw_prog_pkg;
       pp(mm(lt(70), lt(52), lt(51))),
       pp(add(L_Y0N, lt(67), lt(69))),
       pp(sub(L_X0N, lt(68), lt(70), 16'd3)),
-      next(),
+      ret()
+  };
+
+  // x = X / Z of R0 out of Montgomery form into V_T1, failing at infinity
+  localparam instr_t AFFINE_X[AFFINE_X_LEN] = '{
       cswap(L_X0, L_X1, BS_CUR),
       cswap(L_Z0, L_Z1, BS_CUR),
 
@@ -726,11 +773,94 @@ package wdw_prog_pkg;
       when_bit(mm(V_T2, V_T2, L_Z0)),
       next(),
 
-      // affine x out of Montgomery form, as CRT weights
       mm(V_T1, L_X0, V_T2),
       mm(V_T1, V_T1, V_ONE),
-      last(pmul(V_T1, V_T1, V_CW)),
-      rev(RV_STORE, V_T1, 3'd0, KS_SYS_P, KC_N),
+      ret()
+  };
+
+  // ECDSA sign: R = (k + rho n) G on the field, then s = k^-1 (z + r d) mod n with the inverse
+  // taken as (k beta)^-1 beta
+  localparam instr_t ECDSA_SIGN[ECDSA_SIGN_LEN] = '{
+      key_load(VAR_N, KV_N, KS_SYS_P),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_P),
+      key_load(VAR_R2, KV_R2, KS_SYS_P),
+      ld_input(V_Z, 3'd0, CHK_NONE, KS_SYS_N, KC_N),
+      ld_bits(3'd1, CHK_SCALAR, KS_SYS_N, KC_N),
+      ld_entropy_bits(16'd8),
+      rev(RV_BLIND, V_NONE, 3'd0, KS_SYS_N, KC_N),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
+      ld_rev(V_T0),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_P),
+      ld_rev(V_QX),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_Q),
+      ld_rev(V_QY),
+
+      // field constants, G and b in Montgomery form
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      ldc(V_CW, 8'd3, 8'd0),
+      mm(V_ONEM, VAR_R2, V_ONE),
+      mm(L_X1, V_QX, VAR_R2),
+      mm(L_Y1, V_QY, VAR_R2),
+      mm(V_B, V_T0, VAR_R2),
+      zero(L_X0),
+      mov(L_Y0, V_ONEM, HALF_BOTH),
+      zero(L_Z0),
+      mov(L_Z1, V_ONEM, HALF_BOTH),
+
+      // ladder over the blinded nonce, 64 bits longer than the class
+      loop(CNT_CLS_BITS_64, 16'd0),
+      call(PC_W'(LADDER_STEP_PC)),
+      next(),
+      call(PC_W'(AFFINE_X_PC)),
+
+      // x reduced mod p comes back exact, below p and so below 2n
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_TO_FWD, V_T1, 3'd0, KS_SYS_P, KC_N),
+      ld_rev(V_R),
+
+      // arithmetic mod n from here
+      key_load(VAR_N, KV_N, KS_SYS_N),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_N),
+      key_load(VAR_R2, KV_R2, KS_SYS_N),
+      ld_input(V_K, 3'd1, CHK_NONE, KS_SYS_N, KC_N),
+      ld_entropy(V_BETA),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_DESC, KC_D),
+      ld_rev(V_D),
+      pmul(V_RW, V_R, V_CW),
+      rev(RV_ZERO_TEST, V_RW, 3'd0, KS_SYS_N, KC_N),
+      fail_if(1'b1, ST_RESULT_ZERO),
+
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      mm(V_ONEM, VAR_R2, V_ONE),
+      mm(V_KM, V_K, VAR_R2),
+      mm(V_BM, V_BETA, VAR_R2),
+      mm(V_ZM, V_Z, VAR_R2),
+      mm(V_RM, V_R, VAR_R2),
+      mm(V_DM, V_D, VAR_R2),
+      mm(V_KB, V_KM, V_BM),
+      mm(V_RD, V_RM, V_DM),
+
+      // (k beta)^(n-2)
+      mov(V_T2, V_ONEM, HALF_BOTH),
+      const_rewind(),
+      loop(CNT_CLS_BITS, 16'd0),
+      const_bit(CE_N_MINUS_2),
+      mm(V_T2, V_T2, V_T2),
+      when_bit(mm(V_T2, V_T2, V_KB)),
+      next(),
+
+      // s = k^-1 (z + r d)
+      mm(V_KI, V_T2, V_BM),
+      add(V_ZM, V_ZM, V_RD),
+      mm(V_S, V_KI, V_ZM),
+      mm(V_S, V_S, V_ONE),
+      last(pmul(V_S, V_S, V_CW)),
+      rev(RV_ZERO_TEST, V_S, 3'd0, KS_SYS_N, KC_N),
+      fail_if(1'b1, ST_RESULT_ZERO),
+      rev(RV_STORE, V_RW, 3'd0, KS_SYS_N, KC_N),
+      rev(RV_STORE, V_S, 3'd1, KS_SYS_N, KC_N),
       finish(ST_OK)
   };
 
@@ -912,6 +1042,7 @@ package wdw_prog_pkg;
     case (op)
       OP_KEY_SETUP, OP_SYS_SETUP: return PC_W'(SETUP_PC);
       OP_ECDH:                    return PC_W'(ECDH_PC);
+      OP_ECDSA_SIGN:              return PC_W'(ECDSA_SIGN_PC);
       OP_MODEXP:                  return PC_W'(MODEXP_PC);
       OP_RSA_PUB:                 return PC_W'(RSA_PUB_PC);
       OP_X25519:                  return PC_W'(X25519_PC);
@@ -926,7 +1057,10 @@ package wdw_prog_pkg;
     if (address < ECDH_SLOT_PC) return ECDH_HEAD[address-ECDH_PC];
     if (address < ECDH_BUFFER_PC) return ECDH_SLOT[address-ECDH_SLOT_PC];
     if (address < ECDH_BODY_PC) return ECDH_BUFFER[address-ECDH_BUFFER_PC];
-    if (address < MODEXP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
+    if (address < LADDER_STEP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
+    if (address < AFFINE_X_PC) return LADDER_STEP[address-LADDER_STEP_PC];
+    if (address < ECDSA_SIGN_PC) return AFFINE_X[address-AFFINE_X_PC];
+    if (address < MODEXP_PC) return ECDSA_SIGN[address-ECDSA_SIGN_PC];
     if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
     if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
     if (address < X25519_PC) return EXP_BODY[address-EXP_BODY_PC];

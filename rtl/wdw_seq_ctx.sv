@@ -228,11 +228,12 @@ module wdw_seq_ctx
   // loop counts come from the class and the descriptor only
   always_comb begin
     case (count_e'(ir_r.sub))
-      CNT_CLS_BITS: count_value = COUNT_W'(cls_bytes(job_r.cls) * 8);
-      CNT_CLS_B16:  count_value = COUNT_W'(cls_bytes(job_r.cls) >> 1);
-      CNT_EXP_BITS: count_value = job_r.exp_bits[COUNT_W-1:0];
-      CNT_WINDOWS:  count_value = windows_r - 1'b1;
-      default:      count_value = ir_r.imm[COUNT_W-1:0];
+      CNT_CLS_BITS:    count_value = COUNT_W'(cls_bytes(job_r.cls) * 8);
+      CNT_CLS_B16:     count_value = COUNT_W'(cls_bytes(job_r.cls) >> 1);
+      CNT_EXP_BITS:    count_value = job_r.exp_bits[COUNT_W-1:0];
+      CNT_WINDOWS:     count_value = windows_r - 1'b1;
+      CNT_CLS_BITS_64: count_value = COUNT_W'(cls_bytes(job_r.cls) * 8 + 64);
+      default:         count_value = ir_r.imm[COUNT_W-1:0];
     endcase
   end
 
@@ -275,7 +276,9 @@ module wdw_seq_ctx
     o_ld.src = ld_src_e'(ir_r.sub[1:0]);
     o_ld.little_endian = (job_r.op == OP_X25519);
     o_ld.addr = job_r.in_addr + field_offset;
-    o_ld.nbytes = (ir_r.sub[1:0] == LS_REV) ? '0 : DMA_LEN_W'(cls_bytes(job_r.cls));
+    if (ir_r.sub[1:0] == LS_REV) o_ld.nbytes = '0;
+    else if (ir_r.imm != '0) o_ld.nbytes = ir_r.imm;
+    else o_ld.nbytes = DMA_LEN_W'(cls_bytes(job_r.cls));
     o_ld.rid = job_r.rid;
     o_ld.check = ir_r.check;
     o_ld.check_key = key_handle;

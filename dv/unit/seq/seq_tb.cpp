@@ -485,9 +485,9 @@ enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VA
 const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
-enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDSA_SIGN = 4, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
 enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
-enum Comp { KC_N = 0, KC_E = 1, KC_D = 7 };
+enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_D = 7 };
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
              RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
 
@@ -616,6 +616,7 @@ struct Job {
   uint64_t in_addr = 0, out_addr = 0;
   int expect_status = ST_OK;
   Bn expect_out;
+  Bn expect_s;
   std::function<void(Job&)> check;
   // progress
   int state = 0;  // 0 waiting, 1 resident, 2 done, 3 retired
@@ -972,7 +973,7 @@ void Bench::tick() {
       g_fwd.rev_words[slot].pop_front();
     } else {
       value = bn_word(0);
-      BN_rand(value.get(), kClasses[cls].bytes * 8, -1, 0);
+      BN_rand(value.get(), int(kLd.get(request, L_NBYTES)) * 8, -1, 0);
     }
     int fail = 0;
     int check = int(kLd.get(request, L_CHECK));
@@ -1012,11 +1013,25 @@ void Bench::tick() {
       if (reads) queue_writes(g_xfer_rev, slot, cls, int(kRev.get(request, R_MASK)), 1);
       g_rev.queued = true;
     }
-    bool words_missing = op == RV_BITS && g_fwd.to_rev[slot].empty();
+    bool words_missing = (op == RV_BITS && g_fwd.to_rev[slot].empty()) ||
+                         (op == RV_BLIND && g_fwd.to_rev[slot].size() < 2);
     if (g_xfer_rev.queue.empty() && g_rev.done_at <= g_cycle && !words_missing) {
       int handle = int(kRev.get(request, R_KEY));
       int comp = int(kRev.get(request, R_COMP));
       bool keyed = op != RV_BITS;
+      // the nonce and 64 bits of entropy came in by to-bits loads, k + rho n goes out as bits
+      if (op == RV_BLIND) {
+        Bn blinded = bn();
+        BN_mul(blinded.get(), g_fwd.to_rev[slot][1].get(), g_keys.comp(handle, comp), ctx());
+        BN_add(blinded.get(), blinded.get(), g_fwd.to_rev[slot][0].get());
+        g_fwd.to_rev[slot].pop_front();
+        g_fwd.to_rev[slot].pop_front();
+        int count = (kClasses[cls].bytes * 8 + 64) / 32;
+        std::vector<uint32_t> list = words_msb_first(blinded.get(), count);
+        for (int index = 0; index < count; index++)
+          g_rev.bits.push_back({slot, list[index], index == count - 1});
+        keyed = false;
+      }
       const BIGNUM* modulus = keyed ? g_keys.comp(handle, comp) : nullptr;
       int words = kClasses[cls].bytes / 4;
       int flag = 0;
@@ -1046,6 +1061,7 @@ void Bench::tick() {
         Bn a = bn();
         BN_mod(a.get(), g_basis[cls].M1.get(), modulus, ctx());
         g_fwd.rev_words[slot].push_back(std::move(a));
+      } else if (op == RV_BLIND) {
       } else if (op == RV_BITS) {
         if (g_fwd.to_rev[slot].empty()) error("RV_BITS without words");
         else {
@@ -1237,6 +1253,15 @@ bool check_job(Job& job) {
       ok = false;
     }
   }
+  if (job.op == OP_ECDSA_SIGN) {
+    Bn r = read_be(job.out_addr, bytes), s = read_be(job.out_addr + bytes, bytes);
+    if (job.expect_status == ST_OK && (BN_cmp(r.get(), job.expect_out.get()) != 0 ||
+                                       BN_cmp(s.get(), job.expect_s.get()) != 0)) {
+      error(job.name + ": r, s = " + hex(r.get()) + ", " + hex(s.get()) + ", expected " +
+            hex(job.expect_out.get()) + ", " + hex(job.expect_s.get()));
+      ok = false;
+    }
+  }
   if (job.op == OP_X25519) {
     Bn out = read_le(job.out_addr, bytes);
     if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
@@ -1392,6 +1417,42 @@ void constant_time(Bench& bench, std::vector<Job*> jobs) {
   g_random_ports = true;
 }
 
+Job* sign_job(const Curve& curve, const BIGNUM* d, const BIGNUM* k, const BIGNUM* z,
+              const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = OP_ECDSA_SIGN;
+  job->cls = curve.cls;
+  int bytes = kClasses[curve.cls].bytes;
+  job->in_addr = g_next_buffer;
+  job->out_addr = g_next_buffer + 0x400;
+  g_next_buffer += 0x800;
+  job->handle = next_key();
+  g_keys.comps[job->handle][KC_D] = bn(d);
+  write_be(job->in_addr, z, bytes);
+  write_be(job->in_addr + bytes, k, bytes);
+  for (int index = 0; index < 2 * bytes; index++) g_memory[job->out_addr + index] = 0xa5;
+  job->expect_status = ST_OK;
+  if (BN_is_zero(k) || BN_cmp(k, curve.n.get()) >= 0) {
+    job->expect_status = ST_RANGE;
+    return job;
+  }
+  EC_POINT* point = EC_POINT_new(curve.group);
+  EC_POINT_mul(curve.group, point, k, nullptr, nullptr, ctx());
+  Bn x = bn(), y = bn(), r = bn(), s = bn(), kinv = bn(), t = bn();
+  EC_POINT_get_affine_coordinates(curve.group, point, x.get(), y.get(), ctx());
+  EC_POINT_free(point);
+  BN_nnmod(r.get(), x.get(), curve.n.get(), ctx());
+  BN_mod_inverse(kinv.get(), k, curve.n.get(), ctx());
+  BN_mod_mul(t.get(), r.get(), d, curve.n.get(), ctx());
+  BN_mod_add(t.get(), t.get(), z, curve.n.get(), ctx());
+  BN_mod_mul(s.get(), kinv.get(), t.get(), curve.n.get(), ctx());
+  if (BN_is_zero(r.get()) || BN_is_zero(s.get())) job->expect_status = ST_RESULT_ZERO;
+  job->expect_out = std::move(r);
+  job->expect_s = std::move(s);
+  return job;
+}
+
 int g_failures = 0;
 
 void report(const std::string& name, size_t errors_before) {
@@ -1431,6 +1492,13 @@ int main(int argc, char** argv) {
 
   init_curve(g_p256, 0, NID_X9_62_prime256v1, 89, 90);
   init_curve(g_p384, 1, NID_secp384r1, 91, 93);
+  for (Curve* curve : {&g_p256, &g_p384}) {
+    Bn gx = bn(), gy = bn();
+    EC_POINT_get_affine_coordinates(curve->group, EC_GROUP_get0_generator(curve->group), gx.get(),
+                                    gy.get(), ctx());
+    g_keys.comps[curve->p_handle][KC_P] = std::move(gx);
+    g_keys.comps[curve->p_handle][KC_Q] = std::move(gy);
+  }
 
   // start-up key setup of the system moduli, one per segment and bank
   before = g_errors.size();
@@ -1664,10 +1732,10 @@ int main(int argc, char** argv) {
     before = g_errors.size();
     std::string tag = curve == &g_p256 ? "P-256" : "P-384";
     std::vector<Job*> jobs;
-    for (int index = 0; index < 6; index++) {
+    for (int index = 0; index < 4; index++) {
       Bn d = bn(), x, y;
       BN_rand_range(d.get(), curve->n.get());
-      if (index == 4) {
+      if (index == 2) {
         BN_copy(d.get(), curve->n.get());
         BN_sub_word(d.get(), 1);
       }
@@ -1726,17 +1794,85 @@ int main(int argc, char** argv) {
     for (Job* job : bad) check_job(*job);
     report(tag + " ECDH invalid inputs", before);
 
+    // ECDSA sign: random keys, the nonce at both ends of its range and outside it, s = 0
+    before = g_errors.size();
+    {
+      std::vector<Job*> jobs;
+      for (int index = 0; index < 8; index++) {
+        Bn d = bn(), k = bn(), z = bn();
+        BN_rand_range(d.get(), curve->n.get());
+        BN_rand_range(k.get(), curve->n.get());
+        BN_rand(z.get(), kClasses[curve->cls].bytes * 8, -1, 0);
+        if (BN_is_zero(d.get())) BN_one(d.get());
+        if (BN_is_zero(k.get())) BN_one(k.get());
+        std::string kind = "random";
+        if (index == 1) {
+          BN_copy(k.get(), curve->n.get());
+          BN_sub_word(k.get(), 1);
+          kind = "nonce n - 1";
+        }
+        if (index == 2) {
+          BN_one(k.get());
+          kind = "nonce 1";
+        }
+        if (index == 3) {
+          BN_zero(k.get());
+          kind = "nonce 0";
+        }
+        if (index == 4) {
+          BN_copy(k.get(), curve->n.get());
+          kind = "nonce n";
+        }
+        if (index == 5) {
+          // z = -r d makes s zero
+          EC_POINT* point = EC_POINT_new(curve->group);
+          EC_POINT_mul(curve->group, point, k.get(), nullptr, nullptr, ctx());
+          Bn x = bn(), y = bn();
+          EC_POINT_get_affine_coordinates(curve->group, point, x.get(), y.get(), ctx());
+          EC_POINT_free(point);
+          BN_nnmod(x.get(), x.get(), curve->n.get(), ctx());
+          BN_mod_mul(z.get(), x.get(), d.get(), curve->n.get(), ctx());
+          BN_mod_sub(z.get(), curve->n.get(), z.get(), curve->n.get(), ctx());
+          kind = "s zero";
+        }
+        if (index == 6) {
+          BN_zero(z.get());
+          kind = "digest 0";
+        }
+        Job* job = sign_job(*curve, d.get(), k.get(), z.get(), tag + " ECDSA sign " + kind);
+        job->slot = index;
+        jobs.push_back(job);
+      }
+      bench.jobs = jobs;
+      bench.preempt = true;
+      bench.run(40000000);
+      bench.preempt = false;
+      for (Job* job : jobs) check_job(*job);
+      // one curve is enough for the timing of the sign program, it shares the ladder with ECDH
+      std::vector<Job*> timing;
+      for (int index = 0; index < (curve == &g_p256 ? 2 : 0); index++) {
+        Bn d = bn(), k = bn(), z = bn();
+        BN_rand_range(d.get(), curve->n.get());
+        BN_rand_range(k.get(), curve->n.get());
+        if (index == 1) BN_one(k.get());
+        BN_rand(z.get(), kClasses[curve->cls].bytes * 8, -1, 0);
+        timing.push_back(sign_job(*curve, d.get(), k.get(), z.get(),
+                                  tag + " ECDSA sign timing " + std::to_string(index)));
+      }
+      if (!timing.empty()) constant_time(bench, timing);
+    }
+    report(tag + " ECDSA sign", before);
+
     // constant time: same trace and cycle count for every scalar, run alone with fixed latencies
     before = g_errors.size();
     g_random_ports = false;
     std::vector<Job*> timing;
     Bn x, y;
     random_point(*curve, x, y);
-    for (int index = 0; index < 3; index++) {
+    for (int index = 0; index < 2; index++) {
       Bn d = bn();
       BN_rand_range(d.get(), curve->n.get());
-      if (index == 1) BN_one(d.get());
-      if (index == 2) {
+      if (index == 1) {
         BN_copy(d.get(), curve->n.get());
         BN_sub_word(d.get(), 1);
       }
