@@ -13,4 +13,4 @@ verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial u
   -CFLAGS "-O2 -I$here" -LDFLAGS -lcrypto >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL keys: build"; exit 1; }
 
-"$build/obj/keys_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@"
+"$build/obj/keys_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@" || { echo "FAIL keys: simulation stopped"; exit 1; }

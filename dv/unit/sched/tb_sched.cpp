@@ -206,6 +206,14 @@ class Bench {
   int dma_err_tag_ = 0;
   int head_seen_[kQueues] = {};
   int shadow_[kQueues][4] = {};
+  long reserve_free_since_ = -1;
+  bool res_valid_seen_ = false;
+
+ public:
+  long reservations_ = 0;
+
+ private:
+  int reserve_queue_ = -1;
 
   bool head_valid(int q) const {
     return enable_[q] && !ring_[q].empty() && gap_[q] == 0 && outstanding_[q] < quota_[q];
@@ -486,6 +494,20 @@ class Bench {
       }
       if (c.running && !c.sys) lane_cycles_[c.job.queue] += 16 * __builtin_popcount(c.seg_mask);
     }
+    // a head that reserved a bank set is admitted soon after the set empties
+    bool res_valid = root->wdw_sched__DOT__u_drr__DOT__res_valid_r;
+    int res_cells = root->wdw_sched__DOT__u_drr__DOT__res_cells_r;
+    int res_queue = root->wdw_sched__DOT__u_drr__DOT__res_queue_r;
+    if (res_valid && !res_valid_seen_) reservations_++;
+    res_valid_seen_ = res_valid;
+    if (res_valid && (root->wdw_sched__DOT__cell_busy & res_cells) == 0) {
+      if (reserve_free_since_ < 0 || reserve_queue_ != res_queue) reserve_free_since_ = cycle_;
+      reserve_queue_ = res_queue;
+      if (cycle_ - reserve_free_since_ > 512) fail("reserved bank set stayed empty for 512 cycles");
+    } else {
+      reserve_free_since_ = -1;
+    }
+
     uint8_t active = run;
     for (int s = 0; s < kSlots; s++) {
       Context& c = slot_[s];
@@ -599,8 +621,8 @@ bool finish(Bench& b, const char* name, long limit) {
     std::printf("FAIL %s: %s\n", name, b.failure_.c_str());
     return false;
   }
-  std::printf("PASS %s (%ld cycles, %ld admissions, longest eligible wait %ld)\n", name, b.cycle_,
-              b.admissions_, b.max_wait_);
+  std::printf("PASS %s (%ld cycles, %ld admissions, %ld reservations, longest eligible wait %ld)\n", name,
+              b.cycle_, b.admissions_, b.reservations_, b.max_wait_);
   return true;
 }
 
