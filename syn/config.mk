@@ -42,3 +42,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export MACRO_PLACE_HALO = 2 2
+
+# the full design keeps module boundaries, so ABC maps one module at a time and memory stays bounded
+ifeq ($(WDW_BLOCK),top)
+  export SYNTH_HIERARCHICAL = 1
+endif
