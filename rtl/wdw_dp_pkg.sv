@@ -226,10 +226,10 @@ package wdw_dp_pkg;
     logic [2:0] inflight;
   } mm_plan_t;
 
-  // The ring of a one-segment class is closed after its last channel, and a joined ring counts
-  // its return register, so a basis extension takes waves * slots laps of ring_len cycles. The
-  // delays place each step of an MM so that MMs started ii apart never share a multiplier, port,
-  // ring or alpha cycle, found by a search over the delays for the smallest ii.
+  // the ring of a one-segment class is closed after its last channel and a joined ring counts its
+  // return register, so a basis extension takes waves * slots laps of ring_len cycles; the delays
+  // place the steps of an MM so that MMs started ii apart never share a multiplier, port, ring or
+  // alpha cycle
   function automatic mm_plan_t mm_plan(cls_e cls);
     mm_plan_t plan;
     int unsigned h;

@@ -158,13 +158,18 @@ module wdw_lane_core
   assign inject_tag = i_tags[row_of(i_uop.cls, i_uop.inj_slot)*TAG_W+:TAG_W];
 
   // the last slot of job lane zero already rode the extra ring position in the first wave
+  logic                  inject_last_slot;
+
+  logic [SLOT_IDX_W-1:0] last_slot;
+
+  assign last_slot = SLOT_IDX_W'(cls_slots(i_uop.cls) - 1);
+  assign inject_last_slot = (i_uop.inj_slot != 0) && (i_uop.inj_slot == last_slot);
+
   always_comb begin
     inject_valid = i_present[row_of(i_uop.cls, i_uop.inj_slot)];
     if (inject_extra) begin
       inject_valid = inject_valid && !i_uop.inj_kill;
-    end else if (job_lane_zero && (i_uop.inj_slot != 0) && (i_uop.inj_slot == SLOT_IDX_W'(cls_slots(
-            i_uop.cls
-        ) - 1))) begin
+    end else if (job_lane_zero && inject_last_slot) begin
       inject_valid = 1'b0;
     end
   end

@@ -275,25 +275,28 @@ module wdw_mme
     logic [VAR_W-1:0] short_w_b;
     logic [VAR_W-1:0] short_r_a;
     logic [VAR_W-1:0] short_r_b;
+    logic             read_after;
+    logic             write_after;
     hazard = 1'b0;
     for (int i = 0; i < NUM_MM; i++) begin
+      read_after  = reads_var(new_write_a, mm_src_a[i], mm_src_b[i], 1'b1);
+      read_after  = read_after || reads_var(new_write_b, mm_src_a[i], mm_src_b[i], 1'b1);
+      write_after = (new_write_a == mm_dst[i]) || (new_write_b == mm_dst[i]);
       if (mm_busy[i]) begin
         if (new_reads_a && (new_read_a == mm_dst[i])) hazard = 1'b1;
         if (new_reads_b && (new_read_b == mm_dst[i])) hazard = 1'b1;
         if (new_reads_n && ((mm_dst[i] == VAR_N) || (mm_dst[i] == VAR_MMK))) hazard = 1'b1;
-        if (new_writes && (reads_var(
-                new_write_a, mm_src_a[i], mm_src_b[i], 1'b1
-            ) || reads_var(
-                new_write_b, mm_src_a[i], mm_src_b[i], 1'b1
-            ) || (new_write_a == mm_dst[i]) || (new_write_b == mm_dst[i]))) begin
-          hazard = 1'b1;
-        end
+        if (new_writes && (read_after || write_after)) hazard = 1'b1;
       end
     end
-    short_r_a = short_op.src_a;
-    short_r_b = short_op.src_b;
-    short_w_a = (short_op.op == MO_CSWAP) ? short_op.src_a : short_op.dst;
-    short_w_b = (short_op.op == MO_CSWAP) ? short_op.src_b : short_op.dst;
+    short_r_a   = short_op.src_a;
+    short_r_b   = short_op.src_b;
+    short_w_a   = (short_op.op == MO_CSWAP) ? short_op.src_a : short_op.dst;
+    short_w_b   = (short_op.op == MO_CSWAP) ? short_op.src_b : short_op.dst;
+    read_after  = reads_var(new_write_a, short_r_a, short_r_b, short_op.op == MO_SUB);
+    read_after  = read_after || reads_var(new_write_b, short_r_a, short_r_b, short_op.op == MO_SUB);
+    write_after = (new_write_a == short_w_a) || (new_write_b == short_w_b);
+    write_after = write_after || (new_write_a == short_w_b) || (new_write_b == short_w_a);
     if (short_busy) begin
       if (new_reads_a && ((new_read_a == short_w_a) || (new_read_a == short_w_b))) hazard = 1'b1;
       if (new_reads_b && ((new_read_b == short_w_a) || (new_read_b == short_w_b))) hazard = 1'b1;
@@ -301,14 +304,7 @@ module wdw_mme
                           (short_w_b == VAR_N) || (short_w_b == VAR_MMK))) begin
         hazard = 1'b1;
       end
-      if (new_writes && (reads_var(
-              new_write_a, short_r_a, short_r_b, short_op.op == MO_SUB
-          ) || reads_var(
-              new_write_b, short_r_a, short_r_b, short_op.op == MO_SUB
-          ) || (new_write_a == short_w_a) || (new_write_b == short_w_b) ||
-              (new_write_a == short_w_b) || (new_write_b == short_w_a))) begin
-        hazard = 1'b1;
-      end
+      if (new_writes && (read_after || write_after)) hazard = 1'b1;
     end
   end
 
@@ -392,6 +388,10 @@ module wdw_mme
   logic [NUM_MM-1:0] cst_use;
   logic [NUM_MM-1:0] hw_use;
   logic [NUM_MM-1:0] alpha_use;
+  logic [NUM_MM-1:0] as_use;
+  logic [NUM_MM-1:0] cu_use;
+  logic [NUM_MM-1:0] inject_use;
+  logic [       8:0] mm_apart;
 
   always_comb begin
     for (int i = 0; i < NUM_MM; i++) begin
@@ -401,23 +401,28 @@ module wdw_mme
       cst_use[i]   = mm_uop[i].cst_en;
       hw_use[i]    = mm_uop[i].hw_en;
       alpha_use[i] = mm_ring_ctl[i].alpha_accumulate || mm_ring_ctl[i].alpha_done;
+      as_use[i] = mm_uop[i].as_en;
+      cu_use[i] = mm_uop[i].cu_en;
+      inject_use[i] = mm_uop[i].inj_en || mm_uop[i].inj_extra;
     end
   end
 
+  function automatic logic at_most_one(logic [NUM_MM-1:0] users);
+    return (users & (users - 1'b1)) == '0;
+  endfunction
+
+  assign mm_apart[0] = at_most_one(mul_use);
+  assign mm_apart[1] = at_most_one(rd_use);
+  assign mm_apart[2] = at_most_one(wr_use);
+  assign mm_apart[3] = at_most_one(cst_use);
+  assign mm_apart[4] = at_most_one(hw_use);
+  assign mm_apart[5] = at_most_one(alpha_use);
+  assign mm_apart[6] = at_most_one(as_use);
+  assign mm_apart[7] = at_most_one(cu_use);
+  assign mm_apart[8] = at_most_one(inject_use);
+
   a_mm_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      mul_use
-  ) && $onehot0(
-      rd_use
-  ) && $onehot0(
-      wr_use
-  ) && $onehot0(
-      cst_use
-  ) && $onehot0(
-      hw_use
-  ) && $onehot0(
-      alpha_use
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &mm_apart)
   else $error("wdw_mme %0d: overlapped multiplications collide", SEGMENT);
 
   a_prog_alone :

@@ -1,6 +1,3 @@
-// Channel-level testbench of the lanes, the ring and the multiplication engines.
-// The reference is BIGNUM arithmetic written from the specification of the macro-instructions.
-
 #include <openssl/bn.h>
 
 #include <algorithm>
