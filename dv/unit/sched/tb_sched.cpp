@@ -207,6 +207,11 @@ class Bench {
   int head_seen_[kQueues] = {};
   int shadow_[kQueues][4] = {};
   long reserve_free_since_ = -1;
+
+ public:
+  long debt_cycles_[3] = {};
+
+ private:
   bool res_valid_seen_ = false;
 
  public:
@@ -492,7 +497,16 @@ class Bench {
         if ((cells >> cell) & 1) fail("two contexts share a bank");
         cells |= 1 << cell;
       }
-      if (c.running && !c.sys) lane_cycles_[c.job.queue] += 16 * __builtin_popcount(c.seg_mask);
+      if (c.running && !c.sys) {
+        lane_cycles_[c.job.queue] += 16 * __builtin_popcount(c.seg_mask);
+        bool pos = (root->wdw_sched__DOT__positive >> c.job.queue) & 1;
+        int cellmask = 0;
+        for (int seg = 0; seg < 4; seg++)
+          if ((c.seg_mask >> seg) & 1) cellmask |= 1 << (seg * 2 + (s & 1));
+        bool reserved = root->wdw_sched__DOT__u_drr__DOT__res_valid_r &&
+                        (root->wdw_sched__DOT__u_drr__DOT__res_cells_r & cellmask);
+        debt_cycles_[pos ? 0 : reserved ? 1 : 2] += 16 * __builtin_popcount(c.seg_mask);
+      }
     }
     // a head that reserved a bank set is admitted soon after the set empties
     bool res_valid = root->wdw_sched__DOT__u_drr__DOT__res_valid_r;
@@ -719,7 +733,11 @@ bool test_fairness() {
     return false;
   }
   std::printf("PASS sched_fairness (%s, longest eligible wait %ld)\n", detail.c_str(), b.max_wait_);
-  if (std::getenv("SCHED_DUMP")) b.deficits();
+  if (std::getenv("SCHED_DUMP")) {
+    b.deficits();
+    std::printf("lane-cycles with positive deficit %ld, overdrawn in a reservation %ld, overdrawn otherwise %ld\n",
+                b.debt_cycles_[0], b.debt_cycles_[1], b.debt_cycles_[2]);
+  }
   return true;
 }
 
