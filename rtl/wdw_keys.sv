@@ -7,7 +7,7 @@ module wdw_keys
     input logic i_clk,
     input logic i_rst_n,
 
-    // only the requester ID of the system setups is taken from here
+    // the key store needs no global setting
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t i_global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -74,7 +74,7 @@ module wdw_keys
   localparam int unsigned SYS_WRITES = WDW_HAS_X25519 ? SYS_WORDS : 60;
 
 
-  // granule metadata in flops; type, class and counts live on the first granule of a key
+  // granule metadata in flops, with type, class and counts on the first granule of a key
   logic       [NUM_GRANULES-1:0]                   used_r;
   logic       [NUM_GRANULES-1:0]                   first_r;
   logic       [NUM_GRANULES-1:0]                   valid_r;

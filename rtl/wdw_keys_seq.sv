@@ -87,6 +87,7 @@ module wdw_keys_seq
   cls_e request_key_cls;
   logic [KEY_ADDR_W-1:0] request_base;
   logic [SEG_W-1:0] request_lead;
+  cls_e request_cls;
 
   assign request_type    = i_type[i_key_req.handle];
   assign request_key_cls = i_cls[i_key_req.handle];
@@ -102,6 +103,14 @@ module wdw_keys_seq
     request_lead = '0;
     for (int seg = NUM_SEGS - 1; seg >= 0; seg--) begin
       if (i_key_req.seg_mask[seg]) request_lead = SEG_W'(seg);
+    end
+
+    // a crt half works in the half class, and on the pair of its half when named by the whole job
+    request_cls = i_key_req.cls;
+    if (request_type == KT_RSA_CRT) begin
+      request_cls = half_cls(request_key_cls);
+      if (i_key_req.seg_mask == '1 && cls_segs(request_cls) == 2)
+        request_lead = i_key_req.half ? 2'd2 : 2'd0;
     end
   end
 
@@ -239,9 +248,9 @@ module wdw_keys_seq
             req_slot_r <= i_key_req.slot;
             req_var_r <= i_key_req.var_index;
             base_r <= request_base;
-            channels_r <= CHANNEL_W'(cls_channels(i_key_req.cls));
-            lane_mask_r <= 7'(cls_lanes(i_key_req.cls) - 1);
-            slots_r <= 2'(cls_slots(i_key_req.cls));
+            channels_r <= CHANNEL_W'(cls_channels(request_cls));
+            lane_mask_r <= 7'(cls_lanes(request_cls) - 1);
+            slots_r <= 2'(cls_slots(request_cls));
             lead_r <= request_lead;
             channel_r <= '0;
             lane_r <= '0;

@@ -830,26 +830,29 @@ bool test_vectors() {
   run_setup(b, c, 4, 20, crt, ST_OK, false, "crt vector key");
   int checked = 0;
 
+  // the last two cases name a crt half by the whole job, which places it on the pair of its half
   struct Case {
-    int handle, cls, slot, mask, half, vec, var_from, var_to;
-  } cases[] = {{0, 2, 5, 0xc, 0, 2, 5, 9}, {20, 3, 1, 0x3, 1, 6, 7, 11}, {20, 3, 1, 0xc, 0, 5, 4, 30},
-               {89, 0, 6, 0x8, 0, 7, 8, 12}, {91, 1, 3, 0x2, 0, 1, 20, 21}};
+    int handle, cls, slot, mask, half, vec, var_from, var_to, geometry, lead;
+  } cases[] = {{0, 2, 5, 0xc, 0, 2, 5, 9, 2, 2},       {20, 3, 1, 0x3, 1, 6, 7, 11, 3, 0},
+               {20, 3, 1, 0xc, 0, 5, 4, 30, 3, 2},     {89, 0, 6, 0x8, 0, 7, 8, 12, 0, 3},
+               {91, 1, 3, 0x2, 0, 1, 20, 21, 1, 1},    {20, 5, 1, 0xf, 1, 5, 40, 41, 3, 2},
+               {20, 5, 0, 0xf, 0, 4, 42, 43, 3, 0}};
   for (auto& k : cases) {
-    int lanes = cls_lanes(k.cls), slots = cls_slots(k.cls), lead = __builtin_ctz(k.mask);
+    int lanes = cls_lanes(k.geometry), slots = cls_slots(k.geometry), lead = k.lead;
     auto where = [&](int e, int var) {
       int lane = e % lanes;
       return std::make_tuple(k.slot & 1, lead + lane / 16, lane % 16, var * slots + e / lanes);
     };
-    std::vector<uint64_t> values(kChannels[k.cls]);
-    for (int e = 0; e < kChannels[k.cls]; e++) {
+    std::vector<uint64_t> values(kChannels[k.geometry]);
+    for (int e = 0; e < kChannels[k.geometry]; e++) {
       values[e] = (uint64_t(b.rand(0, 0x7fffffff)) << 32) | uint32_t(b.rand(0, 0x7fffffff));
       b.bank_[where(e, k.var_from)] = values[e];
     }
     b.key_req(KR_STORE, k.slot, k.cls, k.mask, k.handle, k.half, k.vec, 0, k.var_from);
     int before = b.bank_writes_;
     b.key_req(KR_LOAD, k.slot, k.cls, k.mask, k.handle, k.half, k.vec, 0, k.var_to);
-    if (b.bank_writes_ - before != kChannels[k.cls]) b.fail("load wrote the wrong number of words");
-    for (int e = 0; e < kChannels[k.cls]; e++)
+    if (b.bank_writes_ - before != kChannels[k.geometry]) b.fail("load wrote the wrong number of words");
+    for (int e = 0; e < kChannels[k.geometry]; e++)
       if (b.bank_[where(e, k.var_to)] != values[e]) {
         b.fail("vector channel " + std::to_string(e) + " of case handle " + std::to_string(k.handle));
         break;
