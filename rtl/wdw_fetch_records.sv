@@ -32,6 +32,7 @@ module wdw_fetch_records
     MOVE_WRITE
   } move_state_e;
 
+  // two tall 2048 x 39 macros hold a 78-bit record, of which the low 1024 rows are used
   localparam int unsigned STORE_DEPTH = 2048;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned TILE_W = 39;
