@@ -56,19 +56,51 @@ module wdw_mme_mm
   logic              in_be;
   logic              extra_ring;
   logic              several;
+  logic [STEP_W-1:0] last_step;
 
-  assign slots = STEP_W'(plan.slots);
-  assign ring_len = STEP_W'(plan.ring_len);
-  assign lap_cycles = slots * ring_len;
-  assign last_wave = (plan.waves == 2'd2) ? lap_cycles : '0;
-  assign be1_start = STEP_W'(plan.be1_start);
-  assign be1_end = be1_start + STEP_W'(plan.be_len);
-  assign be2_start = be1_end + STEP_W'(plan.be2_gap);
-  assign be2_end = be2_start + STEP_W'(plan.be_len);
-  assign pair_base = be1_end + STEP_W'(7) - 2 * slots + STEP_W'(plan.pair_delay);
-  assign several = plan.slots > 2'd1;
-  assign fix_base = several ? be2_end + STEP_W'(1) :
-      be2_end + STEP_W'(6) - slots + STEP_W'(plan.fix_delay);
+  // landmarks depend on the class alone, so they are registered to keep the adders off the
+  // event decode
+  always_ff @(posedge i_clk) begin
+    logic [STEP_W-1:0] slot_count;
+    logic [STEP_W-1:0] laps;
+    logic [STEP_W-1:0] first_end;
+    logic [STEP_W-1:0] second_start;
+    logic [STEP_W-1:0] second_end;
+    if (!i_rst_n) begin
+      slots      <= '0;
+      ring_len   <= '0;
+      lap_cycles <= '0;
+      last_wave  <= '0;
+      be1_start  <= '0;
+      be1_end    <= '0;
+      be2_start  <= '0;
+      be2_end    <= '0;
+      pair_base  <= '0;
+      fix_base   <= '0;
+      several    <= 1'b0;
+      last_step  <= '0;
+    end else begin
+      slot_count = STEP_W'(plan.slots);
+      laps = slot_count * STEP_W'(plan.ring_len);
+      first_end = STEP_W'(plan.be1_start) + STEP_W'(plan.be_len);
+      second_start = first_end + STEP_W'(plan.be2_gap);
+      second_end = second_start + STEP_W'(plan.be_len);
+      slots <= slot_count;
+      ring_len <= STEP_W'(plan.ring_len);
+      lap_cycles <= laps;
+      last_wave <= (plan.waves == 2'd2) ? laps : '0;
+      be1_start <= STEP_W'(plan.be1_start);
+      be1_end <= first_end;
+      be2_start <= second_start;
+      be2_end <= second_end;
+      pair_base <= first_end + STEP_W'(7) - 2 * slot_count + STEP_W'(plan.pair_delay);
+      several <= plan.slots > 2'd1;
+      fix_base <= (plan.slots > 2'd1) ? second_end + STEP_W'(1) :
+          second_end + STEP_W'(6) - slot_count + STEP_W'(plan.fix_delay);
+      last_step <= STEP_W'(plan.latency) - 1'b1;
+    end
+  end
+
   assign in_be1 = (step_r >= be1_start) && (step_r < be1_end);
   assign in_be2 = (step_r >= be2_start) && (step_r < be2_end);
   assign in_be = in_be1 || in_be2;
@@ -89,8 +121,8 @@ module wdw_mme_mm
       lap_r  <= '0;
     end else if (busy_r) begin
       step_r <= step_r + 1'b1;
-      if (step_r == STEP_W'(plan.latency) - 1'b1) run_r <= 1'b0;
-      if (step_r == STEP_W'(plan.latency) + STEP_W'(TAIL)) busy_r <= 1'b0;
+      if (step_r == last_step) run_r <= 1'b0;
+      if (step_r == last_step + STEP_W'(TAIL + 1)) busy_r <= 1'b0;
       if (in_be) begin
         if (pos_r == 7'(ring_len - 1'b1)) begin
           pos_r <= '0;
