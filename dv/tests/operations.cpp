@@ -141,6 +141,31 @@ WDW_TEST(model_selfcheck) {
   expect(model.execute(sign, 10, view).status == ST_KEY_OWNER, "model let another tenant use a key");
 }
 
+// small operands whose results a reader can check by hand
+WDW_TEST(modexp_basic) {
+  World world(bench);
+  world.start();
+  world.queue(32, 0x60);
+  struct Case {
+    int handle;
+    uint64_t base;
+    uint64_t exponent;
+    int bits;
+  };
+  const Case cases[] = {{89, 2, 1, 1}, {89, 2, 2, 2}, {89, 5, 3, 2}, {89, 0, 0, 1}, {89, 3, 0x10001, 17},
+                        {91, 2, 1, 1}, {91, 7, 5, 3}, {90, 1, 0xFFFF, 16}};
+  for (const Case& entry : cases) {
+    const int class_code = entry.handle < 91 ? C256 : C384;
+    Descriptor desc =
+        modexp_job(world, class_code, entry.handle, bn_word(entry.base).get(), bn_word(entry.exponent).get(), entry.bits);
+    world.submit(32, desc);
+    Done done = world.host.wait(32);
+    expect_status(done, ST_OK);
+    world.check(done);
+  }
+  world.finish_test();
+}
+
 WDW_TEST(modexp_keys) {
   World world(bench);
   world.start();
