@@ -83,7 +83,8 @@ module wdw_mme
 
   for (genvar i = 0; i < NUM_MM; i++) begin : g_mm
     wdw_mme_mm #(
-        .TAIL(TIMELINE + 2)
+        .FIRST_STEP(TIMELINE + 1),
+        .TAIL      (TIMELINE + 2)
     ) u_mm (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -169,12 +170,61 @@ module wdw_mme
       .o_uop  (prog_uop)
   );
 
+  // the operand reads and first products of a new MM go straight into the timeline, so the MM
+  // starts as soon as it is accepted instead of waiting for the timeline to fill; its first read
+  // leaves on o_uop at once, which relies on the one register stage between engine and lanes
+  dp_uop_t [TIMELINE:0] start_uop;
+  logic    [TIMELINE:0] start_reads;
+
+  function automatic dp_uop_t start_step(int step, logic [VAR_W-1:0] src_a, logic [VAR_W-1:0] src_b,
+                                         logic [1:0] slot_count);
+    dp_uop_t uop;
+    uop = '0;
+    for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (slot < int'(slot_count)) begin
+        if (step == 2 * slot) begin
+          uop.rd_en    = 1'b1;
+          uop.rd_addr  = BANK_ADDR_W'(src_a * slot_count + BANK_ADDR_W'(slot));
+          uop.rd_latch = RL_X;
+        end
+        if (step == 2 * slot + 1) begin
+          uop.rd_en    = 1'b1;
+          uop.rd_addr  = BANK_ADDR_W'(src_b * slot_count + BANK_ADDR_W'(slot));
+          uop.rd_latch = RL_Y;
+          uop.mul_opa  = OA_XLO;
+          uop.mul_opb  = OB_RLO;
+        end
+        if (step == 2 * slot + 2) begin
+          uop.mul_opa   = OA_XHI;
+          uop.mul_opb   = OB_YHI;
+          uop.mul_basis = 1'b1;
+        end
+        if ((step == 2 * slot + 1) || (step == 2 * slot + 2)) begin
+          uop.mul_en    = 1'b1;
+          uop.mul_slot  = 2'(slot);
+          uop.acc_idx   = 2'd3;
+          uop.acc_clear = 1'b1;
+          uop.acc_emit  = 1'b1;
+        end
+      end
+    end
+    uop.valid = uop.rd_en || uop.mul_en;
+    return uop;
+  endfunction
+
+  always_comb begin
+    for (int step = 0; step <= int'(TIMELINE); step++) begin
+      start_uop[step] = '0;
+      if (accept && is_mm) start_uop[step] = start_step(step, i_op.src_a, i_op.src_b, plan.slots);
+      start_reads[step] = start_step(step, i_op.src_a, i_op.src_b, plan.slots).rd_en;
+    end
+  end
+
   // new tail entry: every running multiplication and the program engine, merged by OR
   always_comb begin
     logic [$bits(dp_uop_t)-1:0] uop_bits;
     logic [$bits(dp_ringctl_t)-1:0] ctl_bits;
     dp_uop_t zero_uop;
-    dp_uop_t first_uop;
     dp_ringctl_t zero_ctl;
     zero_uop       = '0;
     zero_uop.valid = 1'b1;
@@ -191,15 +241,6 @@ module wdw_mme
       uop_bits = uop_bits | zero_uop;
       ctl_bits = ctl_bits | zero_ctl;
     end
-    // the first step of a new MM, its read of the first operand, leaves with the acceptance
-    first_uop = '0;
-    if (accept && is_mm) begin
-      first_uop.valid    = 1'b1;
-      first_uop.rd_en    = 1'b1;
-      first_uop.rd_addr  = BANK_ADDR_W'(i_op.src_a * plan.slots);
-      first_uop.rd_latch = RL_X;
-      uop_bits           = uop_bits | first_uop;
-    end
     tail_uop = dp_uop_t'(uop_bits);
     tail_ctl = dp_ringctl_t'(ctl_bits);
   end
@@ -211,7 +252,7 @@ module wdw_mme
       o_uop      <= '0;
       o_ring_ctl <= '0;
     end else begin
-      o_uop <= line_r[0];
+      o_uop <= dp_uop_t'(line_r[0] | start_uop[0]);
       o_uop.cls <= cls_r;
       o_uop.bank <= i_bank;
       o_ring_ctl <= line_ctl_r[0];
@@ -224,7 +265,10 @@ module wdw_mme
       for (int k = 0; k < int'(WINDOW); k++) begin
         if (short_insert) line_r[k] <= dp_uop_t'(line_r[k+1] | short_uop[k]);
       end
-      line_r[TIMELINE-1]     <= tail_uop;
+      for (int k = 0; k < int'(TIMELINE) - 1; k++) begin
+        if (accept && is_mm) line_r[k] <= dp_uop_t'(line_r[k+1] | start_uop[k+1]);
+      end
+      line_r[TIMELINE-1]     <= dp_uop_t'(tail_uop | start_uop[TIMELINE]);
       line_ctl_r[TIMELINE-1] <= tail_ctl;
     end
   end
@@ -309,8 +353,15 @@ module wdw_mme
   end
 
   // issue
+  logic [TIMELINE-1:0] start_clash;
 
-  assign mm_ok = is_mm && !hazard && (free_mm != '0) &&
+  always_comb begin
+    for (int k = 0; k < int'(TIMELINE); k++) begin
+      start_clash[k] = start_reads[k] && line_r[k].rd_en;
+    end
+  end
+
+  assign mm_ok = is_mm && !hazard && (free_mm != '0) && (start_clash == '0) &&
       (running_count < plan.inflight) && ((mm_run == '0) || (phase_r == '0));
   assign short_ok = is_short && !hazard;
   assign prog_ok = is_prog && (mm_busy == '0) && !short_busy && !prog_busy && line_empty;

@@ -2,7 +2,8 @@ module wdw_mme_mm
   import wdw_pkg::*;
   import wdw_dp_pkg::*;
 #(
-    parameter int unsigned TAIL = 10
+    parameter int unsigned FIRST_STEP = 1,
+    parameter int unsigned TAIL       = 10
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -116,7 +117,7 @@ module wdw_mme_mm
     end else if (i_start) begin
       run_r  <= 1'b1;
       busy_r <= 1'b1;
-      step_r <= STEP_W'(1);
+      step_r <= STEP_W'(FIRST_STEP);
       pos_r  <= '0;
       lap_r  <= '0;
     end else if (busy_r) begin
