@@ -397,6 +397,7 @@ class Bench {
     beat_ = 0;
     cpl_valid_ = false;
     wr_pending_ = false;
+    rd_req_presented_ = false;
     top_->i_rst_n = 1;
     for (int i = 0; i < 70; i++) {
       step();
@@ -678,8 +679,16 @@ class Bench {
         fail("head offered for admission on queue " + std::to_string(q));
     }
 
+    // a request presented before its queue halted must still be taken
+    if (top_->o_rd_req_valid && !rd_req_presented_) {
+      const HostQueue& h = queues_[top_->o_rd_req_tag & 0x3f];
+      rd_req_presented_ = true;
+      rd_req_halted_ = h.halted_fetch || h.halted_cpl;
+    }
+
     // descriptor read requests
     if (top_->o_rd_req_valid && top_->i_rd_req_ready) {
+      rd_req_presented_ = false;
       const int tag = top_->o_rd_req_tag;
       const int q = tag & 0x3f;
       HostQueue& h = queues_[q];
@@ -687,7 +696,7 @@ class Bench {
       if (top_->o_rd_req_nbytes != 64) fail("descriptor read length");
       if (top_->o_rd_req_rid != 0x100 + q) fail("descriptor read requester ID");
       if (h.read_in_flight) fail("two descriptor reads in flight on queue " + std::to_string(q));
-      if (h.halted_fetch || h.halted_cpl) fail("descriptor read on a halted queue " + std::to_string(q));
+      if (rd_req_halted_) fail("descriptor read on a halted queue " + std::to_string(q));
       const uint64_t expect = h.ring_base + 64ull * (h.head & ((1u << h.ring_size) - 1));
       if (top_->o_rd_req_addr != expect) fail("descriptor read address on queue " + std::to_string(q));
       h.read_in_flight = true;
@@ -863,6 +872,8 @@ class Bench {
   uint64_t wr_addr_ = 0;
   uint64_t now_ = 0;
   uint64_t retire_count_ = 0;
+  bool rd_req_presented_ = false;
+  bool rd_req_halted_ = false;
 };
 
 
@@ -904,7 +915,10 @@ void recover(Bench& bench, int q) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  Bench bench(0x5eed1234abcdull);
+  uint64_t seed = 0x5eed1234abcdull;
+  for (int i = 1; i + 1 < argc; i++)
+    if (std::string(argv[i]) == "--seed") seed = std::strtoull(argv[i + 1], nullptr, 0);
+  Bench bench(seed);
   bench.reset();
 
   // mixed good and faulty descriptors, random backpressure, abort pulses that fetch ignores
