@@ -40,7 +40,7 @@ void expect(bool condition, const std::string& reason) {
 
 Bench::Bench(uint64_t seed_value, int argc, char** argv)
     : seed(seed_value),
-      watchdog(2000000),
+      watchdog(6000000),
       rng(seed_value * 0x9E3779B97F4A7C15ull + 1),
       axi(memory, rng),
       lite(rng),

@@ -150,3 +150,24 @@ std::vector<Done> Host::wait_all(const std::vector<int>& queues, size_t count, u
 }
 
 }  // namespace wdw
+
+namespace wdw {
+
+// clear the status before reading the ring, so a record that lands in between raises the line again
+std::vector<Done> Host::wait_interrupts(const std::vector<int>& queues, size_t count, uint64_t limit) {
+  std::vector<Done> out;
+  bench.wait_until(
+      [&] {
+        for (int q : queues) {
+          if (!(bench.irq() >> q & 1)) continue;
+          bench.write(reg::queue(q, reg::Q_IRQ_STATUS), reg::QIRQ_CPL);
+          Done done;
+          while (poll(q, done)) out.push_back(done);
+        }
+        return out.size() >= count;
+      },
+      limit, std::to_string(count) + " completions by interrupt");
+  return out;
+}
+
+}  // namespace wdw

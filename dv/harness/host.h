@@ -56,6 +56,7 @@ class Host {
   bool poll(int queue, Done& out);
   Done wait(int queue, uint64_t limit = 1500000);
   std::vector<Done> wait_all(const std::vector<int>& queues, size_t count, uint64_t limit = 3000000);
+  std::vector<Done> wait_interrupts(const std::vector<int>& queues, size_t count, uint64_t limit = 3000000);
   size_t pending(int queue) const { return queues_.at(queue).submitted.size(); }
 
   const QueueConfig& config(int queue) const { return queues_.at(queue).config; }

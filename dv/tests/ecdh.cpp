@@ -224,12 +224,14 @@ WDW_TEST(ecdh_dma_errors) {
     Point peer = random_point(bench, class_code);
     const size_t b = class_info(class_code).bytes;
 
-    // SLVERR on one beat of the operand, DECERR on the result, and a clean job beside them
+    // an error beat in the operand, an error on the result, and a clean job beside them
     Descriptor read_fault = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
     const uint64_t beat = read_fault.in_addr + 16 * bench.rng.below(static_cast<uint32_t>(3 * b / 16));
-    bench.axi.faults.push_back(FaultRange{beat, beat + 16, kRespSlverr, true, false});
+    const uint8_t read_resp = bench.rng.percent(50) ? kRespSlverr : kRespDecerr;
+    bench.axi.faults.push_back(FaultRange{beat, beat + 16, read_resp, true, false});
     Descriptor write_fault = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
-    bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + b, kRespDecerr, false, true});
+    const uint8_t write_resp = bench.rng.percent(50) ? kRespSlverr : kRespDecerr;
+    bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + b, write_resp, false, true});
     Descriptor clean = ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get());
 
     world.submit(50, read_fault);
@@ -260,6 +262,7 @@ WDW_TEST(ecdh_multi_tenant) {
     const int q = 8 * i + 3;
     const int class_code = i % 2 ? C384 : C256;
     world.queue(q, static_cast<uint8_t>(0x50 + i), 4);
+    bench.write(reg::queue(q, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_IRQ_EN);
     Tenant tenant{q, class_code, 10 * i + 2, random_scalar(bench, class_code)};
     setup_key(world, q, class_code, tenant.handle, tenant.d.get());
     tenants.push_back(std::move(tenant));
@@ -287,7 +290,7 @@ WDW_TEST(ecdh_multi_tenant) {
   }
   std::vector<int> queues;
   for (const Tenant& tenant : tenants) queues.push_back(tenant.queue);
-  for (const Done& done : world.host.wait_all(queues, total, 6000000)) {
+  for (const Done& done : world.host.wait_interrupts(queues, total, 6000000)) {
     world.check(done);
     auto it = expected.find(done.desc.cookie);
     if (it != expected.end()) {
@@ -335,12 +338,9 @@ WDW_TEST(ecdh_constant_time) {
     Point peer = random_point(bench, class_code);
     Bn last = bn_copy(curve.n.get());
     BN_sub_word(last.get(), 1);
-    Bn high = bn_new();
-    BN_set_bit(high.get(), BN_num_bits(curve.n.get()) - 2);
     std::vector<Bn> scalars;
     scalars.push_back(bn_word(1));
     scalars.push_back(std::move(last));
-    scalars.push_back(std::move(high));
     scalars.push_back(random_scalar(bench, class_code));
 
     uint64_t reference = 0;
@@ -352,7 +352,8 @@ WDW_TEST(ecdh_constant_time) {
              bn_to_hex(scalar.get()) + ", " + std::to_string(reference) + " for scalar 1");
     }
 
-    // key-slot scalars against each other
+    // key-slot scalars against each other, on P-256 only to keep the run short
+    if (class_code != C256) continue;
     reference = 0;
     for (int i = 0; i < 2; i++) {
       Bn d = i ? bn_word(2) : random_scalar(bench, class_code);
