@@ -162,6 +162,17 @@ package wdw_prog_pkg;
   localparam logic [VAR_W-1:0] V_RD = 7'd116;
   localparam logic [VAR_W-1:0] V_KI = 7'd117;
   localparam logic [VAR_W-1:0] V_S = 7'd118;
+  localparam logic [VAR_W-1:0] V_SM = 7'd110;
+  localparam logic [VAR_W-1:0] V_U1 = 7'd111;
+  localparam logic [VAR_W-1:0] V_U2 = 7'd112;
+  localparam logic [VAR_W-1:0] V_GX = 7'd113;
+  localparam logic [VAR_W-1:0] V_GY = 7'd114;
+  localparam logic [VAR_W-1:0] V_QXM = 7'd115;
+  localparam logic [VAR_W-1:0] V_QYM = 7'd116;
+  localparam logic [VAR_W-1:0] V_P1X = 7'd117;
+  localparam logic [VAR_W-1:0] V_P1Y = 7'd119;
+  localparam logic [VAR_W-1:0] V_P1Z = 7'd120;
+  localparam logic [VAR_W-1:0] V_XV = 7'd121;
 
   // key setup
   localparam logic [VAR_W-1:0] V_A = 7'd9;
@@ -426,7 +437,8 @@ package wdw_prog_pkg;
     return word;
   endfunction
 
-  function automatic instr_t const_rewind();
+  // rewinds the constant exponent and clears the bit register and the previous bit
+  function automatic instr_t bits_reset();
     instr_t word;
     word = NOP;
     word.kind = IK_BITS;
@@ -510,6 +522,8 @@ package wdw_prog_pkg;
   localparam int unsigned ECDH_BODY_LEN = 31;
   localparam int unsigned LADDER_STEP_LEN = 82;
   localparam int unsigned AFFINE_X_LEN = 16;
+  localparam int unsigned ECDSA_VERIFY_LEN = 110;
+  localparam int unsigned LADDER_ADD_ENTRY = 4;
   localparam int unsigned ECDSA_SIGN_LEN = 68;
   localparam int unsigned MODEXP_LEN = 7;
   localparam int unsigned RSA_PUB_LEN = 6;
@@ -528,7 +542,8 @@ package wdw_prog_pkg;
   localparam int unsigned LADDER_STEP_PC = ECDH_BODY_PC + ECDH_BODY_LEN;
   localparam int unsigned AFFINE_X_PC = LADDER_STEP_PC + LADDER_STEP_LEN;
   localparam int unsigned ECDSA_SIGN_PC = AFFINE_X_PC + AFFINE_X_LEN;
-  localparam int unsigned MODEXP_PC = ECDSA_SIGN_PC + ECDSA_SIGN_LEN;
+  localparam int unsigned ECDSA_VERIFY_PC = ECDSA_SIGN_PC + ECDSA_SIGN_LEN;
+  localparam int unsigned MODEXP_PC = ECDSA_VERIFY_PC + ECDSA_VERIFY_LEN;
   localparam int unsigned RSA_PUB_PC = MODEXP_PC + MODEXP_LEN;
   localparam int unsigned EXP_BODY_PC = RSA_PUB_PC + RSA_PUB_LEN;
   localparam int unsigned X25519_PC = EXP_BODY_PC + EXP_BODY_LEN;
@@ -766,7 +781,7 @@ package wdw_prog_pkg;
 
       // Z^(p-2)
       mov(V_T2, V_ONEM, HALF_BOTH),
-      const_rewind(),
+      bits_reset(),
       loop(CNT_CLS_BITS, 16'd0),
       const_bit(CE_P_MINUS_2),
       mm(V_T2, V_T2, V_T2),
@@ -844,7 +859,7 @@ package wdw_prog_pkg;
 
       // (k beta)^(n-2)
       mov(V_T2, V_ONEM, HALF_BOTH),
-      const_rewind(),
+      bits_reset(),
       loop(CNT_CLS_BITS, 16'd0),
       const_bit(CE_N_MINUS_2),
       mm(V_T2, V_T2, V_T2),
@@ -865,6 +880,137 @@ package wdw_prog_pkg;
   };
 
   // base^exponent mod N with the exponent from the input buffer
+  // ECDSA verify: u1 = z / s and u2 = r / s mod n as bits, u1 G and u2 Q by two ladders, their sum
+  // by the addition half of a ladder step, then x - r tested for zero mod n
+  localparam instr_t ECDSA_VERIFY[ECDSA_VERIFY_LEN] = '{
+      key_load(VAR_N, KV_N, KS_SYS_N),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_N),
+      key_load(VAR_R2, KV_R2, KS_SYS_N),
+      ld_input(V_Z, 3'd0, CHK_NONE, KS_SYS_N, KC_N),
+      ld_input(V_R, 3'd1, CHK_SCALAR, KS_SYS_N, KC_N),
+      ld_input(V_S, 3'd2, CHK_SCALAR, KS_SYS_N, KC_N),
+      ld_input(V_QX, 3'd3, CHK_BELOW, KS_SYS_P, KC_N),
+      ld_input(V_QY, 3'd4, CHK_BELOW, KS_SYS_P, KC_N),
+
+      // w = s^(n-2), u1 = z w and u2 = r w out of Montgomery form
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      ldc(V_CW, 8'd3, 8'd0),
+      mm(V_ONEM, VAR_R2, V_ONE),
+      mm(V_SM, V_S, VAR_R2),
+      mov(V_T2, V_ONEM, HALF_BOTH),
+      bits_reset(),
+      loop(CNT_CLS_BITS, 16'd0),
+      const_bit(CE_N_MINUS_2),
+      mm(V_T2, V_T2, V_T2),
+      when_bit(mm(V_T2, V_T2, V_SM)),
+      next(),
+      mm(V_U1, V_Z, V_T2),
+      mm(V_U2, V_R, V_T2),
+      pmul(V_U1, V_U1, V_CW),
+      pmul(V_U2, V_U2, V_CW),
+      rev(RV_TO_FWD, V_U1, 3'd0, KS_SYS_N, KC_N),
+      ld_rev_bits(),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+      rev(RV_TO_FWD, V_U2, 3'd0, KS_SYS_N, KC_N),
+      ld_rev_bits(),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+
+      // field constants, b and G
+      key_load(VAR_N, KV_N, KS_SYS_P),
+      key_load(VAR_MMK, KV_MMK, KS_SYS_P),
+      key_load(VAR_R2, KV_R2, KS_SYS_P),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
+      ld_rev(V_T0),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_P),
+      ld_rev(V_GX),
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_Q),
+      ld_rev(V_GY),
+      chinv(V_NINV, VAR_N),
+      pmul(V_ONE, VAR_N, V_NINV),
+      mm(V_ONEM, VAR_R2, V_ONE),
+      mm(V_B, V_T0, VAR_R2),
+
+      // Q on the curve
+      mm(V_QXM, V_QX, VAR_R2),
+      mm(V_QYM, V_QY, VAR_R2),
+      mm(V_T1, V_QYM, V_QYM),
+      mm(V_T2, V_QXM, V_QXM),
+      mulc(V_T3, V_QXM, 16'd3),
+      mm(V_T2, V_T2, V_QXM),
+      add(V_T1, V_T1, V_T3),
+      sub(V_T1, V_T1, V_T2, 16'd3),
+      sub(V_T1, V_T1, V_B, 16'd3),
+      mm(V_T1, V_T1, V_ONE),
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
+      fail_if(1'b0, ST_POINT_INVALID),
+
+      // u1 G, after the constant bits of w have left the bit register
+      bits_reset(),
+      mm(L_X1, V_GX, VAR_R2),
+      mm(L_Y1, V_GY, VAR_R2),
+      mov(L_Z1, V_ONEM, HALF_BOTH),
+      zero(L_X0),
+      mov(L_Y0, V_ONEM, HALF_BOTH),
+      zero(L_Z0),
+      loop(CNT_CLS_BITS, 16'd0),
+      call(PC_W'(LADDER_STEP_PC)),
+      next(),
+      cswap(L_X0, L_X1, BS_CUR),
+      cswap(L_Y0, L_Y1, BS_CUR),
+      cswap(L_Z0, L_Z1, BS_CUR),
+      mov(V_P1X, L_X0, HALF_BOTH),
+      mov(V_P1Y, L_Y0, HALF_BOTH),
+      mov(V_P1Z, L_Z0, HALF_BOTH),
+
+      // u2 Q, starting again from an unswapped state
+      bits_reset(),
+      mov(L_X1, V_QXM, HALF_BOTH),
+      mov(L_Y1, V_QYM, HALF_BOTH),
+      mov(L_Z1, V_ONEM, HALF_BOTH),
+      zero(L_X0),
+      mov(L_Y0, V_ONEM, HALF_BOTH),
+      zero(L_Z0),
+      loop(CNT_CLS_BITS, 16'd0),
+      call(PC_W'(LADDER_STEP_PC)),
+      next(),
+      cswap(L_X0, L_X1, BS_CUR),
+      cswap(L_Y0, L_Y1, BS_CUR),
+      cswap(L_Z0, L_Z1, BS_CUR),
+
+      // sum into the renamed R1 set; outside a loop the step renames nothing
+      mov(L_X1, L_X0, HALF_BOTH),
+      mov(L_Y1, L_Y0, HALF_BOTH),
+      mov(L_Z1, L_Z0, HALF_BOTH),
+      mov(L_X0, V_P1X, HALF_BOTH),
+      mov(L_Y0, V_P1Y, HALF_BOTH),
+      mov(L_Z0, V_P1Z, HALF_BOTH),
+      call(PC_W'(LADDER_STEP_PC + LADDER_ADD_ENTRY)),
+      mm(V_T1, L_Z1N, V_ONE),
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_P, KC_N),
+      fail_if(1'b1, ST_SIG_INVALID),
+
+      // the sum in both points, so the swap in AFFINE_X changes nothing
+      mov(L_X0, L_X1N, HALF_BOTH),
+      mov(L_Z0, L_Z1N, HALF_BOTH),
+      mov(L_X1, L_X1N, HALF_BOTH),
+      mov(L_Z1, L_Z1N, HALF_BOTH),
+      call(PC_W'(AFFINE_X_PC)),
+      pmul(V_T1, V_T1, V_CW),
+      rev(RV_TO_FWD, V_T1, 3'd0, KS_SYS_P, KC_N),
+      ld_rev(V_XV),
+
+      // x = r mod n, with x below p and so below 2n
+      key_load(VAR_N, KV_N, KS_SYS_N),
+      sub(V_T3, V_XV, V_R, 16'd2),
+      last(pmul(V_T3, V_T3, V_CW)),
+      rev(RV_ZERO_TEST, V_T3, 3'd0, KS_SYS_N, KC_N),
+      fail_if(1'b0, ST_SIG_INVALID),
+      finish(ST_OK)
+  };
+
   localparam instr_t MODEXP[MODEXP_LEN] = '{
       key_load(VAR_N, KV_N, KS_DESC),
       key_load(VAR_MMK, KV_MMK, KS_DESC),
@@ -1015,7 +1161,7 @@ package wdw_prog_pkg;
 
       // z2^(p-2)
       mov(V_T2, V_ONEM, HALF_BOTH),
-      const_rewind(),
+      bits_reset(),
       loop(CNT_IMM, 16'd255),
       const_bit(CE_25519_MINUS_2),
       mm(V_T2, V_T2, V_T2),
@@ -1043,6 +1189,7 @@ package wdw_prog_pkg;
       OP_KEY_SETUP, OP_SYS_SETUP: return PC_W'(SETUP_PC);
       OP_ECDH:                    return PC_W'(ECDH_PC);
       OP_ECDSA_SIGN:              return PC_W'(ECDSA_SIGN_PC);
+      OP_ECDSA_VERIFY:            return PC_W'(ECDSA_VERIFY_PC);
       OP_MODEXP:                  return PC_W'(MODEXP_PC);
       OP_RSA_PUB:                 return PC_W'(RSA_PUB_PC);
       OP_X25519:                  return PC_W'(X25519_PC);
@@ -1060,7 +1207,8 @@ package wdw_prog_pkg;
     if (address < LADDER_STEP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
     if (address < AFFINE_X_PC) return LADDER_STEP[address-LADDER_STEP_PC];
     if (address < ECDSA_SIGN_PC) return AFFINE_X[address-AFFINE_X_PC];
-    if (address < MODEXP_PC) return ECDSA_SIGN[address-ECDSA_SIGN_PC];
+    if (address < ECDSA_VERIFY_PC) return ECDSA_SIGN[address-ECDSA_SIGN_PC];
+    if (address < MODEXP_PC) return ECDSA_VERIFY[address-ECDSA_VERIFY_PC];
     if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
     if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
     if (address < X25519_PC) return EXP_BODY[address-EXP_BODY_PC];

@@ -485,7 +485,13 @@ module wdw_seq_ctx
             ended_r      <= 1'b1;
             end_status_r <= status_e'(ir_r.imm[7:0]);
           end
-          IK_BITS: if (ir_r.sub == BSRC_RESET) const_pos_r <= '0;
+          IK_BITS: begin
+            if (ir_r.sub == BSRC_RESET) begin
+              const_pos_r <= '0;
+              bitreg_r    <= '0;
+              prev_bit_r  <= 1'b0;
+            end
+          end
           default: ;
         endcase
       end

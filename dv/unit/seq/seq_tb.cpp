@@ -485,8 +485,8 @@ enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VA
 const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
-enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDSA_SIGN = 4, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
-enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
+enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
 enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_D = 7 };
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
              RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
@@ -1054,6 +1054,10 @@ void Bench::tick() {
         else if (op == RV_STORE)
           write_be(kRev.get(request, R_ADDR), reduced.get(), kClasses[cls].bytes);
         if (op == RV_ZERO_TEST) flag = BN_is_zero(reduced.get());
+        static const char* trace_env = getenv("SEQ_TRACE");
+        if (trace_env && atoi(trace_env) == slot)
+          printf("trace slot %d cycle %llu rev op %d value %s\n", slot,
+                 (unsigned long long)g_cycle, op, hex(reduced.get()).c_str());
         if (op == RV_TO_FWD) g_fwd.rev_words[slot].push_back(std::move(reduced));
       } else if (op == RV_KEY_TO_FWD) {
         g_fwd.rev_words[slot].push_back(bn(modulus));
@@ -1450,6 +1454,53 @@ Job* sign_job(const Curve& curve, const BIGNUM* d, const BIGNUM* k, const BIGNUM
   if (BN_is_zero(r.get()) || BN_is_zero(s.get())) job->expect_status = ST_RESULT_ZERO;
   job->expect_out = std::move(r);
   job->expect_s = std::move(s);
+  return job;
+}
+
+// a signature of z by the key d with nonce k, as (r, s)
+void sign_with(const Curve& curve, const BIGNUM* d, const BIGNUM* k, const BIGNUM* z, Bn& r, Bn& s) {
+  EC_POINT* point = EC_POINT_new(curve.group);
+  EC_POINT_mul(curve.group, point, k, nullptr, nullptr, ctx());
+  Bn x = bn(), y = bn(), kinv = bn(), t = bn();
+  EC_POINT_get_affine_coordinates(curve.group, point, x.get(), y.get(), ctx());
+  EC_POINT_free(point);
+  r = bn();
+  s = bn();
+  BN_nnmod(r.get(), x.get(), curve.n.get(), ctx());
+  BN_mod_inverse(kinv.get(), k, curve.n.get(), ctx());
+  BN_mod_mul(t.get(), r.get(), d, curve.n.get(), ctx());
+  BN_mod_add(t.get(), t.get(), z, curve.n.get(), ctx());
+  BN_mod_mul(s.get(), kinv.get(), t.get(), curve.n.get(), ctx());
+}
+
+Job* verify_job(const Curve& curve, const BIGNUM* z, const BIGNUM* r, const BIGNUM* s,
+                const BIGNUM* qx, const BIGNUM* qy, int expect, const std::string& name) {
+  Job* job = new Job();
+  job->name = name;
+  job->op = OP_ECDSA_VERIFY;
+  job->cls = curve.cls;
+  int bytes = kClasses[curve.cls].bytes;
+  job->in_addr = g_next_buffer;
+  g_next_buffer += 0x800;
+  const BIGNUM* fields[5] = {z, r, s, qx, qy};
+  for (int index = 0; index < 5; index++) write_be(job->in_addr + index * bytes, fields[index], bytes);
+  job->expect_status = expect;
+  // the independent check of the expected outcome
+  if (expect == ST_OK || expect == ST_SIG_INVALID) {
+    EC_KEY* key = EC_KEY_new_by_curve_name(curve.nid);
+    EC_POINT* point = EC_POINT_new(curve.group);
+    EC_POINT_set_affine_coordinates(curve.group, point, qx, qy, ctx());
+    EC_KEY_set_public_key(key, point);
+    ECDSA_SIG* sig = ECDSA_SIG_new();
+    ECDSA_SIG_set0(sig, BN_dup(r), BN_dup(s));
+    std::vector<uint8_t> digest(bytes);
+    BN_bn2binpad(z, digest.data(), bytes);
+    int verdict = ECDSA_do_verify(digest.data(), bytes, sig, key);
+    if ((verdict == 1) != (expect == ST_OK)) error(name + ": OpenSSL disagrees with the expectation");
+    ECDSA_SIG_free(sig);
+    EC_POINT_free(point);
+    EC_KEY_free(key);
+  }
   return job;
 }
 
@@ -1862,6 +1913,61 @@ int main(int argc, char** argv) {
       if (!timing.empty()) constant_time(bench, timing);
     }
     report(tag + " ECDSA sign", before);
+
+    // ECDSA verify: good signatures, changed r and z, r and s out of range, Q off the curve
+    before = g_errors.size();
+    {
+      Bn d = bn(), k = bn(), z = bn(), r, s;
+      BN_rand_range(d.get(), curve->n.get());
+      BN_rand_range(k.get(), curve->n.get());
+      BN_rand(z.get(), kClasses[curve->cls].bytes * 8, -1, 0);
+      BN_nnmod(z.get(), z.get(), curve->n.get(), ctx());
+      EC_POINT* point = EC_POINT_new(curve->group);
+      EC_POINT_mul(curve->group, point, d.get(), nullptr, nullptr, ctx());
+      Bn qx = bn(), qy = bn();
+      EC_POINT_get_affine_coordinates(curve->group, point, qx.get(), qy.get(), ctx());
+      EC_POINT_free(point);
+      sign_with(*curve, d.get(), k.get(), z.get(), r, s);
+      if (getenv("SEQ_TRACE")) {
+        Bn w = bn(), u1 = bn(), u2 = bn();
+        BN_mod_inverse(w.get(), s.get(), curve->n.get(), ctx());
+        BN_mod_mul(u1.get(), z.get(), w.get(), curve->n.get(), ctx());
+        BN_mod_mul(u2.get(), r.get(), w.get(), curve->n.get(), ctx());
+        printf("expect u1 %s u2 %s r %s\n", hex(u1.get()).c_str(), hex(u2.get()).c_str(),
+               hex(r.get()).c_str());
+      }
+      Bn z2 = bn(z.get()), r2 = bn(r.get()), qy2 = bn(qy.get()), zero = bn_word(0);
+      BN_add_word(z2.get(), 1);
+      BN_add_word(r2.get(), 1);
+      BN_add_word(qy2.get(), 1);
+      Bn z0 = bn_word(0), r0, s0;
+      sign_with(*curve, d.get(), k.get(), z0.get(), r0, s0);
+      std::vector<Job*> jobs = {
+          verify_job(*curve, z.get(), r.get(), s.get(), qx.get(), qy.get(), ST_OK,
+                     tag + " ECDSA verify good"),
+          verify_job(*curve, z0.get(), r0.get(), s0.get(), qx.get(), qy.get(), ST_OK,
+                     tag + " ECDSA verify digest 0"),
+          verify_job(*curve, z2.get(), r.get(), s.get(), qx.get(), qy.get(), ST_SIG_INVALID,
+                     tag + " ECDSA verify changed digest"),
+          verify_job(*curve, z.get(), r2.get(), s.get(), qx.get(), qy.get(), ST_SIG_INVALID,
+                     tag + " ECDSA verify changed r"),
+          verify_job(*curve, z.get(), zero.get(), s.get(), qx.get(), qy.get(), ST_RANGE,
+                     tag + " ECDSA verify r zero"),
+          verify_job(*curve, z.get(), r.get(), curve->n.get(), qx.get(), qy.get(), ST_RANGE,
+                     tag + " ECDSA verify s = n"),
+          verify_job(*curve, z.get(), r.get(), s.get(), qx.get(), qy2.get(), ST_POINT_INVALID,
+                     tag + " ECDSA verify Q off the curve")};
+      for (size_t index = 0; index < jobs.size(); index++) jobs[index]->slot = int(index);
+      bench.jobs = jobs;
+      bench.preempt = true;
+      bench.run(40000000);
+      bench.preempt = false;
+      for (Job* job : jobs) check_job(*job);
+      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", jobs[0]->name.c_str(),
+             (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
+             jobs[0]->mm_count);
+    }
+    report(tag + " ECDSA verify", before);
 
     // constant time: same trace and cycle count for every scalar, run alone with fixed latencies
     before = g_errors.size();
