@@ -176,6 +176,8 @@ module wdw_keys
 
   always_comb begin
     logic [GRANULE_W-1:0] h;
+    logic [NUM_GRANULES-1:0] foreign;
+    foreign        = '0;
     h              = chk_handle_ok ? chk_handle : '0;
     chk_type       = needed_type(i_key_chk.op);
     chk_cls        = (i_key_chk.op == OP_X25519) ? CLS_256 : i_key_chk.cls;
@@ -202,9 +204,10 @@ module wdw_keys
         chk_system = (chk_range & ~((NUM_GRANULES'(1) << FIRST_SYS_GRANULE) - 1)) != '0
                   || chk_range_over;
         for (int g = 0; g < NUM_GRANULES; g++) begin
-          if (chk_range[g] && used_r[g] && owner_r[g] != chk_tenant) chk_foreign = 1'b1;
+          foreign[g] = chk_range[g] && used_r[g] && owner_r[g] != chk_tenant;
         end
-        chk_used  = (chk_range & used_r) != '0;
+        chk_foreign = |foreign;
+        chk_used = (chk_range & used_r) != '0;
         chk_exact = first_r[h] && valid_r[h] && count_r[h] == chk_count;
         if (chk_system || chk_foreign) begin
           chk_answer = KCHK_OWNER;

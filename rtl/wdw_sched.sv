@@ -160,19 +160,21 @@ module wdw_sched
 
   // bank cells
   logic [NUM_CELLS-1:0] cell_busy;
-  logic [NUM_CELLS-1:0][QUEUE_W-1:0] cell_queue;
+  logic [NUM_CELLS-1:0][RANK_W-1:0] cell_rank;
+  logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
+  logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
   logic [NUM_SLOTS-1:0][NUM_CELLS-1:0] slot_cells;
 
   always_comb begin
-    cell_busy  = '0;
-    cell_queue = '0;
-    resident   = '0;
+    cell_busy = '0;
+    cell_rank = '0;
+    resident  = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_cells[s] = mask_cells(slot_job_r[s].seg_mask, s[0]);
       if (slot_state_r[s] != SLOT_FREE) begin
         cell_busy |= slot_cells[s];
         for (int c = 0; c < NUM_CELLS; c++) begin
-          if (slot_cells[s][c]) cell_queue[c] = slot_job_r[s].queue;
+          if (slot_cells[s][c]) cell_rank[c] = slot_rank_r[s];
         end
         if (!slot_job_r[s].sys) resident[slot_job_r[s].queue] = 1'b1;
       end
@@ -190,8 +192,6 @@ module wdw_sched
   logic [NUM_SLOTS-1:0] charge_pend;
   logic [NUM_SLOTS-1:0] drain;
   logic charge_idle;
-  logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
-  logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
 
   wdw_sched_drr u_drr (
       .i_clk          (i_clk),
@@ -204,7 +204,7 @@ module wdw_sched
       .i_resident     (resident),
       .i_cell_free    (~cell_busy),
       .i_cell_busy    (cell_busy),
-      .i_cell_queue   (cell_queue),
+      .i_cell_rank    (cell_rank),
       .i_charge_valid (charge_valid),
       .o_charge_ready (charge_ready),
       .o_charge_idle  (charge_idle),

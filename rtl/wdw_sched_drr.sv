@@ -15,9 +15,9 @@ module wdw_sched_drr
     input logic  [NUM_QUEUES-1:0] i_resident,
 
     // bank cells {segment, bank}
-    input logic [NUM_CELLS-1:0]              i_cell_free,
-    input logic [NUM_CELLS-1:0]              i_cell_busy,
-    input logic [NUM_CELLS-1:0][QUEUE_W-1:0] i_cell_queue,
+    input logic [NUM_CELLS-1:0]             i_cell_free,
+    input logic [NUM_CELLS-1:0]             i_cell_busy,
+    input logic [NUM_CELLS-1:0][RANK_W-1:0] i_cell_rank,
 
     // charges
     input  logic                i_charge_valid,
@@ -141,8 +141,8 @@ module wdw_sched_drr
     end
   end
 
-  // least overdrawn bank set for a reservation
-  logic signed [DEFICIT_W:0] cell_score_r[NUM_CELLS];
+  // least overdrawn bank set for a reservation, compared on coarse deficits
+  logic signed [RANK_W:0] cell_score_r[NUM_CELLS];
   logic [NUM_CELLS-1:0] res_one_r;
   logic [NUM_CELLS-1:0] res_pair_r;
   logic [NUM_CELLS-1:0] res_all_r;
@@ -152,16 +152,16 @@ module wdw_sched_drr
       cell_score_r <= '{default: '0};
     end else begin
       for (int c = 0; c < NUM_CELLS; c++) begin
-        cell_score_r[c] <= i_cell_busy[c] ? (DEFICIT_W + 1)'(deficit_r[i_cell_queue[c]])
-                                                : {2'b01, {(DEFICIT_W - 1) {1'b0}}};
+        cell_score_r[c] <= i_cell_busy[c] ? (RANK_W + 1)'(signed'(i_cell_rank[c]))
+                                          : {2'b01, {(RANK_W - 1) {1'b0}}};
       end
     end
   end
 
   // the choice runs as a three-stage tournament, ties to the lower slot
   typedef struct packed {
-    logic signed [DEFICIT_W:0] score;
-    logic [NUM_CELLS-1:0]      cells;
+    logic signed [RANK_W:0] score;
+    logic [NUM_CELLS-1:0]   cells;
   } entry_t;
 
   function automatic entry_t higher(entry_t low, entry_t high);

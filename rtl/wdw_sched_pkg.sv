@@ -114,28 +114,27 @@ package wdw_sched_pkg;
     return scaled[RANK_W-1:0];
   endfunction
 
+  // lowest set bit as a binary tree, six levels deep
+  function automatic logic [QUEUE_W-1:0] lowest_set(logic [NUM_QUEUES-1:0] vector);
+    logic [NUM_QUEUES-1:0] found;
+    logic [NUM_QUEUES-1:0][QUEUE_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int level = 0; level < QUEUE_W; level++) begin
+      for (int node = 0; node < (NUM_QUEUES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | QUEUE_W'(1 << level));
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // first set bit at or after start, wrapping
   function automatic logic [QUEUE_W-1:0] rotate_pick(logic [NUM_QUEUES-1:0] vector,
                                                      logic [QUEUE_W-1:0] start);
     logic [NUM_QUEUES-1:0] upper;
-    logic [QUEUE_W-1:0] pick;
-    logic found;
     upper = vector & ~((NUM_QUEUES'(1) << start) - NUM_QUEUES'(1));
-    pick  = '0;
-    found = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (upper[q] && !found) begin
-        pick  = QUEUE_W'(q);
-        found = 1'b1;
-      end
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (vector[q] && !found) begin
-        pick  = QUEUE_W'(q);
-        found = 1'b1;
-      end
-    end
-    return pick;
+    return (upper != '0) ? lowest_set(upper) : lowest_set(vector);
   endfunction
 
   // bank sets open to a need
