@@ -1957,7 +1957,9 @@ int main(int argc, char** argv) {
                      tag + " ECDSA verify s = n"),
           verify_job(*curve, z.get(), r.get(), s.get(), qx.get(), qy2.get(), ST_POINT_INVALID,
                      tag + " ECDSA verify Q off the curve")};
-      for (size_t index = 0; index < jobs.size(); index++) jobs[index]->slot = int(index);
+      // the four that run to the end take a segment each
+      const int slots[7] = {0, 2, 4, 6, 1, 3, 5};
+      for (size_t index = 0; index < jobs.size(); index++) jobs[index]->slot = slots[index];
       bench.jobs = jobs;
       bench.preempt = true;
       bench.run(40000000);
