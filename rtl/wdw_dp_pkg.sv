@@ -79,7 +79,8 @@ package wdw_dp_pkg;
     WS_SELN  = 4'd6,
     WS_HOLD2 = 4'd7,
     WS_TSEL  = 4'd8,
-    WS_SPLIT_RES = 4'd9
+    WS_SPLIT_RES = 4'd9,
+    WS_MERGE = 4'd10
   } wr_src_e;
 
   // lane micro-operation, one per cycle, broadcast to every lane of the job
@@ -154,6 +155,7 @@ package wdw_dp_pkg;
     logic [HOLD_W-1:0]      wr_hold_hi;
     logic [HOLD_W-1:0]      wr_hold_lo;
     logic                   wr_sel;
+    logic [1:0]             wr_half;
 
     // masked table select
     logic ts_en;

@@ -191,6 +191,10 @@ module wdw_lane_core
       WS_HOLD2: compute_wr_data = {hold_r[i_uop.wr_hold_hi], hold_r[i_uop.wr_hold_lo]};
       WS_TSEL:  compute_wr_data = select_r;
       WS_SPLIT_RES: compute_wr_data = {hold_r[i_uop.wr_hold_hi], res_r};
+      WS_MERGE: begin
+        compute_wr_data[63:32] = i_uop.wr_half[1] ? sx_r[63:32] : sy_r[63:32];
+        compute_wr_data[31:0]  = i_uop.wr_half[0] ? sx_r[31:0] : sy_r[31:0];
+      end
       default:  compute_wr_data = '0;
     endcase
   end

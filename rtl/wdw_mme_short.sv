@@ -62,7 +62,7 @@ module wdw_mme_short
         need_wr = 6'b001000;
       end
       MO_MOV: begin
-        need_rd = 6'b000010;
+        need_rd = 6'b000110;
         need_wr = 6'b010000;
       end
       MO_ZERO: begin
@@ -154,13 +154,18 @@ module wdw_mme_short
         o_uop[3].wr_addr   = var_addr(op_r.dst, slots, slot_r);
         o_uop[3].wr_src    = WS_CR;
       end
+      // the halves not selected keep the destination's own residues
       MO_MOV: begin
         o_uop[1].rd_en    = 1'b1;
         o_uop[1].rd_addr  = var_addr(op_r.src_a, slots, slot_r);
         o_uop[1].rd_latch = RL_SX;
+        o_uop[2].rd_en    = 1'b1;
+        o_uop[2].rd_addr  = var_addr(op_r.dst, slots, slot_r);
+        o_uop[2].rd_latch = RL_SY;
         o_uop[4].wr_en    = 1'b1;
         o_uop[4].wr_addr  = var_addr(op_r.dst, slots, slot_r);
-        o_uop[4].wr_src   = WS_SX;
+        o_uop[4].wr_src   = WS_MERGE;
+        o_uop[4].wr_half  = (op_r.imm[1:0] == 2'd0) ? 2'b11 : op_r.imm[1:0];
       end
       MO_ZERO: begin
         o_uop[4].wr_en   = 1'b1;

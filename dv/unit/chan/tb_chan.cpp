@@ -834,6 +834,10 @@ void test_other_ops(Sim& sim, Job& job) {
   run_op(sim, job, MO_LDC, 20, 0, 0, (4 << 8) | 0, 0);
   run_op(sim, job, MO_LDC, 21, 0, 0, (5 << 8) | 9, 0);
   run_op(sim, job, MO_CHINV, 22, 10, 0, 0, 0);
+  run_op(sim, job, MO_MOV, 23, 10, 0, 0, 0);
+  run_op(sim, job, MO_MOV, 23, 11, 0, 1, 0);
+  run_op(sim, job, MO_MOV, 24, 10, 0, 3, 0);
+  run_op(sim, job, MO_MOV, 24, 11, 0, 2, 0);
   sim.settle(1 << job.engine);
   auto both = [&](auto f) { return per_channel(b, f); };
   check_vector("add", job, read_var(sim, job, 12), both([&](int e, uint32_t m, bool hi) {
@@ -863,6 +867,12 @@ void test_other_ops(Sim& sim, Job& job) {
                both([&](int, uint32_t, bool hi) { return hi ? 1u : 0u; }));
   check_vector("chinv", job, read_var(sim, job, 22), both([&](int e, uint32_t m, bool hi) {
                  return powmod(hi ? x.r2[e] : x.r1[e], m - 2, m);
+               }));
+  check_vector("mov-b1", job, read_var(sim, job, 23), both([&](int e, uint32_t, bool hi) {
+                 return hi ? x.r2[e] : y.r1[e];
+               }));
+  check_vector("mov-b2", job, read_var(sim, job, 24), both([&](int e, uint32_t, bool hi) {
+                 return hi ? y.r2[e] : x.r1[e];
                }));
   // conditional swap both ways, then the table select
   run_op(sim, job, MO_MOV, 30, 10, 0, 0, 0);
