@@ -112,7 +112,7 @@ void AxiMemory::sample(Vwdw_top& top, uint64_t cycle, bool in_reset) {
 
   // stable payload while valid waits for ready
   auto hold = [&](Held& held, const char* name, bool valid, bool ready, uint64_t address,
-                  const uint32_t* words, uint32_t extra) {
+                  const uint32_t* words, uint64_t extra) {
     if (held.valid) {
       if (!valid) violation(std::string(name) + " valid dropped before ready");
       else if (held.address != address || held.extra != extra ||
@@ -126,10 +126,10 @@ void AxiMemory::sample(Vwdw_top& top, uint64_t cycle, bool in_reset) {
     if (words)
       for (int i = 0; i < 4; i++) held.words[i] = words[i];
   };
-  uint32_t ar_extra = top.o_axi_arid | (top.o_axi_arlen << 4) | (top.o_axi_arsize << 12) |
-                      (top.o_axi_arburst << 15) | (static_cast<uint32_t>(top.o_axi_aruser) << 17);
-  uint32_t aw_extra = top.o_axi_awid | (top.o_axi_awlen << 4) | (top.o_axi_awsize << 12) |
-                      (top.o_axi_awburst << 15) | (static_cast<uint32_t>(top.o_axi_awuser) << 17);
+  const uint64_t ar_extra = top.o_axi_arid | (top.o_axi_arlen << 4) | (top.o_axi_arsize << 12) |
+                            (top.o_axi_arburst << 15) | (static_cast<uint64_t>(top.o_axi_aruser) << 17);
+  const uint64_t aw_extra = top.o_axi_awid | (top.o_axi_awlen << 4) | (top.o_axi_awsize << 12) |
+                            (top.o_axi_awburst << 15) | (static_cast<uint64_t>(top.o_axi_awuser) << 17);
   uint32_t w_words[4] = {top.o_axi_wdata[0], top.o_axi_wdata[1], top.o_axi_wdata[2], top.o_axi_wdata[3]};
   hold(held_ar_, "AR", ar_valid, ar_ready_, top.o_axi_araddr, nullptr, ar_extra);
   hold(held_aw_, "AW", aw_valid, aw_ready_, top.o_axi_awaddr, nullptr, aw_extra);

@@ -78,7 +78,7 @@ class AxiMemory {
     bool valid = false;
     uint64_t address = 0;
     uint32_t words[4] = {};
-    uint32_t extra = 0;
+    uint64_t extra = 0;
   };
 
   uint8_t fault_for(uint64_t address, size_t length, bool write) const;
