@@ -146,12 +146,16 @@ WDW_TEST(queue_abort) {
   world.submit(44, jobs[1]);
   world.submit(45, jobs[2]);
   bench.tick(bench.rng.range(500, 3000));
+  const uint32_t taken = bench.read(reg::queue(44, reg::Q_HEAD));
+  expect(taken >= 1, "the first job was not taken within 3,000 cycles");
   bench.write(reg::queue(44, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
   expect((bench.read(reg::queue(44, reg::Q_CTRL)) & reg::QCTRL_ABORT) == 0, "CTRL.ABORT reads 1");
 
-  // the aborted queue ends both jobs, the other queue is untouched
+  // jobs taken before the abort end with ABORTED, a later take runs normally
   for (const Done& done : world.host.wait_all({44, 45}, 3, 4000000)) {
-    if (done.queue == 45) {
+    const bool taken_before = done.queue == 44 && done.record.index < taken;
+    const bool may_abort = done.queue == 44 && !taken_before;
+    if (done.queue == 45 || (may_abort && done.record.status != ST_ABORTED)) {
       world.check(done);
       continue;
     }
