@@ -249,7 +249,7 @@ module wdw_seq_ctx
     endcase
   end
 
-  assign field_offset = ADDR_W'(ir_r.field) * ADDR_W'(cls_bytes(job_r.cls));
+  assign field_offset = ADDR_W'(13'(ir_r.field) * 13'(cls_bytes(job_r.cls)));
 
   // macro-instruction
   always_comb begin
@@ -645,6 +645,11 @@ module wdw_seq_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_bits_valid |-> wr_words_r != (BIT_ADDR_W + 2)'(2 * BIT_WORDS))
   else $error("wdw_seq_ctx: bit buffer overflow");
+
+  // a stream that ends inside an entry would leave the next stream misaligned
+  a_bit_stream_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bits_valid && i_bits_last |-> half_r)
+  else $error("wdw_seq_ctx: bit stream of an odd number of words");
 
   a_done_event_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -923,7 +923,13 @@ void Bench::tick() {
   if (ld_take) g_fwd.loads.push_back({ld, g_cycle + delay(30)});
   if (rev_take) g_rev.requests.push_back(rev);
   if (key_take) g_key.requests.push_back(key);
-  if (rev_bits_take) g_rev.bits.pop_front();
+  if (rev_bits_take) {
+    // a bit stream completes with its last word
+    auto [slot, word, last] = g_rev.bits.front();
+    (void)word;
+    g_rev.bits.pop_front();
+    if (last) g_rev.done_events.push_back({slot, 0, ST_OK});
+  }
   if (key_bits_take) {
     bool last = std::get<2>(g_key.bits.front());
     int slot = std::get<0>(g_key.bits.front());
@@ -1077,7 +1083,7 @@ void Bench::tick() {
       } else {
         error("rev operation not modelled " + std::to_string(op));
       }
-      g_rev.done_events.push_back({slot, flag, ST_OK});
+      if (op != RV_BITS && op != RV_BLIND) g_rev.done_events.push_back({slot, flag, ST_OK});
       g_rev.busy = false;
     }
   }
