@@ -79,8 +79,6 @@ void Host::configure(const QueueConfig& given) {
   bench.write(reg::queue(q, reg::Q_CTRL), reg::QCTRL_ENABLE | (config.irq ? reg::QCTRL_IRQ_EN : 0));
 }
 
-void Host::disable(int q) { bench.write(reg::queue(q, reg::Q_CTRL), 0); }
-
 uint16_t Host::submit(int q, Descriptor desc, bool ring_doorbell) {
   Queue& queue = queues_.at(q);
   const uint32_t entries = 1u << queue.config.ring_log2;

@@ -45,7 +45,6 @@ class Host {
   void boot(uint64_t base = 0x40000000ull, uint16_t system_requester = 0xFFF0, bool wait_ready = true);
   void enable_engine(bool on = true);
   void configure(const QueueConfig& config);
-  void disable(int queue);
 
   uint64_t alloc(size_t bytes, size_t align = 16);
   uint64_t place(const Bytes& data);
@@ -57,10 +56,8 @@ class Host {
   Done wait(int queue, uint64_t limit = 1500000);
   std::vector<Done> wait_all(const std::vector<int>& queues, size_t count, uint64_t limit = 3000000);
   std::vector<Done> wait_interrupts(const std::vector<int>& queues, size_t count, uint64_t limit = 3000000);
-  size_t pending(int queue) const { return queues_.at(queue).submitted.size(); }
 
   const QueueConfig& config(int queue) const { return queues_.at(queue).config; }
-  uint16_t tail(int queue) const { return queues_.at(queue).tail; }
   uint16_t cpl_head(int queue) const { return queues_.at(queue).cpl_head; }
 
   Bench& bench;

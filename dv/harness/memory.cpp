@@ -33,10 +33,4 @@ void HostMemory::fill(uint64_t address, size_t length, uint8_t value) {
   for (size_t i = 0; i < length; i++) write8(address + i, value);
 }
 
-uint64_t HostMemory::read64(uint64_t address) const {
-  uint64_t value = 0;
-  for (int i = 7; i >= 0; i--) value = (value << 8) | read8(address + i);
-  return value;
-}
-
 }  // namespace wdw

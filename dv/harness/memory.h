@@ -16,8 +16,6 @@ class HostMemory {
   Bytes read(uint64_t address, size_t length) const;
   void write(uint64_t address, const Bytes& data);
   void fill(uint64_t address, size_t length, uint8_t value);
-  uint64_t read64(uint64_t address) const;
-  void clear() { pages_.clear(); }
 
  private:
   static constexpr uint64_t kPageBits = 12;

@@ -28,12 +28,6 @@ Bn bn_word(uint64_t value) {
   return result;
 }
 
-Bn bn_hex(const std::string& hex) {
-  BIGNUM* value = nullptr;
-  if (!BN_hex2bn(&value, hex.c_str())) throw std::runtime_error("bad hex " + hex);
-  return Bn(value);
-}
-
 Bn bn_from_be(const uint8_t* data, size_t length) {
   Bn value(BN_bin2bn(data, static_cast<int>(length), nullptr));
   if (!value) throw std::runtime_error("BN_bin2bn failed");

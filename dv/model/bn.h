@@ -26,7 +26,6 @@ using Bytes = std::vector<uint8_t>;
 Bn bn_new();
 Bn bn_copy(const BIGNUM* value);
 Bn bn_word(uint64_t value);
-Bn bn_hex(const std::string& hex);
 Bn bn_from_be(const uint8_t* data, size_t length);
 Bn bn_from_le(const uint8_t* data, size_t length);
 Bn bn_from_be(const Bytes& data);

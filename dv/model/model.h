@@ -3,7 +3,6 @@
 #include <array>
 #include <cstdint>
 #include <functional>
-#include <string>
 
 #include "descriptor.h"
 
@@ -25,7 +24,6 @@ struct Granule {
 struct Prediction {
   uint8_t status = ST_OK;
   Bytes output;
-  std::string note;
 };
 
 // host memory and fault map as the job sees them
@@ -45,18 +43,15 @@ class Model {
 
   void reset();
   void set_ready(bool ready) { ready_ = ready; }
-  bool ready() const { return ready_; }
 
   // descriptor checks only, without touching memory or key store
   uint8_t check(const Descriptor& desc, uint8_t tenant) const;
 
-  // full job, applies key store changes for a successful setup or delete
+  // full job, with its key store changes
   Prediction execute(const Descriptor& desc, uint8_t tenant, const HostView& host);
 
   size_t input_bytes(const Descriptor& desc) const;
   size_t output_bytes(const Descriptor& desc) const;
-
-  const Granule& granule(int index) const { return granules_[index]; }
 
  private:
   struct Key {

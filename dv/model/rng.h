@@ -10,7 +10,6 @@ class Rng {
  public:
   explicit Rng(uint64_t seed = 1) : engine_(seed) {}
 
-  void seed(uint64_t value) { engine_.seed(value); }
   uint64_t next() { return engine_(); }
   uint32_t below(uint32_t limit) { return limit ? static_cast<uint32_t>(next() % limit) : 0; }
   uint32_t range(uint32_t low, uint32_t high) { return low + below(high - low + 1); }
