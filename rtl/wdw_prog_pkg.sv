@@ -491,7 +491,7 @@ package wdw_prog_pkg;
     return word;
   endfunction
 
-  // record status when the last rev flag equals flag; the program does not branch
+  // record a status when the last rev flag equals flag, without a branch
   function automatic instr_t fail_if(logic flag, status_e status);
     instr_t word;
     word = NOP;
@@ -562,7 +562,7 @@ package wdw_prog_pkg;
   localparam logic [VAR_W-1:0] M_X3N = 7'd26;
   localparam logic [VAR_W-1:0] M_Z3N = 7'd27;
 
-  // exponentiation variables; the window table takes 32 variables from WINDOW_TABLE
+  // exponentiation variables, with the window table in the 32 variables from WINDOW_TABLE
   localparam logic [VAR_W-1:0] V_BASE = 7'd9;
   localparam logic [VAR_W-1:0] V_POWER = 7'd10;
   localparam logic [VAR_W-1:0] V_ENTRY = 7'd11;
@@ -879,7 +879,6 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
-  // base^exponent mod N with the exponent from the input buffer
   // ECDSA verify: u1 = z / s and u2 = r / s mod n as bits, u1 G and u2 Q by two ladders, their sum
   // by the addition half of a ladder step, then x - r tested for zero mod n
   localparam instr_t ECDSA_VERIFY[ECDSA_VERIFY_LEN] = '{
@@ -979,7 +978,7 @@ package wdw_prog_pkg;
       cswap(L_Y0, L_Y1, BS_CUR),
       cswap(L_Z0, L_Z1, BS_CUR),
 
-      // sum into the renamed R1 set; outside a loop the step renames nothing
+      // sum into the second point set, since outside a loop the step renames nothing
       mov(L_X1, L_X0, HALF_BOTH),
       mov(L_Y1, L_Y0, HALF_BOTH),
       mov(L_Z1, L_Z0, HALF_BOTH),
@@ -1011,6 +1010,7 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
+  // base^exponent mod N with the exponent from the input buffer
   localparam instr_t MODEXP[MODEXP_LEN] = '{
       key_load(VAR_N, KV_N, KS_DESC),
       key_load(VAR_MMK, KV_MMK, KS_DESC),
@@ -1182,7 +1182,7 @@ package wdw_prog_pkg;
 
   // verilog_format: on
 
-  // the fetch unit refuses operations that are not built, this is a second line
+  // operations left out of the build end with UNSUPPORTED here as well as in the fetch unit
   function automatic logic [PC_W-1:0] entry_pc(op_e op, cls_e cls, bit has_4096, bit has_x25519);
     if ((cls == CLS_4096 && !has_4096) || (op == OP_X25519 && !has_x25519)) return PC_W'(REFUSE_PC);
     case (op)

@@ -120,7 +120,7 @@ module wdw_seq
     if (i_rev_done_valid) rev_done_valid[i_rev_done.slot] = 1'b1;
   end
 
-  // bit words; the two streams only meet on one slot if a program asks for both at once
+  // key-store bits go first when both streams name the same slot
   assign o_key_bits_ready = 1'b1;
   assign o_rev_bits_ready = !(i_key_bits_valid && i_key_bits.slot == i_rev_bits.slot);
   assign key_bits_take = i_key_bits_valid;

@@ -71,7 +71,8 @@ module wdw_seq_ctx
   localparam int unsigned BIT_ADDR_W = 6;
   localparam int unsigned BIT_POS_W = 12;
 
-  // job; the slot is fixed by the instance, and queue, tenant and sys belong to the scheduler
+  // The slot comes from the instance, and queue, tenant and sys are the scheduler's, so those
+  // fields of the job stay unused.
   logic                        resident_r;
   /* verilator lint_off UNUSEDSIGNAL */
   job_t                        job_r;
@@ -350,7 +351,8 @@ module wdw_seq_ctx
 
   assign bits_instr_done = (ir_r.sub == BSRC_RESET) || (bit_step_r + 1'b1 >= bits_count);
 
-  // exponent windows of 5 bits, the first one shorter; ceil(length / 5) by a reciprocal multiply
+  // Exponent windows are 5 bits with a shorter first one. ceil(length / 5) comes from a
+  // reciprocal multiply.
   assign exp_length = (i_job.op == OP_RSA_PUB) ? COUNT_W'(RSA_E_BITS) : i_job.exp_bits[COUNT_W-1:0];
   assign stream_length = (i_job.op == OP_RSA_PUB) ? COUNT_W'(RSA_E_BITS) : COUNT_W'(cls_bytes(
       i_job.cls

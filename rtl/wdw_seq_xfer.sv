@@ -164,7 +164,7 @@ module wdw_seq_xfer
     end
   end
 
-  // zeroize progress; every bank of every lane after reset
+  // zeroize progress, every bank after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r   <= '1;

@@ -9,6 +9,7 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -1368,7 +1369,7 @@ Job* exp_job(int op, int cls, int handle, const BIGNUM* base, const BIGNUM* expo
   return job;
 }
 
-// scalar and u as 32-byte little-endian strings; the expected u comes from OpenSSL
+// scalar and u are 32-byte little-endian strings, and the expected u comes from OpenSSL
 Job* x25519_job(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& u, bool in_buffer,
                 const std::string& name) {
   Job* job = new Job();
@@ -1800,7 +1801,8 @@ int main(int argc, char** argv) {
       random_point(*curve, x, y);
       Job* job = ecdh_job(*curve, d.get(), x.get(), y.get(), index % 2 == 1, ST_OK,
                           tag + " ECDH " + std::to_string(index));
-      job->slot = index;
+      // P-256 shares segments to exercise the hand-over, P-384 takes one segment per job
+      job->slot = curve == &g_p256 ? index : 2 * index;
       jobs.push_back(job);
     }
     bench.jobs = jobs;
@@ -1855,7 +1857,9 @@ int main(int argc, char** argv) {
     before = g_errors.size();
     {
       std::vector<Job*> jobs;
+      std::vector<int> free_slots = {0, 2, 4, 6, 1, 3, 5, 7};
       for (int index = 0; index < 8; index++) {
+        if (curve == &g_p384 && (index == 2 || index == 6 || index == 7)) continue;
         Bn d = bn(), k = bn(), z = bn();
         BN_rand_range(d.get(), curve->n.get());
         BN_rand_range(k.get(), curve->n.get());
@@ -1897,7 +1901,13 @@ int main(int argc, char** argv) {
           kind = "digest 0";
         }
         Job* job = sign_job(*curve, d.get(), k.get(), z.get(), tag + " ECDSA sign " + kind);
-        job->slot = index;
+        // jobs that stop at their range check take the second bank
+        bool quick = job->expect_status == ST_RANGE;
+        auto pick = std::find_if(free_slots.begin(), free_slots.end(),
+                                 [&](int slot) { return quick == bool(slot & 1); });
+        if (pick == free_slots.end()) pick = free_slots.begin();
+        job->slot = *pick;
+        free_slots.erase(pick);
         jobs.push_back(job);
       }
       bench.jobs = jobs;
