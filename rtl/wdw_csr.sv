@@ -381,14 +381,19 @@ module wdw_csr
   assign status_value = {
     26'd0,
     i_sys_error,
-    i_boot_status.dma_error || i_boot_status.len_error,
+    i_boot_status.dma_error || i_boot_status.len_error || i_boot_status.param_error,
     i_sys_ready && i_boot_status.done && !i_scrubbing,
     i_sys_ready,
     i_boot_status.done,
     i_scrubbing
   };
   assign boot_status_value = {
-    28'd0, i_boot_status.len_error, i_boot_status.dma_error, i_boot_status.done, i_boot_status.busy
+    27'd0,
+    i_boot_status.param_error,
+    i_boot_status.len_error,
+    i_boot_status.dma_error,
+    i_boot_status.done,
+    i_boot_status.busy
   };
 
   always_comb begin

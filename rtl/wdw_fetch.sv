@@ -75,6 +75,8 @@ module wdw_fetch
   logic       [   QUEUE_W-1:0]                 pick_queue;
   logic                                        pick_fire;
   logic                                        issue_r;
+  logic                                        issue_cancel;
+  logic       [NUM_QUEUES-1:0]                 issue_stop;
   logic       [   QUEUE_W-1:0]                 issue_queue_r;
   logic                                        req_valid_r;
   dma_req_t                                    req_r;
@@ -140,6 +142,7 @@ module wdw_fetch
     logic                  picked;
     logic                  returned;
     logic                  admitted;
+    logic                  cancelled;
     logic                  take;
     slot_e                 slot_nxt;
     status_e               status_nxt;
@@ -159,6 +162,8 @@ module wdw_fetch
     assign picked         = pick_fire && pick_queue == QUEUE_W'(q);
     assign returned       = write_fire && write_queue_r == QUEUE_W'(q);
     assign admitted       = i_admit_valid && i_admit_queue == QUEUE_W'(q);
+    assign cancelled      = issue_cancel && issue_queue_r == QUEUE_W'(q);
+    assign issue_stop[q]  = stop_fetch || write_fail[q];
 
     // head buffer
     always_comb begin
@@ -169,7 +174,9 @@ module wdw_fetch
       case (slot_r[q])
         SLOT_EMPTY:   if (picked) slot_nxt = SLOT_FETCH;
         SLOT_FETCH: begin
-          if (returned) begin
+          if (cancelled) begin
+            slot_nxt = SLOT_EMPTY;
+          end else if (returned) begin
             if (stop_fetch) begin
               slot_nxt = SLOT_EMPTY;
             end else if (write_err_r) begin
@@ -183,7 +190,7 @@ module wdw_fetch
             slot_nxt = SLOT_DISCARD;
           end
         end
-        SLOT_DISCARD: if (returned) slot_nxt = SLOT_EMPTY;
+        SLOT_DISCARD: if (returned || cancelled) slot_nxt = SLOT_EMPTY;
         SLOT_READY: begin
           if (admitted) begin
             slot_nxt = SLOT_EMPTY;
@@ -298,13 +305,16 @@ module wdw_fetch
 
   assign pick_fire = pick_valid && !issue_r && !req_valid_r;
 
+  // a queue that stopped since its pick sends no read, and its head buffer is freed again
+  assign issue_cancel = issue_r && issue_stop[issue_queue_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_r     <= 1'b0;
       req_valid_r <= 1'b0;
     end else begin
       issue_r <= pick_fire;
-      if (issue_r) req_valid_r <= 1'b1;
+      if (issue_r && !issue_cancel) req_valid_r <= 1'b1;
       else if (i_rd_req_ready) req_valid_r <= 1'b0;
     end
   end

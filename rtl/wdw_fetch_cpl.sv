@@ -102,7 +102,7 @@ module wdw_fetch_cpl
       end else begin
         tail_r[q] <= tail_nxt[q];
         full_r[q] <= {1'b0, used} >= entries;
-        if (answered[q]) busy_r[q] <= 1'b0;
+        if (answered[q] || dropped[q]) busy_r[q] <= 1'b0;
         else if (taken[q]) busy_r[q] <= 1'b1;
       end
     end

@@ -368,7 +368,14 @@ class Bench {
 
   // reset in mid traffic, checking that no port offers a transfer while it is held
   void reset_midway() {
+    // the other units are held in reset too, so their valids drop
     top_->i_rst_n = 0;
+    top_->i_rd_valid = 0;
+    top_->i_wr_rsp_valid = 0;
+    top_->i_admit_valid = 0;
+    top_->i_cpl_valid = 0;
+    top_->i_cfg_write = 0;
+    top_->i_queue_abort = 0;
     for (int i = 0; i < 8; i++) {
       top_->i_clk = 0;
       top_->eval();
@@ -684,6 +691,7 @@ class Bench {
       const HostQueue& h = queues_[top_->o_rd_req_tag & 0x3f];
       rd_req_presented_ = true;
       rd_req_halted_ = h.halted_fetch || h.halted_cpl;
+      if (getenv("FETCH_DEBUG")) std::printf("cycle %llu read presented for %d halted %d\n", (unsigned long long)now_, top_->o_rd_req_tag & 0x3f, rd_req_halted_);
     }
 
     // descriptor read requests
@@ -784,6 +792,7 @@ class Bench {
       HostQueue& h = queues_[r.queue];
       if (r.err) {
         h.halted_cpl = true;
+        if (getenv("FETCH_DEBUG")) std::printf("cycle %llu halt of %d\n", (unsigned long long)now_, r.queue);
         h.irq_err_expected++;
         irq_err = 1ull << r.queue;
       } else {
@@ -942,7 +951,7 @@ int main(int argc, char** argv) {
   bench.job_min = 1;
   bench.job_max = 4;
   bench.consume_percent = 100;
-  int last = -1;
+  int last = bench.read_order.empty() ? -1 : bench.read_order.back();
   for (int round = 0; round < 12; round++) {
     bench.global_enable = false;
     bench.admit_percent = 100;
@@ -961,7 +970,13 @@ int main(int argc, char** argv) {
     size_t first = 0;
     while (first < subset.size() && subset[first] <= last) first++;
     for (size_t k = 0; k < subset.size(); k++)
-      if (bench.read_order[k] != subset[(first + k) % subset.size()]) fail("rotation order");
+      if (bench.read_order[k] != subset[(first + k) % subset.size()]) {
+        for (int x : bench.read_order) std::printf("%d ", x);
+        std::printf("/ last %d subset", last);
+        for (int x : subset) std::printf(" %d", x);
+        std::printf("\n");
+        fail("rotation order");
+      }
     if (!subset.empty()) last = bench.read_order.back();
   }
 

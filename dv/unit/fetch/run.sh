@@ -15,6 +15,9 @@ for config in "full 1 1" "reduced 0 0"; do
     "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" "$root/rtl/mem/wdw_ram_sp.sv" \
     -F "$root/rtl/f/fetch.f" "$here/tb_fetch.sv" "$here/fetch_tb.cpp" >"$build/$1.log" 2>&1 ||
     { tail -40 "$build/$1.log"; echo "FAIL fetch: $1 build"; exit 1; }
-  echo "fetch, $1 build"
-  "$build/$1/fetch_tb" +verilator+seed+1 +verilator+rand+reset+2
+  # fixed seeds, with zero, one and random initial state in turn
+  for seed in 1 2 3 4 5 6 7 8; do
+    echo "fetch, $1 build, seed $seed"
+    "$build/$1/fetch_tb" --seed $seed +verilator+seed+$seed +verilator+rand+reset+$((seed % 3))
+  done
 done
