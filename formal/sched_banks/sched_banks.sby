@@ -1,9 +1,15 @@
+[tasks]
+quick
+deep
+
 [options]
 mode bmc
-depth 24
+quick: depth 24
+deep: depth 40
 
 [engines]
-smtbmc yices
+quick: smtbmc yices
+deep: abc bmc3
 
 [script]
 read_slang -D SYNTHESIS --top wdw_sched_banks_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_banks_formal.sv
