@@ -2021,6 +2021,53 @@ int main(int argc, char** argv) {
     report(tag + " ECDH constant time", before);
   }
 
+  // reset with jobs live in both banks of a segment and transfers in flight, then a clean job
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* first = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "lost at reset 0");
+    Job* second = ecdh_job(g_p256, d.get(), x.get(), y.get(), true, ST_OK, "lost at reset 1");
+    first->slot = 0;
+    second->slot = 1;
+    bench.jobs = {first, second};
+    bench.preempt = true;
+    for (int cycle = 0; cycle < 30000; cycle++) bench.tick();
+    bench.preempt = false;
+    bench.reset();
+    g_fwd = FwdModel();
+    g_rev = RevModel();
+    g_key = KeyModel();
+    g_xfer_fwd.queue.clear();
+    g_xfer_keys.queue.clear();
+    g_xfer_rev.queue.clear();
+    for (int seg = 0; seg < 4; seg++) {
+      bench.running[seg] = -1;
+      for (int bank = 0; bank < 2; bank++) {
+        bench.zero_count[seg][bank].clear();
+        bench.zero_total[seg][bank] = 0;
+      }
+    }
+    bench.jobs.clear();
+    uint64_t scrub = 0;
+    while (top->o_scrubbing && scrub < 5000) {
+      bench.tick();
+      scrub++;
+    }
+    for (int seg = 0; seg < 4; seg++)
+      for (int bank = 0; bank < 2; bank++)
+        if (bench.zero_count[seg][bank].size() != 256)
+          error("scrub after the second reset incomplete");
+    if (top->o_ctx_free != 0xff || top->o_ctx_done != 0) error("contexts not cleared by reset");
+    Job* after = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "after reset");
+    after->slot = 1;
+    bench.jobs = {after};
+    bench.run(2000000);
+    check_job(*after);
+  }
+  report("reset with both banks live", before);
+
   if (!g_errors.empty() && g_failures == 0) g_failures = 1;
   top->final();
   delete top;
