@@ -132,6 +132,7 @@ class Bench {
   long max_wait_ = 0;
   int rsa_in_flight_[96] = {};
   long admissions_ = 0;
+  std::vector<int> admit_order_;
 
   void reset() {
     dut_->i_rst_n = 0;
@@ -207,6 +208,8 @@ class Bench {
   int head_seen_[kQueues] = {};
   int shadow_[kQueues][4] = {};
   long reserve_free_since_ = -1;
+  bool refilling_seen_ = false;
+  bool first_refill_checked_ = false;
 
  public:
   long debt_cycles_[3] = {};
@@ -350,6 +353,7 @@ class Bench {
         gap_[q] = 3;
         desc_pending_.push_back({2, j});
         admissions_++;
+        admit_order_.push_back(q);
         if (std::getenv("SCHED_TRACE"))
           std::printf("%ld admit q%d cookie %lu slot %d\n", cycle_, q, (unsigned long)j.cookie,
                       dut_->rootp->wdw_sched__DOT__adm_slot_r);
@@ -508,6 +512,18 @@ class Bench {
         debt_cycles_[pos ? 0 : reserved ? 1 : 2] += 16 * __builtin_popcount(c.seg_mask);
       }
     }
+    // the first refill gives every backlogged queue weight times quantum
+    bool refilling = root->wdw_sched__DOT__refilling;
+    if (refilling_seen_ && !refilling && !first_refill_checked_) {
+      first_refill_checked_ = true;
+      for (int q = 0; q < kQueues; q++) {
+        int64_t d = int64_t(root->wdw_sched__DOT__u_drr__DOT__deficit_r[q] << 24) >> 24;
+        int64_t want = enable_[q] && !ring_[q].empty() ? int64_t(weight_[q]) * sc_.quantum : 0;
+        if (d != want) fail("first refill gave queue " + std::to_string(q) + " " + std::to_string(d));
+      }
+    }
+    refilling_seen_ = refilling;
+
     // a head that reserved a bank set is admitted soon after the set empties
     bool res_valid = root->wdw_sched__DOT__u_drr__DOT__res_valid_r;
     int res_cells = root->wdw_sched__DOT__u_drr__DOT__res_cells_r;
@@ -651,6 +667,11 @@ bool test_basic() {
     valid_key(b, 10 + q, q + 1, KT_MOD, 0);
     for (int i = 0; i < 12; i++) b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 10 + q, b.rand(2000, 9000)));
   }
+
+  // with every bank free the pointer takes the queues in turn
+  b.run(2000);
+  for (int i = 0; i < 8 && b.failure_.empty(); i++)
+    if (i >= int(b.admit_order_.size()) || b.admit_order_[i] != i % 4) b.fail("admission order");
   return finish(b, "sched_basic", 400000);
 }
 
