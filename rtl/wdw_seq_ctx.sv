@@ -68,7 +68,6 @@ module wdw_seq_ctx
   localparam int unsigned OUTSTANDING_W = 3;
   localparam int unsigned KEY_QUEUE = 4;
   localparam int unsigned BIT_WORDS = 64;
-  localparam int unsigned BIT_ADDR_W = 6;
   localparam int unsigned BIT_POS_W = 12;
 
   // The slot comes from the instance, and queue, tenant and sys are the scheduler's, so those
@@ -118,20 +117,6 @@ module wdw_seq_ctx
   logic    [              1:0] key_tail_r;
   logic                        flag_r;
 
-  // bit buffer
-  logic    [   BIT_ADDR_W+1:0] wr_words_r;
-  logic    [     BIT_ADDR_W:0] ram_words_r;
-  logic                        half_r;
-  logic    [       WORD_W-1:0] hold_r;
-  logic    [      BIT_POS_W:0] rd_pos_r;
-  logic    [             63:0] cur_r;
-  logic                        cur_valid_r;
-  logic                        rd_pending_r;
-  logic                        ram_wr_en;
-  logic    [   BIT_ADDR_W-1:0] ram_wr_addr;
-  logic    [             63:0] ram_wr_data;
-  logic                        ram_rd_en;
-  logic    [             63:0] ram_rd_data;
 
   // decode
   logic                        loop_top;
@@ -163,6 +148,7 @@ module wdw_seq_ctx
   logic                        shift_bit;
   logic                        new_bit;
   logic                        cur_bit;
+  logic    [      BIT_POS_W:0] rd_pos;
   logic                        key_push;
   logic                        key_pop;
 
@@ -212,8 +198,6 @@ module wdw_seq_ctx
     endcase
   end
 
-  assign cur_bit = cur_r[6'd63-rd_pos_r[5:0]];
-  assign bit_available = cur_valid_r;
 
   always_comb begin
     case (ir_r.kind)
@@ -334,8 +318,8 @@ module wdw_seq_ctx
     if (ir_r.sub == BSRC_CONST) begin
       new_bit = const_exp_bit(job_r.cls, const_exp_e'(ir_r.imm[4:3]), const_pos_r[8:0]);
     end else if (ir_r.imm[3]) begin
-      if (rd_pos_r == (BIT_POS_W + 1)'(1)) new_bit = 1'b1;
-      else if (rd_pos_r == '0 || rd_pos_r >= (BIT_POS_W + 1)'(253)) new_bit = 1'b0;
+      if (rd_pos == (BIT_POS_W + 1)'(1)) new_bit = 1'b1;
+      else if (rd_pos == '0 || rd_pos >= (BIT_POS_W + 1)'(253)) new_bit = 1'b0;
       else new_bit = cur_bit;
     end else begin
       new_bit = cur_bit;
@@ -567,57 +551,22 @@ module wdw_seq_ctx
   assign key_push = i_key_grant;
   assign key_pop  = i_key_done_valid;
 
-  // bit buffer, two words per entry, most significant word first
-  always_comb begin
-    ram_wr_en   = i_bits_valid && (half_r || i_bits_last);
-    ram_wr_addr = wr_words_r[BIT_ADDR_W:1];
-    ram_wr_data = half_r ? {hold_r, i_bits_data} : {i_bits_data, {WORD_W{1'b0}}};
-  end
 
-  assign ram_rd_en = active && !cur_valid_r && !rd_pending_r
-      && (rd_pos_r[BIT_POS_W:6] < ram_words_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_retire || i_start) begin
-      wr_words_r   <= '0;
-      ram_words_r  <= '0;
-      half_r       <= 1'b0;
-      hold_r       <= '0;
-      rd_pos_r     <= '0;
-      cur_r        <= '0;
-      cur_valid_r  <= 1'b0;
-      rd_pending_r <= 1'b0;
-    end else begin
-      if (i_bits_valid) begin
-        wr_words_r <= wr_words_r + 1'b1;
-        half_r     <= !half_r && !i_bits_last;
-        if (!half_r) hold_r <= i_bits_data;
-      end
-      if (ram_wr_en) ram_words_r <= ram_words_r + 1'b1;
-
-      rd_pending_r <= ram_rd_en;
-      if (rd_pending_r) begin
-        cur_r       <= ram_rd_data;
-        cur_valid_r <= 1'b1;
-      end
-      if (shift_bit && ir_r.sub == BSRC_BUFFER) begin
-        rd_pos_r <= rd_pos_r + 1'b1;
-        if (rd_pos_r[5:0] == 6'd63) cur_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  wdw_ram_1r1w #(
-      .DEPTH(BIT_WORDS),
-      .WIDTH(64)
+  // bit buffer
+  wdw_seq_bits #(
+      .BIT_WORDS(BIT_WORDS)
   ) u_bits (
-      .i_clk    (i_clk),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(ram_wr_addr),
-      .i_wr_data(ram_wr_data),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(rd_pos_r[BIT_ADDR_W+5:6]),
-      .o_rd_data(ram_rd_data)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_retire || i_start),
+      .i_valid    (i_bits_valid),
+      .i_data     (i_bits_data),
+      .i_last     (i_bits_last),
+      .i_enable   (active),
+      .i_advance  (shift_bit && ir_r.sub == BSRC_BUFFER),
+      .o_available(bit_available),
+      .o_bit      (cur_bit),
+      .o_position (rd_pos)
   );
 
   assign o_resident = resident_r;
@@ -642,16 +591,6 @@ module wdw_seq_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active && ir_valid_r && ir_r.kind == IK_MAC && ir_r.pred |-> bit_public_r)
   else $error("wdw_seq_ctx: predicated macro-instruction on a secret bit");
-
-  a_bit_buffer_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bits_valid |-> wr_words_r != (BIT_ADDR_W + 2)'(2 * BIT_WORDS))
-  else $error("wdw_seq_ctx: bit buffer overflow");
-
-  // a stream that ends inside an entry would leave the next stream misaligned
-  a_bit_stream_even :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bits_valid && i_bits_last |-> half_r)
-  else $error("wdw_seq_ctx: bit stream of an odd number of words");
 
   a_done_event_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
