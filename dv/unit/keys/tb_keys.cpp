@@ -1,4 +1,3 @@
-// key store unit testbench: scheduler, dma, transfer bus, bit buffer and read port are modelled here
 #include <openssl/bn.h>
 #include <openssl/ec.h>
 #include <openssl/obj_mac.h>

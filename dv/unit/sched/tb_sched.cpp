@@ -1,4 +1,3 @@
-// scheduler unit testbench: fetch, key store, sequencer contexts and dma are modelled here
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -675,7 +674,7 @@ bool test_basic() {
   return finish(b, "sched_basic", 400000);
 }
 
-// one, two and four segment jobs and crt signs mixed, including the out-of-step case
+// one, two and four segment jobs and crt signs mixed
 bool test_mixed() {
   Scenario sc;
   sc.slice = 1024;
