@@ -201,8 +201,7 @@ module wdw_keys
         for (int g = 0; g < NUM_GRANULES; g++) begin
           chk_range[g] = GRANULE_W'(g) >= chk_handle && 32'(g) < 32'(chk_handle) + 32'(chk_count);
         end
-        chk_system = (chk_range & ~((NUM_GRANULES'(1) << FIRST_SYS_GRANULE) - 1)) != '0
-                  || chk_range_over;
+        chk_system = (chk_range & ~((NUM_GRANULES'(1) << FIRST_SYS_GRANULE) - 1)) != '0;
         for (int g = 0; g < NUM_GRANULES; g++) begin
           foreign[g] = chk_range[g] && used_r[g] && owner_r[g] != chk_tenant;
         end
@@ -211,6 +210,8 @@ module wdw_keys
         chk_exact = first_r[h] && valid_r[h] && count_r[h] == chk_count;
         if (chk_system || chk_foreign) begin
           chk_answer = KCHK_OWNER;
+        end else if (!chk_handle_ok || chk_range_over) begin
+          chk_answer = KCHK_INVALID;
         end else if (chk_used && !chk_exact) begin
           chk_answer = KCHK_INVALID;
         end else if (!chk_used) begin

@@ -377,6 +377,7 @@ int model_check(Key* keys, int op, int cls, int type, bool kib, int handle, int 
   if (op == OP_NONE) return -1;
   if (op == OP_KEY_SETUP) {
     int g = granules(type, cls);
+    if (handle >= 96) return KCHK_INVALID;
     bool used = false, exact = false;
     for (int i = handle; i < handle + g; i++) {
       if (i >= 89) return KCHK_OWNER;
@@ -675,6 +676,9 @@ bool test_startup() {
   c.chk(OP_KEY_DELETE, 0, 0, false, 90, 3, "delete of a system key");
   c.chk(OP_KEY_SETUP, 0, KT_MOD, false, 95, 3, "setup over a system key");
   c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 88, 3, "setup range reaching the system granules");
+  c.chk(OP_KEY_SETUP, 0, KT_EC_PRIV, false, 100, 3, "setup above the last granule");
+  c.chk(OP_KEY_DELETE, 0, 0, false, 120, 3, "delete above the last granule");
+  c.chk(OP_MODEXP, 0, 0, false, 127, 3, "use above the last granule");
   return report(b, "keys_startup", "scrub " + std::to_string(scrub) + " cycles, " + std::to_string(c.compares) + " checks");
 }
 
