@@ -5,10 +5,7 @@ package wdw_dp_pkg;
   // lane datapath sizes
   localparam int unsigned HOLD_DEPTH = 16;
   localparam int unsigned HOLD_W = 4;
-  localparam int unsigned ACC_COUNT = 4;
   localparam int unsigned ACC_IDX_W = 2;
-  localparam int unsigned ACC_W = 74;
-  localparam int unsigned CORR_W = 41;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned SLOT_IDX_W = 2;
   localparam int unsigned MAX_SLOTS = 3;
@@ -178,19 +175,24 @@ package wdw_dp_pkg;
     logic [ALPHA_W-1:0] alpha;
   } dp_bcast_t;
 
+  // ring of a one-segment class closed after its last channel
+  typedef enum logic [1:0] {
+    SHORT_NONE = 2'd0,
+    SHORT_9    = 2'd1,
+    SHORT_13   = 2'd2
+  } short_ring_e;
+
   // per-segment ring control, in step with the micro-operation
   typedef struct packed {
-    logic       zero;
-    logic [1:0] short_ring;
-    logic       alpha_first;
-    logic       alpha_accumulate;
-    logic       alpha_done;
-    logic       alpha_b2_to_b1;
+    logic        zero;
+    short_ring_e short_ring;
+    logic        alpha_first;
+    logic        alpha_accumulate;
+    logic        alpha_done;
+    logic        alpha_b2_to_b1;
   } dp_ringctl_t;
 
-  localparam logic [1:0] SHORT_NONE = 2'd0;
-  localparam logic [1:0] SHORT_9 = 2'd1;
-  localparam logic [1:0] SHORT_13 = 2'd2;
+
 
   // constant-slice base of each class and slot
   function automatic logic [NUM_CLASSES*MAX_SLOTS*CONST_ADDR_W-1:0] build_slice_bases();

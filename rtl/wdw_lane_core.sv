@@ -31,6 +31,10 @@ module wdw_lane_core
     return i_offsets[(row_of(cls, slot)*2+int'(basis))*OFFSET_W+:OFFSET_W];
   endfunction
 
+  localparam int unsigned ACC_COUNT = 4;
+  localparam int unsigned ACC_W = 74;
+  localparam int unsigned CORR_W = 41;
+
   // bit of the Fermat exponent m - 2 = ~(c + 1)
   function automatic logic exponent_bit(logic [OFFSET_W-1:0] offset,
                                         logic [BIT_IDX_W-1:0] bit_index);

@@ -29,7 +29,7 @@ module wdw_ring
   car_t                 wrap_r;
 
   // segment inputs: own ring, closed early for one-segment classes, partner or previous segment
-  function automatic car_t own_input(int unsigned seg, logic [1:0] short_ring,
+  function automatic car_t own_input(int unsigned seg, short_ring_e short_ring,
                                      car_t [NUM_LANES-1:0] cars);
     unique case (short_ring)
       SHORT_9:  return cars[seg*LANES_PER_SEG+8];
