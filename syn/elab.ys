@@ -1,7 +1,5 @@
 hierarchy -check -top wdw_top
 proc
-flatten
-opt_clean
 
 # explicit latch cells
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
