@@ -408,7 +408,7 @@ Global registers
      - BOOT_STATUS
      - RO
      - 0x0000_0000
-     - bit 0 BUSY, bit 1 DONE, bit 2 DMA_ERROR, bit 3 LEN_ERROR
+     - bit 0 BUSY, bit 1 DONE, bit 2 DMA_ERROR, bit 3 LEN_ERROR, bit 4 PARAM_ERROR
    * - 0x034
      - SYS_RID
      - RW
@@ -426,8 +426,8 @@ Global registers
      - bits 23:0 lane-cycles per weight unit at a refill. A value below 256 is stored as 256
 
 STATUS.READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
-equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR or
-LEN_ERROR is set. SYSKEY_ERROR is set when the start-up key setup fails, which
+equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR,
+LEN_ERROR or PARAM_ERROR is set. SYSKEY_ERROR is set when the start-up key setup fails, which
 can only happen with a wrong boot table.
 
 Clearing CTRL.ENABLE stops descriptor reads, while descriptors already in head
@@ -1080,8 +1080,10 @@ clears BOOT_STATUS and STATUS bits 5:4, sets BUSY and captures BOOT_BASE,
 BOOT_LEN and SYS_RID. If BOOT_LEN is not 280,048 the load ends at once with
 LEN_ERROR and no read. Otherwise the engine reads the whole table with SYS_RID
 on AxUSER. An error response on any beat ends the load with DMA_ERROR once
-every read of the load has returned. The engine does not check the content
-of the table. A load that ends with an error leaves DONE at 0, and
+every read of the load has returned. Of the table's content the engine
+checks only the parameter word of each class (t = 10 in bits 4:0, 512 in bits
+31:16), and a mismatch ends the load with PARAM_ERROR. A load that ends with an
+error leaves DONE at 0, and
 the driver may start another. When the load succeeds, DONE is set and the
 engine sets up the system keys, which sets SYSKEYS_READY (or SYSKEY_ERROR)
 within 1,000,000 cycles. STATUS.READY then becomes 1 and jobs other than

@@ -44,6 +44,7 @@
 #define WDW_BOOT_STATUS_DONE        (1u << 1)
 #define WDW_BOOT_STATUS_DMA_ERROR   (1u << 2)
 #define WDW_BOOT_STATUS_LEN_ERROR   (1u << 3)
+#define WDW_BOOT_STATUS_PARAM_ERROR (1u << 4)
 
 #define WDW_SYS_RID_MASK        0x0000FFFFu
 
