@@ -9,11 +9,12 @@ size class, and runs a microcode program on them. Host-visible behaviour is
 specified in the interface document. This document describes how the design
 meets it.
 
-The arithmetic is the residue-number-system Montgomery multiplication of
-"Computing with the Residue Number System" (CRNS) article, Appendix A.1
-(conversions and the offset alpha) and Appendix A.3 (reduction), with k = 32,
-prime moduli 2^32 - c, lazy results below 3N and no control flow that depends
-on data.
+The arithmetic is the residue-number-system Montgomery multiplication of the
+CRNS article, Appendix A.1 (conversions and the offset alpha) and Appendix
+A.3 (reduction), with k = 32, prime moduli 2^32 - c, lazy results below 3N
+and no control flow that depends on data. The internal interfaces of the
+units are described in the units document, and the instruction set and ROM
+programs in the programs document.
 
 Units
 -----
@@ -74,8 +75,9 @@ constant table in ``wdw_primes_pkg``, committed together with its generator.
 Channel e takes prime 2e for basis B1 and prime 2e + 1 for B2. Channel e sits
 in lane (e mod L) of the job's lanes at slot (e div L), and its two residues
 share one 64-bit bank word, B2 in bits 63:32 and B1 in bits 31:0. Variable v
-of a job uses bank addresses v F + f for slot f. With 256 words per bank, a
-C4096 job has 85 variables and a C256 job 256.
+of a job uses bank addresses v F + f for slot f. With 256 words per bank and
+a 7-bit variable index, a C4096 job has 85 variables and C256 to C3072 jobs
+have 128.
 
 .. list-table::
    :header-rows: 1
@@ -134,16 +136,18 @@ as the 2048-bit message of a C1024 CRT half, is still exact in B1 and B2
 because it is below M1 M2. The program brings it in with MM(m, 1), which
 gives m M1^-1 mod N, followed by an MM with R3 = M1^3 mod N.
 
-The steps use merged constants, in the manner of Algorithm 1 of the CRNS
-article.
+The steps use merged constants, in the manner of the CRNS article,
+Appendix A.3.
 
 1. r = a b in both bases. In B1, xi_e = r_e lambda1_e with
    lambda1_e = \|-N^-1 (M1/m1_e)^-1\| mod m1_e.
 2. Extension of q from B1 to B2 over the ring. Each lane accumulates
-   xi_j \|M1/m1_j\| mod m2_e for its B2 channels as the xi values pass, and
-   subtracts alpha1 \|M1\| mod m2_e.
-3. In B2, u_e = r_e \|M1^-1\| + q_e \|N M1^-1\| + \|N\|, which is
-   (r + q N)/M1 + N, and sigma_e = u_e \|(M2/m2_e)^-1\|.
+   q'_e = sum of xi_j \|M1/m1_j\| mod m2_e for its B2 channels as the xi
+   values pass, while the alpha accumulator forms alpha1. The extended q is
+   q'_e - alpha1 \|M1\|.
+3. In B2, u_e = r_e \|M1^-1\| + q'_e \|N M1^-1\| + (1 - alpha1) \|N\|,
+   which is (r + q N)/M1 + N with the alpha1 correction folded into the
+   multiple of N, and sigma_e = u_e \|(M2/m2_e)^-1\|.
 4. Extension from B2 to B1 with sigma_j, \|M2/m2_j\| mod m1_e and the exact
    alpha2. The result is U in B1, and u_e is U in B2.
 
@@ -169,21 +173,24 @@ alpha + 1, and the extended q is Q or Q - M1. With q = Q the step 3 result is
 (r + Q N)/M1 + N < 3N, and with q = Q - M1 it is (r + Q N)/M1, which is at
 least 0 and below 2N. Both are congruent to a b M1^-1 mod N.
 
-From B2 to B1 the offset is 2^(t-1), beta = 1/2, under Theorem A.1 of the
-CRNS article (Appendix A.1). U < 3N is far below (1 - beta) M2 and the
-truncation error is below beta, so alpha2 is exact and U reaches B1 without
-an extra multiple of M2.
+From B2 to B1 the offset is 2^(t-1), beta = 1/2, under the CRNS article,
+Appendix A.1. U < 3N is far below (1 - beta) M2 and the truncation error is
+below beta, so alpha2 is exact and U reaches B1 without an extra multiple of
+M2.
 
-Reverse conversion uses the same sums. wdw_rev takes the CRT weights
-sigma_e from the lanes, accumulates sigma_e M2/m2_e in binary, subtracts
-alpha2 M2 with the exact alpha2, and reduces the result below N with a
-constant-time sequence of conditional subtractions.
+Reverse conversion works in B1. The program forms the CRT weights
+xi_e = x_e \|(M1/m1_e)^-1\| mod m1_e with a per-channel multiply by a
+constant, and wdw_rev reads them over the transfer bus, accumulates
+xi_e M1/m1_e in binary, and takes alpha from the top t bits of the weights
+with the offset 1/2, which is exact for values below 3N. It subtracts
+alpha M1 and reduces the result below N with two constant-time conditional
+subtractions (2N, then N).
 
 Lanes and ring
 --------------
 
-Each lane has one 32x32 multiplier in two pipeline stages, an accumulator wide
-enough for 2h + 8 products, a folding reducer mod 2^32 - c in two stages
+Each lane has one 32x32 multiplier in two pipeline stages, four 74-bit
+accumulators, a folding reducer mod 2^32 - c in two stages
 (three folds and a conditional subtraction, with c taken from the package
 table), a modular add and subtract unit, and forwarding from the reducer back
 to the operand registers. Each lane has two banks of 256 x 64 bits, one per
@@ -200,9 +207,10 @@ replicated in all four segments and two-segment classes in both pairs, and
 the loader writes each boot-table word into every lane that needs it in one
 cycle.
 
-The ring has one register per lane. A q value moves one lane per cycle, so a
-tour of L lanes takes L cycles and every lane sees every value of its job once
-per tour. The segment inputs are multiplexed as follows:
+The ring has one register per lane. A q value moves one lane per cycle and
+every lane sees every value of its job once per tour. A one-segment job
+closes its ring after its last channel (lane 8 for C256, lane 12 for C384),
+so its tour takes h cycles. The segment inputs are multiplexed as follows:
 
 .. list-table::
    :header-rows: 1
@@ -214,15 +222,15 @@ per tour. The segment inputs are multiplexed as follows:
    * - segment 3
      - own last lane, last lane of segment 2
    * - segment 0
-     - own last lane, last lane of segment 1 (registered return path), last lane of segment 3
+     - own last lane, last lane of segment 1 (registered return path), last lane of segment 3 (registered wrap path)
    * - segment 2
      - own last lane, last lane of segment 3 (registered return path), last lane of segment 1
 
 This gives the four ring configurations: four 16-lane rings, two 32-lane rings,
 one 32-lane ring beside two 16-lane rings, and one 64-lane ring. The return
-path register adds one cycle to the tour and alpha latencies of a 32-lane
-ring. The configuration of a segment changes only while it is drained at a
-swap. The alpha accumulator of the lead segment sums the truncated values as
+and wrap registers add one cycle to the tour of a joined ring, so a 32-lane
+tour takes 33 cycles and a 64-lane tour 65. The configuration of a segment
+changes only while it is drained at a swap. The alpha accumulator of the lead segment sums the truncated values as
 they pass and broadcasts alpha to every lane of the job through a fixed-latency
 registered pipeline.
 
@@ -230,7 +238,7 @@ Sequencers and programs
 -----------------------
 
 A program is a list of macro-instructions on the variables of its bank: MM,
-square, modular add and subtract (the subtraction adds a multiple of N so the
+modular add and subtract (the subtraction adds a multiple of N so the
 value stays positive), multiply by a small constant, per-channel inversion,
 conditional swap and conditional select on a secret bit, table read at a
 secret window index, loads and stores on the operand, key, result and
@@ -246,8 +254,7 @@ nonces from the input buffer, after blinding). The MM engine issues in order
 with a scoreboard on variables and can start an independent MM every II
 cycles while earlier ones are in flight. The lane pipeline, the ring slots and
 the bank ports follow one reservation pattern per class, so overlapping MMs
-never collide. Without this overlap the P-256 signature budget fails by about
-60%.
+never collide. The P-256 signature budget depends on this overlap.
 
 The ROM programs are written by hand in a package:
 
@@ -257,22 +264,29 @@ The ROM programs are written by hand in a package:
   Batina for a = -3, run as a Montgomery ladder with a conditional swap per
   scalar bit,
 * the X25519 ladder of RFC 7748,
-* Fermat inversion, point validation, ECDSA sign and verify, RSA CRT sign with
-  blinding and Garner recombination, the RSA public operation and key setup.
+* Fermat inversion, point validation, ECDSA sign and verify, the RSA public
+  operation and key setup.
+
+The RSA CRT sign program is not built yet, and RSA_SIGN ends with
+UNSUPPORTED.
 
 Jobs
 ----
 
-An RSA CRT sign runs as two halves. For C2048 and C3072 the halves run at the
-same time in the two segment pairs, and for C4096 they run one after the other
-in one bank set of the whole ring, so the other bank set stays free. Each half
-brings in m as above, blinds it with the key's pair, exponentiates with a
-fixed window, multiplies by B and squares the pair. The Garner step runs its
-modular multiplication on the p half and the final q h + s_q in wdw_rev.
+An RSA CRT sign is planned to run as two halves. For C2048 and C3072 the
+halves would run at the same time in the two segment pairs, and for C4096 one
+after the other in one bank set of the whole ring, so the other bank set
+stays free. Each half would bring in m as above, blind it with the key's
+pair, exponentiate with a fixed window, multiply by B and square the pair,
+and the Garner step would run its modular multiplication on the p half and
+the final q h + s_q in wdw_rev. The scheduler already admits RSA_SIGN into
+all four segments and wdw_rev has the Garner request, but the program and
+the blinding-pair write-back are not built.
 
 ECDSA sign forms k + rho n with 64 random bits rho, so the ladder runs over
 bitlen(n) + 64 bits, and inverts the nonce as (k beta)^-1 beta with a random
-beta. wdw_rev forms r = x mod n and brings it back for s = k^-1 (z + r d).
+beta. wdw_rev brings x back into the bank as r, below p and so below 2n, and
+reduces r modulo n when it tests it for zero and when it writes it out.
 
 Key setup derives every per-modulus constant on the engine. The lanes compute
 N^-1 in each channel by a per-channel Fermat power whose exponent bits come
@@ -282,10 +296,11 @@ working area of its own that it serves between word passes of other jobs by
 round robin. The lanes then build R2 by a Horner loop over the bits of A
 (t = 2t + a_i A, with an MM by A every 16 steps), using masked additions
 because A is secret for a private prime, and R3 = MM(R2, R2). For an RSA_CRT
-key, setup also forms the Montgomery form of qinv and the first blinding pair
-of each half from entropy words with a Fermat inversion. At start-up the
-engine runs the same key setup on the P-256 and P-384 primes and group orders
-and on 2^255 - 19, whose values are constants of the design.
+key, setup is planned to also form the Montgomery form of qinv and the first
+blinding pair of each half from entropy words with a Fermat inversion. That
+part is not built. At start-up the engine runs the same key setup on the
+P-256 and P-384 primes and group orders and on 2^255 - 19, whose values are
+constants of the design.
 
 Scheduling and swaps
 --------------------
@@ -301,17 +316,19 @@ Swaps are decided per job. At a slice expiry every eligible standby job takes
 all of its segments at once, and an active job that loses one segment leaves
 all of them, so a multi-segment job never runs out of step. A swap drains the
 in-flight MMs, zeroizes the lane temporaries, sets the ring configuration and
-starts the new context when all of its segments are ready, in under 40
-cycles. Reservation lets a large job reach a bank set that small jobs would
-otherwise keep busy, and the jobs resident in a reserved set keep running with
-a non-positive deficit when nothing eligible wants their segments, so the
-reservation always drains.
+starts the new context when all of its segments are ready. Reservation lets
+a large job reach a bank set that small jobs would otherwise keep busy, and
+the jobs resident in a reserved set keep running with a non-positive deficit
+when nothing eligible wants their segments, so the reservation always
+drains.
 
 Every DMA request carries its job's slot and 4-bit generation. A job retires
 only when wdw_dma counts none of its transfers outstanding, and read beats of
 an older generation are dropped. Retirement zeroizes the bank through the
-transfer port, flushes the job's state in wdw_fwd and wdw_rev, and releases
-its key use before the completion record is queued.
+transfer port, flushes the job's state in wdw_fwd, wdw_rev and wdw_keys, and
+releases its key use before the completion record is queued. KEY_DELETE and
+the key setup of EC_PRIV and X25519_PRIV keys run in wdw_keys alone and take
+no bank.
 
 Isolation
 ---------
@@ -347,66 +364,99 @@ Memories
      - single-port SRAMs
    * - wdw_rev working RAM
      - 1
-     - accumulator, product, recombination and key-setup words of the largest class
-     - register file
+     - 512 x 64, job, key-setup and bit areas
+     - four 1R1W 128 x 64 register files
+   * - wdw_rev operand buffer
+     - 1
+     - 256 x 128, the latest operand of each slot
+     - four 1R1W 128 x 64 register files
    * - head descriptors
      - 1
      - 64 x 512
      - single-port SRAM
+   * - fetch record store
+     - 1
+     - 16 records of 78 bits per queue
+     - two single-port 2048 x 39 SRAMs, 1,024 rows used
+   * - sequencer bit buffer
+     - 1 per context, 8 in all
+     - 64 x 64
+     - 1R1W register file
+   * - DMA read and write buffers
+     - 2
+     - 64 x 128 each
+     - two 1R1W 64 x 64 register files each
 
 Budgets
 -------
 
-P, the dependent-operation latency of the MM engine, is about 8 cycles at
-320 MHz. The MM figures are the limits the MM engine must meet. The latency
-column is L_MM of the bounded wait in the interface document.
+The planned limits of the MM engine are listed beside the values measured by
+dv/unit/chan (make test). The latency limit is L_MM of the bounded wait in
+the interface document. The measured intervals exceed the plan in every
+class, and the measured latency exceeds the limit for C384, C1536 and C3072.
 
 .. list-table::
    :header-rows: 1
 
    * - Class
-     - II for independent MMs (cycles)
-     - MM latency (cycles)
+     - II planned
+     - II measured
+     - Latency planned
+     - Latency measured
    * - C256
      - 24
+     - 28
+     - 90
      - 90
    * - C384
      - 32
+     - 36
      - 100
+     - 114
    * - C1024
      - 144
+     - 168
      - 185
+     - 178
    * - C1536
      - 208
+     - 300
      - 250
+     - 310
    * - C2048
      - 272
+     - 296
      - 315
+     - 306
    * - C3072
      - 400
+     - 556
      - 445
+     - 566
    * - C4096
      - 792
+     - 818
      - 835
+     - 828
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Target
-     - Estimate
+     - Status
    * - RSA-2048 CRT sign, at most 300,000 cycles
-     - 1,271 MMs per half at 185 cycles with the halves concurrent, plus about 6,000 cycles of conversion and recombination, about 241,000 cycles
+     - not measured, because the RSA CRT sign is not built
    * - P-256 ECDSA sign on one segment, at most 450,000 cycles
-     - 320 ladder steps of 27 MMs at 720 to 800 cycles each (bound by II, since addition and doubling have an MM depth of about 3), and two Fermat inversions of about 25,000 cycles, about 300,000 cycles
+     - 343,642 cycles from job start to done and 9,467 MMs, measured by dv/unit/seq (make test) against its engine model (II 28, latency 92). Not yet measured at the top level, where the ECDSA tests are known failures
    * - four concurrent P-256 signs, each at most 5% slower
-     - only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared, and a sign keeps them busy for under 1% of its time
+     - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus 835 plus the swap (under 40 cycles)
+     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 835 + 56 cycles with its sequencer model, and the longest wait it saw was 4,416 cycles at the default slice
    * - fair share within 5% over 2 million cycles
-     - charge by measured lane occupancy at every slice expiry, admission by DRR with reservation. The default slice on 64 lanes is 1.6% of the smallest share in the fairness mix
+     - dv/unit/sched runs the 1:1:2:4 mix for 2 million cycles and checks each share to 15%. The shares measured were 0.1216, 0.1190, 0.2637 and 0.4957 against 0.125, 0.125, 0.25 and 0.5, so one weight-1 queue is 4.8% short and the weight-2 queue 5.5% over. The 5% target is not yet measured at the top level
    * - 320 MHz in ASAP7 at the slow corner
-     - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment
+     - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment. The timing runs in syn/ are not reported in this document
 
 Build options
 -------------

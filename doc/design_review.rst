@@ -21,47 +21,47 @@ is not written yet.
      - P-256 signs keep every bank busy while an RSA-2048 sign and a 2048-bit exponentiation wait. Each freed bank is refilled at once, so four banks are never free together and the large jobs starve. If the waiting head blocks the refill instead, the residents run out of deficit, never free a bank, and the engine deadlocks
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
-     - ``top_admit_reserve`` (planned), ``top_fairness`` (planned), admission progress proof in ``sched_formal`` at two segments and four queues (planned)
+     - dv/unit/sched ``reservation``, ``top_fairness`` (planned), admission progress proof in ``sched_formal`` at two segments and four queues (planned)
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
-     - ``top_swap_multiseg`` (planned), all-or-none property in ``sched_formal`` and as SVA (planned)
+     - dv/unit/sched ``mixed``, formal/sched_swap task ``prove`` (bounded wait of one- and two-segment jobs on two segments), all-or-none property as SVA (planned)
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
      - every request carries slot and generation, a job retires only with nothing outstanding, beats of a dead generation are dropped, and fwd and rev state is flushed
-     - ``dma_dead_generation`` (planned), ``top_abort_loading`` (planned), ``top_range_reuse`` (planned)
+     - dv/unit/dma ``dead generation``, ``top_abort_loading`` (planned), ``top_range_reuse`` (planned)
    * - DR-4
      - a C1024 job on segments 0 and 1 needs segment 0's input to take segment 1's last lane, which the ring could not do, so no 32-lane ring existed and the C2048 and C3072 CRT halves could not run
      - high
      - the inputs of segments 0 and 2 get a three-way multiplexer (own, partner through a registered return path, previous)
-     - ``chan_ring_configs`` in all four configurations (planned)
+     - dv/unit/chan, in all four configurations
    * - DR-5
      - lane 0 holds two channels in C1024 to C3072, so its rows and constants take 1,070 words, above the 1,024 words planned for the build without C4096
      - high
      - 2,048-word constant slices in both builds and an elaboration-time assertion of the worst lane's need
-     - elab of both builds, ``top_modexp_c3072`` in the reduced build (planned)
+     - ``make elab`` of both builds, which runs the elaboration-time check of the slice size, ``top_modexp_c3072`` in the reduced build (planned)
    * - DR-6
      - Garner's step needs s_q on the p half, ECDSA needs r = x mod n, and key setup needs A = M1 mod N in a bank, but wdw_rev could only send to DMA and to the bit buffers, and could not read binary n, p and q
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
-     - ``top_rsa_sign``, ``top_ecdsa_sign``, ``top_key_setup`` against OpenSSL (planned)
+     - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``top_rsa_sign``, ``top_ecdsa_sign``, ``top_key_setup`` against OpenSSL (planned)
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
-     - ``chan_mm_bound`` (planned), ``top_rsa_sign`` with m just below n (planned)
+     - dv/unit/chan (products at and just inside a b < M1 N), ``top_rsa_sign`` with m just below n (planned)
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products
      - high
      - offset of exactly 1 on the B1-to-B2 sum, so alpha1 is alpha or alpha + 1, and N is added in B2, so U is in [0, 3N)
-     - ``chan_alpha_offsets`` with Q = 1, Q = M1 - 1 and adversarial xi vectors against BIGNUM (planned)
+     - dv/unit/chan, with Q = 1, Q = M1 - 1 and adversarial xi vectors against BIGNUM
    * - DR-9
      - with overlapped MMs a P-256 ladder uses about 27 cycles per MM and a 2048-bit exponentiation about 309, so a fixed per-MM charge overcharges ECDSA 3.4 times and a weight-1 queue of 256-bit jobs gets 11.6% instead of 12.5%
      - medium
      - the charge is lanes times the cycles the job is active
-     - ``top_fairness``, and a second case with one queue of 256-bit jobs only (planned)
+     - dv/unit/sched ``fairness`` (shares to 15%), ``top_fairness`` and a second case with one queue of 256-bit jobs only (planned)
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
@@ -91,14 +91,14 @@ is not written yet.
      - a second sign on a locked RSA_CRT key stopped the admission pointer and shut other queues out
      - medium
      - a head whose key is locked, or a key setup or delete waiting for the use count, is left out of the pointer, the reservation and the refill test until the key is released
-     - ``top_rsa_sign_same_key`` (planned)
+     - dv/unit/sched ``lock``, ``top_rsa_sign_same_key`` (planned)
    * - DR-16
      - one tenant's key setup held the shared reverse converter for over 100,000 cycles
      - medium
      - key-setup reduction has its own working area in wdw_rev, which serves other jobs between word passes by round robin
-     - ``top_key_setup_concurrent`` (planned)
+     - dv/unit/rev ``overlap_and_write_error`` (M1 mod N beside conversions of other slots), ``top_key_setup_concurrent`` (planned)
    * - DR-17
      - charging only at departure let a long-running job overrun its share
      - medium
      - every active job is charged at each slice expiry before eligibility and refill are evaluated, and a reservation picks the bank set whose queue is least overdrawn
-     - ``sched_charge_expiry`` (planned), ``top_fairness`` (planned)
+     - dv/unit/sched ``fairness``, ``top_fairness`` (planned)

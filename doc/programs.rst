@@ -1,0 +1,551 @@
+Wadowice-PKE programs
+=====================
+
+Every operation that runs on the lanes is a program in the ROM of the
+sequencers, written by hand in ``wdw_prog_pkg``. A program works on the
+variables of its job's bank. It hands macro-instructions to the
+Montgomery-multiplication engine of its lead segment, and it moves values in
+and out of the bank through wdw_fwd, wdw_keys and wdw_rev. Loop counts, jumps
+and subroutine calls depend only on the class and the descriptor, and secret
+bits reach the engine only as the bit of a masked swap or select or as the
+index of a table read.
+
+Variables
+---------
+
+Variable v of a job occupies bank addresses v F + f, where F is the number of
+slots of the class and f the slot. A variable holds every channel of the
+class, with the B1 residue in bits 31:0 and the B2 residue in bits 63:32 of
+each bank word. Jobs of C256 to C3072 can address 128 variables, a C4096 job
+85. The ECDSA variables exist only in the curve classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Variable
+     - Name
+     - Use
+   * - 0
+     - ``VAR_N``
+     - residues of the modulus N, read by every MM and SUB
+   * - 1
+     - ``VAR_MMK``
+     - lambda1 = \|-N^-1 (M1/m1_e)^-1\| mod m1_e in B1 and \|N M1^-1\| mod m2_e in B2, read by every MM
+   * - 2, 3
+     - ``VAR_R2``, ``VAR_R3``
+     - M1^2 mod N and M1^3 mod N
+   * - 4
+     - ``V_ONE``
+     - the integer 1, formed as N times its per-channel inverse
+   * - 5
+     - ``V_ONEM``
+     - the Montgomery one, MM(R2, 1) = M1 mod N
+   * - 6
+     - ``V_CW``
+     - CRT weight constants, \|(M1/m1_e)^-1\| in B1 and \|(M2/m2_e)^-1\| in B2
+   * - 7 to 15
+     - ``V_ZERO``, ``V_B``, ``V_QX``, ``V_QY``, ``V_T0`` to ``V_T3``, ``V_NINV``
+     - zero, curve constant, input point and temporaries
+   * - 16 to 21, 24 to 29
+     - ``L_X0`` to ``L_Z1``, ``L_X0N`` to ``L_Z1N``
+     - the two point sets of a ladder
+   * - 32 to 63
+     - ``LADDER_TEMP`` + i, ``WINDOW_TABLE`` + i
+     - ladder temporaries, or the 32 entries of the exponentiation table
+   * - 104 to 121
+     - ``V_Z``, ``V_K`` and others
+     - ECDSA operands and intermediates
+   * - 127
+     - ``V_NONE``
+     - no variable (destination of loads that only feed the bit buffer)
+
+An instruction with its ping-pong bit set, issued inside a loop whose
+innermost count is odd, has every operand index in 16 to 31 XORed with 8. A
+ladder step therefore reads one point set and writes the other, and the two
+sets trade names on every iteration without a move.
+
+Macro-instructions
+------------------
+
+Each macro-instruction works on every channel of the class, in both bases
+and in every slot. A value is kept lazily: it is congruent to the intended
+value modulo N and below a small multiple of N, and only MM reduces it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 62 20
+
+   * - Code
+     - Name
+     - Result
+     - Issue
+   * - 0
+     - ``MO_MM``
+     - dst = a b M1^-1 mod N, below 3N whenever a b < M1 N. Also reads ``VAR_N`` and ``VAR_MMK``
+     - overlapped
+   * - 1
+     - ``MO_ADD``
+     - dst = a + b
+     - beside MMs
+   * - 2
+     - ``MO_SUB``
+     - dst = a - b + k N with k = imm[7:0]. The program picks k at least as large as the bound on b in units of N, so the value stays non-negative
+     - beside MMs
+   * - 3
+     - ``MO_MULC``
+     - dst = a imm[7:0]
+     - beside MMs
+   * - 4
+     - ``MO_CSWAP``
+     - exchanges a and b when the bit is 1. Both are read and written in either case, and dst is ignored
+     - beside MMs
+   * - 5
+     - ``MO_CSEL``
+     - dst = b when the bit is 1, else a. Both sources are read
+     - beside MMs
+   * - 6
+     - ``MO_MOV``
+     - dst = a in the halves selected by imm[1:0] (1 B1, 2 B2, 0 or 3 both). The other half keeps its old value
+     - beside MMs
+   * - 7
+     - ``MO_ZERO``
+     - dst = 0
+     - beside MMs
+   * - 8
+     - ``MO_CHINV``
+     - dst = a^(m-2) mod m in each channel modulus m, the inverse of a nonzero residue
+     - alone, 5F + 446 cycles
+   * - 9
+     - ``MO_TSEL``
+     - dst = variable a + imm[4:0]. All 32 entries are read and a masked select keeps one
+     - alone, 34F + 9 cycles
+   * - 10
+     - ``MO_LDC``
+     - B1 half = channel constant imm[7:0], B2 half = channel constant imm[15:8], each reduced by the modulus of its half. Constants 0 to 4 are the five boot-table constants of the channel, 5 is one, others read 0
+     - alone, 4F + 16 cycles
+   * - 11
+     - ``MO_PMUL``
+     - dst = a b in every channel, with no reduction modulo N
+     - alone, 4F + 17 cycles
+   * - 15
+     - ``MO_NOP``
+     - nothing
+     - always
+
+The engine accepts macro-instructions in order, one per cycle at most, and
+keeps its own scoreboard. An instruction waits while an instruction in flight
+writes one of its sources (for MM and SUB also ``VAR_N`` or ``VAR_MMK``), or
+reads or writes one of its destinations. A CSWAP has both sources as
+destinations. Further rules apply per kind:
+
+* An MM starts when no MM is running, or when a whole number of initiation
+  intervals have passed since the last one started. At most four MMs are in
+  flight, two in C4096.
+* ADD, SUB, MULC, MOV, ZERO, CSEL and CSWAP are placed into free bank-port and
+  adder cycles of the next six cycles, beside running MMs.
+* PMUL, LDC, CHINV and TSEL start only on an empty engine and hold it for the
+  cycle counts in the table. These counts are the schedule lengths of
+  ``wdw_mme_prog``.
+
+The sequencer adds two waits of its own. A macro-instruction waits until no
+load or key-store load into one of its variables (or ``VAR_N`` and
+``VAR_MMK``) is pending, and a TSEL waits until no load at all is pending.
+Every macro-instruction also waits while a reverse-converter request or a key
+store of the job is outstanding, so a later write never overtakes a read of
+the bank. The MM latency and initiation interval per class are listed in the
+units document under wdw_mme.
+
+Instruction encoding
+--------------------
+
+An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 61:58
+     - ``kind``
+     - instruction kind, see the next table
+   * - 57:54
+     - ``sub``
+     - macro opcode, ``ld_src_e``, ``key_req_op_e``, ``rev_op_e``, bit source, ``count_e``, jump condition or failure flag, by kind
+   * - 53:47
+     - ``dst``
+     - destination variable
+   * - 46:40
+     - ``src_a``
+     - first source variable, or the variable a key store or reverse-converter request reads
+   * - 39:33
+     - ``src_b``
+     - second source variable
+   * - 32:17
+     - ``imm``
+     - macro immediate, loop count or exit address, jump or call target, load length, key vector, bit count, or status
+   * - 16:15
+     - ``bitsel``
+     - bit of a CSWAP or CSEL: 0 none, 1 current bit, 2 current XOR previous, 3 previous
+   * - 14
+     - ``imm_window``
+     - the macro immediate is the bit register (the window of a TSEL)
+   * - 13
+     - ``pred``
+     - the macro-instruction is skipped when the current bit is 0. Allowed only on a public bit
+   * - 12
+     - ``pingpong``
+     - rename variables 16 to 31 by loop parity
+   * - 11
+     - ``last``
+     - the MM is the job's last (``o_ctx_last``)
+   * - 10:9
+     - ``key``
+     - key named by the request: 0 the descriptor's handle, 1 the curve prime (granule 89 or 91, or 95 for X25519), 2 the group order (granule 90 or 93)
+   * - 8:6
+     - ``comp``
+     - binary key component (``key_comp_e``)
+   * - 5:4
+     - ``check``
+     - range check of a load: 0 none, 1 below the modulus of ``key``, 2 in [1, n - 1]
+   * - 3
+     - ``to_bits``
+     - the loaded words go only to wdw_rev, for a bit stream
+   * - 2:0
+     - ``field``
+     - operand number in the input or output buffer (byte offset field B), or the bit-count source of a bit fetch
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 82
+
+   * - Kind
+     - Name
+     - Action
+   * - 0
+     - ``IK_MAC``
+     - hands ``{sub, dst, src_a, src_b, imm, bit}`` to the engine
+   * - 1
+     - ``IK_LD``
+     - load through wdw_fwd: ``sub`` 0 from the input buffer at field B (imm bytes, B when imm is 0), 1 from the entropy port, 2 from wdw_rev. The load is big-endian except in X25519
+   * - 2
+     - ``IK_KEY``
+     - key-store request: ``sub`` 0 loads vector imm[2:0] into dst, 1 stores src_a as vector imm[2:0], 2 streams component ``comp`` into the bit buffer
+   * - 3
+     - ``IK_REV``
+     - reverse-converter request ``sub`` on src_a, with the output address at field B of the output buffer
+   * - 4
+     - ``IK_BITS``
+     - bit fetch, one bit per cycle into the 5-bit bit register. ``sub`` 0 takes bits from the bit buffer, 1 from the constant exponent imm[4:3] (p - 2, n - 2 or 2^255 - 21), 2 rewinds the constant and clears the bit register. The count is imm[2:0], or with ``field`` 1 the leading bits to skip and with ``field`` 2 the length of the first window. imm[3] on a buffer fetch applies the X25519 clamp by stream position
+   * - 5
+     - ``IK_LOOP``
+     - pushes a loop of count ``sub``: 0 imm, 1 class bits, 2 class bits / 16, 3 exponent length, 4 windows - 1, 5 class bits + 64. A zero count jumps to imm
+   * - 6
+     - ``IK_NEXT``
+     - ends the innermost loop iteration
+   * - 7, 8
+     - ``IK_CALL``, ``IK_RET``
+     - subroutine call to imm and return
+   * - 9
+     - ``IK_JUMP``
+     - jump to imm, always (``sub`` 0) or when the descriptor has KEY_IN_BUFFER (``sub`` 1)
+   * - 10
+     - ``IK_FAIL``
+     - waits for the job's reverse-converter requests, then records status imm[7:0] when the last returned flag equals ``sub[0]``. It does not branch
+   * - 11
+     - ``IK_END``
+     - ends the program with status imm[7:0]
+
+Loops and calls nest two deep each and the program counter has 10 bits. A
+recorded failure stops the job at its next macro-instruction boundary. The
+job reports done once its requests have completed and its engine is drained,
+with the recorded failure status, the END status, or ABORTED after a stop
+from the scheduler.
+
+The exponent of MODEXP and RSA_PUB is read in windows of five bits with a
+shorter first window. At the start of a job the context computes the number
+of windows ceil(E / 5) as ((E + 4) 52429) >> 18, the first window length
+E - 5 (windows - 1), and the leading bits to skip, 8B - E for MODEXP and 0 for
+RSA_PUB. E is the exponent length of the descriptor, or 64 for RSA_PUB.
+
+ROM layout
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Block
+     - Start
+     - Length
+     - Entered for
+   * - ``SETUP``
+     - 0
+     - 32
+     - KEY_SETUP and the start-up system key setups
+   * - ``ECDH_HEAD``, ``ECDH_SLOT``, ``ECDH_BUFFER``, ``ECDH_BODY``
+     - 32
+     - 43
+     - ECDH
+   * - ``LADDER_STEP``
+     - 75
+     - 82
+     - subroutine, one Weierstrass ladder step
+   * - ``AFFINE_X``
+     - 157
+     - 16
+     - subroutine, affine x of R0
+   * - ``ECDSA_SIGN``
+     - 173
+     - 69
+     - ECDSA_SIGN
+   * - ``ECDSA_VERIFY``
+     - 242
+     - 110
+     - ECDSA_VERIFY
+   * - ``MODEXP``, ``RSA_PUB``, ``EXP_BODY``
+     - 352
+     - 66
+     - MODEXP and RSA_PUB
+   * - ``X25519_HEAD``, ``X25519_SLOT``, ``X25519_BUFFER``, ``X25519_BODY``
+     - 418
+     - 62
+     - X25519
+   * - ``REFUSE``
+     - 480
+     - 1
+     - every other operation, and a class or operation left out of the build. Ends with UNSUPPORTED
+
+Programs
+--------
+
+The figures below are macro-instruction and MM counts, and cycles from job
+start to done with the job alone, measured by the sequencer testbench
+(dv/unit/seq, ``run.sh``) against its engine model. The model starts
+independent MMs 28, 36 or 172 cycles apart with latencies of 92, 100 or 185
+cycles (C256, C384, larger classes), and gives CHINV 70 cycles and every
+other macro-instruction 8. For C384 and for C1536 and above these are
+shorter than the engine measured by dv/unit/chan, so those cycle figures are
+lower bounds. The testbench does not time the P-384 sign, and its MM count
+is taken from the program text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 16 22
+
+   * - Program
+     - Macro-instructions
+     - MMs
+     - Cycles
+   * - key setup C256 / C384
+     - 795 / 1,187
+     - 17 / 25
+     - 6,375 / 9,754
+   * - key setup C1024 / C1536 / C2048
+     - 3,147 / 4,715 / 6,283
+     - 65 / 97 / 129
+     - 29,938 / 44,781 / 59,411
+   * - key setup C3072 / C4096
+     - 9,419 / 12,555
+     - 193 / 257
+     - 88,920 / 118,422
+   * - ECDH P-256 / P-384
+     - 20,892 / 31,450
+     - 7,307 / 11,081
+     - 250,419 / 475,323
+   * - ECDSA sign P-256 / P-384
+     - 26,445 / not timed
+     - 9,467 / 13,488
+     - 343,642 / not timed
+   * - ECDSA verify P-256 / P-384
+     - 41,914 / 62,959
+     - 14,678 / 22,155
+     - 505,549 / 948,788
+   * - MODEXP, 64-bit exponent, C256 / C1024
+     - 123
+     - 105
+     - 9,112 / 20,295
+   * - RSA public C2048
+     - 123
+     - 105
+     - 19,693
+   * - X25519
+     - 5,624
+     - 3,063
+     - 152,347
+
+Key setup
+~~~~~~~~~
+
+``SETUP`` derives the constants of an odd modulus N for MOD and RSA_PUB keys
+and for the system keys. It runs in a job of the key's class.
+
+1. wdw_rev streams N from the key store (``RV_KEY_TO_FWD``, component N) and
+   the program loads it into ``VAR_N``.
+2. CHINV gives N^-1 in every channel. LDC loads \|(M1/m1_e)^-1\| in B1 and
+   \|M1^-1\| in B2, two PMULs form N^-1 (M1/m1_e)^-1 and N M1^-1, a SUB from
+   zero negates the B1 product, and two half MOVs assemble ``VAR_MMK``.
+3. wdw_rev computes A = M1 mod N twice, once loaded as a value and once
+   streamed into the bit buffer.
+4. A Horner loop over the 8B bits of A, most significant first, forms
+   t = 2t + a_i A with a masked CSEL for a_i A. Every 16 bits it applies
+   MM(t, A). Because A is congruent to M1, MM(t, A) is congruent to t, so it
+   only brings t back below 3N. The result is A A, congruent to R2 = M1^2.
+5. R3 = MM(R2, R2), then N, MMK, R2 and R3 are stored to the key store.
+
+The loop uses 8B / 16 MMs and R3 one more. The masked Horner loop is used
+because A is secret when N is a private prime.
+
+ECDH
+~~~~
+
+1. N, MMK and R2 of the curve prime are loaded from the system key. The
+   scalar bits come from the key slot (``KR_BITS`` of d) or, with
+   KEY_IN_BUFFER, from the input buffer, range-checked in [1, n - 1] and
+   streamed into the bit buffer by wdw_rev. Qx and Qy are loaded with a
+   check below p.
+2. The curve coefficient b is brought in from the system key, and the
+   integer one, the Montgomery one, the weight constants and Q and b in
+   Montgomery form are computed.
+3. The on-curve test evaluates y^2 + 3x - x^3 - b, converts it, and fails
+   with POINT_INVALID unless it is zero modulo p.
+4. R0 is set to infinity (0 : 1 : 0) and R1 to Q. The ladder runs over all
+   8B scalar bits. Each ``LADDER_STEP`` fetches one bit, swaps the two point
+   sets when the bit differs from the previous one, and computes R1 = R0 + R1
+   and R0 = 2 R0 into the other set with the complete formulas of Renes,
+   Costello and Batina for a = -3 (27 MMs, ordered to expose independent
+   MMs).
+5. ``AFFINE_X`` undoes the last swap, fails with POINT_INVALID if Z is zero,
+   raises Z to p - 2 by square-and-multiply over the constant bits, and
+   forms x = X Z^-1 out of Montgomery form.
+6. x is converted to CRT weights and written to the output buffer reduced
+   modulo p.
+
+MM count: 11 + 27 (8B) + 8B + wt(p - 2), where wt is the number of set bits.
+
+ECDSA sign
+~~~~~~~~~~
+
+1. With the field prime loaded, z is read without a check and the nonce k
+   with a check in [1, n - 1]. wdw_rev forms the blinded nonce k + rho n from
+   k and 8 bytes of entropy (``RV_BLIND``) and streams its 8B + 64 bits into
+   the bit buffer.
+2. b, Gx and Gy come from the curve-prime system key (components E, P and Q).
+3. The ladder of ECDH runs over 8B + 64 bits from R1 = G, then ``AFFINE_X``
+   gives x.
+4. x (below p, so below 2n) returns through wdw_rev and wdw_fwd as r. The
+   group order is loaded as the modulus, k and a random beta (entropy) are
+   loaded, and d comes from the key store through wdw_rev. r = 0 modulo n
+   fails with RESULT_ZERO.
+5. k, beta, z, r and d are put in Montgomery form, and (k beta)^(n-2) is
+   raised over the constant bits of n - 2. Multiplying by beta gives k^-1.
+6. s = k^-1 (z + r d) is taken out of Montgomery form, s = 0 fails with
+   RESULT_ZERO, and r and s are written to the output buffer reduced
+   modulo n.
+
+ECDSA verify
+~~~~~~~~~~~~
+
+1. With the group order loaded, z, r, s, Qx and Qy are read. r and s are
+   checked in [1, n - 1], Qx and Qy below p.
+2. w = s^(n-2), u1 = z w and u2 = r w are computed and streamed one after
+   the other into the bit buffer through wdw_rev.
+3. With the field prime loaded, b, G and Q are put in Montgomery form and Q
+   is tested on the curve (POINT_INVALID).
+4. The ladder runs over u1 from R1 = G, the result is saved, and a second
+   ladder runs over u2 from R1 = Q. Each ends with a swap by the current bit.
+5. The two results are added by one ``LADDER_STEP`` entered past its bit
+   fetch and swaps. A zero Z of the sum fails with SIG_INVALID.
+6. ``AFFINE_X`` gives x, which returns through wdw_rev. With the group order
+   loaded again, x - r + 2n is tested for zero modulo n, and a nonzero value
+   fails with SIG_INVALID.
+
+MM count: 2 + 8B + wt(n - 2) + 2 + 2 + 6 + 2 (27 (8B)) + 2 + 27 + 1 +
+(1 + 8B + wt(p - 2) + 2).
+
+MODEXP and RSA public
+~~~~~~~~~~~~~~~~~~~~~
+
+``MODEXP`` loads N, MMK and R2 of the descriptor's key, loads the base with a
+check below N, and streams the exponent from the input buffer into the bit
+buffer. ``RSA_PUB`` loads the base the same way and streams the 64-bit public
+exponent of the key (``KR_BITS`` of component E). Both continue in
+``EXP_BODY``:
+
+1. the integer one, the weight constants and the Montgomery one,
+2. the table of base^i in Montgomery form for i = 0 to 31 (31 MMs),
+3. skip of the leading bits, the first window and a TSEL of its entry,
+4. for each further window, five squarings, a 5-bit fetch, a TSEL of the
+   entry and one MM by it. A zero window multiplies by entry 0, the
+   Montgomery one,
+5. MM by one to leave Montgomery form, conversion, and the write of the
+   result reduced modulo N.
+
+MM count: 33 + 6 (ceil(E / 5) - 1), which is 105 for E = 64.
+
+X25519
+~~~~~~
+
+1. N, MMK and R2 of 2^255 - 19 are loaded, and a24 = 121665 comes from the
+   system key (component E). u is loaded little-endian, with bit 255 cleared
+   by wdw_fwd and no range check. The scalar comes from the key slot or the
+   input buffer.
+2. One bit fetch consumes bit 255 of the scalar. The loop then runs 255
+   times, fetching bits 254 to 0 with the clamp applied by stream position
+   (bit 254 set, bits 2 to 0 clear), swapping on a change of bit, and
+   running the RFC 7748 ladder step with 10 MMs.
+3. After a final swap by the current bit, z2 is raised to p - 2 over the
+   constant bits and u = x2 z2^-1 is formed. An all-zero result fails with
+   RESULT_ZERO, and u is written little-endian.
+
+MM count: 3 + 10 (255) + 255 + wt(2^255 - 21) + 2 = 3,063.
+
+Constant time
+-------------
+
+For each operation, class and flag setting the sequence of instructions
+issued is fixed, so the time from job start to done depends only on public
+values and on other traffic. The argument rests on these rules:
+
+* Loop counts come from the class, the descriptor's exponent length, or a
+  constant. The only conditional jump tests KEY_IN_BUFFER.
+* A secret bit is used only as the bit of a CSWAP or CSEL, both of which read
+  and write both operands, or as the index of a TSEL, which reads all 32
+  table entries. These take the same engine cycles for every bit value.
+* A predicated instruction may be skipped only on a public bit. The bit
+  register records whether its last bit came from the constant exponents,
+  and an assertion in ``wdw_seq_ctx`` (``a_secret_predicate``) fails on a
+  predicated instruction after a bit from the bit buffer. The public
+  exponents p - 2, n - 2 and 2^255 - 21 of Fermat inversion are constants of
+  the package.
+* A bit fetch takes one cycle per bit whatever its value. Scalars are always
+  processed over the full class width (plus 64 bits for the blinded ECDSA
+  nonce), and exponents over the descriptor's exponent length.
+* The engine, the lanes and wdw_rev have no data-dependent timing. Modular
+  steps compute both candidates and select, MM latency is fixed per class,
+  the final reduction is two constant-time conditional subtractions, and
+  M1 mod N uses a fixed step count per class.
+* A failed check (``IK_FAIL``) records its status without a branch, and the
+  job stops at its next instruction boundary. The checks test public inputs,
+  except RESULT_ZERO of ECDSA sign, which depends on secrets but occurs with
+  negligible probability.
+
+Not built
+---------
+
+* The RSA CRT sign program (halves as sub-jobs, blinding-pair write-back and
+  Garner recombination). RSA_SIGN enters ``REFUSE`` and ends with
+  UNSUPPORTED.
+* The RSA_CRT parts of key setup (qinv in Montgomery form and the first
+  blinding pair) and the check that N has no zero residue in any channel.
+* The redraw of an entropy value that is zero modulo its modulus. A zero
+  beta in ECDSA sign gives s = 0 and RESULT_ZERO.
+* The RANGE check of a MODEXP exponent against 2^(exponent length). The bits
+  above the length are skipped.
+* Fermat inversion is plain square-and-multiply, with no addition chain.
+
+The programs pass dv/unit/seq against its engine model. At the top level the
+ECDH, ECDSA, MODEXP, RSA public and X25519 tests are still in
+``dv/tests/known_issues.txt``, each with its reason.

@@ -1,0 +1,1035 @@
+Wadowice-PKE units
+==================
+
+The engine is built from ten units and the multiplication engine that wdw_seq
+instantiates once per segment. Every unit's port list is its instance in
+``wdw_top``, and every type that crosses a unit boundary is declared in
+``wdw_pkg``. The datapath types between wdw_seq, wdw_lane and wdw_ring
+(micro-operation, ring value and ring control) are in ``wdw_dp_pkg``.
+
+Conventions
+-----------
+
+A ``*_valid`` and ``*_ready`` pair is a valid/ready handshake. A transfer
+happens in a cycle with both high, and a valid, once high, stays high with a
+stable payload until it is taken. A ``*_valid`` without a ready is an event
+that lasts one cycle. The outputs of a unit held in reset are idle.
+
+There is one exception to the handshake rule. When the scheduler flushes a
+slot (``o_flush_valid`` with ``o_flush_slot``), a valid that carries data of
+that slot may fall without a ready in the flush cycle. This applies to the
+bank writes of wdw_fwd on the transfer bus (``XF_WRITE``), to the operand
+copies from wdw_fwd to wdw_rev (``fwd_word``), and to the binary words from
+wdw_rev to wdw_fwd (``rev_word``). It keeps data of a retired job out of a
+bank that is being zeroized. Every other valid, including the boot-table
+writes of wdw_fwd, stays up until it is taken, and the sending and receiving
+units assert this.
+
+A job slot is {lead segment, bank}, three bits, and every job carries a 4-bit
+generation. Job traffic is tagged ``{is_job = 1, slot, gen}``. Descriptor
+reads and completion writes are tagged with ``is_job = 0`` and the queue
+number in the low six bits.
+
+wdw_csr
+-------
+
+wdw_csr is the AXI4-Lite subordinate. It holds the global registers and the
+registers of the 64 queues in flops, owns IRQ_STATUS and drives ``o_irq``.
+The register map and its access rules are in the interface document.
+
+A write waits until both its address and its data have been taken, then
+passes through a decode cycle and an apply cycle before ``o_axil_bvalid``
+rises. A read selects the queue row in one cycle and the field in the next.
+One write and one read are in progress at a time, and each channel takes a
+new address only after the previous response has been accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``o_global_cfg``
+     - all units
+     - CTRL.ENABLE, boot base, length and SYS_RID, SLICE, QUANTUM
+   * - ``o_queue_cfg[q]``
+     - fetch, sched
+     - ring and completion-ring registers, TAIL, CPL_HEAD, WEIGHT, QUOTA, tenant, requester ID, ENABLE, IRQ_EN
+   * - ``o_queue_abort[q]``
+     - fetch, sched
+     - one-cycle pulse on a write of 1 to CTRL.ABORT, and in the cycle after ERROR.CPL_WRITE_FAIL of the queue rises
+   * - ``o_boot_start``
+     - fwd
+     - one-cycle pulse on BOOT_CTRL.START while the load is neither busy nor done
+   * - ``i_queue_state[q]``
+     - fetch
+     - HEAD, CPL_TAIL, ERROR and CTRL.BUSY
+   * - ``i_irq_cpl[q]``, ``i_irq_err[q]``
+     - fetch
+     - set IRQ_STATUS bit 0 or bit 1. A set wins over a clear in the same cycle
+   * - ``i_boot_status``
+     - fwd
+     - BOOT_STATUS
+   * - ``i_scrubbing``
+     - keys, seq, rev
+     - OR of their scrubs, STATUS.SCRUBBING
+   * - ``i_sys_ready``, ``i_sys_error``
+     - keys
+     - STATUS.SYSKEYS_READY and SYSKEY_ERROR
+
+The unit has no RAM. Writing CTRL.ENABLE from 0 to 1 clears TAIL and
+CPL_HEAD here and HEAD and CPL_TAIL in wdw_fetch. BOOT_STATUS bit 4 reports a
+boot-table parameter word that differs from 0x0200_000A (see wdw_fwd), and
+STATUS.BOOT_ERROR includes it. The statistics window reads as zero, and no
+statistics counter is built.
+
+wdw_fetch
+---------
+
+wdw_fetch reads descriptors into one head buffer per queue, makes the take
+checks that need only the descriptor, writes completion records and raises
+the per-queue interrupt events. Per queue it keeps in flops the head-buffer
+state, the checked head summary, HEAD, the outstanding count against QUOTA,
+the ring-range flag and the two halt flags.
+
+A round-robin picker chooses among the queues that may fetch (enabled, not
+halted, engine enabled, head buffer empty, 0 < TAIL - HEAD <= 2^RING_SIZE)
+and presents one 64-byte read at a time to wdw_dma. A queue that stops
+between its pick and the request sends no read. The four beats of a
+descriptor are collected, checked by ``wdw_fetch_check`` in one registered
+stage, and written into the head buffer. A descriptor that fails checks 1 to
+4 of the interface document is taken at once. Its record (status, index and
+cookie) moves to a per-queue store of 16 records, which frees the head buffer
+for the next descriptor while the record waits for the completion ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``o_rd_req``, ``i_rd_data``
+     - dma ``RD_DESC``
+     - descriptor reads, 64 bytes each, queue tag and the queue's requester ID
+   * - ``o_wr_req``, ``o_wr_data``, ``i_wr_rsp``
+     - dma ``WR_CPL``
+     - one 16-byte completion record per request
+   * - ``o_head_valid[q]``, ``o_head_info[q]``
+     - sched
+     - queue q has a checked head (enabled, engine ready, below QUOTA) with this summary (operation, class, key type, KEY_IN_BUFFER, handle)
+   * - ``i_admit_valid``, ``i_admit_queue``
+     - sched
+     - the scheduler takes the head of the queue. ``o_head_valid[q]`` falls in the next cycle
+   * - ``o_desc_valid``, ``o_desc``, ``o_desc_index``
+     - sched
+     - the admitted descriptor and its ring index, exactly two cycles after ``i_admit_valid``
+   * - ``i_cpl_valid``, ``o_cpl_ready``, ``i_cpl``
+     - sched
+     - completion request {queue, index, cookie, status}
+   * - ``o_queue_state[q]``, ``o_irq_cpl[q]``, ``o_irq_err[q]``
+     - csr
+     - register state and interrupt events
+   * - ``i_engine_ready``
+     - top
+     - boot table loaded, system keys ready and no scrub, check 4 (NOT_READY)
+
+Records leave in the order their jobs ended. A record from the scheduler
+waits behind the records that fetch already owed its queue when it arrived.
+A full completion ring holds the records of its queue and lowers
+``o_cpl_ready`` only for that queue's requests. A record is counted (CPL_TAIL,
+outstanding count, ``o_irq_cpl``) when its write response arrives. A write
+error sets CPL_WRITE_FAIL, the queue halts, and later records of the queue
+are dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Memory
+     - Organization
+     - Contents
+   * - head buffer
+     - 64 x 512, single port
+     - one descriptor per queue. Admission reads go first, then descriptor writes, then cookie reads for local records
+   * - record store
+     - two 2048 x 39, single port, 1,024 rows used
+     - 16 records of 78 bits per queue
+
+Both memories are cleared after reset because their contents survive it.
+Measured by dv/unit/fetch (``run.sh``, eight seeds on the full and the
+reduced build): random traffic on all queues, malformed, unsupported and
+not-ready descriptors, full completion rings, halts and reset in mid traffic.
+
+wdw_dma
+-------
+
+wdw_dma is the AXI4 manager. It serves four read clients and two write
+clients, splits each request into INCR bursts of at most 16 beats that never
+cross a 4 KB boundary, and tags the traffic of every job.
+
+.. list-table:: Clients
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Client
+     - Unit
+     - Traffic
+   * - ``RD_DESC``
+     - fetch
+     - descriptors
+   * - ``RD_OPERAND``
+     - fwd
+     - operands of loads
+   * - ``RD_KEY``
+     - keys
+     - key blobs of KEY_SETUP
+   * - ``RD_BOOT``
+     - fwd
+     - boot table
+   * - ``WR_CPL``
+     - fetch
+     - completion records
+   * - ``WR_RESULT``
+     - rev
+     - results
+
+A client request is {address, byte count (a multiple of 16, up to 64 KB),
+requester ID, tag}. ARID is the read client and AWID the write client, and
+AxUSER carries the request's requester ID. Reads issue round robin among the
+clients with at most 16 in flight. A read burst is issued only when its
+client's 16-beat buffer has room for it, so read data never waits for a slow
+client. RREADY and BREADY are high outside reset, except while the error
+events of their side are backing up (more than two of four queue entries
+in use). Beats return to each client in request order on ``o_rd_valid`` and
+``o_rd_data`` {data, last, err, tag}. Every beat of a request is delivered,
+with zero data and ``err`` set after SLVERR or DECERR. A write request is
+followed by exactly nbytes / 16 data beats from its client, and each write
+client may have eight bursts awaiting their B. An AW is issued only once its
+whole burst is buffered, W follows AW order, and one response per request
+(``o_wr_rsp``, with ``err`` if any burst failed) follows the last B.
+
+.. list-table:: Job tracking
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_slot_gen[s]``
+     - sched
+     - current generation of slot s. Read beats with a job tag of another generation are dropped and not delivered
+   * - ``o_slot_busy[s]``
+     - sched
+     - a read or write with a job tag of slot s is accepted and not fully answered
+   * - ``o_err_valid``, ``o_err``
+     - sched
+     - one event per failed request with a job tag, {write, tag}. None for a dropped generation
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Memory
+     - Organization
+     - Contents
+   * - read buffer
+     - two 64 x 64 1R1W
+     - 16 beats per read client
+   * - write buffer
+     - two 64 x 64 1R1W
+     - 32 beats per write client
+
+Measured by dv/unit/dma (``run.sh``): random reads and writes, 16 reads in
+flight, a stalled client, error responses, dead generations and reset in
+mid traffic.
+
+wdw_sched
+---------
+
+wdw_sched is the scheduler. It admits head descriptors into bank sets by
+deficit round robin on lane-cycles, runs the key checks and key commands,
+starts the sequencer contexts, decides the swaps at each slice expiry,
+charges lane-cycles, stops jobs on aborts and DMA errors, retires them and
+queues their completion records for wdw_fetch. It also admits the start-up
+key setups that wdw_keys asks for.
+
+The unit is split into ``wdw_sched_admit`` (admission steps and per-queue
+head flags), ``wdw_sched_drr`` (deficits, eligibility, admission pointer,
+reservation and refill), ``wdw_sched_swap`` (slice timer, hand-over of
+segments and lane-cycle accounts), ``wdw_sched_bankless`` (jobs that run in
+the key store alone) and ``wdw_sched_cpl`` (an 8-entry completion queue).
+Per-queue state (deficit, eligibility, held and taken flags) is in flops, and
+every choice over the queues is a rotating priority encoder built as a
+binary tree, so nothing searches a RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_head_valid[q]``, ``i_head_info[q]``
+     - fetch
+     - checked head summaries
+   * - ``o_admit_valid``, ``o_admit_queue``
+     - fetch
+     - take the head of a queue, for admission or for a key-check failure
+   * - ``i_desc_valid``, ``i_desc``, ``i_desc_index``
+     - fetch
+     - the taken descriptor, two cycles later
+   * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
+     - fetch
+     - completion requests from the completion queue
+   * - ``o_key_chk_valid``, ``o_key_chk``, ``i_key_chk_valid``, ``i_key_chk``
+     - keys
+     - key check {op, class, key type, KEY_IN_BUFFER, handle, tenant}, answered one cycle later with OK, OWNER, INVALID or WAIT. Op ``OP_NONE`` releases the mark of a dropped head and gets no answer
+   * - ``o_key_use_valid``, ``o_key_use``
+     - keys
+     - acquire at admission (with the lock for RSA_SIGN), release at retirement
+   * - ``o_key_cmd``, ``i_key_cmd_done_valid``, ``i_key_cmd_done_status``
+     - keys
+     - SETUP_BEGIN, SETUP_END and DELETE, one in flight
+   * - ``i_sys_req_*``, ``o_sys_done_*``
+     - keys
+     - start-up key setups and their result
+   * - ``o_job_start_valid``, ``o_job_start``
+     - seq
+     - one context load per cycle at most, registered
+   * - ``o_ctx_run``, ``o_ctx_stop``, ``o_ctx_retire``
+     - seq
+     - run and stop levels, retire event
+   * - ``i_ctx_done``, ``i_ctx_status``, ``i_ctx_drained``, ``i_ctx_ready``, ``i_ctx_last``, ``i_ctx_free``
+     - seq
+     - context state
+   * - ``o_ring_cfg``
+     - ring
+     - joins of the jobs that run or drain on their segments
+   * - ``o_slot_gen``, ``i_slot_busy``, ``i_dma_err_valid``, ``i_dma_err``
+     - dma
+     - generations, outstanding transfers and error events
+   * - ``o_flush_valid``, ``o_flush_slot``
+     - fwd, rev, keys
+     - the slot retires, drop its state
+
+Admission handles one head at a time. A head is first probed with a key
+check. A head whose key is locked, or a KEY_SETUP or KEY_DELETE that waits
+for the use count, is marked held and left out of the pointer, the
+reservation and the refill until a key is released. A head that fails its
+check is taken and completed with KEY_OWNER or KEY_INVALID. The DRR unit
+offers the next eligible head (D > 0, not held) in rotating order from the
+admission pointer together with a free bank set for it. When no bank set is
+open for the head at the pointer, the unit reserves the bank set of that
+class whose most overdrawn resident queue has the highest coarse deficit
+(three-stage tournament, ties to the lower slot) and admits nothing else
+into it. After each admission or refill the admission waits three cycles so
+that the flags it changed have settled. A refill adds WEIGHT x QUANTUM to
+every backlogged queue in a sweep of eight queues per cycle.
+
+An admitted job gets the slot {lead segment, bank} of its set, the next
+generation of that slot, and a copy of the queue's tenant and requester ID.
+A slot passes through the states below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - ``SLOT_FREE``
+     - empty, bank zeroized
+   * - ``SLOT_DESC``
+     - admitted, waiting for the descriptor
+   * - ``SLOT_BEGIN``
+     - KEY_SETUP of a MOD, RSA_PUB or RSA_CRT key, or a start-up setup, waiting for SETUP_BEGIN
+   * - ``SLOT_RUN``
+     - context loaded or to be loaded, program running
+   * - ``SLOT_END``
+     - key setup waiting for SETUP_END
+   * - ``SLOT_FINISH``
+     - status fixed, waiting until wdw_dma has nothing outstanding for the slot, the charges are handed over and the completion queue has space
+   * - ``SLOT_RETIRE``
+     - flush sent, waiting for ``i_ctx_free``
+
+Retirement takes one slot per cycle. It pulses ``o_ctx_retire`` and
+``o_flush_valid``, releases the key use and pushes the completion record.
+Start-up setups push no record and answer ``o_sys_done`` instead. KEY_DELETE
+and the KEY_SETUP of EC_PRIV and X25519_PRIV keys need no bank. They go
+through ``wdw_sched_bankless``, which sends the key command (the blob read
+carries the queue tag) and completes the job. An abort cancels a bankless
+setup but never a delete.
+
+A DMA error event whose tag matches a slot and its generation stops the job
+and fixes DMA_READ or DMA_WRITE, unless a status is already fixed. An abort
+of the queue stops every job of the queue that is not yet finishing, and a
+job not yet started is fixed as ABORTED.
+
+Swaps follow the rules of the interface document. A job holds its segments
+while it runs, drains or has claimed them. At a slice expiry every eligible
+standby job claims all of its segments (jobs that were already eligible
+first, and the first pick rotating between expiries), and a running job that
+loses one segment drains on all of them, unless its last MM is in flight. A
+claimed job runs when all of its segments are drained. Between expiries an
+idle set of segments starts an eligible ready job at once, otherwise the
+ready job of the least overdrawn queue. A holding job is charged 16
+lane-cycles per segment and cycle, and the charge is handed to its queue's
+deficit at every expiry and when the job leaves its segments. Swaps at an expiry are
+decided only after every charge of that expiry has reached the deficits.
+Start-up setups are not charged.
+
+The unit has no RAM. Measured by dv/unit/sched (``run.sh``) with models of
+fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
+one, two and four-segment jobs, a reservation against saturating one-segment
+traffic, two queues sharing one locked RSA_CRT key, key-check failures, DMA
+errors and aborts, bankless key commands with the start-up setups, and the
+fairness mix 1:1:2:4 of 256-bit and 2048-bit exponentiations over 2,000,000
+cycles, which the unit test checks to 15% of the weight share.
+
+In the fairness run the four queues received 0.1216, 0.1190, 0.2637 and
+0.4957 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every
+run checks that an eligible job waits no longer than SLICE + 835 + 56 cycles
+with its sequencer model, and the longest wait seen was 4,416 cycles at the
+default slice of 4,096.
+
+The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
+head with an open bank set is taken within 64 cycles) and
+``a_one_context_per_segment`` run in every simulation. Two SymbiYosys
+proofs are run outside ``make``. ``formal/sched_swap`` (task ``prove``)
+proves for the swap unit on two segments with four slots and a slice of 8
+cycles that no segment has two contexts, that only a resident job runs, and
+that an eligible job runs within SLICE + 18 cycles when drains and last MMs
+end within 3 cycles. It passes. ``formal/sched_banks`` checks exclusive bank
+ownership of the whole scheduler at four queues by bounded model checking.
+
+Not built: the RSA_SIGN flow beyond its admission into all four segments,
+and the blinding-pair write-back rule of the interface document.
+
+wdw_keys
+--------
+
+wdw_keys is the key store. It holds 96 granules of 512 bytes in one
+12,288 x 32 single-port RAM, with the granule metadata in flops: in use,
+first granule of a key, valid, owner tag, and on the first granule the key
+type, class, granule count, change state (idle, pending, busy), use count and
+blinding-pair lock. It answers the scheduler's key checks, counts key uses,
+runs the key commands, serves the sequencers' key requests over the transfer
+bus, answers the binary read port of wdw_rev, sets up the system keys after
+the boot table is loaded, and zeroizes the whole RAM after reset.
+
+A key occupies consecutive granules from its handle. Its binary components
+come first, least significant word first (N, then e, then for RSA_CRT p, q,
+dp, dq and qinv at half the class size). The residue vectors follow, two
+words per channel, and an RSA_CRT key keeps seven vectors for each half in
+the half class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_key_chk_valid``, ``i_key_chk``, ``o_key_chk_valid``, ``o_key_chk``
+     - sched
+     - key check, answered exactly one cycle later. A KEY_SETUP into free granules claims them for the tenant in the same cycle, and a KEY_SETUP or KEY_DELETE of an existing key marks it (busy, or pending while its use count is not zero)
+   * - ``i_key_use_valid``, ``i_key_use``
+     - sched
+     - use count +1 or -1, lock set or cleared
+   * - ``i_key_cmd``, ``o_key_cmd_ready``, ``o_key_cmd_done_valid``, ``o_key_cmd_done_status``
+     - sched
+     - DELETE, SETUP_BEGIN, SETUP_END, one answer each
+   * - ``o_sys_req_valid``, ``o_sys_req_handle``, ``o_sys_req_cls``, ``i_sys_req_ready``, ``i_sys_done_valid``, ``i_sys_done_ok``
+     - sched
+     - start-up key setups of granules 89, 90, 91, 93 and 95
+   * - ``o_rd_req``, ``i_rd_data``
+     - dma ``RD_KEY``
+     - blob reads with the job's tag and requester ID
+   * - ``i_key_req``, ``o_key_req_ready``, ``o_key_done_valid``, ``o_key_done_slot``
+     - seq
+     - ``KR_LOAD``, ``KR_STORE``, ``KR_BITS``, one at a time
+   * - ``o_bits``, ``i_bits_ready``
+     - seq
+     - component words of ``KR_BITS``, most significant first
+   * - ``o_xfer``, ``i_xfer_rsp[seg]``
+     - seq
+     - ``XF_WRITE`` of loaded vectors, ``XF_READ`` of stored ones (``src = XS_KEYS``)
+   * - ``i_krd_valid``, ``i_krd``, ``o_krd_valid``, ``o_krd_data``
+     - rev
+     - binary word reads, answered in order. Words past the component or of a free granule read 0
+   * - ``i_boot_done``, ``o_scrubbing``, ``o_sys_ready``, ``o_sys_error``
+     - fwd, csr
+     - start-up and status
+   * - ``i_flush_valid``, ``i_flush_slot``
+     - sched
+     - abandons a sequencer request of the slot
+
+The RAM serves three clients. The read port of wdw_rev goes first because its
+answers have no back-pressure, then the sequencer requests, then the command
+engine. A ``KR_LOAD`` walks the channels of the class and writes one bank word
+per channel to lane (e mod L) of the right segment. A ``KR_STORE`` reads the
+variable back with ``XF_READ`` and keeps at most four reads outstanding. A
+``KR_BITS`` streams B/4 words for a private scalar and two words for the
+64-bit public exponent.
+
+SETUP_BEGIN reads the blob through ``RD_KEY``, stores the components and
+checks them: N, p and q odd and long enough for their class (p and q in the
+half class), e odd and not 1, dp < p, dq < q and qinv < p, and an EC_PRIV d
+in [1, n - 1] against the group order in the system granule. A failure gives
+KEY_INVALID, a read error DMA_READ. For EC_PRIV and X25519_PRIV keys the
+scheduler follows with SETUP_END at once. For MOD, RSA_PUB and RSA_CRT keys
+the key-setup program runs between the two commands and stores N, MMK, R2
+and R3 with ``KR_STORE``. SETUP_END with ok marks the key valid, and without
+ok zeroizes and frees the granules. DELETE zeroizes and frees them.
+
+After ``i_boot_done`` the command engine writes the constant system blobs
+(the curve primes and orders, 2^255 - 19, the curve coefficient b or a24 in
+component E, and Gx and Gy in components P and Q of granules 89 and 91),
+marks the system keys busy with owner 0xFF and asks the scheduler for one
+setup job per key. ``o_sys_ready`` rises when all of them end with OK, and
+``o_sys_error`` when one fails. Without X25519 granule 95 stays empty.
+
+Measured by dv/unit/keys (``run.sh``): the start-up, whose scrub of the RAM
+takes 12,288 cycles, 22 key setups with their blob checks,
+421 key checks against a model of the ownership rules, and round trips of
+residue vectors through the bank.
+
+Not built: the check that a modulus has no zero residue in any channel, the
+first blinding pair and the Montgomery form of qinv of an RSA_CRT key, and the
+blinding-pair write-back.
+
+wdw_fwd
+-------
+
+wdw_fwd turns binary operands into residues and writes them into a bank
+over the transfer bus. It also loads the boot table into the constant slices
+of the lanes.
+
+A load request from a sequencer enters a queue of four. Its source is the
+input buffer (through ``RD_OPERAND``), the entropy port, or binary words from
+wdw_rev. The feed stage byte-reverses big-endian beats, reads a little-endian
+operand one beat at a time from its top and clears its bit 255, and hands
+32-bit words to the converter most significant first. Each 64-bit entropy
+word gives its high half, then its low half. Nine channel units run a Horner
+recurrence r = r 2^32 + w modulo 2^32 - c, where 2^32 folds back in as c, and
+unit u serves channels u, u + 9, u + 18 and so on. The drain writes each
+channel as one bank word {B2 residue, B1 residue} to lane (e mod L), address
+dst F + (e div L), of the right segment. Loads run one at a time through
+feed, conversion and check.
+
+Every input word is also copied to wdw_rev on ``fwd_word`` so that wdw_rev
+can range-check the operand against a key component. A load with
+``to_bits`` writes nothing to the bank. A load from wdw_rev waits in a park
+of its slot until wdw_rev offers that slot's stream, so a long key-setup
+stream holds back only later loads of its own slot. ``o_rev_want_slot``
+rotates over the parks while nothing is offered and holds from the first
+offered word to the last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_ld``, ``o_ld_ready``
+     - seq
+     - load request ``ld_req_t``
+   * - ``o_ld_done_valid``, ``o_ld_done``
+     - seq
+     - {slot, dst, range_fail} once the last bank word is written and the range result is known. Loads of a slot complete in order
+   * - ``o_op_req``, ``i_op_data``
+     - dma ``RD_OPERAND``
+     - operand reads with the job tag
+   * - ``o_boot_req``, ``i_boot_data``
+     - dma ``RD_BOOT``
+     - boot-table reads with SYS_RID
+   * - ``i_ent_valid``, ``i_ent_data``, ``o_ent_ready``
+     - top port
+     - 64-bit entropy words
+   * - ``o_fwd_word``
+     - rev
+     - copy of every input beat {slot, data, first, last, check, class, key, component, to_bits, byte order}
+   * - ``i_chk_valid``, ``i_chk``
+     - rev
+     - range-check result of a load
+   * - ``i_rev_word``, ``o_rev_want_valid``, ``o_rev_want_slot``
+     - rev
+     - binary words of a wdw_rev stream, most significant first, for the slot wanted
+   * - ``o_xfer``
+     - seq
+     - ``XF_WRITE`` of bank words and ``XF_CWRITE`` of constant-slice words
+   * - ``i_boot_start``, ``o_boot_status``
+     - csr
+     - boot-table load
+   * - ``i_flush_valid``, ``i_flush_slot``
+     - sched
+     - drops every queued, parked or running load of the slot
+
+The boot loader reads the 280,048-byte table in order and checks its length
+and the parameter word 0x0200_000A of each class section present in the
+build. Each table word becomes one ``XF_CWRITE`` to the lane and constant
+address of its channel. One-segment classes are written into all four
+segments and two-segment classes into both pairs in the same cycle, so a
+word costs one bus cycle. A DMA error or a wrong parameter word stops the
+requests, and the load ends once every issued beat has returned.
+
+Measured by dv/unit/fwd (``run.sh``, full and reduced build): residues of
+every load source, class and byte order against BIGNUM, flushes, and the
+boot table. The full build writes 70,005 constant words in a boot load of
+87,590 cycles, and the build without C4096 writes 36,078 words in 79,009
+cycles. A 4096-bit operand takes 2,071 cycles from request to ``ld_done``.
+
+The unit has no RAM. The Horner accumulators and the load queue are flops.
+
+wdw_rev
+-------
+
+wdw_rev converts RNS values back to binary and does the multi-word binary
+steps of the programs. It reads CRT weights from the bank over the transfer
+bus, writes results through ``WR_RESULT``, returns binary words to wdw_fwd
+and bit words to the sequencers, and range-checks operand copies from
+wdw_fwd.
+
+Requests enter a table of eight entries. Two contexts share one word-serial
+arithmetic unit: the job context runs every request except M1 mod N, and the
+setup context runs M1 mod N in its own area of the working RAM. Each context
+takes the oldest request it can run whose slot has no older request waiting,
+so the requests of a slot complete in order. The contexts alternate whole
+passes round robin. The arithmetic unit has three pipelined 32x32
+multipliers built from 16x16 partial products, and it works one 32-bit word
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Request
+     - Action
+   * - ``RV_STORE``
+     - convert variable src, reduce below the modulus of (key, comp), write B bytes at addr
+   * - ``RV_TO_FWD``
+     - convert and reduce, send the words to wdw_fwd for an ``LS_REV`` load
+   * - ``RV_ZERO_TEST``
+     - flag = (value mod modulus == 0)
+   * - ``RV_COMPARE``
+     - flag = (reduced value equals the operand last received for the slot)
+   * - ``RV_M1_MOD_N``
+     - A = M1 mod N in binary, words to wdw_fwd
+   * - ``RV_KEY_TO_FWD``
+     - stream key component comp to wdw_fwd
+   * - ``RV_MOD_N``
+     - value mod n to wdw_fwd
+   * - ``RV_BLIND``
+     - k + rho n from the slot's nonce and 8 bytes of entropy, streamed to the bit buffer as (8B + 64) / 32 words
+   * - ``RV_GARNER``
+     - q h + s_q
+   * - ``RV_BITS``
+     - the operand last received from wdw_fwd for the slot, streamed to the bit buffer
+
+Conversion reads the B1 halves of variable src as CRT weights xi_e, which the
+program has formed with a PMUL by \|(M1/m1_e)^-1\|. It accumulates
+S = sum xi_e M1/m1_e by incremental products (S = S m_k + xi_k P,
+P = P m_k), takes alpha from the top 10 bits of every weight with the offset
+1/2, which is exact for values below 3N, subtracts alpha M1, and then
+subtracts 2N and N, each kept only when the result is non-negative. M1 mod N
+takes M1 from the prime table and runs a non-restoring shift and add or
+subtract with a fixed step count per class. A range check compares the
+operand copy, 128 bits at a time from the most significant beat, against the
+key component words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_rev``, ``o_rev_ready``
+     - seq
+     - request ``rev_req_t``
+   * - ``o_rev_done_valid``, ``o_rev_done``
+     - seq
+     - {slot, flag, status}, one per request not flushed, after the last output word
+   * - ``o_bits``, ``i_bits_ready``
+     - seq
+     - bit words, most significant first, ``last`` on the final word
+   * - ``o_xfer``, ``i_xfer_rsp[seg]``
+     - seq
+     - ``XF_READ`` of weights. The data return on the segment's response with ``src = XS_REV``
+   * - ``o_wr_req``, ``o_wr_data``, ``i_wr_rsp``
+     - dma ``WR_RESULT``
+     - results with the job tag
+   * - ``i_fwd_word``, ``o_chk_valid``, ``o_chk``
+     - fwd
+     - operand copies and range results
+   * - ``o_rev_word``, ``i_rev_want_valid``, ``i_rev_want_slot``
+     - fwd
+     - binary words, offered only for the slot wdw_fwd wants
+   * - ``o_krd_valid``, ``o_krd``, ``i_krd_valid``, ``i_krd_data``
+     - keys
+     - binary key words {handle, comp, word}, answered in order, at most eight outstanding
+   * - ``i_flush_valid``, ``i_flush_slot``
+     - sched
+     - drops every request, operand and stream of the slot
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Memory
+     - Organization
+     - Contents
+   * - working RAM
+     - 512 x 64, four 128 x 64 1R1W
+     - job area (words 0 to 255), setup area (256 to 447), bit area (448 to 511)
+   * - operand buffer
+     - two 256 x 64, 1R1W in 128-word tiles
+     - the latest operand of each slot, 32 beats of 128 bits per slot
+
+Both are cleared after reset, in 512 cycles. Measured by dv/unit/rev
+(``run.sh``), with every input ready, in cycles from request to
+``o_rev_done``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - C256
+     - C384
+     - C1024
+     - C1536
+     - C2048
+     - C3072
+     - C4096
+   * - ``RV_STORE``
+     - 143
+     - 206
+     - 804
+     - 1,570
+     - 2,591
+     - 5,398
+     - 9,234
+   * - ``RV_ZERO_TEST``
+     - 135
+     - 206
+     - 804
+     - 1,570
+     - 2,590
+     - 5,403
+     - 9,238
+   * - ``RV_M1_MOD_N``
+     - 1,595
+     - 2,297
+     - 23,069
+     - 28,249
+     - 37,940
+     - 107,882
+     - 145,438
+
+``RV_GARNER`` and ``RV_MOD_N`` are built but no ROM program uses them yet.
+
+wdw_seq
+-------
+
+wdw_seq holds four sequencer cores, one per segment, with two job contexts
+each, one per bank. The context of slot s lives in core s[2:1] at bank s[0].
+The core of a job's lead segment runs its program and feeds its own
+multiplication engine, and the micro-operations of that engine go to every
+segment of the job. The other cores leave that bank's context unused.
+
+A context holds the job, the program counter, the instruction register, a
+two-level loop stack and a two-level call stack, the 5-bit bit register with
+the previous bit, a scoreboard of pending variables, counts of outstanding
+loads, reverse-converter and key-store requests, and the failure and end
+status. Instruction fetch reads the ROM of ``wdw_prog_pkg`` combinationally,
+the running context first. The instruction set and programs are described in
+the programs document.
+
+A core owns its engine in four states. From idle it runs the context whose
+run flag is set. When the flag falls it drains the engine (no new
+macro-instruction, in-flight MMs finish), has the engine zeroize the lane
+temporaries, and returns to idle. ``o_ctx_drained`` is high while the
+context is not the engine owner or the engine is idle. A context reports
+done once it has ended or failed (or was stopped), has no request
+outstanding and is drained.
+
+The transfer bus of each segment is arbitrated round robin among wdw_fwd,
+wdw_keys, wdw_rev and the segment's own zeroize, and the winner is registered
+onto ``o_seg_xfer[seg]``. A transfer to the bank that the segment is running
+waits for ``o_bank_port_free`` of its engine. Transfers to the other bank are
+always allowed. An ``XF_CWRITE`` needs every segment of its mask free in the
+same cycle, so it goes first. Retirement zeroizes the slot's bank in every
+segment the job held, one address per cycle with ``XF_ZERO``. After reset
+every bank of every segment is zeroized (``o_scrubbing``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_job_start_valid``, ``i_job_start``
+     - sched
+     - load job ``job_t`` into the context of its slot. It is resident, not running
+   * - ``i_ctx_run[s]``
+     - sched
+     - level, context s may issue. At most one per segment
+   * - ``i_ctx_stop[s]``
+     - sched
+     - level, abort or error. The program stops at its next boundary and reports done
+   * - ``i_ctx_retire[s]``
+     - sched
+     - event after done. Clears the context and zeroizes its bank
+   * - ``o_ctx_done[s]``, ``o_ctx_status[s]``
+     - sched
+     - level until retirement, with OK or the program's status (ABORTED after a stop)
+   * - ``o_ctx_drained[s]``, ``o_ctx_ready[s]``, ``o_ctx_last[s]``
+     - sched
+     - not issuing and nothing in flight, next instruction can issue, last MM issued
+   * - ``o_ctx_free[s]``
+     - sched
+     - slot empty and its bank zeroized on every segment it held
+   * - ``o_ld``, ``i_ld_done``
+     - fwd
+     - loads, round robin over the eight contexts
+   * - ``o_rev``, ``i_rev_done``, ``i_rev_bits``
+     - rev
+     - reverse-converter requests, completions and bit words
+   * - ``o_key``, ``i_key_done_valid``, ``i_key_bits``
+     - keys
+     - key-store requests (``KR_LOAD``, ``KR_STORE``, ``KR_BITS``), completions and bit words. Key-store bits go first when both bit streams name one slot
+   * - ``i_fwd_xfer``, ``i_keys_xfer``, ``i_rev_xfer``
+     - fwd, keys, rev
+     - transfer requests, one at a time per source
+   * - ``o_seg_xfer[seg]``
+     - lanes
+     - one registered transfer per segment and cycle
+   * - ``o_seg_uop[seg]``, ``o_ring_ctl[seg]``
+     - lanes, ring
+     - micro-operation and ring control of the engine active on the segment, registered
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Memory
+     - Organization
+     - Contents
+   * - bit buffer
+     - 64 x 64 1R1W per context, eight in all
+     - 4,096 bits of exponent or scalar, consumed from the most significant bit of the first word
+
+A bit stream must fill whole buffer entries, so every stream is an even
+number of 32-bit words. Measured by dv/unit/seq (``run.sh``) with its own
+engine model in place of wdw_mme: every program against the C++ model, jobs
+on several contexts at once, stops and swaps, and the scrub of all eight
+banks, which takes 513 cycles.
+
+wdw_mme
+-------
+
+wdw_mme turns macro-instructions into one lane micro-operation (``dp_uop_t``)
+and one ring control word (``dp_ringctl_t``) per cycle for the segments of
+the running job. It is instantiated inside each wdw_seq core. The
+macro-instruction semantics and issue rules are in the programs document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_op_valid``, ``o_op_ready``, ``i_op``
+     - seq core
+     - macro-instruction ``mac_op_t``. Ready means accepted, in order
+   * - ``i_cls``, ``i_bank``
+     - seq core
+     - class and bank of the running context. A class change blocks issue for one cycle
+   * - ``o_uop``, ``o_ring_ctl``
+     - lanes, ring
+     - through one register in wdw_seq to the lanes
+   * - ``o_idle``
+     - seq core
+     - nothing in flight, one cycle late
+   * - ``o_bank_port_free``
+     - seq transfer arbiter
+     - a transfer to the running bank may be granted this cycle
+   * - ``i_zero_temps``, ``o_zero_done``
+     - seq core
+     - zeroize the lane temporaries and ring state, then a one-cycle pulse
+
+The engine keeps four MM slots (``wdw_mme_mm``), a short-operation unit
+(``wdw_mme_short``) and a program unit for PMUL, LDC, CHINV and TSEL
+(``wdw_mme_prog``). Each MM follows a fixed per-class schedule
+(``mm_plan`` in ``wdw_dp_pkg``): operand reads and B1 products, the B1-to-B2
+extension as waves x slots laps of the ring, the B2 step that forms u and
+sigma, the B2-to-B1 extension, and the B1 result with its alpha correction.
+Schedules started a whole number of initiation intervals apart never use the
+same multiplier, bank port, constant port, hold register, adder, ring
+injection or alpha cycle, and an assertion (``a_mm_no_collision``) checks
+this in simulation. A new MM places its operand reads straight into the
+outgoing timeline, so it starts in the cycle it is accepted. Short
+operations are inserted into a six-cycle window wherever the bank ports and
+the adder are free.
+
+Measured by dv/unit/chan (``run.sh``), from MM acceptance to the last result
+write at the lanes, with the register stage between engine and lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - C256
+     - C384
+     - C1024
+     - C1536
+     - C2048
+     - C3072
+     - C4096
+   * - MM latency (cycles)
+     - 90
+     - 114
+     - 178
+     - 310
+     - 306
+     - 566
+     - 828
+   * - Initiation interval (cycles)
+     - 28
+     - 36
+     - 168
+     - 300
+     - 296
+     - 556
+     - 818
+   * - MMs in flight
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
+     - 2
+
+A basis extension takes waves x slots x ring-length cycles at one multiply
+per lane and cycle. A joined ring is one position longer than its lanes
+because of its return register. C1536 and C3072 need two waves because h
+exceeds the ring length. About 20 cycles of the chain from q to u and sigma
+between the two extensions cannot be filled by another MM, so the interval
+is at least two extensions plus 20 cycles. For C256 and C384, 28 and 36 are
+the smallest intervals found free of collisions.
+
+wdw_lane
+--------
+
+wdw_lane is one ring element, instantiated 64 times. It executes the
+micro-operation of its segment on its own channels. The lane-specific
+values (prime offsets c of every class and slot, channel tags, which slots
+hold a channel, and whether the lane is job lane 0) are elaboration-time
+tables wired into a shared core, ``wdw_lane_core``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_uop``
+     - seq
+     - micro-operation of the segment
+   * - ``i_xfer_valid``, ``i_xfer``
+     - seq
+     - transfer of the segment. ``XF_WRITE`` and ``XF_READ`` act when ``lane`` matches, ``XF_ZERO`` in every lane, ``XF_CWRITE`` when the lane matches and the segment is in ``seg_mask``
+   * - ``o_xfer_rsp_valid``, ``o_xfer_rsp``
+     - ring
+     - read data of an ``XF_READ`` with its source
+   * - ``o_ring``
+     - ring
+     - value injected onto the ring {inject, valid, tag, value}
+   * - ``i_bcast``
+     - ring
+     - ring value at the lane, the tag of the next value, and alpha
+
+The datapath has a 32x32 multiplier in two stages of 16x16 partial products,
+four accumulators of 74 bits, a folding reducer modulo 2^32 - c in two stages
+(three folds and a final subtraction, c from the prime table), a modular add
+and subtract unit for both halves, a small-factor multiplier for alpha
+corrections and immediates, 16 hold registers of 32 bits, a masked table
+select and forwarding from the reducer to the operands. Every modular step
+computes both candidates and selects on the carry. The Fermat exponent
+m - 2 of CHINV comes from the lane's own offset as the complement of c + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Memory
+     - Organization
+     - Contents
+   * - bank
+     - two per lane, each 256 x 64 as two 128 x 64 1R1W
+     - one resident job per bank, {B2, B1} residues
+   * - constant slice
+     - 2048 x 32, single port
+     - per class and slot, the matrix-A row, the matrix-B row and five channel constants
+
+The compute port of a bank serves the running job and the transfer port
+serves the other bank, or the running bank when the engine leaves the port
+free. A transfer write lands one cycle after the request so that a half
+write (``half_en`` not 11) can merge with the old word, and a read in the
+cycle of a write to the same word returns the new word. Lane 0 needs the
+most constant words, 1,859 with C4096 and 1,070 without, and an
+elaboration-time check fails the build if the need exceeds 2,048. Measured
+by dv/unit/chan, an ``XF_READ`` returns its word on the segment response a
+fixed 4 cycles after the request is issued to the segment's transfer bus.
+
+wdw_ring
+--------
+
+wdw_ring holds one ring register per lane, the segment join multiplexers, one
+alpha accumulator per segment and the per-segment collection of transfer
+read responses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_ring_cfg``
+     - sched
+     - ``join_low`` (segments 0 and 1), ``join_high`` (2 and 3), ``join_all``
+   * - ``i_ring_ctl[seg]``
+     - seq
+     - zero, short ring, alpha first, accumulate, done and direction, in step with the micro-operation
+   * - ``i_lane_ring``, ``o_lane_bcast``
+     - lanes
+     - injected values and the ring view of each lane
+   * - ``i_lane_xfer_rsp``, ``o_seg_xfer_rsp[seg]``
+     - lanes, rev, keys
+     - read responses, at most one lane per segment and cycle, registered
+
+A value moves one lane per cycle. A one-segment job closes its ring after
+lane 8 (C256) or lane 12 (C384), so a lap takes h cycles. A joined ring
+passes through one extra register: the return register of a pair, or the
+wrap register from segment 3 to segment 0 of the whole ring. The alpha
+accumulator of the job's lead segment sums the top 10 bits of each value
+passing its first lane, adds 1 (B1 to B2) or 1/2 (B2 to B1) in units of
+2^-10, shifts, and broadcasts alpha to every lane of the job through one
+register. Ring zero clears the ring registers, return registers and alpha
+state of the segment. The ring has no RAM. Its four configurations are
+exercised by dv/unit/chan.
+
+Not built
+---------
+
+* The RSA CRT sign flow and its use of ``RV_GARNER``, ``RV_MOD_N`` and the
+  blinding pairs.
+* The statistics counters of the register window 0x0100 to 0x0FFF.
+* The redraw of a zero entropy value.
