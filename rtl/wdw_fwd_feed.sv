@@ -93,11 +93,16 @@ module wdw_fwd_feed
   assign empty  = (beat_words_r == '0) && !copy_pending_r;
 
   // big-endian beats are byte-reversed so that bit 127 is the most significant
+  // The top bit of a little-endian operand is cleared, as X25519 masks bit 255 of u. Its first
+  // beat is the most significant one.
   always_comb begin
     for (int b = 0; b < BEAT_BYTES; b++) begin
       op_numeric[8*b+:8] = i_op_data.data[8*(BEAT_BYTES-1-b)+:8];
     end
-    if (little_endian_r) op_numeric = i_op_data.data;
+    if (little_endian_r) begin
+      op_numeric = i_op_data.data;
+      if (first_beat_r) op_numeric[DATA_W-1] = 1'b0;
+    end
   end
 
   // nothing is taken while the unit is held in reset

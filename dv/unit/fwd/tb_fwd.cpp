@@ -184,9 +184,14 @@ class Bench {
       std::vector<uint8_t> bytes(l.nbytes);
       for (auto& b : bytes) b = uint8_t(rng());
       if (chance(10)) bytes[0] |= 0x80;
+      if (l.little_endian && chance(50)) bytes[l.nbytes - 1] |= 0x80;
       for (uint32_t i = 0; i < l.nbytes; i++) memory[l.addr + i] = bytes[i];
       l.value = bytes;
-      if (l.little_endian) l.value.assign(bytes.rbegin(), bytes.rend());
+      // the top bit of a little-endian operand is cleared, as for an X25519 u-coordinate
+      if (l.little_endian) {
+        l.value.assign(bytes.rbegin(), bytes.rend());
+        l.value[0] &= 0x7f;
+      }
       l.beats_to_rev = int(l.nbytes / 16);
     } else if (l.src == kRev) {
       int words = 1 + int(pick(2 * ci.bytes / 4));
