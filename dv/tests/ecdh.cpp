@@ -328,11 +328,19 @@ void fixed_timing(Bench& bench) {
 
 }  // namespace
 
-WDW_TEST(ecdh_constant_time) {
+namespace {
+
+void constant_time_case(Bench& bench, bool quiet_slice) {
   fixed_timing(bench);
   World world(bench);
   world.start();
   world.queue(0, 1);
+
+  // a new SLICE applies from the next expiry, which is at most one default slice away
+  if (quiet_slice) {
+    bench.write(reg::SLICE, 0xFFFFFF);
+    bench.tick(4096 + 64);
+  }
   for (int class_code : {C256, C384}) {
     const Curve& curve = curve_for_class(class_code);
     Point peer = random_point(bench, class_code);
@@ -368,6 +376,13 @@ WDW_TEST(ecdh_constant_time) {
   }
   world.finish_test();
 }
+
+}  // namespace
+
+WDW_TEST(ecdh_constant_time) { constant_time_case(bench, false); }
+
+// with no slice expiry inside a job, only the data could change its time
+WDW_TEST(ecdh_constant_time_no_slice) { constant_time_case(bench, true); }
 
 WDW_TEST(measure_ecdh) {
   fixed_timing(bench);
