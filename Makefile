@@ -11,6 +11,8 @@ params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
 
 .PHONY: all lint elab test ci clean
 
+include syn/synth.mk
+
 all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
