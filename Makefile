@@ -9,7 +9,7 @@ REDUCED := WDW_HAS_4096=0 WDW_HAS_X25519=0
 BUILDS := full reduced
 params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
 
-.PHONY: all lint elab test ci clean
+.PHONY: all lint elab test ci clean mutants
 
 include syn/synth.mk
 
@@ -36,3 +36,6 @@ ci: lint elab test
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs 4
