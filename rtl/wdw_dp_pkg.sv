@@ -104,6 +104,7 @@ package wdw_dp_pkg;
     logic [HOLD_W-1:0]     mul_hold_a;
     logic [HOLD_W-1:0]     mul_hold_b;
     logic                  mul_basis;
+    logic                  mul_ring_row;
     logic [SLOT_IDX_W-1:0] mul_slot;
     logic [BIT_IDX_W-1:0]  mul_bit;
     logic [ACC_IDX_W-1:0]  acc_idx;
@@ -126,6 +127,7 @@ package wdw_dp_pkg;
     logic                  inj_extra;
     logic                  inj_kill;
     logic                  inj_res;
+    logic                  inj_copy;
     logic [HOLD_W-1:0]     inj_hold;
     logic [SLOT_IDX_W-1:0] inj_slot;
 
@@ -163,6 +165,7 @@ package wdw_dp_pkg;
   typedef struct packed {
     logic              inject;
     logic              valid;
+    logic              row;
     logic [TAG_W-1:0]  tag;
     logic [WORD_W-1:0] value;
   } dp_ring_t;
@@ -170,7 +173,9 @@ package wdw_dp_pkg;
   // what the ring returns to a lane
   typedef struct packed {
     logic               valid;
+    logic               row;
     logic [WORD_W-1:0]  value;
+    logic               next_row;
     logic [TAG_W-1:0]   next_tag;
     logic [ALPHA_W-1:0] alpha;
   } dp_bcast_t;
@@ -219,6 +224,7 @@ package wdw_dp_pkg;
     logic [1:0] slots;
     logic [6:0] ring_len;
     logic [1:0] waves;
+    logic       copy;
     logic [9:0] be_len;
     logic [9:0] be1_start;
     logic [4:0] pair_delay;
@@ -234,24 +240,29 @@ package wdw_dp_pkg;
   // return register, so a basis extension takes waves * slots laps of ring_len cycles; the delays
   // place the steps of an MM so that MMs started ii apart never share a multiplier, port, ring or
   // alpha cycle
+  // A short second wave of a two-row class fills at most half of the ring. Its lanes put every value
+  // on the ring a second time once the first copies have moved on, and both rows share one lap that
+  // ends when the second copies have gone round.
   function automatic mm_plan_t mm_plan(cls_e cls);
-    mm_plan_t plan;
-    int unsigned h;
-    int unsigned slots;
-    int unsigned ring_len;
-    int unsigned waves;
-    int unsigned be_len;
-    int unsigned delay1;
-    int unsigned pair_delay;
-    int unsigned u_delay;
-    int unsigned delay2;
-    int unsigned fix_delay;
-    logic [9:0] ii;
+    mm_plan_t          plan;
+    int unsigned       h;
+    int unsigned       slots;
+    int unsigned       ring_len;
+    int unsigned       waves;
+    bit                copy;
+    int unsigned       be_len;
+    int unsigned       delay1;
+    int unsigned       pair_delay;
+    int unsigned       u_delay;
+    int unsigned       delay2;
+    int unsigned       fix_delay;
+    logic        [9:0] ii;
     h = cls_channels(cls);
     slots = cls_slots(cls);
     ring_len = (cls_segs(cls) == 1) ? h : cls_lanes(cls) + 1;
     waves = (h > ring_len) ? 2 : 1;
-    be_len = waves * slots * ring_len;
+    copy = (waves == 2) && (slots == 2) && (2 * (h - ring_len) <= cls_lanes(cls));
+    be_len = copy ? 3 * ring_len + h - ring_len : waves * slots * ring_len;
     delay1 = 0;
     pair_delay = 0;
     u_delay = 0;
@@ -272,16 +283,13 @@ package wdw_dp_pkg;
         fix_delay = 9;
         ii = 10'd36;
       end
-      CLS_1024: ii = 10'd168;
-      CLS_1536: ii = 10'd300;
-      CLS_2048: ii = 10'd296;
-      CLS_3072: ii = 10'd556;
-      default:  ii = 10'd818;
+      default: ii = 10'(2 * be_len + 2 * slots + 32);
     endcase
     plan.h = 8'(h);
     plan.slots = 2'(slots);
     plan.ring_len = 7'(ring_len);
     plan.waves = 2'(waves);
+    plan.copy = copy;
     plan.be_len = 10'(be_len);
     plan.pair_delay = 5'(pair_delay);
     plan.u_delay = 5'(u_delay);

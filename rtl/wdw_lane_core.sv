@@ -111,14 +111,27 @@ module wdw_lane_core
   logic                    inject;
   logic [       TAG_W-1:0] inject_tag;
   logic                    inject_valid;
+  logic                    inject_row;
   logic [       TAG_W-1:0] next_tag;
+  logic                    next_row;
+  logic [CONST_ADDR_W-1:0] ring_offset;
 
   assign next_tag = inject ? inject_tag : i_bcast.next_tag;
+  assign next_row = inject ? inject_row : i_bcast.next_row;
+
+  // a second copy on the ring reads the next row's column
+  always_comb begin
+    ring_offset = CONST_ADDR_W'(next_tag);
+    if (i_uop.mul_ring_row && next_row) begin
+      ring_offset = ring_offset + slice_base(i_uop.cls, SLOT_IDX_W'(1)) -
+          slice_base(i_uop.cls, SLOT_IDX_W'(0));
+    end
+  end
 
   always_comb begin
     const_en   = 1'b0;
     const_wr   = 1'b0;
-    const_addr = i_uop.cst_addr + (i_uop.cst_ring ? CONST_ADDR_W'(next_tag) : '0);
+    const_addr = i_uop.cst_addr + (i_uop.cst_ring ? ring_offset : '0);
     if (i_uop.valid && i_uop.cst_en) begin
       const_en = 1'b1;
     end else if (xfer_const_write) begin
@@ -155,10 +168,14 @@ module wdw_lane_core
   // ring injection
   logic                              job_lane_zero;
   logic                              inject_extra;
+  logic                              inject_copy;
 
+  // job lane zero sent its second-row value in the extra position, so it never copies
   assign job_lane_zero = (i_uop.cls != CLS_NONE) && i_job_lane_zero[i_uop.cls];
   assign inject_extra = i_uop.inj_extra && job_lane_zero;
-  assign inject = i_uop.valid && (i_uop.inj_en || inject_extra);
+  assign inject_copy = i_uop.inj_copy && !job_lane_zero && i_present[row_of(i_uop.cls, 1)];
+  assign inject = i_uop.valid && (i_uop.inj_en || inject_extra || inject_copy);
+  assign inject_row = inject_copy && !i_uop.inj_kill;
   assign inject_tag = i_tags[row_of(i_uop.cls, i_uop.inj_slot)*TAG_W+:TAG_W];
 
   // the last slot of job lane zero already rode the extra ring position in the first wave
@@ -171,7 +188,7 @@ module wdw_lane_core
 
   always_comb begin
     inject_valid = i_present[row_of(i_uop.cls, i_uop.inj_slot)];
-    if (inject_extra) begin
+    if (inject_extra || inject_copy) begin
       inject_valid = inject_valid && !i_uop.inj_kill;
     end else if (job_lane_zero && inject_last_slot) begin
       inject_valid = 1'b0;
@@ -180,6 +197,7 @@ module wdw_lane_core
 
   assign o_ring.inject = inject;
   assign o_ring.valid = inject_valid;
+  assign o_ring.row = inject_row;
   assign o_ring.tag = inject_tag;
   assign o_ring.value = i_uop.inj_res ? res_r : hold_r[i_uop.inj_hold];
 
@@ -232,6 +250,7 @@ module wdw_lane_core
     logic [HOLD_W-1:0]     mul_hold_a;
     logic [HOLD_W-1:0]     mul_hold_b;
     logic                  mul_basis;
+    logic                  mul_ring_row;
     logic [SLOT_IDX_W-1:0] mul_slot;
     logic [BIT_IDX_W-1:0]  mul_bit;
     logic [ACC_IDX_W-1:0]  acc_idx;
@@ -282,37 +301,38 @@ module wdw_lane_core
       s1_r   <= '0;
       zero_r <= 1'b0;
     end else begin
-      zero_r          <= i_uop.valid && i_uop.zero;
-      s1_r.valid      <= i_uop.valid && !i_uop.zero;
-      s1_r.cls        <= i_uop.cls;
-      s1_r.rd_latch   <= i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
-      s1_r.mul_en     <= i_uop.mul_en;
-      s1_r.mul_opa    <= i_uop.mul_opa;
-      s1_r.mul_opb    <= i_uop.mul_opb;
-      s1_r.mul_hold_a <= i_uop.mul_hold_a;
-      s1_r.mul_hold_b <= i_uop.mul_hold_b;
-      s1_r.mul_basis  <= i_uop.mul_basis;
-      s1_r.mul_slot   <= i_uop.mul_slot;
-      s1_r.mul_bit    <= i_uop.mul_bit;
-      s1_r.acc_idx    <= i_uop.acc_idx;
-      s1_r.acc_clear  <= i_uop.acc_clear;
-      s1_r.acc_keep   <= i_uop.acc_keep;
-      s1_r.acc_emit   <= i_uop.acc_emit;
-      s1_r.acc_addend <= i_uop.acc_addend;
-      s1_r.as_en      <= i_uop.as_en;
-      s1_r.as_x       <= i_uop.as_x;
-      s1_r.as_y       <= i_uop.as_y;
-      s1_r.as_neg     <= i_uop.as_neg;
-      s1_r.as_hold    <= i_uop.as_hold;
-      s1_r.as_slot    <= i_uop.as_slot;
-      s1_r.cu_en      <= i_uop.cu_en;
-      s1_r.cu_cdata   <= i_uop.cu_cdata;
-      s1_r.cu_factor  <= i_uop.cu_factor;
-      s1_r.cu_imm     <= i_uop.cu_imm;
-      s1_r.cu_addend  <= i_uop.cu_addend;
-      s1_r.cu_slot    <= i_uop.cu_slot;
-      s1_r.ts_en      <= i_uop.ts_en;
-      s1_r.ts_sel     <= i_uop.ts_sel;
+      zero_r            <= i_uop.valid && i_uop.zero;
+      s1_r.valid        <= i_uop.valid && !i_uop.zero;
+      s1_r.cls          <= i_uop.cls;
+      s1_r.rd_latch     <= i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
+      s1_r.mul_en       <= i_uop.mul_en;
+      s1_r.mul_opa      <= i_uop.mul_opa;
+      s1_r.mul_opb      <= i_uop.mul_opb;
+      s1_r.mul_hold_a   <= i_uop.mul_hold_a;
+      s1_r.mul_hold_b   <= i_uop.mul_hold_b;
+      s1_r.mul_basis    <= i_uop.mul_basis;
+      s1_r.mul_ring_row <= i_uop.mul_ring_row;
+      s1_r.mul_slot     <= i_uop.mul_slot;
+      s1_r.mul_bit      <= i_uop.mul_bit;
+      s1_r.acc_idx      <= i_uop.acc_idx;
+      s1_r.acc_clear    <= i_uop.acc_clear;
+      s1_r.acc_keep     <= i_uop.acc_keep;
+      s1_r.acc_emit     <= i_uop.acc_emit;
+      s1_r.acc_addend   <= i_uop.acc_addend;
+      s1_r.as_en        <= i_uop.as_en;
+      s1_r.as_x         <= i_uop.as_x;
+      s1_r.as_y         <= i_uop.as_y;
+      s1_r.as_neg       <= i_uop.as_neg;
+      s1_r.as_hold      <= i_uop.as_hold;
+      s1_r.as_slot      <= i_uop.as_slot;
+      s1_r.cu_en        <= i_uop.cu_en;
+      s1_r.cu_cdata     <= i_uop.cu_cdata;
+      s1_r.cu_factor    <= i_uop.cu_factor;
+      s1_r.cu_imm       <= i_uop.cu_imm;
+      s1_r.cu_addend    <= i_uop.cu_addend;
+      s1_r.cu_slot      <= i_uop.cu_slot;
+      s1_r.ts_en        <= i_uop.ts_en;
+      s1_r.ts_sel       <= i_uop.ts_sel;
     end
   end
 
@@ -322,8 +342,14 @@ module wdw_lane_core
   logic              opa_bit;
   logic [WORD_W-1:0] car_value;
 
-  assign car_value = i_bcast.valid ? i_bcast.value : '0;
-  assign opa_bit   = exponent_bit(offset_of(s1_r.cls, s1_r.mul_slot, s1_r.mul_basis), s1_r.mul_bit);
+  // a second copy counts only in lanes that own a channel of that row
+  logic              second_row;
+  logic              car_row;
+
+  assign second_row = i_present[row_of(s1_r.cls, 1)];
+  assign car_row = s1_r.mul_ring_row && i_bcast.row;
+  assign car_value = (i_bcast.valid && !(car_row && !second_row)) ? i_bcast.value : '0;
+  assign opa_bit = exponent_bit(offset_of(s1_r.cls, s1_r.mul_slot, s1_r.mul_basis), s1_r.mul_bit);
 
   always_comb begin
     unique case (s1_r.mul_opa)
@@ -367,7 +393,7 @@ module wdw_lane_core
       m0_r.cls        <= s1_r.cls;
       m0_r.basis      <= s1_r.mul_basis;
       m0_r.slot       <= s1_r.mul_slot;
-      m0_r.acc_idx    <= s1_r.acc_idx;
+      m0_r.acc_idx    <= s1_r.acc_idx | ACC_IDX_W'(car_row && second_row);
       m0_r.acc_clear  <= s1_r.acc_clear;
       m0_r.acc_keep   <= s1_r.acc_keep;
       m0_r.acc_emit   <= s1_r.acc_emit;

@@ -454,7 +454,7 @@ module wdw_mme
       alpha_use[i] = mm_ring_ctl[i].alpha_accumulate || mm_ring_ctl[i].alpha_done;
       as_use[i] = mm_uop[i].as_en;
       cu_use[i] = mm_uop[i].cu_en;
-      inject_use[i] = mm_uop[i].inj_en || mm_uop[i].inj_extra;
+      inject_use[i] = mm_uop[i].inj_en || mm_uop[i].inj_extra || mm_uop[i].inj_copy;
     end
   end
 

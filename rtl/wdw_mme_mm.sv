@@ -57,6 +57,9 @@ module wdw_mme_mm
   logic              in_be;
   logic              extra_ring;
   logic              several;
+  logic              copy;
+  logic [       6:0] copy_start;
+  logic [       6:0] copy_end;
   logic [STEP_W-1:0] last_step;
 
   // landmarks depend on the class alone, so they are registered to keep the adders off the
@@ -79,6 +82,9 @@ module wdw_mme_mm
       pair_base  <= '0;
       fix_base   <= '0;
       several    <= 1'b0;
+      copy       <= 1'b0;
+      copy_start <= '0;
+      copy_end   <= '0;
       last_step  <= '0;
     end else begin
       slot_count = STEP_W'(plan.slots);
@@ -96,6 +102,9 @@ module wdw_mme_mm
       be2_end <= second_end;
       pair_base <= first_end + STEP_W'(7) - 2 * slot_count + STEP_W'(plan.pair_delay);
       several <= plan.slots > 2'd1;
+      copy <= plan.copy;
+      copy_start <= 7'(plan.h - 8'(plan.ring_len));
+      copy_end <= 7'(plan.h - 1'b1);
       fix_base <= (plan.slots > 2'd1) ? second_end + STEP_W'(1) :
           second_end + STEP_W'(6) - slot_count + STEP_W'(plan.fix_delay);
       last_step <= STEP_W'(plan.latency) - 1'b1;
@@ -106,6 +115,11 @@ module wdw_mme_mm
   assign in_be2 = (step_r >= be2_start) && (step_r < be2_end);
   assign in_be = in_be1 || in_be2;
   assign extra_ring = cls_segs(i_cls) > 1;
+
+  // the shortened last wave of a copying class runs as one long lap
+  logic copy_lap;
+
+  assign copy_lap = copy && (lap_r == 3'd2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,7 +139,7 @@ module wdw_mme_mm
       if (step_r == last_step) run_r <= 1'b0;
       if (step_r == last_step + STEP_W'(TAIL + 1)) busy_r <= 1'b0;
       if (in_be) begin
-        if (pos_r == 7'(ring_len - 1'b1)) begin
+        if ((pos_r == 7'(ring_len - 1'b1)) && !copy_lap) begin
           pos_r <= '0;
           lap_r <= lap_r + 1'b1;
         end else begin
@@ -294,8 +308,10 @@ module wdw_mme_mm
           end
 
           // row results of both extensions land in the row's hold register
-          if ((step_r == be1_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)) ||
-              (step_r == be2_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7))) begin
+          if ((slot == int'(plan.slots) - 1) ?
+              ((step_r == be1_end + STEP_W'(7)) || (step_r == be2_end + STEP_W'(7))) :
+              ((step_r == be1_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)) ||
+               (step_r == be2_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)))) begin
             o_uop.hw_en  = 1'b1;
             o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
             o_uop.hw_src = HS_RES;
@@ -370,10 +386,26 @@ module wdw_mme_mm
           o_uop.inj_hold  = hold_base_r + HOLD_W'(plan.slots) - 1'b1;
           o_uop.inj_slot  = 2'(plan.slots - 1'b1);
         end
+
+        // second copies follow the first ones round, and the first ones leave after one turn
+        if (copy_lap) begin
+          o_uop.mul_ring_row = 1'b1;
+          o_uop.acc_emit     = (pos_r == 7'(ring_len - 1'b1)) || (pos_r == copy_end);
+          o_uop.acc_keep     = !o_uop.acc_emit;
+          o_uop.acc_idx      = (pos_r == copy_end) ? 2'd1 : 2'd0;
+          o_uop.mul_slot     = o_uop.acc_idx;
+          o_uop.acc_addend   = in_be2 && (pos_r == copy_end);
+          if ((pos_r == copy_start) || (pos_r == 7'(ring_len))) begin
+            o_uop.inj_copy = 1'b1;
+            o_uop.inj_kill = pos_r == 7'(ring_len);
+            o_uop.inj_hold = hold_base_r + 1'b1;
+            o_uop.inj_slot = 2'd1;
+          end
+        end
       end
 
       // alpha sums over the first lap of each wave, taken at the lead segment
-      if ((in_be && (row == 2'd0) && (pos_r != '0)) ||
+      if ((in_be && (row == 2'd0) && (pos_r != '0) && (pos_r < 7'(ring_len))) ||
           ((step_r == be1_start + ring_len) || (step_r == be2_start + ring_len) ||
            (step_r == be1_start + lap_cycles + ring_len && plan.waves == 2'd2) ||
            (step_r == be2_start + lap_cycles + ring_len && plan.waves == 2'd2))) begin

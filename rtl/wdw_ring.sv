@@ -16,6 +16,7 @@ module wdw_ring
 
   typedef struct packed {
     logic              valid;
+    logic              row;
     logic [TAG_W-1:0]  tag;
     logic [WORD_W-1:0] value;
   } car_t;
@@ -66,6 +67,7 @@ module wdw_ring
         end else if (i_lane_ring[lane].inject) begin
           car_r[lane] <= '{
               valid: i_lane_ring[lane].valid,
+              row: i_lane_ring[lane].row,
               tag: i_lane_ring[lane].tag,
               value: i_lane_ring[lane].value
           };
@@ -96,7 +98,8 @@ module wdw_ring
     logic [ALPHA_SUM_W-1:0] truncated;
     logic [ALPHA_SUM_W-1:0] offset_sum;
 
-    assign truncated = car_r[seg*LANES_PER_SEG].valid ?
+    // a second copy of a value counts once
+    assign truncated = (car_r[seg*LANES_PER_SEG].valid && !car_r[seg*LANES_PER_SEG].row) ?
         ALPHA_SUM_W'(car_r[seg*LANES_PER_SEG].value[WORD_W-1:WORD_W-TRUNC_BITS]) : '0;
     assign offset_sum = alpha_sum_r[seg] +
         (i_ring_ctl[seg].alpha_b2_to_b1 ? OFFSET_B2_TO_B1 : OFFSET_B1_TO_B2);
@@ -128,7 +131,9 @@ module wdw_ring
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       o_lane_bcast[lane].valid    = car_r[lane].valid;
+      o_lane_bcast[lane].row      = car_r[lane].row;
       o_lane_bcast[lane].value    = car_r[lane].value;
+      o_lane_bcast[lane].next_row = upstream[lane].row;
       o_lane_bcast[lane].next_tag = upstream[lane].tag;
       o_lane_bcast[lane].alpha    = alpha_bcast_r[lane/LANES_PER_SEG];
     end
