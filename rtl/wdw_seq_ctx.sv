@@ -146,6 +146,7 @@ module wdw_seq_ctx
   logic    [   COUNT_W+18-1:0] window_product;
   logic    [      COUNT_W-1:0] window_count;
   logic                        shift_bit;
+  logic                        skip_one;
   logic                        new_bit;
   logic                        cur_bit;
   logic    [      BIT_POS_W:0] rd_pos;
@@ -335,6 +336,11 @@ module wdw_seq_ctx
 
   assign bits_instr_done = (ir_r.sub == BSRC_RESET) || (bit_step_r + 1'b1 >= bits_count);
 
+  // A one among the leading bits skipped before the first window means the exponent is at or
+  // above 2^length, which the job reports as RANGE.
+  assign skip_one = shift_bit && ir_r.sub == BSRC_BUFFER && bits_count_e'(ir_r.field) == BC_SKIP
+      && new_bit;
+
   // Exponent windows are 5 bits with a shorter first one. ceil(length / 5) comes from a
   // reciprocal multiply.
   assign exp_length = (i_job.op == OP_RSA_PUB) ? COUNT_W'(RSA_E_BITS) : i_job.exp_bits[COUNT_W-1:0];
@@ -500,6 +506,9 @@ module wdw_seq_ctx
       end else if (i_rev_done_valid && i_rev_done_status != ST_OK && !failed_r) begin
         failed_r      <= 1'b1;
         fail_status_r <= i_rev_done_status;
+      end else if (skip_one && !failed_r) begin
+        failed_r      <= 1'b1;
+        fail_status_r <= ST_RANGE;
       end
       if (i_rev_done_valid) flag_r <= i_rev_done_flag;
 

@@ -1644,6 +1644,22 @@ int main(int argc, char** argv) {
     bench.preempt = false;
     for (Job* job : jobs) check_job(*job);
 
+    // an exponent at or above 2^length is refused, one just below it is not
+    {
+      Bn base = bn(), below = bn_word(31), at = bn_word(32), wide = bn();
+      BN_rand_range(base.get(), n.get());
+      BN_rand(wide.get(), 256, 0, 0);
+      std::vector<Job*> edges = {
+          exp_job(OP_MODEXP, 0, 120, base.get(), below.get(), 5, ST_OK, "C256 modexp 2^5 - 1"),
+          exp_job(OP_MODEXP, 0, 120, base.get(), at.get(), 5, ST_RANGE, "C256 modexp 2^5"),
+          exp_job(OP_MODEXP, 0, 120, base.get(), wide.get(), 255, ST_RANGE, "C256 modexp bit 255"),
+          exp_job(OP_MODEXP, 0, 120, base.get(), wide.get(), 256, ST_OK, "C256 modexp 256 bits")};
+      for (size_t index = 0; index < edges.size(); index++) edges[index]->slot = int(2 * index);
+      bench.jobs = edges;
+      bench.run(10000000);
+      for (Job* job : edges) check_job(*job);
+    }
+
     Bn base = bn(), exponent = bn();
     BN_rand_range(base.get(), g_keys.comp(30, KC_N));
     BN_rand(exponent.get(), 64, -1, 0);
