@@ -1,0 +1,873 @@
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vwdw_csr.h"
+#include "bits.h"
+#include "verilated.h"
+
+namespace {
+
+const int kQueues = 64;
+const uint32_t OKAY = 0;
+const uint32_t SLVERR = 2;
+
+// packed field positions, least significant first
+const int kQueueCfgBits = 207;
+const int kQueueStateBits = 35;
+
+enum Global : uint32_t {
+  G_ID = 0x000, G_VERSION = 0x004, G_BUILD = 0x008, G_CTRL = 0x00c, G_STATUS = 0x010,
+  G_BOOT_BASE_LO = 0x020, G_BOOT_BASE_HI = 0x024, G_BOOT_LEN = 0x028, G_BOOT_CTRL = 0x02c,
+  G_BOOT_STATUS = 0x030, G_SYS_RID = 0x034, G_SLICE = 0x040, G_QUANTUM = 0x044
+};
+
+enum QueueReg {
+  Q_RING_BASE_LO, Q_RING_BASE_HI, Q_RING_SIZE, Q_TAIL, Q_HEAD, Q_CPL_BASE_LO, Q_CPL_BASE_HI,
+  Q_CPL_SIZE, Q_CPL_TAIL, Q_CPL_HEAD, Q_WEIGHT, Q_QUOTA, Q_TENANT, Q_CTRL, Q_IRQ_STATUS, Q_ERROR
+};
+
+const uint32_t kGlobalMapped[] = {G_ID, G_VERSION, G_BUILD, G_CTRL, G_STATUS,
+                                  G_BOOT_BASE_LO, G_BOOT_BASE_HI, G_BOOT_LEN, G_BOOT_CTRL,
+                                  G_BOOT_STATUS, G_SYS_RID, G_SLICE, G_QUANTUM};
+
+uint32_t queue_addr(int q, int reg) { return 0x1000 + q * 0x40 + reg * 4; }
+
+struct QueueState {
+  uint16_t head = 0;
+  uint16_t cpl_tail = 0;
+  bool cpl_write_fail = false;
+  bool fetch_fail = false;
+  bool busy = false;
+};
+
+struct BootStatus {
+  bool busy = false, done = false, dma_error = false, len_error = false, param_error = false;
+};
+
+struct Inputs {
+  QueueState queue[kQueues];
+  BootStatus boot;
+  bool scrubbing = true;
+  bool sys_ready = false;
+  bool sys_error = false;
+};
+
+struct Queue {
+  uint64_t ring_base = 0;
+  uint32_t ring_size = 2;
+  uint32_t tail = 0;
+  uint64_t cpl_base = 0;
+  uint32_t cpl_size = 2;
+  uint32_t cpl_head = 0;
+  uint32_t weight = 1;
+  uint32_t quota = 16;
+  uint32_t tenant = 0;
+  uint32_t rid = 0;
+  bool enable = false;
+  bool irq_en = false;
+  uint32_t irq_status = 0;
+};
+
+// register file as a host sees it
+struct Model {
+  bool enable = false;
+  uint64_t boot_base = 0;
+  uint32_t boot_len = 0;
+  uint32_t sys_rid = 0;
+  uint32_t slice = 4096;
+  uint32_t quantum = 65536;
+  Queue queue[kQueues];
+  long aborts[kQueues] = {};
+  long boot_starts = 0;
+
+  static bool global_mapped(uint32_t offset) {
+    for (uint32_t a : kGlobalMapped)
+      if (a == offset) return true;
+    return false;
+  }
+
+  uint32_t read(uint32_t addr, const Inputs& in, uint32_t* resp) const {
+    *resp = OKAY;
+    if (addr >= 0x2000) {
+      *resp = SLVERR;
+      return 0;
+    }
+    if (addr >= 0x1000) {
+      const Queue& r = queue[(addr - 0x1000) / 0x40];
+      const QueueState& s = in.queue[(addr - 0x1000) / 0x40];
+      switch ((addr & 0x3f) / 4) {
+        case Q_RING_BASE_LO: return uint32_t(r.ring_base);
+        case Q_RING_BASE_HI: return uint32_t(r.ring_base >> 32);
+        case Q_RING_SIZE: return r.ring_size;
+        case Q_TAIL: return r.tail;
+        case Q_HEAD: return s.head;
+        case Q_CPL_BASE_LO: return uint32_t(r.cpl_base);
+        case Q_CPL_BASE_HI: return uint32_t(r.cpl_base >> 32);
+        case Q_CPL_SIZE: return r.cpl_size;
+        case Q_CPL_TAIL: return s.cpl_tail;
+        case Q_CPL_HEAD: return r.cpl_head;
+        case Q_WEIGHT: return r.weight;
+        case Q_QUOTA: return r.quota;
+        case Q_TENANT: return (r.rid << 16) | r.tenant;
+        case Q_CTRL: return (s.busy << 3) | (r.irq_en << 2) | r.enable;
+        case Q_IRQ_STATUS: return r.irq_status;
+        default: return (s.fetch_fail << 1) | s.cpl_write_fail;
+      }
+    }
+    if (addr >= 0x100) return 0;
+    const BootStatus& b = in.boot;
+    switch (addr) {
+      case G_ID: return 0x5744504b;
+      case G_VERSION: return 0x00010000;
+      case G_BUILD: return 0x00003f03;
+      case G_CTRL: return enable;
+      case G_STATUS:
+        return in.scrubbing | (b.done << 1) | (in.sys_ready << 2) |
+               ((in.sys_ready && b.done && !in.scrubbing) << 3) |
+               ((b.dma_error || b.len_error || b.param_error) << 4) | (in.sys_error << 5);
+      case G_BOOT_BASE_LO: return uint32_t(boot_base);
+      case G_BOOT_BASE_HI: return uint32_t(boot_base >> 32);
+      case G_BOOT_LEN: return boot_len;
+      case G_BOOT_CTRL: return 0;
+      case G_BOOT_STATUS:
+        return b.busy | (b.done << 1) | (b.dma_error << 2) | (b.len_error << 3) |
+               (b.param_error << 4);
+      case G_SYS_RID: return sys_rid;
+      case G_SLICE: return slice;
+      case G_QUANTUM: return quantum;
+      default: *resp = SLVERR; return 0;
+    }
+  }
+
+  uint32_t write(uint32_t addr, uint32_t data, uint32_t strb, const Inputs& in) {
+    if (addr >= 0x2000) return SLVERR;
+    if (strb != 0xf) return SLVERR;
+    if (addr >= 0x1000) return write_queue((addr - 0x1000) / 0x40, (addr & 0x3f) / 4, data, in);
+    if (addr >= 0x100) return OKAY;
+    if (!global_mapped(addr)) return SLVERR;
+    uint32_t low24 = data & 0xffffff;
+    switch (addr) {
+      case G_CTRL: enable = data & 1; break;
+      case G_BOOT_BASE_LO: boot_base = (boot_base & ~0xffffffffull) | (data & ~0xfu); break;
+      case G_BOOT_BASE_HI: boot_base = (boot_base & 0xffffffffull) | (uint64_t(data) << 32); break;
+      case G_BOOT_LEN: boot_len = data; break;
+      case G_BOOT_CTRL:
+        if ((data & 1) && !in.boot.busy && !in.boot.done) boot_starts++;
+        break;
+      case G_SYS_RID: sys_rid = data & 0xffff; break;
+      case G_SLICE: slice = low24 < 256 ? 256 : low24; break;
+      case G_QUANTUM: quantum = low24 < 256 ? 256 : low24; break;
+      default: break;
+    }
+    return OKAY;
+  }
+
+  uint32_t write_queue(int q, int reg, uint32_t data, const Inputs& in) {
+    Queue& r = queue[q];
+    bool idle = !r.enable && !in.queue[q].busy;
+    uint32_t size = data & 0xf;
+    switch (reg) {
+      case Q_RING_BASE_LO:
+        if (!idle) return SLVERR;
+        r.ring_base = (r.ring_base & ~0xffffffffull) | (data & ~0x3fu);
+        break;
+      case Q_RING_BASE_HI:
+        if (!idle) return SLVERR;
+        r.ring_base = (r.ring_base & 0xffffffffull) | (uint64_t(data) << 32);
+        break;
+      case Q_RING_SIZE:
+        if (!idle || size < 2 || size > 12) return SLVERR;
+        r.ring_size = size;
+        break;
+      case Q_TAIL: r.tail = data & 0xffff; break;
+      case Q_CPL_BASE_LO:
+        if (!idle) return SLVERR;
+        r.cpl_base = (r.cpl_base & ~0xffffffffull) | (data & ~0xfu);
+        break;
+      case Q_CPL_BASE_HI:
+        if (!idle) return SLVERR;
+        r.cpl_base = (r.cpl_base & 0xffffffffull) | (uint64_t(data) << 32);
+        break;
+      case Q_CPL_SIZE:
+        if (!idle || size < 2 || size > 12) return SLVERR;
+        r.cpl_size = size;
+        break;
+      case Q_CPL_HEAD: r.cpl_head = data & 0xffff; break;
+      case Q_WEIGHT:
+        if ((data & 0xff) == 0) return SLVERR;
+        r.weight = data & 0xff;
+        break;
+      case Q_QUOTA:
+        if ((data & 0x1f) == 0 || (data & 0x1f) > 16) return SLVERR;
+        r.quota = data & 0x1f;
+        break;
+      case Q_TENANT:
+        if (!idle || (data & 0xff) == 0xff) return SLVERR;
+        r.tenant = data & 0xff;
+        r.rid = data >> 16;
+        break;
+      case Q_CTRL:
+        if ((data & 1) && !r.enable && in.queue[q].busy) return SLVERR;
+        if ((data & 1) && !r.enable) {
+          r.tail = 0;
+          r.cpl_head = 0;
+        }
+        r.enable = data & 1;
+        r.irq_en = (data >> 2) & 1;
+        if (data & 2) aborts[q]++;
+        break;
+      case Q_IRQ_STATUS: r.irq_status &= ~data & 3; break;
+      default: break;
+    }
+    return OKAY;
+  }
+};
+
+struct Write {
+  uint32_t addr, data, strb;
+};
+
+struct Read {
+  uint32_t addr;
+  std::vector<uint32_t> values;  // every value the register held while the read was open
+  uint32_t resp;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    dut_ = new Vwdw_csr;
+    for (int q = 0; q < kQueues; q++) cpl_fail_seen_[q] = false;
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  bool ok() const { return errors_ == 0; }
+
+  void fail(const std::string& why) {
+    if (errors_++ < 10) printf("FAIL csr: cycle %ld: %s\n", cycle_, why.c_str());
+  }
+
+  // clock
+
+  void drive_inputs() {
+    for (int q = 0; q < kQueues; q++) {
+      const QueueState& s = in_.queue[q];
+      uint64_t word = uint64_t(s.busy) | (uint64_t(s.fetch_fail) << 1) |
+                      (uint64_t(s.cpl_write_fail) << 2) | (uint64_t(s.cpl_tail) << 3) |
+                      (uint64_t(s.head) << 19);
+      set_bits(dut_->i_queue_state, q * kQueueStateBits, kQueueStateBits, word);
+    }
+    const BootStatus& b = in_.boot;
+    dut_->i_boot_status = b.len_error | (b.dma_error << 1) | (b.done << 2) | (b.busy << 3) |
+                          (b.param_error << 4);
+    dut_->i_scrubbing = in_.scrubbing;
+    dut_->i_sys_ready = in_.sys_ready;
+    dut_->i_sys_error = in_.sys_error;
+    dut_->i_irq_cpl = irq_cpl_;
+    dut_->i_irq_err = irq_err_;
+  }
+
+  void drive_bus() {
+    dut_->i_axil_awvalid = !aw_.empty() && aw_wait_ == 0;
+    dut_->i_axil_awaddr = aw_.empty() ? 0 : aw_.front().addr;
+    dut_->i_axil_wvalid = !w_.empty() && w_wait_ == 0;
+    dut_->i_axil_wdata = w_.empty() ? 0 : w_.front().data;
+    dut_->i_axil_wstrb = w_.empty() ? 0 : w_.front().strb;
+    dut_->i_axil_arvalid = !ar_.empty() && ar_wait_ == 0;
+    dut_->i_axil_araddr = ar_.empty() ? 0 : ar_.front();
+    dut_->i_axil_bready = bready_;
+    dut_->i_axil_rready = rready_;
+  }
+
+  void tick() {
+    drive_inputs();
+    drive_bus();
+    dut_->i_rst_n = !in_reset_;
+    dut_->i_clk = 0;
+    dut_->eval();
+
+    if (in_reset_) check_reset_outputs();
+    bool aw = dut_->i_axil_awvalid && dut_->o_axil_awready;
+    bool w = dut_->i_axil_wvalid && dut_->o_axil_wready;
+    bool ar = dut_->i_axil_arvalid && dut_->o_axil_arready;
+    bool b = dut_->o_axil_bvalid && dut_->i_axil_bready;
+    bool r = dut_->o_axil_rvalid && dut_->i_axil_rready;
+    if (!in_reset_) {
+      check_stable();
+      count_pulses();
+    }
+
+    dut_->i_clk = 1;
+    dut_->eval();
+    cycle_++;
+    if (in_reset_) {
+      reset_edges_++;
+      return;
+    }
+
+    // hardware interrupt sets land on this edge
+    for (int q = 0; q < kQueues; q++) {
+      model_.queue[q].irq_status |= ((irq_cpl_ >> q) & 1) | (((irq_err_ >> q) & 1) << 1);
+      bool fail = in_.queue[q].cpl_write_fail;
+      if (fail && !cpl_fail_seen_[q]) model_.aborts[q]++;
+      cpl_fail_seen_[q] = fail;
+    }
+
+    if (aw) {
+      open_aw_.push_back(aw_.front().addr);
+      aw_.pop_front();
+      aw_wait_ = pick_wait();
+    } else if (aw_wait_ > 0) {
+      aw_wait_--;
+    }
+    if (w) {
+      open_w_.push_back(w_.front());
+      w_.pop_front();
+      w_wait_ = pick_wait();
+    } else if (w_wait_ > 0) {
+      w_wait_--;
+    }
+    if (ar) {
+      Read read{ar_.front(), {}, OKAY};
+      read.values.push_back(model_.read(read.addr, in_, &read.resp));
+      open_r_.push_back(read);
+      ar_.pop_front();
+      ar_wait_ = pick_wait();
+    } else if (ar_wait_ > 0) {
+      ar_wait_--;
+    }
+    if (b) finish_write();
+    if (r) finish_read();
+    bready_ = chance(bready_percent_);
+    rready_ = chance(rready_percent_);
+  }
+
+  void finish_write() {
+    if (open_aw_.empty() || open_w_.empty()) {
+      fail("write response without a complete write");
+      return;
+    }
+    Write wr = open_w_.front();
+    wr.addr = open_aw_.front();
+    open_aw_.pop_front();
+    open_w_.pop_front();
+    uint32_t expect = model_.write(wr.addr, wr.data, wr.strb, in_);
+    if (dut_->o_axil_bresp != expect) {
+      char text[160];
+      snprintf(text, sizeof text, "write %04x data %08x strb %x: bresp %u, expected %u", wr.addr,
+               wr.data, wr.strb, dut_->o_axil_bresp, expect);
+      fail(text);
+    }
+    for (Read& read : open_r_) {
+      uint32_t resp;
+      read.values.push_back(model_.read(read.addr, in_, &resp));
+    }
+    writes_done_++;
+  }
+
+  void finish_read() {
+    if (open_r_.empty()) {
+      fail("read data without a read address");
+      return;
+    }
+    Read read = open_r_.front();
+    open_r_.pop_front();
+
+    // a write held at the same time may land before the read
+    if (!open_aw_.empty() && !open_w_.empty()) {
+      Model ahead = model_;
+      ahead.write(open_aw_.front(), open_w_.front().data, open_w_.front().strb, in_);
+      uint32_t resp;
+      read.values.push_back(ahead.read(read.addr, in_, &resp));
+    }
+    bool match = false;
+    for (uint32_t v : read.values) match |= v == dut_->o_axil_rdata;
+    if (!match || dut_->o_axil_rresp != read.resp) {
+      char text[160];
+      snprintf(text, sizeof text, "read %04x: data %08x resp %u, expected %08x resp %u", read.addr,
+               dut_->o_axil_rdata, dut_->o_axil_rresp, read.values.back(), read.resp);
+      fail(text);
+    }
+    reads_done_++;
+  }
+
+  // checks
+
+  void check_reset_outputs() {
+    if (reset_edges_ == 0) return;
+    bool busy = dut_->o_axil_awready || dut_->o_axil_wready || dut_->o_axil_arready ||
+                dut_->o_axil_bvalid || dut_->o_axil_rvalid || dut_->o_boot_start;
+    if (busy) fail("a handshake output is set in reset");
+    if (dut_->o_irq || dut_->o_queue_abort) fail("an interrupt or abort is set in reset");
+  }
+
+  void check_stable() {
+    if (held_b_ && !(dut_->o_axil_bvalid && dut_->o_axil_bresp == last_bresp_))
+      fail("write response dropped or changed before its handshake");
+    if (held_r_ && !(dut_->o_axil_rvalid && dut_->o_axil_rdata == last_rdata_ &&
+                     dut_->o_axil_rresp == last_rresp_))
+      fail("read data dropped or changed before its handshake");
+    held_b_ = dut_->o_axil_bvalid && !dut_->i_axil_bready;
+    held_r_ = dut_->o_axil_rvalid && !dut_->i_axil_rready;
+    last_bresp_ = dut_->o_axil_bresp;
+    last_rdata_ = dut_->o_axil_rdata;
+    last_rresp_ = dut_->o_axil_rresp;
+    if (dut_->o_axil_bvalid && (open_aw_.empty() || open_w_.empty()))
+      fail("write response before both address and data");
+    if (dut_->o_axil_rvalid && open_r_.empty()) fail("read data before a read address");
+  }
+
+  void count_pulses() {
+    for (int q = 0; q < kQueues; q++) seen_aborts_[q] += (dut_->o_queue_abort >> q) & 1;
+    seen_boot_starts_ += dut_->o_boot_start;
+  }
+
+  // configuration outputs, pulse counts and interrupts against the model
+  void check_outputs(const char* where) {
+    char text[200];
+    uint64_t g[6] = {get_bits(dut_->o_global_cfg, 0, 32), get_bits(dut_->o_global_cfg, 32, 32),
+                     get_bits(dut_->o_global_cfg, 64, 16), get_bits(dut_->o_global_cfg, 80, 32),
+                     get_bits(dut_->o_global_cfg, 112, 64), get_bits(dut_->o_global_cfg, 176, 1)};
+    uint64_t e[6] = {model_.quantum, model_.slice, model_.sys_rid, model_.boot_len,
+                     model_.boot_base, model_.enable};
+    for (int i = 0; i < 6; i++) {
+      if (g[i] != e[i]) {
+        snprintf(text, sizeof text, "%s: global field %d is %llx, expected %llx", where, i,
+                 (unsigned long long)g[i], (unsigned long long)e[i]);
+        fail(text);
+      }
+    }
+    for (int q = 0; q < kQueues; q++) {
+      const Queue& r = model_.queue[q];
+      int at = q * kQueueCfgBits;
+      uint64_t f[12] = {get_bits(dut_->o_queue_cfg, at, 1),       get_bits(dut_->o_queue_cfg, at + 1, 1),
+                        get_bits(dut_->o_queue_cfg, at + 2, 16),  get_bits(dut_->o_queue_cfg, at + 18, 8),
+                        get_bits(dut_->o_queue_cfg, at + 26, 5),  get_bits(dut_->o_queue_cfg, at + 31, 8),
+                        get_bits(dut_->o_queue_cfg, at + 39, 16), get_bits(dut_->o_queue_cfg, at + 55, 4),
+                        get_bits(dut_->o_queue_cfg, at + 59, 64), get_bits(dut_->o_queue_cfg, at + 123, 16),
+                        get_bits(dut_->o_queue_cfg, at + 139, 4), get_bits(dut_->o_queue_cfg, at + 143, 64)};
+      uint64_t x[12] = {r.irq_en,   r.enable,  r.rid,      r.tenant,   r.quota,     r.weight,
+                        r.cpl_head, r.cpl_size, r.cpl_base, r.tail,     r.ring_size, r.ring_base};
+      for (int i = 0; i < 12; i++) {
+        if (f[i] != x[i]) {
+          snprintf(text, sizeof text, "%s: queue %d field %d is %llx, expected %llx", where, q, i,
+                   (unsigned long long)f[i], (unsigned long long)x[i]);
+          fail(text);
+        }
+      }
+      if (seen_aborts_[q] != model_.aborts[q]) {
+        snprintf(text, sizeof text, "%s: queue %d saw %ld abort pulses, expected %ld", where, q,
+                 seen_aborts_[q], model_.aborts[q]);
+        fail(text);
+      }
+      bool irq = (dut_->o_irq >> q) & 1;
+      if (irq != (r.irq_en && r.irq_status != 0)) {
+        snprintf(text, sizeof text, "%s: o_irq[%d] is %d", where, q, irq);
+        fail(text);
+      }
+    }
+    if (seen_boot_starts_ != model_.boot_starts) {
+      snprintf(text, sizeof text, "%s: %ld boot start pulses, expected %ld", where,
+               seen_boot_starts_, model_.boot_starts);
+      fail(text);
+    }
+  }
+
+  // host side
+
+  bool chance(int percent) { return int(rng_() % 100) < percent; }
+  int pick_wait() { return chance(wait_percent_) ? int(rng_() % 4) : 0; }
+
+  bool idle() const {
+    return aw_.empty() && w_.empty() && ar_.empty() && open_aw_.empty() && open_w_.empty() &&
+           open_r_.empty();
+  }
+
+  void drain(const char* where) {
+    for (int i = 0; i < 2000 && !idle(); i++) tick();
+    if (!idle()) fail(std::string(where) + ": bus did not drain");
+    tick();
+    tick();
+    check_outputs(where);
+  }
+
+  void post_write(uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
+    aw_.push_back({addr, data, strb});
+    w_.push_back({addr, data, strb});
+  }
+
+  void post_read(uint32_t addr) { ar_.push_back(addr); }
+
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
+    post_write(addr, data, strb);
+    drain("write");
+  }
+
+  uint32_t read(uint32_t addr, uint32_t* resp = nullptr) {
+    post_read(addr);
+    for (int i = 0; i < 2000 && !idle(); i++) {
+      if (dut_->o_axil_rvalid && rready_) {
+        last_read_ = dut_->o_axil_rdata;
+        if (resp) *resp = dut_->o_axil_rresp;
+      }
+      tick();
+    }
+    if (!idle()) fail("read did not finish");
+    return last_read_;
+  }
+
+  void idle_cycles(int count) {
+    for (int i = 0; i < count; i++) tick();
+  }
+
+  void reset(int cycles) {
+    // the host and the units behind the inputs are reset with the block
+    in_reset_ = true;
+    reset_edges_ = 0;
+    for (int q = 0; q < kQueues; q++) in_.queue[q].cpl_write_fail = false;
+    aw_.clear();
+    w_.clear();
+    ar_.clear();
+    idle_cycles(cycles);
+    in_reset_ = false;
+    aw_.clear();
+    w_.clear();
+    ar_.clear();
+    open_aw_.clear();
+    open_w_.clear();
+    open_r_.clear();
+    aw_wait_ = w_wait_ = ar_wait_ = 0;
+    held_b_ = held_r_ = false;
+    Model fresh;
+    for (int q = 0; q < kQueues; q++) {
+      fresh.aborts[q] = seen_aborts_[q];
+      cpl_fail_seen_[q] = false;
+    }
+    fresh.boot_starts = seen_boot_starts_;
+    model_ = fresh;
+  }
+
+  // tests
+
+  void test_reset_values() {
+    reset(10);
+    drain("reset");
+    for (uint32_t a = 0; a < 0x50; a += 4) read(a);
+    for (int q = 0; q < kQueues; q++)
+      for (int reg = 0; reg < 16; reg++) read(queue_addr(q, reg));
+    drain("reset values");
+  }
+
+  void test_every_register() {
+    const uint32_t patterns[] = {0xffffffff, 0x00000000, 0xa5a5a5a5, 0x5a5a5a5a, 0x00000007,
+                                 0x12345678, 0x0000000c, 0x000000ff};
+    for (uint32_t a = 0; a < 0x50; a += 4) {
+      if (a == G_BOOT_CTRL) continue;
+      for (uint32_t p : patterns) {
+        write(a, p);
+        read(a);
+      }
+    }
+    for (int q : {0, 1, 31, 62, 63}) {
+      for (int reg = 0; reg < 16; reg++) {
+        for (uint32_t p : patterns) {
+          write(queue_addr(q, reg), p);
+          read(queue_addr(q, reg));
+        }
+      }
+      write(queue_addr(q, Q_CTRL), 0);
+    }
+    drain("every register");
+  }
+
+  void test_unmapped() {
+    for (uint32_t a : {0x014u, 0x018u, 0x01cu, 0x038u, 0x03cu, 0x048u, 0x0fcu, 0x2000u, 0x3ffcu,
+                       0x8000u, 0xfffcu, 0x0100u, 0x0800u, 0x0ffcu}) {
+      write(a, 0xffffffff);
+      read(a);
+    }
+    for (uint32_t strb = 0; strb < 15; strb++) {
+      write(G_BOOT_LEN, 0x11111111 * strb, strb);
+      write(queue_addr(5, Q_WEIGHT), 0x40 + strb, strb);
+      write(queue_addr(5, Q_CTRL), 0x7, strb);
+      write(G_BOOT_CTRL, 1, strb);
+      read(G_BOOT_LEN);
+      read(queue_addr(5, Q_WEIGHT));
+    }
+    drain("unmapped");
+  }
+
+  void test_irq() {
+    int q = 9;
+    write(queue_addr(q, Q_CTRL), 4);
+    irq_cpl_ = uint64_t(1) << q;
+    tick();
+    irq_cpl_ = 0;
+    drain("irq cpl");
+    read(queue_addr(q, Q_IRQ_STATUS));
+    irq_err_ = uint64_t(1) << q;
+    tick();
+    irq_err_ = 0;
+    drain("irq err");
+    write(queue_addr(q, Q_IRQ_STATUS), 1);
+    read(queue_addr(q, Q_IRQ_STATUS));
+    write(queue_addr(q, Q_IRQ_STATUS), 2);
+    read(queue_addr(q, Q_IRQ_STATUS));
+
+    // a set held until the clearing write responds must win
+    irq_cpl_ = uint64_t(1) << q;
+    irq_err_ = uint64_t(1) << q;
+    post_write(queue_addr(q, Q_IRQ_STATUS), 3);
+    for (int i = 0; i < 2000 && !dut_->o_axil_bvalid; i++) tick();
+    irq_cpl_ = irq_err_ = 0;
+    for (int i = 0; i < 2000 && !idle(); i++) tick();
+    model_.queue[q].irq_status = 3;
+    drain("irq set over clear");
+    read(queue_addr(q, Q_IRQ_STATUS));
+    write(queue_addr(q, Q_CTRL), 0);
+    write(queue_addr(q, Q_IRQ_STATUS), 3);
+    write(queue_addr(q, Q_CTRL), 4);
+    read(queue_addr(q, Q_IRQ_STATUS));
+    write(queue_addr(q, Q_CTRL), 0);
+  }
+
+  void test_pulses() {
+    for (int q : {0, 17, 63}) {
+      write(queue_addr(q, Q_CTRL), 2);
+      write(queue_addr(q, Q_CTRL), 3);
+      write(queue_addr(q, Q_CTRL), 3);
+      read(queue_addr(q, Q_CTRL));
+      write(queue_addr(q, Q_CTRL), 0);
+      write(queue_addr(q, Q_WEIGHT), 0x2);
+      write(queue_addr(q, Q_TAIL), 0xffff);
+      write(G_BOOT_LEN, 0xffffffff);
+    }
+
+    // a rising completion write failure aborts once
+    in_.queue[4].cpl_write_fail = true;
+    idle_cycles(5);
+    drain("failure abort");
+    in_.queue[4].cpl_write_fail = false;
+    idle_cycles(2);
+
+    for (int busy = 0; busy < 2; busy++) {
+      for (int done = 0; done < 2; done++) {
+        in_.boot.busy = busy;
+        in_.boot.done = done;
+        write(G_BOOT_CTRL, 1);
+        write(G_BOOT_CTRL, 0);
+        write(G_BOOT_CTRL, 0xfffffffe);
+        read(G_BOOT_CTRL);
+      }
+    }
+    in_.boot = BootStatus();
+    drain("pulses");
+  }
+
+  void test_idle_registers() {
+    int q = 12;
+    const int idle_regs[] = {Q_RING_BASE_LO, Q_RING_BASE_HI, Q_RING_SIZE, Q_CPL_BASE_LO,
+                             Q_CPL_BASE_HI,  Q_CPL_SIZE,     Q_TENANT};
+    for (int state = 0; state < 4; state++) {
+      bool enable = state & 1;
+      in_.queue[q].busy = state & 2;
+      write(queue_addr(q, Q_CTRL), enable);
+      for (int reg : idle_regs) {
+        write(queue_addr(q, reg), 0x00a30007 + state);
+        read(queue_addr(q, reg));
+      }
+      write(queue_addr(q, Q_TENANT), 0x123400ff);
+      write(queue_addr(q, Q_TENANT), 0x123400fe);
+      read(queue_addr(q, Q_TENANT));
+      write(queue_addr(q, Q_CTRL), 0);
+    }
+
+    // enabling while busy is refused, enabling while idle restarts the indices
+    write(queue_addr(q, Q_TAIL), 0x55);
+    write(queue_addr(q, Q_CPL_HEAD), 0x66);
+    in_.queue[q].busy = true;
+    write(queue_addr(q, Q_CTRL), 1);
+    read(queue_addr(q, Q_TAIL));
+    in_.queue[q].busy = false;
+    write(queue_addr(q, Q_CTRL), 1);
+    read(queue_addr(q, Q_TAIL));
+    read(queue_addr(q, Q_CPL_HEAD));
+    write(queue_addr(q, Q_TAIL), 0x77);
+    write(queue_addr(q, Q_CTRL), 5);
+    read(queue_addr(q, Q_TAIL));
+    write(queue_addr(q, Q_CTRL), 0);
+    drain("idle registers");
+  }
+
+  void random_inputs() {
+    for (int q = 0; q < kQueues; q++) {
+      QueueState& s = in_.queue[q];
+      s.head = rng_();
+      s.cpl_tail = rng_();
+      s.cpl_write_fail = chance(10);
+      s.fetch_fail = chance(10);
+      s.busy = chance(30);
+    }
+    BootStatus& b = in_.boot;
+    b.busy = chance(30);
+    b.done = chance(40);
+    b.dma_error = chance(15);
+    b.len_error = chance(15);
+    b.param_error = chance(15);
+    in_.scrubbing = chance(30);
+    in_.sys_ready = chance(50);
+    in_.sys_error = chance(15);
+  }
+
+  void test_status() {
+    for (int i = 0; i < 200; i++) {
+      random_inputs();
+      idle_cycles(2);
+      read(G_STATUS);
+      read(G_BOOT_STATUS);
+      int q = rng_() % kQueues;
+      read(queue_addr(q, Q_HEAD));
+      read(queue_addr(q, Q_CPL_TAIL));
+      read(queue_addr(q, Q_ERROR));
+      read(queue_addr(q, Q_CTRL));
+    }
+    drain("status");
+  }
+
+  uint32_t random_value(uint32_t addr) {
+    static const uint32_t edges[] = {0, 1, 2, 3, 7, 12, 13, 15, 16, 17, 31, 0xfe, 0xff, 0x100,
+                                     0xffffff, 0x1000000, 0xffffffff, 0x123400fe};
+    if (chance(40)) return edges[rng_() % (sizeof edges / sizeof edges[0])];
+    uint32_t v = rng_();
+    if ((addr & 0x3f) == Q_CTRL * 4 && addr >= 0x1000 && chance(70)) v &= 0x5;
+    return v;
+  }
+
+  uint32_t random_addr() {
+    static const int hot[] = {0, 1, 2, 62, 63};
+    int pick = rng_() % 100;
+    if (pick < 55) {
+      int q = chance(70) ? hot[rng_() % 5] : int(rng_() % kQueues);
+      return queue_addr(q, rng_() % 16);
+    }
+    if (pick < 85) return kGlobalMapped[rng_() % 13];
+    if (pick < 92) return (rng_() % 0x40) * 4;
+    if (pick < 96) return 0x100 + (rng_() % 0x3c0) * 4;
+    return 0x2000 + (rng_() % 0x3800) * 4;
+  }
+
+  void test_random(int accesses, bool with_resets) {
+    for (int i = 0; i < accesses; i++) {
+      if (idle() && chance(5)) {
+        random_inputs();
+        if (chance(50)) irq_cpl_ = (uint64_t(rng_()) << 32) | rng_();
+        if (chance(50)) irq_err_ = (uint64_t(rng_()) << 32) | rng_();
+        tick();
+        irq_cpl_ = irq_err_ = 0;
+        idle_cycles(2);
+        check_outputs("random inputs");
+      }
+      if (chance(60)) {
+        uint32_t a = random_addr();
+        post_write(a, random_value(a), chance(8) ? rng_() % 16 : 0xf);
+      } else {
+        post_read(random_addr());
+      }
+      int steps = rng_() % 6;
+      for (int s = 0; s < steps; s++) tick();
+      if (with_resets && chance(3)) {
+        reset(8 + rng_() % 6);
+        first_cycle_access();
+      }
+      if (chance(10)) drain("random");
+    }
+    drain("random end");
+  }
+
+  // an access presented in the first cycle after reset must be taken at once
+  void first_cycle_access() {
+    uint32_t a = random_addr();
+    post_write(a, random_value(a));
+    post_read(kGlobalMapped[rng_() % 13]);
+    drive_bus();
+    dut_->i_rst_n = 1;
+    dut_->i_clk = 0;
+    dut_->eval();
+    if (!dut_->o_axil_awready || !dut_->o_axil_wready || !dut_->o_axil_arready)
+      fail("an access in the first cycle after reset was not taken");
+    drain("after reset");
+  }
+
+  void set_traffic(int wait, int bready, int rready) {
+    wait_percent_ = wait;
+    bready_percent_ = bready;
+    rready_percent_ = rready;
+  }
+
+  void run() {
+    test_reset_values();
+    test_every_register();
+    test_unmapped();
+    test_irq();
+    test_pulses();
+    test_idle_registers();
+    test_status();
+    set_traffic(0, 100, 100);
+    test_random(3000, false);
+    set_traffic(40, 30, 30);
+    test_random(6000, false);
+    set_traffic(20, 60, 60);
+    test_random(6000, true);
+    in_ = Inputs();
+    reset(8);
+    first_cycle_access();
+    test_reset_values();
+    printf("csr: %ld writes, %ld reads, %ld cycles\n", writes_done_, reads_done_, cycle_);
+  }
+
+ private:
+  Vwdw_csr* dut_;
+  std::mt19937 rng_;
+  Model model_;
+  Inputs in_;
+  uint64_t irq_cpl_ = 0;
+  uint64_t irq_err_ = 0;
+  bool cpl_fail_seen_[kQueues];
+  long seen_aborts_[kQueues] = {};
+  long seen_boot_starts_ = 0;
+
+  std::deque<Write> aw_, w_;
+  std::deque<uint32_t> ar_;
+  std::deque<uint32_t> open_aw_;
+  std::deque<Write> open_w_;
+  std::deque<Read> open_r_;
+  int aw_wait_ = 0, w_wait_ = 0, ar_wait_ = 0;
+  bool bready_ = true, rready_ = true;
+  int wait_percent_ = 0, bready_percent_ = 100, rready_percent_ = 100;
+  bool held_b_ = false, held_r_ = false;
+  uint32_t last_bresp_ = 0, last_rdata_ = 0, last_rresp_ = 0, last_read_ = 0;
+
+  bool in_reset_ = false;
+  int reset_edges_ = 0;
+  long cycle_ = 0;
+  long writes_done_ = 0, reads_done_ = 0;
+  int errors_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench(11);
+  bench.run();
+  if (!bench.ok()) return 1;
+  printf("PASS csr\n");
+  return 0;
+}
