@@ -111,12 +111,33 @@ def read_table():
         return list(csv.DictReader((l for l in f if not l.startswith("#")), delimiter="\t"))
 
 
+def removed_rows():
+    """Rows taken out of the table, kept as comments so that ids and lines are not reused."""
+    removed = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as f:
+            for line in f:
+                match = re.match(r"# removed (\d+) (\S+):(\d+) ", line)
+                if match:
+                    removed.append((match.group(1), match.group(2), int(match.group(3))))
+    return removed
+
+
 def write_table(rows, header):
     with open(TABLE, "w") as f:
         f.write(header)
+        for line in removed_lines():
+            f.write(line)
         writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def removed_lines():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as f:
+        return [line for line in f if line.startswith("# removed ")]
 
 
 HEADER = ("# deliberate test bugs: each row is one fault applied to a copy of the tree by\n"
@@ -125,16 +146,19 @@ HEADER = ("# deliberate test bugs: each row is one fault applied to a copy of th
 
 def draw(args):
     rows = read_table()
-    drawn = {(r["file"], int(r["line"])) for r in rows}
+    removed = removed_rows()
+    drawn = {(r["file"], int(r["line"])) for r in rows} | {(f, n) for _, f, n in removed}
     tests = dict(t.split("=", 1) for t in args.test)
     per_unit = max(1, args.count // len(args.units))
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"]) for r in rows] + [int(i) for i, _, _ in removed] + [0]) + 1
     for position, unit in enumerate(args.units):
         pool = [c for c in candidates(unit) if (c[0], c[1]) not in drawn]
         control = [c for c in pool if c[2] == "control"]
         data = [c for c in pool if c[2] == "data"]
         # alternate the odd row between control and data so the two halves stay equal
         half = (per_unit + 1 - position % 2) // 2
+        if args.kind:
+            half = per_unit if args.kind == "control" else 0
         picked = shuf(control, half, args.seed + unit) + shuf(data, per_unit - half, args.seed + unit)
         for path, number, kind, old, new, code in picked:
             rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
@@ -142,6 +166,20 @@ def draw(args):
                          "test": tests.get(unit, ""), "result": "not run", "note": ""})
             next_id += 1
     write_table(rows, HEADER)
+
+
+def remove(args):
+    rows = read_table()
+    kept = [r for r in rows if r["id"] not in args.ids]
+    gone = [r for r in rows if r["id"] in args.ids]
+    lines = removed_lines() + [f"# removed {r['id']} {r['file']}:{r['line']} {args.reason}\n"
+                               for r in gone]
+    with open(TABLE, "w") as f:
+        f.write(HEADER)
+        f.writelines(lines)
+        writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
 
 
 def locate(lines, row):
@@ -174,10 +212,39 @@ def apply(tree, row):
     return True
 
 
+def copy_tree(tree):
+    """The committed tree, so that edits in progress in the work area do not change a verdict."""
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True)
+    if archive.returncode == 0:
+        subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
+    else:
+        os.rmdir(tree)
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+
+
+def run_test(args, tree, command):
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
+                                text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return None
+    return result.returncode == 0
+
+
+def run_baseline(args, number, command):
+    tree = os.path.join(args.build, f"base{number}")
+    copy_tree(tree)
+    try:
+        return run_test(args, tree, command)
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
+
+
 def run_one(args, row):
     tree = os.path.join(args.build, "mutant" + row["id"])
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    copy_tree(tree)
     try:
         if not apply(tree, row):
             return "line gone"
@@ -185,32 +252,50 @@ def run_one(args, row):
         lint = subprocess.run(["make", "-s", "lint-full"], cwd=tree, capture_output=True)
         if lint.returncode != 0:
             return "no build"
-        try:
-            result = subprocess.run(["bash", "-c", row["test"]], cwd=tree, capture_output=True,
-                                    text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
+        passed = run_test(args, tree, row["test"])
+        if passed is None:
             return "timed out"
-        return "survived" if result.returncode == 0 else "killed"
+        return "survived" if passed else "killed"
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
 
 def run(args):
-    rows = [r for r in read_table() if not args.only or r["id"] in args.only]
-    runnable = [r for r in rows if r["test"]]
+    table = read_table()
+    rows = [r for r in table if not args.only or r["id"] in args.only]
+    os.makedirs(args.build, exist_ok=True)
+
+    # a kill only counts where the unmutated tree passes the same test
+    commands = sorted({r["test"] for r in rows if r["test"]})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        baseline = dict(zip(commands, pool.map(lambda c: run_baseline(args, commands.index(c), c), commands)))
+    for command, passed in baseline.items():
+        if not passed:
+            print(f"FAIL baseline {command}: {'timed out' if passed is None else 'fails'}")
+    runnable = [r for r in rows if r["test"] and baseline[r["test"]]]
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = dict(zip((r["id"] for r in runnable), pool.map(lambda r: run_one(args, r),
+                                                                  runnable)))
+    passed = failed = 0
     for row in rows:
         if not row["test"]:
-            print(f"SKIP mutant {row['id']}: no test named for unit {row['unit']}")
-    os.makedirs(args.build, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda r: run_one(args, r), runnable))
-    failed = 0
-    for row, verdict in zip(runnable, verdicts):
+            verdict = "no test"
+        elif row["id"] not in verdicts:
+            verdict = "baseline fails"
+        else:
+            verdict = verdicts[row["id"]]
         waived = row["result"].startswith("waived")
         ok = verdict == "killed" or (verdict == "survived" and waived)
-        failed += 0 if ok else 1
+        passed += ok
+        failed += not ok
+        if args.record and not waived and row["id"] in verdicts:
+            row["result"] = verdict
         print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
               f"{row['file']}:{row['line']} {verdict}")
+    if args.record:
+        write_table(table, HEADER)
+    print(f"{passed} passed, {failed} failed")
     return failed
 
 
@@ -222,18 +307,24 @@ def main():
     d.add_argument("--seed", default="wadowice")
     d.add_argument("--units", nargs="+", default=UNITS)
     d.add_argument("--test", nargs="*", default=[], help="unit=command")
+    d.add_argument("--kind", choices=["control", "data"], help="draw only this kind")
+    m = sub.add_parser("remove")
+    m.add_argument("--ids", nargs="+", required=True)
+    m.add_argument("--reason", required=True, choices=["no build", "line gone"])
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    r.add_argument("--timeout", type=int, default=1800)
+    r.add_argument("--timeout", type=int, default=1200)
+    r.add_argument("--record", action="store_true", help="write each verdict into the table")
     r.add_argument("--only", nargs="*")
     r.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    failed = run(args)
-    print(f"{failed} mutants not killed")
-    return 1 if failed else 0
+    if args.command == "remove":
+        remove(args)
+        return 0
+    return 1 if run(args) else 0
 
 
 if __name__ == "__main__":
