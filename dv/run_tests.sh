@@ -32,7 +32,8 @@ for name in full reduced; do
     for seed in $seeds; do echo "$name $test $seed"; done
   done
 done | xargs -P "$(nproc)" -L 1 sh -c \
-  'line=$("$0/$1/wdw_sim" --test "$2" --seed "$3" 2>"$0/$1.$2.$3.err" | grep -E "^(PASS|FAIL) " | tail -n 1)
+  'log="$0/$1.$2.$3.log"; "$0/$1/wdw_sim" --test "$2" --seed "$3" >"$log" 2>&1
+   line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
    echo "$1 ${line:-FAIL $2 seed=$3: no result line}"' "$out" >"$out/results.txt"
 
 known=$(grep -v '^\s*\(#\|$\)' "$root/dv/tests/known_issues.txt" 2>/dev/null | awk '{print $1}' || true)
