@@ -420,9 +420,9 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
      - 178
    * - C1536
      - 208
-     - 300
+     - 266
      - 250
-     - 310
+     - 276
    * - C2048
      - 272
      - 296
@@ -430,9 +430,9 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
      - 306
    * - C3072
      - 400
-     - 556
+     - 490
      - 445
-     - 566
+     - 500
    * - C4096
      - 792
      - 818

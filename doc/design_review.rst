@@ -71,7 +71,7 @@ is not written yet.
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low
      - the interconnect and memory must be reset with the engine (integration rule)
-     - ``top_reset_traffic`` with the memory model reset too and an access in the first cycle after reset (planned)
+     - ``reset_mid_traffic``, with the memory model reset too and an access in the first cycle after reset
    * - DR-12
      - an abort or a DMA_WRITE error during the blinding-pair write-back of an RSA CRT sign leaves A updated and B stale, so later signatures are wrong mod p and leak q
      - high
@@ -81,7 +81,7 @@ is not written yet.
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory
      - high
      - AxUSER carries the queue's requester ID (TENANT bits 31:16, written only while the queue is idle) on every descriptor, operand, result, key-blob and completion transfer, and SYS_RID on boot-table reads. The IOMMU translates by it
-     - ``top_axuser_rid`` (planned)
+     - ``axuser_requester``
    * - DR-14
      - one running job with a positive deficit blocked the refill, so a new tenant waited while a bank was idle
      - medium

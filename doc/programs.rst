@@ -238,7 +238,7 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - reverse-converter request ``sub`` on src_a, with the output address at field B of the output buffer
    * - 4
      - ``IK_BITS``
-     - bit fetch, one bit per cycle into the 5-bit bit register. ``sub`` 0 takes bits from the bit buffer, 1 from the constant exponent imm[4:3] (p - 2, n - 2 or 2^255 - 21), 2 rewinds the constant and clears the bit register. The count is imm[2:0], or with ``field`` 1 the leading bits to skip and with ``field`` 2 the length of the first window. imm[3] on a buffer fetch applies the X25519 clamp by stream position
+     - bit fetch, one bit per cycle into the 5-bit bit register. ``sub`` 0 takes bits from the bit buffer, 1 from the constant exponent imm[4:3] (p - 2, n - 2 or 2^255 - 21), 2 rewinds the constant and clears the bit register. The count is imm[2:0], or with ``field`` 1 the leading bits to skip (a one among them records RANGE) and with ``field`` 2 the length of the first window. imm[3] on a buffer fetch applies the X25519 clamp by stream position
    * - 5
      - ``IK_LOOP``
      - pushes a loop of count ``sub``: 0 imm, 1 class bits, 2 class bits / 16, 3 exponent length, 4 windows - 1, 5 class bits + 64. A zero count jumps to imm
@@ -258,8 +258,11 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - ``IK_END``
      - ends the program with status imm[7:0]
 
-Loops and calls nest two deep each and the program counter has 10 bits. A
-recorded failure stops the job at its next macro-instruction boundary. The
+Loops and calls nest two deep each and the program counter has 10 bits.
+Besides ``IK_FAIL``, a failure is recorded when a load reports a range
+failure (RANGE), when a reverse-converter request returns a status other
+than OK, and when a skipped exponent bit is one. A recorded failure stops
+the job at its next macro-instruction boundary. The
 job reports done once its requests have completed and its engine is drained,
 with the recorded failure status, the END status, or ABORTED after a stop
 from the scheduler.
@@ -476,7 +479,9 @@ exponent of the key (``KR_BITS`` of component E). Both continue in
 
 1. the integer one, the weight constants and the Montgomery one,
 2. the table of base^i in Montgomery form for i = 0 to 31 (31 MMs),
-3. skip of the leading bits, the first window and a TSEL of its entry,
+3. skip of the 8B - E leading bits, the first window and a TSEL of its
+   entry. A one among the skipped bits means the exponent is at or above
+   2^E, and the job fails with RANGE,
 4. for each further window, five squarings, a 5-bit fetch, a TSEL of the
    entry and one MM by it. A zero window multiplies by entry 0, the
    Montgomery one,
@@ -528,9 +533,9 @@ values and on other traffic. The argument rests on these rules:
   the final reduction is two constant-time conditional subtractions, and
   M1 mod N uses a fixed step count per class.
 * A failed check (``IK_FAIL``) records its status without a branch, and the
-  job stops at its next instruction boundary. The checks test public inputs,
-  except RESULT_ZERO of ECDSA sign, which depends on secrets but occurs with
-  negligible probability.
+  job stops at its next instruction boundary. The checks reject malformed
+  inputs, except RESULT_ZERO of ECDSA sign, which depends on secrets but
+  occurs with negligible probability.
 
 Not built
 ---------
@@ -542,10 +547,8 @@ Not built
   blinding pair) and the check that N has no zero residue in any channel.
 * The redraw of an entropy value that is zero modulo its modulus. A zero
   beta in ECDSA sign gives s = 0 and RESULT_ZERO.
-* The RANGE check of a MODEXP exponent against 2^(exponent length). The bits
-  above the length are skipped.
 * Fermat inversion is plain square-and-multiply, with no addition chain.
 
-The programs pass dv/unit/seq against its engine model. At the top level the
-ECDH, ECDSA, MODEXP, RSA public and X25519 tests are still in
-``dv/tests/known_issues.txt``, each with its reason.
+The programs pass dv/unit/seq against its engine model. Top-level tests that
+still fail, among them ECDSA sign, X25519 and the ECDH constant-time run, are
+listed with their reasons in ``dv/tests/known_issues.txt``.

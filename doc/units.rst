@@ -84,6 +84,12 @@ boot-table parameter word that differs from 0x0200_000A (see wdw_fwd), and
 STATUS.BOOT_ERROR includes it. The statistics window reads as zero, and no
 statistics counter is built.
 
+Measured by dv/unit/csr (``run.sh``) against a model of the register file:
+reset values, every register, unmapped addresses, interrupt set and clear in
+the same cycle, the abort and boot-start pulses, the idle-only registers,
+STATUS, random accesses with resets and back-pressure, and an access in the
+first cycle after reset.
+
 wdw_fetch
 ---------
 
@@ -401,7 +407,8 @@ proves for the swap unit on two segments with four slots and a slice of 8
 cycles that no segment has two contexts, that only a resident job runs, and
 that an eligible job runs within SLICE + 18 cycles when drains and last MMs
 end within 3 cycles. It passes. ``formal/sched_banks`` checks exclusive bank
-ownership of the whole scheduler at four queues by bounded model checking.
+ownership of the whole scheduler at four queues by bounded model checking,
+and its task ``quick`` passes at a depth of 24 cycles.
 
 Not built: the RSA_SIGN flow beyond its admission into all four segments,
 and the blinding-pair write-back rule of the interface document.
@@ -894,17 +901,17 @@ write at the lanes, with the register stage between engine and lanes:
      - 90
      - 114
      - 178
-     - 310
+     - 276
      - 306
-     - 566
+     - 500
      - 828
    * - Initiation interval (cycles)
      - 28
      - 36
      - 168
-     - 300
+     - 266
      - 296
-     - 556
+     - 490
      - 818
    * - MMs in flight
      - 4
@@ -917,11 +924,14 @@ write at the lanes, with the register stage between engine and lanes:
 
 A basis extension takes waves x slots x ring-length cycles at one multiply
 per lane and cycle. A joined ring is one position longer than its lanes
-because of its return register. C1536 and C3072 need two waves because h
-exceeds the ring length. About 20 cycles of the chain from q to u and sigma
-between the two extensions cannot be filled by another MM, so the interval
-is at least two extensions plus 20 cycles. For C256 and C384, 28 and 36 are
-the smallest intervals found free of collisions.
+because of its return or wrap register. In C1536 and C3072 h exceeds the
+ring length, so a second, short wave of two rows follows the first. Its
+lanes put each value on the ring a second time once the first copies have
+moved on, so both rows share one lap, and an extension takes three ring
+lengths plus h minus the ring length. About 20 cycles of the chain from q to
+u and sigma between the two extensions cannot be filled by another MM, so
+the interval is at least two extensions plus 20 cycles. For C256 and C384,
+28 and 36 are the smallest intervals found free of collisions.
 
 wdw_lane
 --------
