@@ -326,7 +326,7 @@ Programs
 
 The figures below are macro-instruction and MM counts, and cycles from job
 start to done with the job alone, measured by the sequencer testbench
-(dv/unit/seq, ``run.sh``) against its engine model. The model starts
+(dv/unit/seq, make test) against its engine model. The model starts
 independent MMs 28, 36 or 172 cycles apart with latencies of 92, 100 or 185
 cycles (C256, C384, larger classes), and gives CHINV 70 cycles and every
 other macro-instruction 8. For C384 and for C1536 and above these are

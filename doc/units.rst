@@ -84,7 +84,7 @@ boot-table parameter word that differs from 0x0200_000A (see wdw_fwd), and
 STATUS.BOOT_ERROR includes it. The statistics window reads as zero, and no
 statistics counter is built.
 
-Measured by dv/unit/csr (``run.sh``) against a model of the register file:
+Measured by dv/unit/csr (make test) against a model of the register file:
 reset values, every register, unmapped addresses, interrupt set and clear in
 the same cycle, the abort and boot-start pulses, the idle-only registers,
 STATUS, random accesses with resets and back-pressure, and an access in the
@@ -164,7 +164,7 @@ are dropped.
      - 16 records of 78 bits per queue
 
 Both memories are cleared after reset because their contents survive it.
-Measured by dv/unit/fetch (``run.sh``, eight seeds on the full and the
+Measured by dv/unit/fetch (make test, eight seeds on the full and the
 reduced build): random traffic on all queues, malformed, unsupported and
 not-ready descriptors, full completion rings, halts and reset in mid traffic.
 
@@ -247,7 +247,7 @@ whole burst is buffered, W follows AW order, and one response per request
      - two 64 x 64 1R1W
      - 32 beats per write client
 
-Measured by dv/unit/dma (``run.sh``): random reads and writes, 16 reads in
+Measured by dv/unit/dma (make test): random reads and writes, 16 reads in
 flight, a stalled client, error responses, dead generations and reset in
 mid traffic.
 
@@ -385,7 +385,7 @@ deficit at every expiry and when the job leaves its segments. Swaps at an expiry
 decided only after every charge of that expiry has reached the deficits.
 Start-up setups are not charged.
 
-The unit has no RAM. Measured by dv/unit/sched (``run.sh``) with models of
+The unit has no RAM. Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
 one, two and four-segment jobs, a reservation against saturating one-segment
 traffic, two queues sharing one locked RSA_CRT key, key-check failures, DMA
@@ -497,7 +497,7 @@ marks the system keys busy with owner 0xFF and asks the scheduler for one
 setup job per key. ``o_sys_ready`` rises when all of them end with OK, and
 ``o_sys_error`` when one fails. Without X25519 granule 95 stays empty.
 
-Measured by dv/unit/keys (``run.sh``): the start-up, whose scrub of the RAM
+Measured by dv/unit/keys (make test): the start-up, whose scrub of the RAM
 takes 12,288 cycles, 22 key setups with their blob checks,
 421 key checks against a model of the ownership rules, and round trips of
 residue vectors through the bank.
@@ -582,7 +582,7 @@ segments and two-segment classes into both pairs in the same cycle, so a
 word costs one bus cycle. A DMA error or a wrong parameter word stops the
 requests, and the load ends once every issued beat has returned.
 
-Measured by dv/unit/fwd (``run.sh``, full and reduced build): residues of
+Measured by dv/unit/fwd (make test, full and reduced build): residues of
 every load source, class and byte order against BIGNUM, flushes, and the
 boot table. The full build writes 70,005 constant words in a boot load of
 87,590 cycles, and the build without C4096 writes 36,078 words in 79,009
@@ -695,8 +695,8 @@ key component words.
      - two 256 x 64, 1R1W in 128-word tiles
      - the latest operand of each slot, 32 beats of 128 bits per slot
 
-Both are cleared after reset, in 512 cycles. Measured by dv/unit/rev
-(``run.sh``), with every input ready, in cycles from request to
+Both are cleared after reset, one word per cycle. Measured by dv/unit/rev
+(make test), with every input ready, in cycles from request to
 ``o_rev_done``:
 
 .. list-table::
@@ -830,7 +830,7 @@ every bank of every segment is zeroized (``o_scrubbing``).
      - 4,096 bits of exponent or scalar, consumed from the most significant bit of the first word
 
 A bit stream must fill whole buffer entries, so every stream is an even
-number of 32-bit words. Measured by dv/unit/seq (``run.sh``) with its own
+number of 32-bit words. Measured by dv/unit/seq (make test) with its own
 engine model in place of wdw_mme: every program against the C++ model, jobs
 on several contexts at once, stops and swaps, and the scrub of all eight
 banks, which takes 513 cycles.
@@ -883,7 +883,7 @@ outgoing timeline, so it starts in the cycle it is accepted. Short
 operations are inserted into a six-cycle window wherever the bank ports and
 the adder are free.
 
-Measured by dv/unit/chan (``run.sh``), from MM acceptance to the last result
+Measured by dv/unit/chan (make test), from MM acceptance to the last result
 write at the lanes, with the register stage between engine and lanes:
 
 .. list-table::
