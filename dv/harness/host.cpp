@@ -43,7 +43,8 @@ void Host::boot(uint64_t base, uint16_t requester, bool wait_ready) {
       3000000, "READY after boot-table load");
   if (!(status & reg::STATUS_READY)) fail("boot failed, STATUS " + hex(status));
   uint32_t boot_status = bench.read(reg::BOOT_STATUS);
-  if (!(boot_status & reg::BOOT_DONE) || (boot_status & (reg::BOOT_BUSY | reg::BOOT_DMA_ERROR | reg::BOOT_LEN_ERROR)))
+  const uint32_t errors = reg::BOOT_BUSY | reg::BOOT_DMA_ERROR | reg::BOOT_LEN_ERROR | reg::BOOT_PARAM_ERROR;
+  if (!(boot_status & reg::BOOT_DONE) || (boot_status & errors))
     fail("BOOT_STATUS " + hex(boot_status) + " after READY");
 }
 

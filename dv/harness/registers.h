@@ -56,6 +56,7 @@ constexpr uint32_t BOOT_BUSY = 1u << 0;
 constexpr uint32_t BOOT_DONE = 1u << 1;
 constexpr uint32_t BOOT_DMA_ERROR = 1u << 2;
 constexpr uint32_t BOOT_LEN_ERROR = 1u << 3;
+constexpr uint32_t BOOT_PARAM_ERROR = 1u << 4;
 
 constexpr uint32_t QCTRL_ENABLE = 1u << 0;
 constexpr uint32_t QCTRL_ABORT = 1u << 1;

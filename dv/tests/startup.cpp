@@ -90,8 +90,17 @@ WDW_TEST(boot_errors) {
   expect(boot == reg::BOOT_DMA_ERROR, "BOOT_STATUS " + hex(boot) + " after an error beat");
   expect(!(bench.read(reg::STATUS) & reg::STATUS_READY), "READY after a failed load");
 
-  // a clean load afterwards brings the engine up
+  // a wrong parameter word of the C384 section ends the load with PARAM_ERROR
   bench.axi.faults.clear();
+  const uint64_t parameter = kBootBase + 4 * 611;
+  bench.memory.write(parameter, {0x0B, 0x00, 0x00, 0x02});
+  bench.write(reg::BOOT_CTRL, 1);
+  boot = wait_boot(bench);
+  expect(boot == reg::BOOT_PARAM_ERROR, "BOOT_STATUS " + hex(boot) + " after a wrong parameter word");
+  expect(bench.read(reg::STATUS) & reg::STATUS_BOOT_ERROR, "STATUS.BOOT_ERROR not set by PARAM_ERROR");
+
+  // a clean load afterwards brings the engine up
+  bench.memory.write(parameter, {0x0A, 0x00, 0x00, 0x02});
   bench.write(reg::BOOT_CTRL, 1);
   boot = wait_boot(bench);
   expect(boot == reg::BOOT_DONE, "BOOT_STATUS " + hex(boot) + " after a clean load");
