@@ -48,6 +48,7 @@ module wdw_fetch
     output logic                        o_desc_valid,
     output desc_t                       o_desc,
     output logic       [   INDEX_W-1:0] o_desc_index,
+    output logic       [NUM_QUEUES-1:0] o_cpl_space,
     input  logic                        i_cpl_valid,
     output logic                        o_cpl_ready,
     input  cpl_req_t                    i_cpl
@@ -249,6 +250,8 @@ module wdw_fetch
         outstanding_r[q] <= outstanding_r[q] + COUNT_W'(take) - COUNT_W'(record_done[q]);
         enable_r[q]      <= i_queue_cfg[q].enable;
         fetch_fail_r[q]  <= (fetch_fail_r[q] && !enable_rise[q]) || fetch_error[q];
+        // wdw_csr sees the rise through the queue state and pulses the queue's abort once, which
+        // stops its admitted jobs in the scheduler
         cpl_fail_r[q]    <= (cpl_fail_r[q] && !enable_rise[q]) || write_fail[q];
         in_range_r[q]    <= range_nxt;
       end
@@ -483,6 +486,7 @@ module wdw_fetch
       .o_pop_queue   (pop_queue),
       .i_pop_grant   (pop_grant),
       .i_pop_record  (pop_record),
+      .o_cpl_space   (o_cpl_space),
       .i_cpl_valid   (i_cpl_valid),
       .o_cpl_ready   (o_cpl_ready),
       .i_cpl         (i_cpl),

@@ -19,9 +19,10 @@ module wdw_fetch_cpl
     input  local_rec_t                                  i_pop_record,
 
     // records from the scheduler
-    input  logic     i_cpl_valid,
-    output logic     o_cpl_ready,
-    input  cpl_req_t i_cpl,
+    output logic     [NUM_QUEUES-1:0] o_cpl_space,
+    input  logic                      i_cpl_valid,
+    output logic                      o_cpl_ready,
+    input  cpl_req_t                  i_cpl,
 
     // completion writes
     output logic       o_wr_req_valid,
@@ -58,10 +59,6 @@ module wdw_fetch_cpl
   logic                                        local_valid;
   logic       [      QUEUE_W-1:0]              local_queue;
   logic                                        sched_go;
-  logic                                        sched_seen_r;
-  logic                                        sched_first;
-  logic                                        pop_of_sched_queue;
-  logic       [   LOCAL_SLOT_W:0]              older_r;
   logic                                        take_sched;
   logic                                        take_local;
   logic                                        prefer_local_r;
@@ -108,7 +105,11 @@ module wdw_fetch_cpl
     end
 
     assign local_go[q] = i_local_stored[q] && !busy_r[q] && (!full_r[q] || i_drop[q]) &&
-        !(sched_first && i_cpl.queue == QUEUE_W'(q));
+        !(i_cpl_valid && i_cpl.queue == QUEUE_W'(q));
+
+    // the scheduler picks its next record from the queues with space
+    assign o_cpl_space[q] = i_rst_n && !busy_r[q] &&
+        (i_drop[q] || (!full_r[q] && i_local_count[q] == '0));
   end
 
   assign o_cpl_tail = tail_r;
@@ -125,27 +126,10 @@ module wdw_fetch_cpl
       .o_index  (local_queue)
   );
 
-  // records of one queue leave in the order their jobs ended, so a scheduler record waits for
-  // the records fetch already owed its queue when it arrived, and younger ones wait for it
-  assign pop_of_sched_queue = i_pop_grant && queue_r == i_cpl.queue;
-  assign sched_first = i_cpl_valid && sched_seen_r && older_r == '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sched_seen_r <= 1'b0;
-      older_r      <= '0;
-    end else if (!i_cpl_valid || o_cpl_ready) begin
-      sched_seen_r <= 1'b0;
-    end else if (!sched_seen_r) begin
-      sched_seen_r <= 1'b1;
-      older_r      <= i_local_count[i_cpl.queue] - (LOCAL_SLOT_W + 1)'(pop_of_sched_queue);
-    end else if (pop_of_sched_queue) begin
-      older_r <= older_r - (LOCAL_SLOT_W + 1)'(1);
-    end
-  end
-
-  assign sched_go = sched_first && !busy_r[i_cpl.queue] &&
-      (!full_r[i_cpl.queue] || i_drop[i_cpl.queue]);
+  // The scheduler presents a record only for a queue that showed space the cycle before, so the
+  // ring had room and no own record of the queue was owed. Own records that arrive later wait
+  // behind it. The ring is not checked again, because a record held here would stall every queue.
+  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue];
   assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
   assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;
   assign o_cpl_ready = take_sched;
@@ -246,10 +230,21 @@ module wdw_fetch_cpl
   assign o_wr_valid     = state_r == CPL_DATA;
 
 `ifndef SYNTHESIS
-  a_older_records_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop_of_sched_queue && sched_seen_r |-> older_r != '0)
-  else $error("wdw_fetch_cpl: record popped ahead of an older scheduler record");
+  logic [NUM_QUEUES-1:0] cpl_space_r;
+
+  always_ff @(posedge i_clk) cpl_space_r <= o_cpl_space;
+
+  a_sched_had_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && !$past(
+      i_cpl_valid && !o_cpl_ready
+  ) |-> cpl_space_r[i_cpl.queue])
+  else $error("wdw_fetch_cpl: scheduler record for a queue that showed no space");
+
+  a_sched_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && !$past(
+      i_cpl_valid && !o_cpl_ready
+  ) |-> !busy_r[i_cpl.queue])
+  else $error("wdw_fetch_cpl: scheduler record behind a record of its queue in flight");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -258,8 +253,8 @@ module wdw_fetch_cpl
 
   a_no_write_to_full_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == CPL_ADDR) |-> !full_r[queue_r])
-  else $error("wdw_fetch_cpl: record written into a full completion ring");
+    state_r == CPL_POP |-> !full_r[queue_r] || i_drop[queue_r])
+  else $error("wdw_fetch_cpl: own record written into a full completion ring");
 
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

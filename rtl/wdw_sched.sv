@@ -4,8 +4,11 @@ module wdw_sched
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
 #(
-    parameter bit WDW_HAS_4096   = 1'b1,
-    parameter bit WDW_HAS_X25519 = 1'b1
+    parameter bit          WDW_HAS_4096       = 1'b1,
+    parameter bit          WDW_HAS_X25519     = 1'b1,
+    // smaller in the formal harness only
+    parameter int unsigned CPL_BUFFER_DEPTH   = CPL_DEPTH,
+    parameter int unsigned CPL_BUFFER_RESERVE = CPL_RESERVE
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input logic i_clk,
@@ -16,6 +19,8 @@ module wdw_sched
     input global_cfg_t                  i_global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input queue_cfg_t  [NUM_QUEUES-1:0] i_queue_cfg,
+    // wdw_csr also pulses a queue's abort once when a completion write of the queue fails, and
+    // the pulse is handled like a write of CTRL.ABORT
     input logic        [NUM_QUEUES-1:0] i_queue_abort,
     input logic                         i_engine_ready,
 
@@ -30,6 +35,7 @@ module wdw_sched
     input  desc_t                       i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [          15:0] i_desc_index,
+    input  logic       [NUM_QUEUES-1:0] i_cpl_space,
     output logic                        o_cpl_valid,
     input  logic                        i_cpl_ready,
     output cpl_req_t                    o_cpl,
@@ -129,6 +135,7 @@ module wdw_sched
   logic                                    cpl_push;
   cpl_req_t                                cpl_push_data;
   logic                                    cpl_space;
+  logic                                    cpl_open;
 
   // drr
   logic                                    expiry;
@@ -315,15 +322,20 @@ module wdw_sched
   end
 
   // completion queue
-  wdw_sched_cpl u_cpl (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (cpl_push),
-      .i_push_data(cpl_push_data),
-      .o_space    (cpl_space),
-      .o_valid    (o_cpl_valid),
-      .i_ready    (i_cpl_ready),
-      .o_data     (o_cpl)
+  wdw_sched_cpl #(
+      .DEPTH  (CPL_BUFFER_DEPTH),
+      .RESERVE(CPL_BUFFER_RESERVE)
+  ) u_cpl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (cpl_push),
+      .i_push_data  (cpl_push_data),
+      .o_space      (cpl_space),
+      .o_open       (cpl_open),
+      .i_queue_space(i_cpl_space),
+      .o_valid      (o_cpl_valid),
+      .i_ready      (i_cpl_ready),
+      .o_data       (o_cpl)
   );
 
   // retirement, one slot a cycle
@@ -332,12 +344,23 @@ module wdw_sched
   logic acquire_now;
   logic retire_key_free;
 
+  // a job whose ring cannot take its record now stays in its slot once the buffer is down to
+  // its reserve
+  logic [NUM_SLOTS-1:0] retire_room;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      retire_room[s] = slot_job_r[s].sys ||
+          (cpl_space && (cpl_open || i_cpl_space[slot_job_r[s].queue]));
+    end
+  end
+
   always_comb begin
     retire_valid = 1'b0;
     retire_slot  = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend[s]
-          && (slot_job_r[s].sys || cpl_space) && (!slot_uses_key_r[s] || retire_key_free)) begin
+      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend[s] && retire_room[s]
+          && (!slot_uses_key_r[s] || retire_key_free)) begin
         retire_valid = 1'b1;
         retire_slot  = SLOT_W'(s);
       end

@@ -150,7 +150,8 @@ module wdw_sched_admit
       case (adm_state_r)
         ADM_IDLE: begin
           if (unmark_r != '0) begin
-            // a dropped head releases the mark its check left on the key
+            // a dropped head releases the mark its check left on the key, with a check of
+            // OP_NONE that the key store takes as the release and never answers
             adm_kind_r       <= KIND_UNMARK;
             adm_queue_r      <= rotate_pick(unmark_r, unmark_pointer_r);
             unmark_pointer_r <= rotate_pick(unmark_r, unmark_pointer_r) + QUEUE_W'(1);
@@ -299,6 +300,11 @@ module wdw_sched_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_key_chk_valid |-> adm_state_r == ADM_CHECK || adm_state_r == ADM_SETTLE)
   else $error("wdw_sched_admit: key check outside an admission step");
+
+  a_unmark_unanswered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_key_chk_valid && o_key_chk.op == OP_NONE |=> !i_key_chk_valid)
+  else $error("wdw_sched_admit: key store answered the release of a key mark");
 
   a_admit_taken_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_admit_valid |-> i_head_valid[o_admit_queue])

@@ -28,37 +28,37 @@ module wdw_top
     output logic [ 1:0] o_axil_rresp,
 
     // host memory port
-    output logic                o_axi_awvalid,
-    input  logic                i_axi_awready,
-    output logic [AXI_ID_W-1:0] o_axi_awid,
-    output logic [  ADDR_W-1:0] o_axi_awaddr,
-    output logic [         7:0] o_axi_awlen,
-    output logic [         2:0] o_axi_awsize,
-    output logic [         1:0] o_axi_awburst,
-    output logic [   RID_W-1:0] o_axi_awuser,
-    output logic                o_axi_wvalid,
-    input  logic                i_axi_wready,
-    output logic [  DATA_W-1:0] o_axi_wdata,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [    ADDR_W-1:0] o_axi_awaddr,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic [     RID_W-1:0] o_axi_awuser,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [    DATA_W-1:0] o_axi_wdata,
     output logic [BEAT_BYTES-1:0] o_axi_wstrb,
-    output logic                o_axi_wlast,
-    input  logic                i_axi_bvalid,
-    output logic                o_axi_bready,
-    input  logic [AXI_ID_W-1:0] i_axi_bid,
-    input  logic [         1:0] i_axi_bresp,
-    output logic                o_axi_arvalid,
-    input  logic                i_axi_arready,
-    output logic [AXI_ID_W-1:0] o_axi_arid,
-    output logic [  ADDR_W-1:0] o_axi_araddr,
-    output logic [         7:0] o_axi_arlen,
-    output logic [         2:0] o_axi_arsize,
-    output logic [         1:0] o_axi_arburst,
-    output logic [   RID_W-1:0] o_axi_aruser,
-    input  logic                i_axi_rvalid,
-    output logic                o_axi_rready,
-    input  logic [AXI_ID_W-1:0] i_axi_rid,
-    input  logic [  DATA_W-1:0] i_axi_rdata,
-    input  logic [         1:0] i_axi_rresp,
-    input  logic                i_axi_rlast,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [    ADDR_W-1:0] o_axi_araddr,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [     RID_W-1:0] o_axi_aruser,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [    DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
 
     // entropy source
     input  logic        i_ent_valid,
@@ -69,282 +69,298 @@ module wdw_top
 );
 
   // register file outputs
-  global_cfg_t                                  global_cfg;
-  logic                                         boot_start;
-  queue_cfg_t   [NUM_QUEUES-1:0]                queue_cfg;
-  logic         [NUM_QUEUES-1:0]                queue_abort;
-  queue_state_t [NUM_QUEUES-1:0]                queue_state;
-  logic         [NUM_QUEUES-1:0]                irq_cpl;
-  logic         [NUM_QUEUES-1:0]                irq_err;
-  boot_status_t                                 boot_status;
-  logic                                         keys_scrubbing;
-  logic                                         seq_scrubbing;
-  logic                                         rev_scrubbing;
-  logic                                         scrubbing;
-  logic                                         sys_ready;
-  logic                                         sys_error;
-  logic                                         engine_ready;
+  global_cfg_t                              global_cfg;
+  logic                                     boot_start;
+  queue_cfg_t   [NUM_QUEUES-1:0]            queue_cfg;
+  logic         [NUM_QUEUES-1:0]            queue_abort;
+  queue_state_t [NUM_QUEUES-1:0]            queue_state;
+  logic         [NUM_QUEUES-1:0]            irq_cpl;
+  logic         [NUM_QUEUES-1:0]            irq_err;
+  boot_status_t                             boot_status;
+  logic                                     keys_scrubbing;
+  logic                                     seq_scrubbing;
+  logic                                     rev_scrubbing;
+  logic                                     scrubbing;
+  logic                                     sys_ready;
+  logic                                     sys_error;
+  logic                                     engine_ready;
+  logic                                     dma_rvalid;
+  logic                                     dma_rready;
+  logic                                     dma_bvalid;
+  logic                                     dma_bready;
+  logic                                     fwd_ent_valid;
+  logic                                     fwd_ent_ready;
 
   // dma clients
-  logic         [    NUM_RD-1:0]                rd_req_valid;
-  logic         [    NUM_RD-1:0]                rd_req_ready;
-  dma_req_t     [    NUM_RD-1:0]                rd_req;
-  logic         [    NUM_RD-1:0]                rd_valid;
-  logic         [    NUM_RD-1:0]                rd_ready;
-  dma_rdata_t   [    NUM_RD-1:0]                rd_data;
-  logic         [    NUM_WR-1:0]                wr_req_valid;
-  logic         [    NUM_WR-1:0]                wr_req_ready;
-  dma_req_t     [    NUM_WR-1:0]                wr_req;
-  logic         [    NUM_WR-1:0]                wr_valid;
-  logic         [    NUM_WR-1:0]                wr_ready;
-  dma_wdata_t   [    NUM_WR-1:0]                wr_data;
-  logic         [    NUM_WR-1:0]                wr_rsp_valid;
-  dma_wrsp_t    [    NUM_WR-1:0]                wr_rsp;
-  logic         [ NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen;
-  logic         [ NUM_SLOTS-1:0]                slot_busy;
-  logic                                         dma_err_valid;
-  dma_err_t                                     dma_err;
+  logic         [    NUM_RD-1:0]            rd_req_valid;
+  logic         [    NUM_RD-1:0]            rd_req_ready;
+  dma_req_t     [    NUM_RD-1:0]            rd_req;
+  logic         [    NUM_RD-1:0]            rd_valid;
+  logic         [    NUM_RD-1:0]            rd_ready;
+  dma_rdata_t   [    NUM_RD-1:0]            rd_data;
+  logic         [    NUM_WR-1:0]            wr_req_valid;
+  logic         [    NUM_WR-1:0]            wr_req_ready;
+  dma_req_t     [    NUM_WR-1:0]            wr_req;
+  logic         [    NUM_WR-1:0]            wr_valid;
+  logic         [    NUM_WR-1:0]            wr_ready;
+  dma_wdata_t   [    NUM_WR-1:0]            wr_data;
+  logic         [    NUM_WR-1:0]            wr_rsp_valid;
+  dma_wrsp_t    [    NUM_WR-1:0]            wr_rsp;
+  logic         [ NUM_SLOTS-1:0][GEN_W-1:0] slot_gen;
+  logic         [ NUM_SLOTS-1:0]            slot_busy;
+  logic                                     dma_err_valid;
+  dma_err_t                                 dma_err;
 
   // fetch and scheduler
-  logic         [NUM_QUEUES-1:0]                head_valid;
-  head_info_t   [NUM_QUEUES-1:0]                head_info;
-  logic                                         admit_valid;
-  logic         [   QUEUE_W-1:0]                admit_queue;
-  logic                                         desc_valid;
-  desc_t                                        desc;
-  logic         [          15:0]                desc_index;
-  logic                                         cpl_valid;
-  logic                                         cpl_ready;
-  cpl_req_t                                     cpl;
+  logic         [NUM_QUEUES-1:0]            head_valid;
+  head_info_t   [NUM_QUEUES-1:0]            head_info;
+  logic                                     admit_valid;
+  logic         [   QUEUE_W-1:0]            admit_queue;
+  logic                                     desc_valid;
+  desc_t                                    desc;
+  logic         [          15:0]            desc_index;
+  logic         [NUM_QUEUES-1:0]            cpl_space;
+  logic                                     cpl_valid;
+  logic                                     cpl_ready;
+  cpl_req_t                                 cpl;
 
   // scheduler and key store
-  logic                                         key_chk_valid;
-  key_chk_req_t                                 key_chk;
-  logic                                         key_chk_rsp_valid;
-  key_chk_e                                     key_chk_rsp;
-  logic                                         key_use_valid;
-  key_use_t                                     key_use;
-  logic                                         key_cmd_valid;
-  logic                                         key_cmd_ready;
-  key_cmd_t                                     key_cmd;
-  logic                                         key_cmd_done_valid;
-  status_e                                      key_cmd_done_status;
-  logic                                         sys_req_valid;
-  logic                                         sys_req_ready;
-  logic         [ GRANULE_W-1:0]                sys_req_handle;
-  cls_e                                         sys_req_cls;
-  logic                                         sys_done_valid;
-  logic                                         sys_done_ok;
+  logic                                     key_chk_valid;
+  key_chk_req_t                             key_chk;
+  logic                                     key_chk_rsp_valid;
+  key_chk_e                                 key_chk_rsp;
+  logic                                     key_use_valid;
+  key_use_t                                 key_use;
+  logic                                     key_cmd_valid;
+  logic                                     key_cmd_ready;
+  key_cmd_t                                 key_cmd;
+  logic                                     key_cmd_done_valid;
+  status_e                                  key_cmd_done_status;
+  logic                                     sys_req_valid;
+  logic                                     sys_req_ready;
+  logic         [ GRANULE_W-1:0]            sys_req_handle;
+  cls_e                                     sys_req_cls;
+  logic                                     sys_done_valid;
+  logic                                     sys_done_ok;
 
   // scheduler and sequencers
-  logic                                         job_start_valid;
-  job_t                                         job_start;
-  logic         [ NUM_SLOTS-1:0]                ctx_run;
-  logic         [ NUM_SLOTS-1:0]                ctx_stop;
-  logic         [ NUM_SLOTS-1:0]                ctx_retire;
-  logic         [ NUM_SLOTS-1:0]                ctx_done;
-  status_e      [ NUM_SLOTS-1:0]                ctx_status;
-  logic         [ NUM_SLOTS-1:0]                ctx_drained;
-  logic         [ NUM_SLOTS-1:0]                ctx_ready;
-  logic         [ NUM_SLOTS-1:0]                ctx_last;
-  logic         [ NUM_SLOTS-1:0]                ctx_free;
-  ring_cfg_t                                    ring_cfg;
-  logic                                         flush_valid;
-  logic         [    SLOT_W-1:0]                flush_slot;
+  logic                                     job_start_valid;
+  job_t                                     job_start;
+  logic         [ NUM_SLOTS-1:0]            ctx_run;
+  logic         [ NUM_SLOTS-1:0]            ctx_stop;
+  logic         [ NUM_SLOTS-1:0]            ctx_retire;
+  logic         [ NUM_SLOTS-1:0]            ctx_done;
+  status_e      [ NUM_SLOTS-1:0]            ctx_status;
+  logic         [ NUM_SLOTS-1:0]            ctx_drained;
+  logic         [ NUM_SLOTS-1:0]            ctx_ready;
+  logic         [ NUM_SLOTS-1:0]            ctx_last;
+  logic         [ NUM_SLOTS-1:0]            ctx_free;
+  ring_cfg_t                                ring_cfg;
+  logic                                     flush_valid;
+  logic         [    SLOT_W-1:0]            flush_slot;
 
   // sequencers and converters
-  logic                                         ld_valid;
-  logic                                         ld_ready;
-  ld_req_t                                      ld;
-  logic                                         ld_done_valid;
-  ld_done_t                                     ld_done;
-  logic                                         rev_valid;
-  logic                                         rev_ready;
-  rev_req_t                                     rev;
-  logic                                         rev_done_valid;
-  rev_done_t                                    rev_done;
-  logic                                         rev_bits_valid;
-  logic                                         rev_bits_ready;
-  bit_word_t                                    rev_bits;
-  logic                                         key_req_valid;
-  logic                                         key_req_ready;
-  key_req_t                                     key_req;
-  logic                                         key_done_valid;
-  logic         [    SLOT_W-1:0]                key_done_slot;
-  logic                                         key_bits_valid;
-  logic                                         key_bits_ready;
-  bit_word_t                                    key_bits;
+  logic                                     ld_valid;
+  logic                                     ld_ready;
+  ld_req_t                                  ld;
+  logic                                     ld_done_valid;
+  ld_done_t                                 ld_done;
+  logic                                     rev_valid;
+  logic                                     rev_ready;
+  rev_req_t                                 rev;
+  logic                                     rev_done_valid;
+  rev_done_t                                rev_done;
+  logic                                     rev_bits_valid;
+  logic                                     rev_bits_ready;
+  bit_word_t                                rev_bits;
+  logic                                     key_req_valid;
+  logic                                     key_req_ready;
+  key_req_t                                 key_req;
+  logic                                     key_done_valid;
+  logic         [    SLOT_W-1:0]            key_done_slot;
+  logic                                     key_bits_valid;
+  logic                                     key_bits_ready;
+  bit_word_t                                key_bits;
 
   // converter cross paths
-  logic                                         fwd_word_valid;
-  logic                                         fwd_word_ready;
-  fwd_word_t                                    fwd_word;
-  logic                                         chk_valid;
-  ld_done_t                                     chk;
-  logic                                         rev_word_valid;
-  logic                                         rev_word_ready;
-  rev_word_t                                    rev_word;
-  logic                                         rev_want_valid;
-  logic         [    SLOT_W-1:0]                rev_want_slot;
-  logic                                         krd_valid;
-  key_rd_req_t                                  krd;
-  logic                                         krd_rsp_valid;
-  logic         [    WORD_W-1:0]                krd_rsp_data;
+  logic                                     fwd_word_valid;
+  logic                                     fwd_word_ready;
+  fwd_word_t                                fwd_word;
+  logic                                     chk_valid;
+  ld_done_t                                 chk;
+  logic                                     rev_word_valid;
+  logic                                     rev_word_ready;
+  rev_word_t                                rev_word;
+  logic                                     rev_want_valid;
+  logic         [    SLOT_W-1:0]            rev_want_slot;
+  logic                                     krd_valid;
+  key_rd_req_t                              krd;
+  logic                                     krd_rsp_valid;
+  logic         [    WORD_W-1:0]            krd_rsp_data;
 
   // transfer buses
-  logic                                         fwd_xfer_valid;
-  logic                                         fwd_xfer_ready;
-  xfer_req_t                                    fwd_xfer;
-  logic                                         keys_xfer_valid;
-  logic                                         keys_xfer_ready;
-  xfer_req_t                                    keys_xfer;
-  logic                                         rev_xfer_valid;
-  logic                                         rev_xfer_ready;
-  xfer_req_t                                    rev_xfer;
-  logic         [  NUM_SEGS-1:0]                seg_xfer_valid;
-  xfer_req_t    [  NUM_SEGS-1:0]                seg_xfer;
-  logic         [  NUM_SEGS-1:0]                seg_xfer_rsp_valid;
-  xfer_rsp_t    [  NUM_SEGS-1:0]                seg_xfer_rsp;
+  logic                                     fwd_xfer_valid;
+  logic                                     fwd_xfer_ready;
+  xfer_req_t                                fwd_xfer;
+  logic                                     keys_xfer_valid;
+  logic                                     keys_xfer_ready;
+  xfer_req_t                                keys_xfer;
+  logic                                     rev_xfer_valid;
+  logic                                     rev_xfer_ready;
+  xfer_req_t                                rev_xfer;
+  logic         [  NUM_SEGS-1:0]            seg_xfer_valid;
+  xfer_req_t    [  NUM_SEGS-1:0]            seg_xfer;
+  logic         [  NUM_SEGS-1:0]            seg_xfer_rsp_valid;
+  xfer_rsp_t    [  NUM_SEGS-1:0]            seg_xfer_rsp;
 
   // lanes and ring
-  dp_uop_t      [  NUM_SEGS-1:0]                seg_uop;
-  dp_ringctl_t  [  NUM_SEGS-1:0]                ring_ctl;
-  dp_ring_t     [ NUM_LANES-1:0]                lane_ring;
-  dp_bcast_t    [ NUM_LANES-1:0]                lane_bcast;
-  logic         [ NUM_LANES-1:0]                lane_xfer_rsp_valid;
-  xfer_rsp_t    [ NUM_LANES-1:0]                lane_xfer_rsp;
+  dp_uop_t      [  NUM_SEGS-1:0]            seg_uop;
+  dp_ringctl_t  [  NUM_SEGS-1:0]            ring_ctl;
+  dp_ring_t     [ NUM_LANES-1:0]            lane_ring;
+  dp_bcast_t    [ NUM_LANES-1:0]            lane_bcast;
+  logic         [ NUM_LANES-1:0]            lane_xfer_rsp_valid;
+  xfer_rsp_t    [ NUM_LANES-1:0]            lane_xfer_rsp;
 
   assign scrubbing    = keys_scrubbing || seq_scrubbing || rev_scrubbing;
+
+  // no response or entropy word is taken while the engine scrubs
+  assign o_axi_rready = dma_rready && !scrubbing;
+  assign o_axi_bready = dma_bready && !scrubbing;
+  assign dma_rvalid   = i_axi_rvalid && !scrubbing;
+  assign dma_bvalid   = i_axi_bvalid && !scrubbing;
+  assign o_ent_ready  = fwd_ent_ready && !scrubbing;
+  assign fwd_ent_valid = i_ent_valid && !scrubbing;
   assign engine_ready = boot_status.done && sys_ready && !scrubbing;
 
   wdw_csr #(
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
   ) u_csr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_axil_awvalid (i_axil_awvalid),
-      .o_axil_awready (o_axil_awready),
-      .i_axil_awaddr  (i_axil_awaddr),
-      .i_axil_wvalid  (i_axil_wvalid),
-      .o_axil_wready  (o_axil_wready),
-      .i_axil_wdata   (i_axil_wdata),
-      .i_axil_wstrb   (i_axil_wstrb),
-      .o_axil_bvalid  (o_axil_bvalid),
-      .i_axil_bready  (i_axil_bready),
-      .o_axil_bresp   (o_axil_bresp),
-      .i_axil_arvalid (i_axil_arvalid),
-      .o_axil_arready (o_axil_arready),
-      .i_axil_araddr  (i_axil_araddr),
-      .o_axil_rvalid  (o_axil_rvalid),
-      .i_axil_rready  (i_axil_rready),
-      .o_axil_rdata   (o_axil_rdata),
-      .o_axil_rresp   (o_axil_rresp),
-      .o_global_cfg   (global_cfg),
-      .o_boot_start   (boot_start),
-      .o_queue_cfg    (queue_cfg),
-      .o_queue_abort  (queue_abort),
-      .i_queue_state  (queue_state),
-      .i_irq_cpl      (irq_cpl),
-      .i_irq_err      (irq_err),
-      .i_boot_status  (boot_status),
-      .i_scrubbing    (scrubbing),
-      .i_sys_ready    (sys_ready),
-      .i_sys_error    (sys_error),
-      .o_irq          (o_irq)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_global_cfg  (global_cfg),
+      .o_boot_start  (boot_start),
+      .o_queue_cfg   (queue_cfg),
+      .o_queue_abort (queue_abort),
+      .i_queue_state (queue_state),
+      .i_irq_cpl     (irq_cpl),
+      .i_irq_err     (irq_err),
+      .i_boot_status (boot_status),
+      .i_scrubbing   (scrubbing),
+      .i_sys_ready   (sys_ready),
+      .i_sys_error   (sys_error),
+      .o_irq         (o_irq)
   );
 
   wdw_fetch #(
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
   ) u_fetch (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_global_cfg    (global_cfg),
-      .i_queue_cfg     (queue_cfg),
-      .i_queue_abort   (queue_abort),
-      .o_queue_state   (queue_state),
-      .o_irq_cpl       (irq_cpl),
-      .o_irq_err       (irq_err),
-      .i_engine_ready  (engine_ready),
-      .o_rd_req_valid  (rd_req_valid[RD_DESC]),
-      .i_rd_req_ready  (rd_req_ready[RD_DESC]),
-      .o_rd_req        (rd_req[RD_DESC]),
-      .i_rd_valid      (rd_valid[RD_DESC]),
-      .o_rd_ready      (rd_ready[RD_DESC]),
-      .i_rd_data       (rd_data[RD_DESC]),
-      .o_wr_req_valid  (wr_req_valid[WR_CPL]),
-      .i_wr_req_ready  (wr_req_ready[WR_CPL]),
-      .o_wr_req        (wr_req[WR_CPL]),
-      .o_wr_valid      (wr_valid[WR_CPL]),
-      .i_wr_ready      (wr_ready[WR_CPL]),
-      .o_wr_data       (wr_data[WR_CPL]),
-      .i_wr_rsp_valid  (wr_rsp_valid[WR_CPL]),
-      .i_wr_rsp        (wr_rsp[WR_CPL]),
-      .o_head_valid    (head_valid),
-      .o_head_info     (head_info),
-      .i_admit_valid   (admit_valid),
-      .i_admit_queue   (admit_queue),
-      .o_desc_valid    (desc_valid),
-      .o_desc          (desc),
-      .o_desc_index    (desc_index),
-      .i_cpl_valid     (cpl_valid),
-      .o_cpl_ready     (cpl_ready),
-      .i_cpl           (cpl)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_global_cfg  (global_cfg),
+      .i_queue_cfg   (queue_cfg),
+      .i_queue_abort (queue_abort),
+      .o_queue_state (queue_state),
+      .o_irq_cpl     (irq_cpl),
+      .o_irq_err     (irq_err),
+      .i_engine_ready(engine_ready),
+      .o_rd_req_valid(rd_req_valid[RD_DESC]),
+      .i_rd_req_ready(rd_req_ready[RD_DESC]),
+      .o_rd_req      (rd_req[RD_DESC]),
+      .i_rd_valid    (rd_valid[RD_DESC]),
+      .o_rd_ready    (rd_ready[RD_DESC]),
+      .i_rd_data     (rd_data[RD_DESC]),
+      .o_wr_req_valid(wr_req_valid[WR_CPL]),
+      .i_wr_req_ready(wr_req_ready[WR_CPL]),
+      .o_wr_req      (wr_req[WR_CPL]),
+      .o_wr_valid    (wr_valid[WR_CPL]),
+      .i_wr_ready    (wr_ready[WR_CPL]),
+      .o_wr_data     (wr_data[WR_CPL]),
+      .i_wr_rsp_valid(wr_rsp_valid[WR_CPL]),
+      .i_wr_rsp      (wr_rsp[WR_CPL]),
+      .o_head_valid  (head_valid),
+      .o_head_info   (head_info),
+      .i_admit_valid (admit_valid),
+      .i_admit_queue (admit_queue),
+      .o_desc_valid  (desc_valid),
+      .o_desc        (desc),
+      .o_desc_index  (desc_index),
+      .o_cpl_space   (cpl_space),
+      .i_cpl_valid   (cpl_valid),
+      .o_cpl_ready   (cpl_ready),
+      .i_cpl         (cpl)
   );
 
   wdw_dma u_dma (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .o_axi_awvalid  (o_axi_awvalid),
-      .i_axi_awready  (i_axi_awready),
-      .o_axi_awid     (o_axi_awid),
-      .o_axi_awaddr   (o_axi_awaddr),
-      .o_axi_awlen    (o_axi_awlen),
-      .o_axi_awsize   (o_axi_awsize),
-      .o_axi_awburst  (o_axi_awburst),
-      .o_axi_awuser   (o_axi_awuser),
-      .o_axi_wvalid   (o_axi_wvalid),
-      .i_axi_wready   (i_axi_wready),
-      .o_axi_wdata    (o_axi_wdata),
-      .o_axi_wstrb    (o_axi_wstrb),
-      .o_axi_wlast    (o_axi_wlast),
-      .i_axi_bvalid   (i_axi_bvalid),
-      .o_axi_bready   (o_axi_bready),
-      .i_axi_bid      (i_axi_bid),
-      .i_axi_bresp    (i_axi_bresp),
-      .o_axi_arvalid  (o_axi_arvalid),
-      .i_axi_arready  (i_axi_arready),
-      .o_axi_arid     (o_axi_arid),
-      .o_axi_araddr   (o_axi_araddr),
-      .o_axi_arlen    (o_axi_arlen),
-      .o_axi_arsize   (o_axi_arsize),
-      .o_axi_arburst  (o_axi_arburst),
-      .o_axi_aruser   (o_axi_aruser),
-      .i_axi_rvalid   (i_axi_rvalid),
-      .o_axi_rready   (o_axi_rready),
-      .i_axi_rid      (i_axi_rid),
-      .i_axi_rdata    (i_axi_rdata),
-      .i_axi_rresp    (i_axi_rresp),
-      .i_axi_rlast    (i_axi_rlast),
-      .i_rd_req_valid (rd_req_valid),
-      .o_rd_req_ready (rd_req_ready),
-      .i_rd_req       (rd_req),
-      .o_rd_valid     (rd_valid),
-      .i_rd_ready     (rd_ready),
-      .o_rd_data      (rd_data),
-      .i_wr_req_valid (wr_req_valid),
-      .o_wr_req_ready (wr_req_ready),
-      .i_wr_req       (wr_req),
-      .i_wr_valid     (wr_valid),
-      .o_wr_ready     (wr_ready),
-      .i_wr_data      (wr_data),
-      .o_wr_rsp_valid (wr_rsp_valid),
-      .o_wr_rsp       (wr_rsp),
-      .i_slot_gen     (slot_gen),
-      .o_slot_busy    (slot_busy),
-      .o_err_valid    (dma_err_valid),
-      .o_err          (dma_err)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_axi_awvalid (o_axi_awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_awid    (o_axi_awid),
+      .o_axi_awaddr  (o_axi_awaddr),
+      .o_axi_awlen   (o_axi_awlen),
+      .o_axi_awsize  (o_axi_awsize),
+      .o_axi_awburst (o_axi_awburst),
+      .o_axi_awuser  (o_axi_awuser),
+      .o_axi_wvalid  (o_axi_wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .o_axi_wdata   (o_axi_wdata),
+      .o_axi_wstrb   (o_axi_wstrb),
+      .o_axi_wlast   (o_axi_wlast),
+      .i_axi_bvalid  (dma_bvalid),
+      .o_axi_bready  (dma_bready),
+      .i_axi_bid     (i_axi_bid),
+      .i_axi_bresp   (i_axi_bresp),
+      .o_axi_arvalid (o_axi_arvalid),
+      .i_axi_arready (i_axi_arready),
+      .o_axi_arid    (o_axi_arid),
+      .o_axi_araddr  (o_axi_araddr),
+      .o_axi_arlen   (o_axi_arlen),
+      .o_axi_arsize  (o_axi_arsize),
+      .o_axi_arburst (o_axi_arburst),
+      .o_axi_aruser  (o_axi_aruser),
+      .i_axi_rvalid  (dma_rvalid),
+      .o_axi_rready  (dma_rready),
+      .i_axi_rid     (i_axi_rid),
+      .i_axi_rdata   (i_axi_rdata),
+      .i_axi_rresp   (i_axi_rresp),
+      .i_axi_rlast   (i_axi_rlast),
+      .i_rd_req_valid(rd_req_valid),
+      .o_rd_req_ready(rd_req_ready),
+      .i_rd_req      (rd_req),
+      .o_rd_valid    (rd_valid),
+      .i_rd_ready    (rd_ready),
+      .o_rd_data     (rd_data),
+      .i_wr_req_valid(wr_req_valid),
+      .o_wr_req_ready(wr_req_ready),
+      .i_wr_req      (wr_req),
+      .i_wr_valid    (wr_valid),
+      .o_wr_ready    (wr_ready),
+      .i_wr_data     (wr_data),
+      .o_wr_rsp_valid(wr_rsp_valid),
+      .o_wr_rsp      (wr_rsp),
+      .i_slot_gen    (slot_gen),
+      .o_slot_busy   (slot_busy),
+      .o_err_valid   (dma_err_valid),
+      .o_err         (dma_err)
   );
 
   wdw_sched #(
@@ -364,6 +380,7 @@ module wdw_top
       .i_desc_valid         (desc_valid),
       .i_desc               (desc),
       .i_desc_index         (desc_index),
+      .i_cpl_space          (cpl_space),
       .o_cpl_valid          (cpl_valid),
       .i_cpl_ready          (cpl_ready),
       .o_cpl                (cpl),
@@ -515,89 +532,89 @@ module wdw_top
   wdw_fwd #(
       .WDW_HAS_4096(WDW_HAS_4096)
   ) u_fwd (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_global_cfg      (global_cfg),
-      .i_boot_start      (boot_start),
-      .o_boot_status     (boot_status),
-      .o_op_req_valid    (rd_req_valid[RD_OPERAND]),
-      .i_op_req_ready    (rd_req_ready[RD_OPERAND]),
-      .o_op_req          (rd_req[RD_OPERAND]),
-      .i_op_valid        (rd_valid[RD_OPERAND]),
-      .o_op_ready        (rd_ready[RD_OPERAND]),
-      .i_op_data         (rd_data[RD_OPERAND]),
-      .o_boot_req_valid  (rd_req_valid[RD_BOOT]),
-      .i_boot_req_ready  (rd_req_ready[RD_BOOT]),
-      .o_boot_req        (rd_req[RD_BOOT]),
-      .i_boot_valid      (rd_valid[RD_BOOT]),
-      .o_boot_ready      (rd_ready[RD_BOOT]),
-      .i_boot_data       (rd_data[RD_BOOT]),
-      .i_ent_valid       (i_ent_valid),
-      .i_ent_data        (i_ent_data),
-      .o_ent_ready       (o_ent_ready),
-      .i_ld_valid        (ld_valid),
-      .o_ld_ready        (ld_ready),
-      .i_ld              (ld),
-      .o_ld_done_valid   (ld_done_valid),
-      .o_ld_done         (ld_done),
-      .i_rev_word_valid  (rev_word_valid),
-      .o_rev_word_ready  (rev_word_ready),
-      .i_rev_word        (rev_word),
-      .o_rev_want_valid  (rev_want_valid),
-      .o_rev_want_slot   (rev_want_slot),
-      .o_fwd_word_valid  (fwd_word_valid),
-      .i_fwd_word_ready  (fwd_word_ready),
-      .o_fwd_word        (fwd_word),
-      .i_chk_valid       (chk_valid),
-      .i_chk             (chk),
-      .o_xfer_valid      (fwd_xfer_valid),
-      .i_xfer_ready      (fwd_xfer_ready),
-      .o_xfer            (fwd_xfer),
-      .i_flush_valid     (flush_valid),
-      .i_flush_slot      (flush_slot)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_global_cfg    (global_cfg),
+      .i_boot_start    (boot_start),
+      .o_boot_status   (boot_status),
+      .o_op_req_valid  (rd_req_valid[RD_OPERAND]),
+      .i_op_req_ready  (rd_req_ready[RD_OPERAND]),
+      .o_op_req        (rd_req[RD_OPERAND]),
+      .i_op_valid      (rd_valid[RD_OPERAND]),
+      .o_op_ready      (rd_ready[RD_OPERAND]),
+      .i_op_data       (rd_data[RD_OPERAND]),
+      .o_boot_req_valid(rd_req_valid[RD_BOOT]),
+      .i_boot_req_ready(rd_req_ready[RD_BOOT]),
+      .o_boot_req      (rd_req[RD_BOOT]),
+      .i_boot_valid    (rd_valid[RD_BOOT]),
+      .o_boot_ready    (rd_ready[RD_BOOT]),
+      .i_boot_data     (rd_data[RD_BOOT]),
+      .i_ent_valid     (fwd_ent_valid),
+      .i_ent_data      (i_ent_data),
+      .o_ent_ready     (fwd_ent_ready),
+      .i_ld_valid      (ld_valid),
+      .o_ld_ready      (ld_ready),
+      .i_ld            (ld),
+      .o_ld_done_valid (ld_done_valid),
+      .o_ld_done       (ld_done),
+      .i_rev_word_valid(rev_word_valid),
+      .o_rev_word_ready(rev_word_ready),
+      .i_rev_word      (rev_word),
+      .o_rev_want_valid(rev_want_valid),
+      .o_rev_want_slot (rev_want_slot),
+      .o_fwd_word_valid(fwd_word_valid),
+      .i_fwd_word_ready(fwd_word_ready),
+      .o_fwd_word      (fwd_word),
+      .i_chk_valid     (chk_valid),
+      .i_chk           (chk),
+      .o_xfer_valid    (fwd_xfer_valid),
+      .i_xfer_ready    (fwd_xfer_ready),
+      .o_xfer          (fwd_xfer),
+      .i_flush_valid   (flush_valid),
+      .i_flush_slot    (flush_slot)
   );
 
   wdw_rev u_rev (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .o_scrubbing      (rev_scrubbing),
-      .i_rev_valid      (rev_valid),
-      .o_rev_ready      (rev_ready),
-      .i_rev            (rev),
-      .o_rev_done_valid (rev_done_valid),
-      .o_rev_done       (rev_done),
-      .o_bits_valid     (rev_bits_valid),
-      .i_bits_ready     (rev_bits_ready),
-      .o_bits           (rev_bits),
-      .o_wr_req_valid   (wr_req_valid[WR_RESULT]),
-      .i_wr_req_ready   (wr_req_ready[WR_RESULT]),
-      .o_wr_req         (wr_req[WR_RESULT]),
-      .o_wr_valid       (wr_valid[WR_RESULT]),
-      .i_wr_ready       (wr_ready[WR_RESULT]),
-      .o_wr_data        (wr_data[WR_RESULT]),
-      .i_wr_rsp_valid   (wr_rsp_valid[WR_RESULT]),
-      .i_wr_rsp         (wr_rsp[WR_RESULT]),
-      .o_xfer_valid     (rev_xfer_valid),
-      .i_xfer_ready     (rev_xfer_ready),
-      .o_xfer           (rev_xfer),
-      .i_xfer_rsp_valid (seg_xfer_rsp_valid),
-      .i_xfer_rsp       (seg_xfer_rsp),
-      .i_fwd_word_valid (fwd_word_valid),
-      .o_fwd_word_ready (fwd_word_ready),
-      .i_fwd_word       (fwd_word),
-      .o_chk_valid      (chk_valid),
-      .o_chk            (chk),
-      .o_rev_word_valid (rev_word_valid),
-      .i_rev_word_ready (rev_word_ready),
-      .o_rev_word       (rev_word),
-      .i_rev_want_valid (rev_want_valid),
-      .i_rev_want_slot  (rev_want_slot),
-      .o_krd_valid      (krd_valid),
-      .o_krd            (krd),
-      .i_krd_valid      (krd_rsp_valid),
-      .i_krd_data       (krd_rsp_data),
-      .i_flush_valid    (flush_valid),
-      .i_flush_slot     (flush_slot)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_scrubbing     (rev_scrubbing),
+      .i_rev_valid     (rev_valid),
+      .o_rev_ready     (rev_ready),
+      .i_rev           (rev),
+      .o_rev_done_valid(rev_done_valid),
+      .o_rev_done      (rev_done),
+      .o_bits_valid    (rev_bits_valid),
+      .i_bits_ready    (rev_bits_ready),
+      .o_bits          (rev_bits),
+      .o_wr_req_valid  (wr_req_valid[WR_RESULT]),
+      .i_wr_req_ready  (wr_req_ready[WR_RESULT]),
+      .o_wr_req        (wr_req[WR_RESULT]),
+      .o_wr_valid      (wr_valid[WR_RESULT]),
+      .i_wr_ready      (wr_ready[WR_RESULT]),
+      .o_wr_data       (wr_data[WR_RESULT]),
+      .i_wr_rsp_valid  (wr_rsp_valid[WR_RESULT]),
+      .i_wr_rsp        (wr_rsp[WR_RESULT]),
+      .o_xfer_valid    (rev_xfer_valid),
+      .i_xfer_ready    (rev_xfer_ready),
+      .o_xfer          (rev_xfer),
+      .i_xfer_rsp_valid(seg_xfer_rsp_valid),
+      .i_xfer_rsp      (seg_xfer_rsp),
+      .i_fwd_word_valid(fwd_word_valid),
+      .o_fwd_word_ready(fwd_word_ready),
+      .i_fwd_word      (fwd_word),
+      .o_chk_valid     (chk_valid),
+      .o_chk           (chk),
+      .o_rev_word_valid(rev_word_valid),
+      .i_rev_word_ready(rev_word_ready),
+      .o_rev_word      (rev_word),
+      .i_rev_want_valid(rev_want_valid),
+      .i_rev_want_slot (rev_want_slot),
+      .o_krd_valid     (krd_valid),
+      .o_krd           (krd),
+      .i_krd_valid     (krd_rsp_valid),
+      .i_krd_data      (krd_rsp_data),
+      .i_flush_valid   (flush_valid),
+      .i_flush_slot    (flush_slot)
   );
 
   // lanes

@@ -8,6 +8,7 @@ module wdw_sched_banks_formal
     input logic       [          3:0] i_head_valid,
     input head_info_t [          3:0] i_head_info,
     input logic       [          3:0] i_queue_abort,
+    input logic       [          3:0] i_cpl_space,
     input logic                       i_cpl_ready,
     input key_chk_e                   i_key_chk,
     input logic                       i_key_cmd_ready,
@@ -27,6 +28,7 @@ module wdw_sched_banks_formal
   logic [NUM_QUEUES-1:0] head_valid;
   head_info_t [NUM_QUEUES-1:0] head_info;
   logic [NUM_QUEUES-1:0] queue_abort;
+  logic [NUM_QUEUES-1:0] cpl_space;
 
   logic admit_valid;
   logic [QUEUE_W-1:0] admit_queue;
@@ -60,6 +62,7 @@ module wdw_sched_banks_formal
     head_valid = '0;
     head_info = '0;
     queue_abort = '0;
+    cpl_space = '0;
     for (int q = 0; q < 4; q++) begin
       queue_cfg[q].enable = 1'b1;
       queue_cfg[q].weight = 8'(q + 1);
@@ -68,6 +71,7 @@ module wdw_sched_banks_formal
       head_valid[q] = i_head_valid[q];
       head_info[q] = i_head_info[q];
       queue_abort[q] = i_queue_abort[q];
+      cpl_space[q] = i_cpl_space[q];
     end
   end
 
@@ -119,7 +123,12 @@ module wdw_sched_banks_formal
 
   assign ctx_free = ~resident_r & ~zeroing_r;
 
-  wdw_sched dut (
+  // a short completion buffer keeps the model small, and one entry outside the reserve still lets
+  // a queue without space retire
+  wdw_sched #(
+      .CPL_BUFFER_DEPTH  (4),
+      .CPL_BUFFER_RESERVE(2)
+  ) dut (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_global_cfg         (global_cfg),
@@ -133,6 +142,7 @@ module wdw_sched_banks_formal
       .i_desc_valid         (desc_pipe_r[1]),
       .i_desc               ('0),
       .i_desc_index         ('0),
+      .i_cpl_space          (cpl_space),
       .o_cpl_valid          (cpl_valid),
       .i_cpl_ready          (i_cpl_ready),
       .o_cpl                (cpl),

@@ -257,6 +257,9 @@ struct HostQueue {
   std::set<uint16_t> fail_cpls;
   std::vector<bool> unconsumed;
   uint64_t reads = 0;
+  bool consume = true;
+  uint64_t admits = 0;
+  uint64_t written = 0;
 };
 
 struct Read {
@@ -650,20 +653,6 @@ class Bench {
       }
     }
 
-    // finished jobs ask for their records, each held until taken
-    if (!cpl_valid_ && !jobs_.empty()) {
-      const size_t first_job = rng_.below(jobs_.size());
-      for (size_t k = 0; k < jobs_.size(); k++) {
-        const size_t i = (first_job + k) % jobs_.size();
-        if (jobs_[i].done_at <= now_) {
-          cpl_job_ = jobs_[i];
-          jobs_.erase(jobs_.begin() + i);
-          cpl_valid_ = true;
-          queues_[cpl_job_.queue].expect[cpl_job_.index].retired = ++retire_count_;
-          break;
-        }
-      }
-    }
     top_->i_cpl_valid = cpl_valid_;
     if (cpl_valid_) {
       top_->i_cpl_queue = cpl_job_.queue;
@@ -735,6 +724,7 @@ class Bench {
       const int q = top_->i_admit_queue;
       HostQueue& h = queues_[q];
       h.expect[h.head].admitted = true;
+      h.admits++;
       admissions_.push_back(Admission{q, h.head, now_});
       admissions++;
     }
@@ -760,8 +750,29 @@ class Bench {
     }
     if (!admissions_.empty() && now_ - admissions_.front().at > 2) fail("admission without a descriptor");
 
+    // the scheduler registers its pick, made while its request is empty, among the finished jobs
+    // whose queue shows space, and holds it until taken
+    const bool presented = cpl_valid_;
     if (cpl_valid_ && top_->o_cpl_ready) cpl_valid_ = false;
-    if (cpl_valid_) full_waits++;
+    if (!presented && !jobs_.empty()) {
+      const uint64_t space = top_->o_cpl_space;
+      const size_t first_job = rng_.below(jobs_.size());
+      bool waiting = false;
+      for (size_t k = 0; k < jobs_.size(); k++) {
+        const size_t i = (first_job + k) % jobs_.size();
+        if (jobs_[i].done_at > now_) continue;
+        if (!(space >> jobs_[i].queue & 1)) {
+          waiting = true;
+          continue;
+        }
+        cpl_job_ = jobs_[i];
+        jobs_.erase(jobs_.begin() + i);
+        cpl_valid_ = true;
+        queues_[cpl_job_.queue].expect[cpl_job_.index].retired = ++retire_count_;
+        break;
+      }
+      if (waiting) full_waits++;
+    }
 
     // completion writes
     if (top_->o_wr_req_valid && top_->i_wr_req_ready) {
@@ -808,7 +819,7 @@ class Bench {
     // host consumes records at its own pace
     for (int q = 0; q < kQueues; q++) {
       HostQueue& h = queues_[q];
-      if (!h.enabled || !rng_.chance(consume_percent)) continue;
+      if (!h.enabled || !h.consume || !rng_.chance(consume_percent)) continue;
       const uint32_t entries = 1u << h.cpl_size;
       const uint32_t slot = h.cpl_head & (entries - 1);
       const uint8_t phase = memory_.get(h.cpl_base + 16ull * slot + 12);
@@ -850,6 +861,7 @@ class Bench {
     h.last_retired = e.retired;
     e.recorded = true;
     records++;
+    h.written++;
     if (rec[8] < 16) status_count[rec[8]]++;
     if (!e.admitted) local_records++;
     const bool err = h.fail_cpls.count(h.cpl_tail) != 0;
@@ -1013,6 +1025,29 @@ int main(int argc, char** argv) {
   bench.audit("full ring");
   bench.audit_all_done("full ring", full);
   if (bench.full_waits - waits < 100) fail("completion ring never filled");
+  restore_knobs(bench);
+
+  // a ring the host never drains holds only its own records
+  const std::vector<int> stuck = {24, 25};
+  bench.enable_queue(24, 5, 2, 16);
+  bench.enable_queue(25, 4, 2, 4);
+  bench.queue(24).consume = false;
+  bench.admit_percent = 100;
+  bench.job_min = 1;
+  bench.job_max = 20;
+  const uint64_t stuck_waits = bench.full_waits;
+  traffic(bench, stuck, 2000, 20);
+  const uint64_t written = bench.queue(25).written;
+  const uint64_t admits = bench.queue(25).admits;
+  traffic(bench, stuck, 6000, 20);
+  if (bench.state(24).cpl_tail != 4 || bench.queue(24).written != 4) fail("stuck ring not filled");
+  if (bench.queue(25).written - written < 40) fail("records of another queue held by a full ring");
+  if (bench.queue(25).admits - admits < 40) fail("admission of another queue held by a full ring");
+  if (bench.full_waits - stuck_waits < 1000) fail("finished jobs of the stuck ring never waited");
+  bench.queue(24).consume = true;
+  bench.drain("stuck ring");
+  bench.audit("stuck ring");
+  bench.audit_all_done("stuck ring", stuck);
   restore_knobs(bench);
 
   // engine not ready

@@ -70,6 +70,7 @@ module tb_fetch
     output logic                  o_desc_valid,
     output logic [         511:0] o_desc,
     output logic [          15:0] o_desc_index,
+    output logic [NUM_QUEUES-1:0] o_cpl_space,
     input  logic                  i_cpl_valid,
     output logic                  o_cpl_ready,
     input  logic [   QUEUE_W-1:0] i_cpl_queue,
@@ -175,6 +176,7 @@ module tb_fetch
       .o_desc_valid  (o_desc_valid),
       .o_desc        (desc),
       .o_desc_index  (o_desc_index),
+      .o_cpl_space   (o_cpl_space),
       .i_cpl_valid   (i_cpl_valid),
       .o_cpl_ready   (o_cpl_ready),
       .i_cpl         (cpl)

@@ -95,6 +95,7 @@ class Bench {
     dut_ = new Vwdw_sched(ctx_);
     for (auto& q : quota_) q = 4;
     for (auto& w : weight_) w = 1;
+    for (auto& r : cpl_room_) r = -1;
   }
   ~Bench() {
     dut_->final();
@@ -133,6 +134,14 @@ class Bench {
   long admissions_ = 0;
   std::vector<int> admit_order_;
 
+  // completion rings as fetch reports them: records the host leaves room for (-1 without limit),
+  // and the cycles a taken record stays in flight
+  int cpl_room_[kQueues];
+  int cpl_busy_[kQueues] = {};
+  long cpl_count_[kQueues] = {};
+  std::map<int, std::vector<uint64_t>> retire_order_;
+  std::map<int, std::vector<uint64_t>> cpl_order_;
+
   void reset() {
     dut_->i_rst_n = 0;
     dut_->i_clk = 0;
@@ -169,6 +178,8 @@ class Bench {
                   slot_[s].remaining, (dut_->o_ctx_run >> s) & 1);
     for (int q = 0; q < 8; q++)
       std::printf("queue %d ring %zu outstanding %d\n", q, ring_[q].size(), outstanding_[q]);
+    std::printf("completion buffer %d request %d\n", r->wdw_sched__DOT__u_cpl__DOT__count_r,
+                r->wdw_sched__DOT__u_cpl__DOT__out_valid_r);
   }
 
   void deficits() {
@@ -177,6 +188,8 @@ class Bench {
       std::printf("queue %d deficit %ld lane-cycles %ld\n", q, (long)d, lane_cycles_[q]);
     }
   }
+
+  int slot_state(int s) const { return dut_->rootp->wdw_sched__DOT__slot_state_r[s]; }
 
   bool idle() const {
     for (int q = 0; q < kQueues; q++)
@@ -282,6 +295,12 @@ class Bench {
 
     cpl_ready_ = rand(0, 4) != 0;
     dut_->i_cpl_ready = cpl_ready_;
+    uint64_t space = 0;
+    for (int q = 0; q < kQueues; q++) {
+      if (cpl_busy_[q] > 0) cpl_busy_[q]--;
+      if (cpl_busy_[q] == 0 && cpl_room_[q] != 0) space |= uint64_t(1) << q;
+    }
+    dut_->i_cpl_space = space;
 
     uint8_t done = 0, drained = 0, ready = 0, last = 0, free = 0, busy = 0;
     uint64_t status = 0;
@@ -419,6 +438,11 @@ class Bench {
           fail("job " + std::to_string(cookie) + " status " + std::to_string(status) + " expected " +
                std::to_string(expect));
         completed_[cookie] = status;
+        if (cpl_room_[q] == 0 || cpl_busy_[q] > 0) fail("completion taken for a queue without space");
+        if (cpl_room_[q] > 0) cpl_room_[q]--;
+        cpl_busy_[q] = rand(3, 12);
+        cpl_count_[q]++;
+        cpl_order_[q].push_back(cookie);
         if (std::getenv("SCHED_TRACE"))
           std::printf("%ld complete q%d cookie %lu status %d\n", cycle_, q, (unsigned long)cookie, status);
         outstanding_[q]--;
@@ -436,6 +460,7 @@ class Bench {
         if (c.load > 0 || c.out_timer > 0) fail("retire with transfers outstanding");
         if (c.job.op == OP_RSA_SIGN && !c.sys) rsa_in_flight_[c.job.handle]--;
         if (std::getenv("SCHED_TRACE")) std::printf("%ld retire slot %d cookie %lu\n", cycle_, s, (unsigned long)c.job.cookie);
+        if (!c.sys) retire_order_[c.job.queue].push_back(c.job.cookie);
         c.state = Context::RETIRING;
         c.free_timer = rand(4, 40);
         c.running = false;
@@ -858,6 +883,45 @@ bool test_keys() {
   return finish(b, "sched_keys", 1000000);
 }
 
+// queues whose completion rings fill and stay full hold only their own records, while another
+// queue keeps completing and being admitted. Queues 0 and 2 fill the buffer outside its reserve and
+// queue 3 leaves its finished jobs in their slots.
+bool test_stuck_ring() {
+  Scenario sc;
+  Bench b(sc, 8);
+  b.reset();
+  const int quota[4] = {16, 4, 16, 4};
+  const int room[4] = {2, -1, 3, 1};
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q + 1;
+    b.quota_[q] = quota[q];
+    b.cpl_room_[q] = room[q];
+    valid_key(b, 10 + q, q + 1, KT_MOD, 0);
+    for (int i = 0; i < 40; i++) b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 10 + q, b.rand(2000, 4000)));
+  }
+  b.run(250000);
+  int parked = 0;
+  for (int s = 0; s < kSlots; s++) parked += b.slot_state(s) == 5;
+  if (b.failure_.empty() && (parked == 0 || parked > 4)) b.fail("finished jobs parked in " + std::to_string(parked) + " slots");
+  long admitted = 0;
+  for (int q : b.admit_order_) admitted += q == 1;
+  if (b.failure_.empty() && (b.cpl_count_[1] != 40 || admitted != 40))
+    b.fail("queue 1 held by full rings: " + std::to_string(b.cpl_count_[1]) + " records, " +
+           std::to_string(admitted) + " admissions");
+  for (int q = 0; q < 4; q++)
+    if (b.failure_.empty() && q != 1 && b.cpl_count_[q] != room[q]) b.fail("record written into a full ring");
+  for (int q = 0; q < 4; q++) b.cpl_room_[q] = -1;
+  bool ok = finish(b, "sched_stuck_ring", 2000000);
+  for (int q = 0; q < 4 && ok; q++) {
+    if (b.cpl_order_[q] != b.retire_order_[q] || b.cpl_count_[q] != 40) {
+      std::printf("FAIL sched_stuck_ring: records of queue %d lost or out of retirement order\n", q);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -869,7 +933,7 @@ int main(int argc, char** argv) {
     bool (*fn)();
   } tests[] = {{"basic", test_basic},   {"mixed", test_mixed},   {"reservation", test_reservation},
                {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
-               {"fairness", test_fairness}};
+               {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}};
   for (auto& t : tests)
     if (only.empty() || only == t.name) ok = t.fn() && ok;
   return ok ? 0 : 1;
