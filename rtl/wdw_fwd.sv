@@ -450,8 +450,7 @@ module wdw_fwd
 
   a_ld_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> (!i_ld.to_bits || i_ld.src != LS_ENTROPY)
-      && (i_ld.src != LS_INPUT || (i_ld.nbytes[3:0] == 4'd0 && i_ld.nbytes != '0))
+      push |-> (i_ld.src != LS_INPUT || (i_ld.nbytes[3:0] == 4'd0 && i_ld.nbytes != '0))
       && (i_ld.src != LS_ENTROPY || (i_ld.nbytes[1:0] == 2'd0 && i_ld.nbytes != '0))
       && (i_ld.to_bits || i_ld.cls != CLS_NONE))
   else $error("wdw_fwd: load request of an unsupported shape");

@@ -190,6 +190,8 @@ module wdw_fwd_feed
         copy_last_r    <= (beats_left_r == BEATS_W'(1));
       end else if (take_ent || take_rev) begin
         beat_words_r <= to_bits_r ? 3'd0 : 3'(in_words);
+        // no converter takes the words of an entropy bit load, so they count down here
+        if (take_ent && to_bits_r) words_left_r <= words_left_r - WORDS_W'(in_words);
         if (take_rev) rev_last_r <= i_rev_word.last;
         held_words_r <= 2'(packed_words);
         for (int w = 0; w < 3; w++) held_r[WORD_W*(2-w)+:WORD_W] <= packed_list[w];

@@ -800,9 +800,14 @@ package wdw_prog_pkg;
       key_load(VAR_MMK, KV_MMK, KS_SYS_P),
       key_load(VAR_R2, KV_R2, KS_SYS_P),
       ld_input(V_Z, 3'd0, CHK_NONE, KS_SYS_N, KC_N),
-      ld_bits(3'd1, CHK_SCALAR, KS_SYS_N, KC_N),
+      ld_input(V_K, 3'd1, CHK_SCALAR, KS_SYS_N, KC_N),
       ld_entropy_bits(16'd8),
-      rev(RV_BLIND, V_NONE, 3'd0, KS_SYS_N, KC_N),
+
+      // k + rho n from the CRT weights of k, ahead of the streams that would replace rho in rev
+      ldc(V_CW, 8'd3, 8'd0),
+      pmul(V_T1, V_K, V_CW),
+      rev(RV_BLIND, V_T1, 3'd0, KS_SYS_N, KC_N),
+
       rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
       ld_rev(V_T0),
       rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_P),
@@ -813,7 +818,6 @@ package wdw_prog_pkg;
       // field constants, G and b in Montgomery form
       chinv(V_NINV, VAR_N),
       pmul(V_ONE, VAR_N, V_NINV),
-      ldc(V_CW, 8'd3, 8'd0),
       mm(V_ONEM, VAR_R2, V_ONE),
       mm(L_X1, V_QX, VAR_R2),
       mm(L_Y1, V_QY, VAR_R2),
@@ -838,7 +842,6 @@ package wdw_prog_pkg;
       key_load(VAR_N, KV_N, KS_SYS_N),
       key_load(VAR_MMK, KV_MMK, KS_SYS_N),
       key_load(VAR_R2, KV_R2, KS_SYS_N),
-      ld_input(V_K, 3'd1, CHK_NONE, KS_SYS_N, KC_N),
       ld_entropy(V_BETA),
       rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_DESC, KC_D),
       ld_rev(V_D),

@@ -201,12 +201,15 @@ module wdw_rev
           head = 1'b0;
         end
       end
-      // a stream starts only for a slot whose load waits in the forward converter, and RV_BITS
-      // only once its operand is in, so neither context can wait on a load stuck behind it
+      // a stream starts only for a slot whose load waits in the forward converter, and RV_BITS or
+      // RV_BLIND only once its bit operand is in, so neither context can wait on a load stuck
+      // behind it
       if (table_r[entry].op inside {RV_M1_MOD_N, RV_TO_FWD, RV_KEY_TO_FWD, RV_MOD_N}) begin
         head = head && i_rev_want_valid && (i_rev_want_slot == table_r[entry].slot);
       end
-      if (table_r[entry].op == RV_BITS) head = head && ob_fresh[table_r[entry].slot];
+      if (table_r[entry].op inside {RV_BITS, RV_BLIND}) begin
+        head = head && ob_fresh[table_r[entry].slot];
+      end
       job_ready[entry]   = head && (table_r[entry].op != RV_M1_MOD_N);
       setup_ready[entry] = head && (table_r[entry].op == RV_M1_MOD_N);
     end
@@ -270,11 +273,13 @@ module wdw_rev
     end
   end
 
-  // slots with an RV_BITS waiting
+  // slots with an RV_BITS or RV_BLIND waiting
   always_comb begin
     bits_waiting = '0;
     for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
-      if (valid_r[entry] && table_r[entry].op == RV_BITS) bits_waiting[table_r[entry].slot] = 1'b1;
+      if (valid_r[entry] && (table_r[entry].op inside {RV_BITS, RV_BLIND})) begin
+        bits_waiting[table_r[entry].slot] = 1'b1;
+      end
     end
   end
 
@@ -509,8 +514,8 @@ module wdw_rev
       .o_rd_data(ram_rd_data)
   );
 
-  // An operand that a waiting RV_BITS will read is held, so later loads of the slot do not
-  // replace it before the request runs.
+  // An operand that a waiting RV_BITS or RV_BLIND will read is held, so later loads of the slot
+  // do not replace it before the request runs.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       ob_hold[slot] = bits_waiting[slot] &&

@@ -831,6 +831,12 @@ int main(int argc, char** argv) {
     b.queue_load(b.make_load(cls, kInput, false, true, false));
     b.queue_load(b.make_load(cls, kInput, false, true, true));
   }
+  for (int cls = 0; cls < 2; cls++) {
+    Load rho = b.make_load(cls, kEntropy, false, false, true);
+    rho.nbytes = 8;
+    b.queue_load(rho);
+    b.queue_load(b.make_load(cls, kEntropy, false, false, true));
+  }
   pass &= report("longer operands and bit loads", b, b.run_until_quiet(400000));
 
   // random mix under backpressure
@@ -840,7 +846,7 @@ int main(int argc, char** argv) {
   for (int n = 0; n < 40; n++) {
     int cls = int(pick(top_class));
     Source src = Source(pick(3));
-    b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), src != kEntropy && chance(15)));
+    b.queue_load(b.make_load(cls, src, chance(30), src == kInput && chance(20), chance(15)));
   }
   pass &= report("random loads", b, b.run_until_quiet(800000));
 

@@ -879,13 +879,20 @@ void test_blind_garner(Bench& tb) {
     Num rho = rand_bits(64, false);
     Num k = rand_below(n);
     tb.variables[{slot, 11}] = k;
-    tb.load_operand(slot, cls, rho, kNone, 0, kN);
-    tb.run_until([&] { return tb.beats.empty(); }, 10000);
     tb.bit_words[slot].clear();
+
+    // The request comes first, in a slot fresh from a flush as at the start of a job, and must
+    // wait for rho. Rho arrives as the fwd unit sends an 8-byte entropy bit load, one beat with
+    // two zero words on top.
+    flush(tb, slot);
     tb.submit({kBlind, slot, 0, cls, 11, 0, 0, false, 70, kN});
+    for (int i = 0; i < 300; i++) tb.tick();
+    if (!tb.bit_words[slot].empty()) why = "blind ran before rho arrived";
+    tb.beats.push_back(Beat{slot, {0, 0, word_of(rho, 1), word_of(rho, 0)}, true, true, kNone, cls, 0, kN, true});
     Done d;
     Num expect = add(k, mul(rho, n));
-    if (!tb.wait_done(slot, &d, 100000)) why = "blind did not finish";
+    if (!why.empty()) {
+    } else if (!tb.wait_done(slot, &d, 100000)) why = "blind did not finish";
     else if (!equal(from_words(tb.bit_words[slot]), expect) ||
              tb.bit_words[slot].size() != size_t(kClasses[cls].bits / 32 + 2))
       why = "blind value " + hex(from_words(tb.bit_words[slot])) + " expected " + hex(expect);

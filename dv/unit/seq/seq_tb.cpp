@@ -1015,30 +1015,18 @@ void Bench::tick() {
     int op = int(kRev.get(request, R_OP));
     int slot = int(kRev.get(request, R_SLOT));
     int cls = int(kRev.get(request, R_CLS));
-    bool reads = op == RV_STORE || op == RV_ZERO_TEST || op == RV_TO_FWD || op == RV_COMPARE;
+    bool reads = op == RV_STORE || op == RV_ZERO_TEST || op == RV_TO_FWD || op == RV_COMPARE ||
+                 op == RV_BLIND;
     if (!g_rev.queued) {
       if (reads) queue_writes(g_xfer_rev, slot, cls, int(kRev.get(request, R_MASK)), 1);
       g_rev.queued = true;
     }
     bool words_missing = (op == RV_BITS && g_fwd.to_rev[slot].empty()) ||
-                         (op == RV_BLIND && g_fwd.to_rev[slot].size() < 2);
+                         (op == RV_BLIND && g_fwd.to_rev[slot].empty());
     if (g_xfer_rev.queue.empty() && g_rev.done_at <= g_cycle && !words_missing) {
       int handle = int(kRev.get(request, R_KEY));
       int comp = int(kRev.get(request, R_COMP));
       bool keyed = op != RV_BITS;
-      // the nonce and 64 bits of entropy came in by to-bits loads, k + rho n goes out as bits
-      if (op == RV_BLIND) {
-        Bn blinded = bn();
-        BN_mul(blinded.get(), g_fwd.to_rev[slot][1].get(), g_keys.comp(handle, comp), ctx());
-        BN_add(blinded.get(), blinded.get(), g_fwd.to_rev[slot][0].get());
-        g_fwd.to_rev[slot].pop_front();
-        g_fwd.to_rev[slot].pop_front();
-        int count = (kClasses[cls].bytes * 8 + 64) / 32;
-        std::vector<uint32_t> list = words_msb_first(blinded.get(), count);
-        for (int index = 0; index < count; index++)
-          g_rev.bits.push_back({slot, list[index], index == count - 1});
-        keyed = false;
-      }
       const BIGNUM* modulus = keyed ? g_keys.comp(handle, comp) : nullptr;
       int words = kClasses[cls].bytes / 4;
       int flag = 0;
@@ -1066,13 +1054,23 @@ void Bench::tick() {
           printf("trace slot %d cycle %llu rev op %d value %s\n", slot,
                  (unsigned long long)g_cycle, op, hex(reduced.get()).c_str());
         if (op == RV_TO_FWD) g_fwd.rev_words[slot].push_back(std::move(reduced));
+        // k comes from the variable and rho from 64 bits of entropy, k + rho n goes out as bits
+        if (op == RV_BLIND) {
+          Bn blinded = bn();
+          BN_mul(blinded.get(), g_fwd.to_rev[slot].front().get(), modulus, ctx());
+          BN_add(blinded.get(), blinded.get(), reduced.get());
+          g_fwd.to_rev[slot].pop_front();
+          int count = (kClasses[cls].bytes * 8 + 64) / 32;
+          std::vector<uint32_t> list = words_msb_first(blinded.get(), count);
+          for (int index = 0; index < count; index++)
+            g_rev.bits.push_back({slot, list[index], index == count - 1});
+        }
       } else if (op == RV_KEY_TO_FWD) {
         g_fwd.rev_words[slot].push_back(bn(modulus));
       } else if (op == RV_M1_MOD_N) {
         Bn a = bn();
         BN_mod(a.get(), g_basis[cls].M1.get(), modulus, ctx());
         g_fwd.rev_words[slot].push_back(std::move(a));
-      } else if (op == RV_BLIND) {
       } else if (op == RV_BITS) {
         if (g_fwd.to_rev[slot].empty()) error("RV_BITS without words");
         else {
