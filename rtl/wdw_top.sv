@@ -90,6 +90,10 @@ module wdw_top
   logic                                     dma_bready;
   logic                                     fwd_ent_valid;
   logic                                     fwd_ent_ready;
+  global_cfg_t                              fetch_cfg;
+  logic                                     boot_pending_r;
+  logic                                     fwd_boot_start;
+  boot_status_t                             csr_boot_status;
 
   // dma clients
   logic         [    NUM_RD-1:0]            rd_req_valid;
@@ -119,7 +123,6 @@ module wdw_top
   logic                                     desc_valid;
   desc_t                                    desc;
   logic         [          15:0]            desc_index;
-  logic         [NUM_QUEUES-1:0]            cpl_space;
   logic                                     cpl_valid;
   logic                                     cpl_ready;
   cpl_req_t                                 cpl;
@@ -221,14 +224,35 @@ module wdw_top
   logic         [ NUM_LANES-1:0]            lane_xfer_rsp_valid;
   xfer_rsp_t    [ NUM_LANES-1:0]            lane_xfer_rsp;
 
-  assign scrubbing    = keys_scrubbing || seq_scrubbing || rev_scrubbing;
+  assign scrubbing = keys_scrubbing || seq_scrubbing || rev_scrubbing;
+
+  // a boot start written during the scrub waits for its end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) boot_pending_r <= 1'b0;
+    else boot_pending_r <= (boot_pending_r || boot_start) && scrubbing;
+  end
+
+  assign fwd_boot_start = (boot_pending_r || boot_start) && !scrubbing;
+  assign csr_boot_status = '{
+          param_error: boot_status.param_error,
+          len_error: boot_status.len_error,
+          dma_error: boot_status.dma_error,
+          done: boot_status.done,
+          busy: boot_status.busy || boot_pending_r
+      };
+
+  // descriptor fetch starts only after the scrub
+  always_comb begin
+    fetch_cfg        = global_cfg;
+    fetch_cfg.enable = global_cfg.enable && !scrubbing;
+  end
 
   // no response or entropy word is taken while the engine scrubs
   assign o_axi_rready = dma_rready && !scrubbing;
   assign o_axi_bready = dma_bready && !scrubbing;
-  assign dma_rvalid   = i_axi_rvalid && !scrubbing;
-  assign dma_bvalid   = i_axi_bvalid && !scrubbing;
-  assign o_ent_ready  = fwd_ent_ready && !scrubbing;
+  assign dma_rvalid = i_axi_rvalid && !scrubbing;
+  assign dma_bvalid = i_axi_bvalid && !scrubbing;
+  assign o_ent_ready = fwd_ent_ready && !scrubbing;
   assign fwd_ent_valid = i_ent_valid && !scrubbing;
   assign engine_ready = boot_status.done && sys_ready && !scrubbing;
 
@@ -262,7 +286,7 @@ module wdw_top
       .i_queue_state (queue_state),
       .i_irq_cpl     (irq_cpl),
       .i_irq_err     (irq_err),
-      .i_boot_status (boot_status),
+      .i_boot_status (csr_boot_status),
       .i_scrubbing   (scrubbing),
       .i_sys_ready   (sys_ready),
       .i_sys_error   (sys_error),
@@ -275,7 +299,7 @@ module wdw_top
   ) u_fetch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_global_cfg  (global_cfg),
+      .i_global_cfg  (fetch_cfg),
       .i_queue_cfg   (queue_cfg),
       .i_queue_abort (queue_abort),
       .o_queue_state (queue_state),
@@ -303,7 +327,6 @@ module wdw_top
       .o_desc_valid  (desc_valid),
       .o_desc        (desc),
       .o_desc_index  (desc_index),
-      .o_cpl_space   (cpl_space),
       .i_cpl_valid   (cpl_valid),
       .o_cpl_ready   (cpl_ready),
       .i_cpl         (cpl)
@@ -380,7 +403,6 @@ module wdw_top
       .i_desc_valid         (desc_valid),
       .i_desc               (desc),
       .i_desc_index         (desc_index),
-      .i_cpl_space          (cpl_space),
       .o_cpl_valid          (cpl_valid),
       .i_cpl_ready          (cpl_ready),
       .o_cpl                (cpl),
@@ -535,7 +557,7 @@ module wdw_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_global_cfg    (global_cfg),
-      .i_boot_start    (boot_start),
+      .i_boot_start    (fwd_boot_start),
       .o_boot_status   (boot_status),
       .o_op_req_valid  (rd_req_valid[RD_OPERAND]),
       .i_op_req_ready  (rd_req_ready[RD_OPERAND]),
