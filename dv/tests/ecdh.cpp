@@ -305,8 +305,10 @@ WDW_TEST(ecdh_multi_tenant) {
 
 namespace {
 
-// cycles from the TAIL write to the completion record for a job that runs alone
+// cycles from the TAIL write to the completion record for a job that runs alone. The queue is
+// enabled again first, which zeroes its deficit, so the wait for admission is the same every time.
 uint64_t timed_job(World& world, int q, const Descriptor& desc) {
+  world.queue(q, world.host.config(q).tenant);
   world.submit(q, desc);
   const uint64_t start = world.bench.cycle();
   Done done = world.host.wait(q);
