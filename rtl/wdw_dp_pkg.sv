@@ -229,6 +229,7 @@ package wdw_dp_pkg;
     logic [9:0] be1_start;
     logic [4:0] pair_delay;
     logic [4:0] u_delay;
+    logic       corr_early;
     logic [9:0] be2_gap;
     logic [4:0] fix_delay;
     logic [9:0] ii;
@@ -256,6 +257,7 @@ package wdw_dp_pkg;
     int unsigned       u_delay;
     int unsigned       delay2;
     int unsigned       fix_delay;
+    bit                corr_early;
     logic        [9:0] ii;
     h = cls_channels(cls);
     slots = cls_slots(cls);
@@ -268,20 +270,23 @@ package wdw_dp_pkg;
     u_delay = 0;
     delay2 = 0;
     fix_delay = 0;
+    corr_early = 1'b0;
     case (cls)
       CLS_256: begin
         delay1 = 2;
-        u_delay = 5;
-        delay2 = 10;
+        u_delay = 4;
+        delay2 = 9;
         fix_delay = 5;
-        ii = 10'd28;
+        corr_early = 1'b1;
+        ii = 10'd27;
       end
       CLS_384: begin
         delay1 = 6;
-        u_delay = 9;
-        delay2 = 14;
+        u_delay = 8;
+        delay2 = 13;
         fix_delay = 9;
-        ii = 10'd36;
+        corr_early = 1'b1;
+        ii = 10'd35;
       end
       default: ii = 10'(2 * be_len + 2 * slots + 32);
     endcase
@@ -293,6 +298,7 @@ package wdw_dp_pkg;
     plan.be_len = 10'(be_len);
     plan.pair_delay = 5'(pair_delay);
     plan.u_delay = 5'(u_delay);
+    plan.corr_early = corr_early;
     plan.fix_delay = 5'(fix_delay);
     plan.ii = ii;
     plan.inflight = 3'((HOLD_DEPTH / (2 * slots) > 4) ? 4 : HOLD_DEPTH / (2 * slots));

@@ -130,12 +130,20 @@ module wdw_mme
   logic                       zero_seen_r;
   logic        [         4:0] zero_count_r;
 
+  // an early alpha correction is added five cycles after its product, so a short operation must
+  // leave the small multiplier alone for the two cycles after it
+  logic        [  TIMELINE:0] early_corr;
+
   always_comb begin
+    early_corr[0] = plan.corr_early && o_uop.cu_en && o_uop.cu_addend;
+    for (int k = 0; k < int'(TIMELINE); k++) begin
+      early_corr[k+1] = plan.corr_early && line_r[k].cu_en && line_r[k].cu_addend;
+    end
     for (int k = 0; k < int'(WINDOW); k++) begin
       window_rd[k] = line_r[k+1].rd_en;
       window_wr[k] = line_r[k+1].wr_en;
       window_as[k] = line_r[k+1].as_en;
-      window_cu[k] = line_r[k+1].cu_en;
+      window_cu[k] = line_r[k+1].cu_en || early_corr[k+1] || early_corr[k];
     end
   end
 

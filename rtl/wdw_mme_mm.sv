@@ -275,7 +275,10 @@ module wdw_mme_mm
             o_uop.acc_emit = 1'b1;
             o_uop.acc_addend = 1'b1;
           end
-          if (step_r == pair_base + STEP_W'(2 * slot + 2)) begin
+          // one-segment classes read N beside the first pair product, which leaves the read port
+          // free two cycles later for the next MM's xi read
+          if (step_r == pair_base + STEP_W'(2 * slot) + (plan.corr_early ? STEP_W'(0) : STEP_W'(2)))
+          begin
             o_uop.rd_en     = 1'b1;
             o_uop.rd_addr   = var_addr(VAR_N, slots, 2'(slot));
             o_uop.cu_en     = 1'b1;
