@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -44,14 +45,14 @@ SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|cover|import|localparam|parameter
                   r"input|output|module|endmodule|package|end|begin|else\s*$|case|default)")
 
 
-def unit_files(unit):
-    listing = os.path.join(ROOT, "rtl", "f", unit + ".f")
+def unit_files(unit, root=ROOT, packages=False):
+    listing = os.path.join(root, "rtl", "f", unit + ".f")
     files = []
     with open(listing) as f:
         for entry in f.read().split():
-            path = os.path.normpath(os.path.join(ROOT, "rtl", "f", entry))
-            if path.endswith(".sv") and not path.endswith("_pkg.sv"):
-                files.append(os.path.relpath(path, ROOT))
+            path = os.path.normpath(os.path.join(root, "rtl", "f", entry))
+            if path.endswith(".sv") and (packages or not path.endswith("_pkg.sv")):
+                files.append(os.path.relpath(path, root))
     return files
 
 
@@ -242,6 +243,28 @@ def run_baseline(args, number, command):
         shutil.rmtree(tree, ignore_errors=True)
 
 
+def unit_lint(tree, unit):
+    """Verilator and slang on the unit alone, as each unit is linted before it joins the top."""
+    sources = ["rtl/wdw_primes_pkg.sv", "rtl/wdw_pkg.sv", "rtl/wdw_dp_pkg.sv"]
+    sources += sorted(os.path.relpath(p, tree) for p in glob.glob(os.path.join(tree, "rtl/mem/*.sv")))
+    sources += unit_files(unit, tree, packages=True)
+    top = "wdw_" + unit
+    verilator = ["verilator", "--lint-only", "-Wall", "-y", "rtl", "--top-module", top,
+                 "rtl/lint/waivers.vlt"]
+    slang = ["slang", "--quiet", "-y", "rtl", "--libext", ".sv", "--top", top]
+    for command in (verilator + sources, slang + sources):
+        if subprocess.run(command, cwd=tree, capture_output=True).returncode != 0:
+            return False
+    return True
+
+
+def builds(tree, unit, whole):
+    if whole:
+        return subprocess.run(["make", "-s", "lint-full"], cwd=tree,
+                              capture_output=True).returncode == 0
+    return unit_lint(tree, unit)
+
+
 def run_one(args, row):
     tree = os.path.join(args.build, "mutant" + row["id"])
     copy_tree(tree)
@@ -249,8 +272,7 @@ def run_one(args, row):
         if not apply(tree, row):
             return "line gone"
         # a mutant that does not elaborate is no kill
-        lint = subprocess.run(["make", "-s", "lint-full"], cwd=tree, capture_output=True)
-        if lint.returncode != 0:
+        if not builds(tree, row["unit"], args.whole):
             return "no build"
         passed = run_test(args, tree, row["test"])
         if passed is None:
@@ -264,6 +286,15 @@ def run(args):
     table = read_table()
     rows = [r for r in table if not args.only or r["id"] in args.only]
     os.makedirs(args.build, exist_ok=True)
+
+    # the whole design is the build check only while the unmutated tree passes it, because
+    # units land one at a time and the top can lag behind a port change
+    tree = os.path.join(args.build, "lint")
+    copy_tree(tree)
+    args.whole = builds(tree, None, True)
+    shutil.rmtree(tree, ignore_errors=True)
+    if not args.whole:
+        print("NOTE make lint-full fails on the unmutated tree, so each mutant is linted in its unit")
 
     # a kill only counts where the unmutated tree passes the same test
     commands = sorted({r["test"] for r in rows if r["test"]})
