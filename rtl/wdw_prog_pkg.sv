@@ -528,10 +528,10 @@ package wdw_prog_pkg;
   localparam int unsigned MODEXP_LEN = 7;
   localparam int unsigned RSA_PUB_LEN = 6;
   localparam int unsigned EXP_BODY_LEN = 53;
-  localparam int unsigned X25519_HEAD_LEN = 6;
+  localparam int unsigned X25519_HEAD_LEN = 4;
   localparam int unsigned X25519_SLOT_LEN = 3;
   localparam int unsigned X25519_BUFFER_LEN = 3;
-  localparam int unsigned X25519_BODY_LEN = 50;
+  localparam int unsigned X25519_BODY_LEN = 52;
   localparam int unsigned REFUSE_LEN = 1;
 
   localparam int unsigned SETUP_PC = 0;
@@ -1099,13 +1099,12 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
-  // X25519 (RFC 7748): the curve constant a24 and u, then the scalar from the key slot or the buffer
+  // X25519 (RFC 7748): u and the scalar from the key slot or the buffer, then the curve constant
+  // a24
   localparam instr_t X25519_HEAD[X25519_HEAD_LEN] = '{
       key_load(VAR_N, KV_N, KS_SYS_P),
       key_load(VAR_MMK, KV_MMK, KS_SYS_P),
       key_load(VAR_R2, KV_R2, KS_SYS_P),
-      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
-      ld_rev(V_T0),
       jump(JC_KEY_IN_BUFFER, PC_W'(X25519_BUFFER_PC))
   };
 
@@ -1121,7 +1120,11 @@ package wdw_prog_pkg;
       ld_input(V_QX, 3'd1, CHK_NONE, KS_SYS_P, KC_N)
   };
 
+  // The a24 stream follows RV_BITS, because wdw_rev would take a stream ahead of RV_BITS in the
+  // same slot as the bit operand.
   localparam instr_t X25519_BODY[X25519_BODY_LEN] = '{
+      rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_SYS_P, KC_E),
+      ld_rev(V_T0),
       chinv(V_NINV, VAR_N),
       pmul(V_ONE, VAR_N, V_NINV),
       ldc(V_CW, 8'd3, 8'd0),
