@@ -125,10 +125,10 @@ def removed_rows():
 
 
 def write_table(rows, header):
+    removed = removed_lines()
     with open(TABLE, "w") as f:
         f.write(header)
-        for line in removed_lines():
-            f.write(line)
+        f.writelines(removed)
         writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -320,11 +320,14 @@ def run(args):
         ok = verdict == "killed" or (verdict == "survived" and waived)
         passed += ok
         failed += not ok
-        if args.record and not waived and row["id"] in verdicts:
-            row["result"] = verdict
         print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
               f"{row['file']}:{row['line']} {verdict}")
+    # the table is read again so that notes written during a long run are kept
     if args.record:
+        table = read_table()
+        for row in table:
+            if row["id"] in verdicts and not row["result"].startswith("waived"):
+                row["result"] = verdicts[row["id"]]
         write_table(table, HEADER)
     print(f"{passed} passed, {failed} failed")
     return failed
