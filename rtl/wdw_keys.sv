@@ -71,7 +71,7 @@ module wdw_keys
 );
 
   localparam int unsigned SYS_KEYS = WDW_HAS_X25519 ? 5 : 4;
-  localparam int unsigned SYS_WRITES = WDW_HAS_X25519 ? SYS_WORDS : 60;
+  localparam int unsigned SYS_WRITES = WDW_HAS_X25519 ? SYS_WORDS : SYS_NIST_WORDS;
 
 
   // granule metadata in flops, with type, class and counts on the first granule of a key

@@ -43,13 +43,13 @@ module wdw_keys_krd
 
   // words past the component, or of a free granule, read as zero without the RAM
   assign head_zero = head.handle >= GRANULE_W'(NUM_GRANULES) || !i_used[head.handle]
-                  || 32'(head.word) >= comp_words(
-      head_type, head_cls, head.comp
+                  || 32'(head.word) >= read_words(
+      head.handle, head_type, head_cls, head.comp
   );
 
   assign o_ram_req = head_valid && !head_zero;
-  assign o_ram_addr = (KEY_ADDR_W'(head.handle) << GRANULE_SHIFT) + KEY_ADDR_W'(comp_base(
-      head_type, head_cls, head.comp
+  assign o_ram_addr = (KEY_ADDR_W'(head.handle) << GRANULE_SHIFT) + KEY_ADDR_W'(read_base(
+      head.handle, head_type, head_cls, head.comp
   )) + KEY_ADDR_W'(head.word);
   assign pop = head_valid && (head_zero || i_ram_grant);
 
@@ -81,6 +81,11 @@ module wdw_keys_krd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_krd_valid && count_r == (PTR_W + 1)'(KRD_DEPTH) && !pop))
   else $error("wdw_keys_krd: more than eight reads outstanding");
+
+  initial begin
+    a_gen_p256_fits : assert (gen_base(CLS_256, KC_Q) + cls_words(CLS_256) <= GRANULE_WORDS);
+    a_gen_p384_fits : assert (gen_base(CLS_384, KC_Q) + cls_words(CLS_384) <= 2 * GRANULE_WORDS);
+  end
 `endif
 
 endmodule

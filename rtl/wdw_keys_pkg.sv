@@ -167,20 +167,51 @@ package wdw_keys_pkg;
     endcase
   endfunction
 
+  // generator of the curve-prime system keys, placed after the five residue vectors
+  function automatic int unsigned gen_base(cls_e cls, key_comp_e comp);
+    return 2 * cls_words(cls) + 10 * cls_channels(cls) + (comp == KC_Q ? cls_words(cls) : 0);
+  endfunction
+
+  function automatic logic gen_comp(logic [GRANULE_W-1:0] handle, key_type_e key_type,
+                                    key_comp_e comp);
+    return (handle == SYS_P256_P || handle == SYS_P384_P) && key_type == KT_MOD &&
+        (comp == KC_P || comp == KC_Q);
+  endfunction
+
+  // component layout as seen through the read port
+  function automatic int unsigned read_words(logic [GRANULE_W-1:0] handle, key_type_e key_type,
+                                             cls_e cls, key_comp_e comp);
+    return gen_comp(handle, key_type, comp) ? cls_words(cls) : comp_words(key_type, cls, comp);
+  endfunction
+
+  function automatic int unsigned read_base(logic [GRANULE_W-1:0] handle, key_type_e key_type,
+                                            cls_e cls, key_comp_e comp);
+    return gen_comp(handle, key_type, comp) ? gen_base(cls, comp) : comp_base(key_type, cls, comp);
+  endfunction
+
   // system constants: {granule, word offset, value}, least significant word first
-  localparam int unsigned SYS_WORDS = 69;
+  localparam int unsigned SYS_WORDS = 109;
+  localparam int unsigned SYS_NIST_WORDS = 100;
 
   function automatic logic [GRANULE_W+KEY_OFFSET_W+WORD_W-1:0] sys_word(int unsigned index);
     logic [255:0] p256_p;
     logic [255:0] p256_n;
     logic [255:0] p256_b;
+    logic [255:0] p256_gx;
+    logic [255:0] p256_gy;
     logic [383:0] p384_p;
     logic [383:0] p384_n;
     logic [383:0] p384_b;
+    logic [383:0] p384_gx;
+    logic [383:0] p384_gy;
     logic [255:0] c25519;
+    int unsigned p256_g;
+    int unsigned p384_g;
     p256_p = 256'hffffffff_00000001_00000000_00000000_00000000_ffffffff_ffffffff_ffffffff;
     p256_n = 256'hffffffff_00000000_ffffffff_ffffffff_bce6faad_a7179e84_f3b9cac2_fc632551;
     p256_b = 256'h5ac635d8_aa3a93e7_b3ebbd55_769886bc_651d06b0_cc53b0f6_3bce3c3e_27d2604b;
+    p256_gx = 256'h6b17d1f2_e12c4247_f8bce6e5_63a440f2_77037d81_2deb33a0_f4a13945_d898c296;
+    p256_gy = 256'h4fe342e2_fe1a7f9b_8ee7eb4a_7c0f9e16_2bce3357_6b315ece_cbb64068_37bf51f5;
     p384_p = {
       128'hffffffff_ffffffff_ffffffff_ffffffff,
       128'hffffffff_ffffffff_ffffffff_fffffffe,
@@ -196,14 +227,40 @@ package wdw_keys_pkg;
       128'h181d9c6e_fe814112_0314088f_5013875a,
       128'hc656398d_8a2ed19d_2a85c8ed_d3ec2aef
     };
+    p384_gx = {
+      128'haa87ca22_be8b0537_8eb1c71e_f320ad74,
+      128'h6e1d3b62_8ba79b98_59f741e0_82542a38,
+      128'h5502f25d_bf55296c_3a545e38_72760ab7
+    };
+    p384_gy = {
+      128'h3617de4a_96262c6f_5d9e98bf_9292dc29,
+      128'hf8f41dbd_289a147c_e9da3113_b5f0b8c0,
+      128'h0a60b1ce_1d7e819d_7a431d7c_90ea0e5f
+    };
     c25519 = {1'b0, {250{1'b1}}, 5'b01101};
+    p256_g = gen_base(CLS_256, KC_P);
+    p384_g = gen_base(CLS_384, KC_P);
+
+    // moduli, b and orders
     if (index < 8) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_p[32*index+:32]};
     if (index < 16) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_b[32*(index-8)+:32]};
     if (index < 24) return {SYS_P256_N, KEY_OFFSET_W'(index - 16), p256_n[32*(index-16)+:32]};
     if (index < 36) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_p[32*(index-24)+:32]};
     if (index < 48) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_b[32*(index-36)+:32]};
     if (index < 60) return {SYS_P384_N, KEY_OFFSET_W'(index - 48), p384_n[32*(index-48)+:32]};
-    if (index < 68) return {SYS_25519, KEY_OFFSET_W'(index - 60), c25519[32*(index-60)+:32]};
+
+    // generators
+    if (index < 68)
+      return {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gx[32*(index-60)+:32]};
+    if (index < 76)
+      return {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gy[32*(index-68)+:32]};
+    if (index < 88)
+      return {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gx[32*(index-76)+:32]};
+    if (index < 100)
+      return {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gy[32*(index-88)+:32]};
+
+    // 2^255 - 19 and a24, left out without X25519
+    if (index < 108) return {SYS_25519, KEY_OFFSET_W'(index - 100), c25519[32*(index-100)+:32]};
     return {SYS_25519, KEY_OFFSET_W'(8), 32'd121665};
   endfunction
 

@@ -585,6 +585,22 @@ void compare_key(Bench& b, int handle, const char* what) {
     if (got[words] != 0 && !(k.type == KT_MOD && kv.first == KC_N))
       b.fail(std::string(what) + ": word past a component is not zero");
   }
+
+  // components the key does not hold
+  for (int comp = KC_N; comp <= KC_D && b.failure_.empty(); comp++) {
+    if (k.comps.count(comp)) continue;
+    int words = kBytes[k.cls] / 4;
+    std::vector<uint32_t> got = b.read_words(handle, comp, words);
+    if (int(got.size()) != words) {
+      b.fail(std::string(what) + ": read port lost answers");
+      return;
+    }
+    for (int w = 0; w < words; w++)
+      if (got[w] != 0) {
+        b.fail(std::string(what) + ": absent component " + std::to_string(comp) + " word " + std::to_string(w));
+        return;
+      }
+  }
 }
 
 bool report(Bench& b, const char* name, const std::string& detail) {
@@ -644,15 +660,21 @@ bool startup(Bench& b, Checker& c, long* scrub_cycles) {
   for (int curve = 0; curve < 2; curve++) {
     EC_GROUP* group = EC_GROUP_new_by_curve_name(curve == 0 ? NID_X9_62_prime256v1 : NID_secp384r1);
     BIGNUM *p = BN_new(), *a = BN_new(), *bb = BN_new();
+    BIGNUM *gx = BN_new(), *gy = BN_new();
     EC_GROUP_get_curve(group, p, a, bb, nullptr);
+    EC_POINT_get_affine_coordinates(group, EC_GROUP_get0_generator(group), gx, gy, nullptr);
     int words = kBytes[curve] / 4;
     b.model_[curve ? 91 : 89].comps[KC_N] = to_words(p, words);
     b.model_[curve ? 91 : 89].comps[KC_E] = to_words(bb, words);
+    b.model_[curve ? 91 : 89].comps[KC_P] = to_words(gx, words);
+    b.model_[curve ? 91 : 89].comps[KC_Q] = to_words(gy, words);
     b.model_[curve ? 93 : 90].comps[KC_N] = to_words(EC_GROUP_get0_order(group), words);
     b.model_[curve ? 93 : 90].comps[KC_E] = Big(words, 0);
     BN_free(p);
     BN_free(a);
     BN_free(bb);
+    BN_free(gx);
+    BN_free(gy);
     EC_GROUP_free(group);
   }
   BIGNUM* p25519 = BN_new();
