@@ -123,6 +123,7 @@ module wdw_top
   logic                                     desc_valid;
   desc_t                                    desc;
   logic         [          15:0]            desc_index;
+  logic         [NUM_QUEUES-1:0]            cpl_space;
   logic                                     cpl_valid;
   logic                                     cpl_ready;
   cpl_req_t                                 cpl;
@@ -327,6 +328,7 @@ module wdw_top
       .o_desc_valid  (desc_valid),
       .o_desc        (desc),
       .o_desc_index  (desc_index),
+      .o_cpl_space   (cpl_space),
       .i_cpl_valid   (cpl_valid),
       .o_cpl_ready   (cpl_ready),
       .i_cpl         (cpl)
@@ -403,6 +405,7 @@ module wdw_top
       .i_desc_valid         (desc_valid),
       .i_desc               (desc),
       .i_desc_index         (desc_index),
+      .i_cpl_space          (cpl_space),
       .o_cpl_valid          (cpl_valid),
       .i_cpl_ready          (cpl_ready),
       .o_cpl                (cpl),
