@@ -343,8 +343,15 @@ class Bench {
       top_->eval();
     }
     top_->i_rst_n = 1;
+    top_->eval();
+    check_space_after_reset();
     // the head buffer scrub takes one cycle per queue
     run(70);
+  }
+
+  // every completion ring is empty after reset, so every queue has space at once
+  void check_space_after_reset() {
+    if (top_->o_cpl_space != ~uint64_t(0)) fail("completion space not all set after reset");
   }
 
   void enable_queue(int q, int ring_size, int cpl_size, int quota) {
@@ -409,6 +416,8 @@ class Bench {
     wr_pending_ = false;
     rd_req_presented_ = false;
     top_->i_rst_n = 1;
+    top_->eval();
+    check_space_after_reset();
     for (int i = 0; i < 70; i++) {
       step();
       if (top_->o_rd_req_valid || top_->o_wr_req_valid) fail("transfer during the head buffer scrub");
