@@ -21,7 +21,7 @@ module wdw_sched_cpl
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
   // entries are kept oldest first and close up behind the one that leaves
-  cpl_req_t             entry_r         [DEPTH];
+  cpl_req_t [DEPTH-1:0] entry_r;
   logic     [  PTR_W:0] count_r;
   logic     [DEPTH-1:0] ready_entry;
   logic                 pick_valid;
@@ -35,7 +35,14 @@ module wdw_sched_cpl
   assign o_space = count_r < (PTR_W + 1)'(DEPTH);
   assign o_open  = count_r < (PTR_W + 1)'(DEPTH - RESERVE);
 
-  // oldest record whose queue can take one now
+  // The oldest record whose queue has space is chosen a cycle ahead, and it leaves only if its
+  // queue still shows space. Records are appended behind it and no pop moves it in between, so
+  // the index stays valid, and a queue that gains space meanwhile waits one cycle.
+  logic               next_valid_r;
+  logic [  PTR_W-1:0] next_index_r;
+  logic [QUEUE_W-1:0] next_queue_r;
+  logic [  DEPTH-1:0] next_older_r;
+
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       ready_entry[i] = (PTR_W + 1)'(i) < count_r && i_queue_space[entry_r[i].queue];
@@ -53,10 +60,35 @@ module wdw_sched_cpl
     end
   end
 
+  // the queue is read through a decoded index, because an entry read addressed by entry
+  // contents forms a false loop in the formal flow
+  logic [QUEUE_W-1:0] pick_queue;
+
+  always_comb begin
+    pick_queue = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (pick_index == PTR_W'(i)) pick_queue |= entry_r[i].queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      next_index_r <= '0;
+      next_queue_r <= '0;
+      next_older_r <= '0;
+    end else begin
+      next_valid_r <= pick_valid && !pop;
+      next_index_r <= pick_index;
+      next_queue_r <= pick_queue;
+      next_older_r <= (DEPTH'(1) << pick_index) - DEPTH'(1);
+    end
+  end
+
   // the request register is filled only while empty, so the queue of a record just taken has
-  // already dropped its space when the next pick is made
-  assign pop             = !out_valid_r && pick_valid;
-  assign older_than_pick = (DEPTH'(1) << pick_index) - DEPTH'(1);
+  // already dropped its space when the choice is confirmed
+  assign pop             = !out_valid_r && next_valid_r && i_queue_space[next_queue_r];
+  assign older_than_pick = next_older_r;
   assign count_after_pop = count_r - (PTR_W + 1)'(pop);
 
   always_ff @(posedge i_clk) begin
@@ -86,8 +118,17 @@ module wdw_sched_cpl
     end
   end
 
+  cpl_req_t next_entry;
+
+  always_comb begin
+    next_entry = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (next_index_r == PTR_W'(i)) next_entry |= entry_r[i];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (pop) out_r <= entry_r[pick_index];
+    if (pop) out_r <= next_entry;
   end
 
   assign o_valid = out_valid_r;
@@ -119,7 +160,7 @@ module wdw_sched_cpl
   for (genvar i = 0; i < DEPTH; i++) begin : g_order
     a_queue_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pop && older_than_pick[i] |-> entry_r[i].queue != entry_r[pick_index].queue)
+        pop && older_than_pick[i] |-> entry_r[i].queue != next_entry.queue)
     else $error("wdw_sched_cpl: completion overtook an older one of its queue");
   end
 `endif

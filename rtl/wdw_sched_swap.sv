@@ -55,6 +55,7 @@ module wdw_sched_swap
   logic [INDEX_W-1:0] turn_r;
   logic [SLOTS-1:0] eligible_r;
   logic swap_now;
+  logic [SLOTS-1:0] holding;
 
   // slice timer
   assign expiry_now = slice_count_r <= SLICE_W'(1);
@@ -79,18 +80,51 @@ module wdw_sched_swap
   assign swap_now = expiry_r && expiry_pend_r == '0 && !expiry_now && i_charge_idle;
 
   // job states
-  logic [SLOTS-1:0] holding;
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] eligible;
   logic [ SEGS-1:0] seg_held;
 
+  // The start decision reads the context answers a cycle late and only gates its result with
+  // the current ones. A context finishes only while it holds its segments, so a late done flag
+  // never lets a finished job start.
+  logic [SLOTS-1:0] live_r;
+  logic [SLOTS-1:0] ctx_ready_r;
+  logic [SLOTS-1:0] startable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r      <= '0;
+      ctx_ready_r <= '0;
+    end else begin
+      live_r      <= i_live;
+      ctx_ready_r <= i_ctx_ready;
+    end
+  end
+
   always_comb begin
     seg_held = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      holding[s]  = run_r[s] || drain_r[s] || claim_r[s];
-      ready[s]    = i_live[s] && !holding[s] && !i_stop[s] && i_ctx_ready[s];
-      eligible[s] = ready[s] && i_positive[s];
+      holding[s]   = run_r[s] || drain_r[s] || claim_r[s];
+      ready[s]     = live_r[s] && ctx_ready_r[s] && i_resident[s] && !holding[s] && !i_stop[s];
+      eligible[s]  = ready[s] && i_positive[s];
+      startable[s] = i_live[s] && i_ctx_ready[s];
       if (holding[s]) seg_held |= i_seg_mask[s];
+    end
+  end
+
+  // rank order of every pair of slots, ties to the lower slot
+  logic [SLOTS-1:0][SLOTS-1:0] ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int o = 0; o < SLOTS; o++) begin
+          ahead_r[s][o] <= $signed(i_rank[s]) > $signed(i_rank[o]) ||
+              (i_rank[s] == i_rank[o] && s < o);
+        end
+      end
     end
   end
 
@@ -103,22 +137,24 @@ module wdw_sched_swap
   logic [SLOTS-1:0] drain_nxt;
   logic [SLOTS-1:0] claim_nxt;
   logic [SLOTS-1:0] leave;
+  logic [SLOTS-1:0] best;
 
   always_comb begin
     logic [SEGS-1:0] taken;
     logic [SEGS-1:0] others;
-    logic best_valid;
-    logic [INDEX_W-1:0] best_slot;
+    logic [SLOTS-1:0] started;
+    logic [SLOTS-1:0] spare;
     logic [INDEX_W-1:0] pick;
-    pick       = '0;
-    best_valid = 1'b0;
-    best_slot  = '0;
-    taken      = '0;
-    others     = '0;
-    run_nxt    = run_r;
-    drain_nxt  = drain_r;
-    claim_nxt  = claim_r;
-    leave      = '0;
+    pick      = '0;
+    taken     = '0;
+    others    = '0;
+    started   = '0;
+    spare     = '0;
+    best      = '0;
+    run_nxt   = run_r;
+    drain_nxt = drain_r;
+    claim_nxt = claim_r;
+    leave     = '0;
 
     // finished contexts give their segments back
     for (int s = 0; s < SLOTS; s++) begin
@@ -155,11 +191,12 @@ module wdw_sched_swap
         for (int k = 0; k < SLOTS; k++) begin
           pick = INDEX_W'(k) + turn_r;
           if (eligible[pick] && (eligible_r[pick] == (pass == 0)) && (taken & i_seg_mask[pick]) == '0) begin
-            claim_nxt[pick] = 1'b1;
+            started[pick] = 1'b1;
             taken |= i_seg_mask[pick];
           end
         end
       end
+      claim_nxt |= started & startable;
 
       // a job that loses one segment leaves all, unless its last multiplication is in flight
       for (int s = 0; s < SLOTS; s++) begin
@@ -173,25 +210,19 @@ module wdw_sched_swap
       taken = seg_held;
       for (int s = 0; s < SLOTS; s++) begin
         if (eligible[s] && (taken & i_seg_mask[s]) == '0) begin
-          run_nxt[s] = 1'b1;
+          started[s] = 1'b1;
           taken |= i_seg_mask[s];
         end
       end
 
       // otherwise the least overdrawn ready job, one a cycle, to keep debts even
-      best_valid = 1'b0;
-      best_slot  = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (ready[s] && !run_nxt[s] && (taken & i_seg_mask[s]) == '0 && (!best_valid || $signed(
-                i_rank[s]
-            ) > $signed(
-                i_rank[best_slot]
-            ))) begin
-          best_valid = 1'b1;
-          best_slot  = INDEX_W'(s);
-        end
+        spare[s] = ready[s] && !started[s] && (taken & i_seg_mask[s]) == '0;
       end
-      if (best_valid) run_nxt[best_slot] = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        best[s] = spare[s] && (~spare | ahead_r[s] | (SLOTS'(1) << s)) == '1;
+      end
+      run_nxt |= (started | best) & startable;
     end
   end
 
