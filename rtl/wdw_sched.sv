@@ -172,6 +172,9 @@ module wdw_sched
   logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
   logic [NUM_SLOTS-1:0][NUM_CELLS-1:0] slot_cells;
 
+  // A finished job no longer makes its queue backlogged, so the queue earns no credit while the
+  // record waits. The next job of the queue then meets the same deficit rules whatever the slice
+  // phase was, which keeps constant-time jobs constant from issue to completion.
   always_comb begin
     cell_busy = '0;
     cell_rank = '0;
@@ -183,7 +186,8 @@ module wdw_sched
         for (int c = 0; c < NUM_CELLS; c++) begin
           if (slot_cells[s][c]) cell_rank[c] = slot_rank_r[s];
         end
-        if (!slot_job_r[s].sys) resident[slot_job_r[s].queue] = 1'b1;
+        if (!slot_job_r[s].sys && slot_state_r[s] != SLOT_FINISH && slot_state_r[s] != SLOT_RETIRE)
+          resident[slot_job_r[s].queue] = 1'b1;
       end
     end
   end
@@ -359,7 +363,7 @@ module wdw_sched
     retire_valid = 1'b0;
     retire_slot  = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && !charge_pend[s] && retire_room[s]
+      if (slot_state_r[s] == SLOT_FINISH && !i_slot_busy[s] && retire_room[s]
           && (!slot_uses_key_r[s] || retire_key_free)) begin
         retire_valid = 1'b1;
         retire_slot  = SLOT_W'(s);
@@ -707,7 +711,7 @@ module wdw_sched
 
         // finished program
         if (slot_state_r[s] == SLOT_RUN && slot_started_r[s] && !slot_start_pend_r[s]
-            && i_ctx_done[s] && !holding[s] && !charge_pend[s]) begin
+            && i_ctx_done[s] && !holding[s]) begin
           if (!slot_fixed_r[s]) begin
             slot_fixed_r[s]  <= 1'b1;
             slot_status_r[s] <= slot_setup_r[s] ? setup_status(i_ctx_status[s]) : i_ctx_status[s];
@@ -734,7 +738,9 @@ module wdw_sched
         end
         if (slot_state_r[s] == SLOT_RETIRE) begin
           if (slot_wait_r[s] != 2'd3) slot_wait_r[s] <= slot_wait_r[s] + 2'd1;
-          if ((slot_wait_r[s] >= 2'(DRAIN_GUARD) && i_ctx_free[s]) || !slot_started_r[s]) begin
+          // the last charge names its queue through the slot, so the slot stays until it is taken
+          if (((slot_wait_r[s] >= 2'(DRAIN_GUARD) && i_ctx_free[s]) || !slot_started_r[s])
+              && !charge_pend[s]) begin
             slot_state_r[s]   <= SLOT_FREE;
             slot_started_r[s] <= 1'b0;
             slot_stop_r[s]    <= 1'b0;

@@ -133,6 +133,10 @@ class Bench {
   int rsa_in_flight_[96] = {};
   long admissions_ = 0;
   std::vector<int> admit_order_;
+  std::vector<long> admit_cycle_;
+  long preemptions_ = 0;
+  long first_run_[kSlots] = {};
+  long done_at_[kSlots] = {};
 
   // completion rings as fetch reports them: records the host leaves room for (-1 without limit),
   // and the cycles a taken record stays in flight
@@ -190,6 +194,7 @@ class Bench {
   }
 
   int slot_state(int s) const { return dut_->rootp->wdw_sched__DOT__slot_state_r[s]; }
+  int segs_of_slot(int s) const { return slot_[s].seg_mask; }
 
   bool idle() const {
     for (int q = 0; q < kQueues; q++)
@@ -336,7 +341,6 @@ class Bench {
     cycle_++;
   }
 
-  int segs_of_slot(int s) const { return slot_[s].seg_mask; }
 
   void observe() {
     auto* root = dut_->rootp;
@@ -372,6 +376,7 @@ class Bench {
         desc_pending_.push_back({2, j});
         admissions_++;
         admit_order_.push_back(q);
+        admit_cycle_.push_back(cycle_);
         if (std::getenv("SCHED_TRACE"))
           std::printf("%ld admit q%d cookie %lu slot %d\n", cycle_, q, (unsigned long)j.cookie,
                       dut_->rootp->wdw_sched__DOT__adm_slot_r);
@@ -480,10 +485,12 @@ class Bench {
             fail("run raised on a segment still held by slot " + std::to_string(o));
         }
         if (c.done) fail("run raised on a finished context");
+        if (first_run_[s] == 0) first_run_[s] = cycle_;
         c.running = true;
         c.drained = false;
       }
       if (!r && c.running) {
+        if (!c.done) preemptions_++;
         c.running = false;
         c.drain_timer = rand(1, kMmLatency[c.job.cls] + 20);
       }
@@ -508,6 +515,7 @@ class Bench {
         if (c.stop_budget > 0) c.stop_budget--;
         if (--c.remaining <= 0 || c.stop_budget == 0) {
           c.done = true;
+          done_at_[s] = cycle_;
           c.status = c.stop_budget == 0 ? ST_ABORTED : ST_OK;
           c.out_timer = c.stop_budget == 0 ? 0 : rand(5, 120);
         }
@@ -922,6 +930,35 @@ bool test_stuck_ring() {
   return ok;
 }
 
+// a lone job keeps its segment through every slice expiry, so its time depends on its program only
+bool test_lone_job() {
+  Scenario sc;
+  sc.slice = 256;
+  bool ok = true;
+  long runs[2] = {};
+  for (int phase = 0; phase < 2 && ok; phase++) {
+    Bench b(sc, 9);
+    b.reset();
+    b.enable_[0] = true;
+    b.tenant_[0] = 1;
+    b.run(100 + 77 * phase);
+    Job job = make_job(0, OP_ECDH, 0, 0, 60000);
+    job.key_in_buffer = true;
+    b.ring_[0].push_back(job);
+    b.run(70000);
+    int slot = -1;
+    for (int s = 0; s < kSlots; s++)
+      if (b.first_run_[s]) slot = s;
+    if (b.failure_.empty() && b.preemptions_) b.fail(std::to_string(b.preemptions_) + " preemptions");
+    if (b.failure_.empty() && slot < 0) b.fail("job never ran");
+    if (slot >= 0) runs[phase] = b.done_at_[slot] - b.first_run_[slot];
+    if (b.failure_.empty() && phase && runs[phase] != runs[0])
+      b.fail("job ran " + std::to_string(runs[phase]) + " cycles, " + std::to_string(runs[0]) + " from another phase");
+    ok = finish(b, phase ? "sched_lone_job_late" : "sched_lone_job", 200000);
+  }
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -933,7 +970,8 @@ int main(int argc, char** argv) {
     bool (*fn)();
   } tests[] = {{"basic", test_basic},   {"mixed", test_mixed},   {"reservation", test_reservation},
                {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
-               {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}};
+               {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness},
+               {"lone_job", test_lone_job}};
   for (auto& t : tests)
     if (only.empty() || only == t.name) ok = t.fn() && ok;
   return ok ? 0 : 1;
