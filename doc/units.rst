@@ -134,6 +134,9 @@ for the next descriptor while the record waits for the completion ring.
    * - ``i_cpl_valid``, ``o_cpl_ready``, ``i_cpl``
      - sched
      - completion request {queue, index, cookie, status}
+   * - ``o_cpl_space[q]``
+     - sched
+     - queue q can take a scheduler record now
    * - ``o_queue_state[q]``, ``o_irq_cpl[q]``, ``o_irq_err[q]``
      - csr
      - register state and interrupt events
@@ -141,10 +144,13 @@ for the next descriptor while the record waits for the completion ring.
      - top
      - boot table loaded, system keys ready and no scrub, check 4 (NOT_READY)
 
-Records leave in the order their jobs ended. A record from the scheduler
-waits behind the records that fetch already owed its queue when it arrived.
-A full completion ring holds the records of its queue and lowers
-``o_cpl_ready`` only for that queue's requests. A record is counted (CPL_TAIL,
+Records leave in the order their jobs ended. ``o_cpl_space[q]`` is high
+while the completion ring of queue q has room, fetch owes the queue no record
+of its own and no write of the queue is in flight, or while the queue drops
+its records after a halt. The scheduler presents a record only for a queue
+that showed space in the cycle before, and fetch takes it without checking
+the ring again, because a record held here would stall every queue. Own
+records that arrive later wait behind it. A record is counted (CPL_TAIL,
 outstanding count, ``o_irq_cpl``) when its write response arrives. A write
 error sets CPL_WRITE_FAIL, the queue halts, and later records of the queue
 are dropped.
@@ -265,7 +271,7 @@ The unit is split into ``wdw_sched_admit`` (admission steps and per-queue
 head flags), ``wdw_sched_drr`` (deficits, eligibility, admission pointer,
 reservation and refill), ``wdw_sched_swap`` (slice timer, hand-over of
 segments and lane-cycle accounts), ``wdw_sched_bankless`` (jobs that run in
-the key store alone) and ``wdw_sched_cpl`` (an 8-entry completion queue).
+the key store alone) and ``wdw_sched_cpl`` (the completion buffer).
 Per-queue state (deficit, eligibility, held and taken flags) is in flops, and
 every choice over the queues is a rotating priority encoder built as a
 binary tree, so nothing searches a RAM.
@@ -288,7 +294,10 @@ binary tree, so nothing searches a RAM.
      - the taken descriptor, two cycles later
    * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
      - fetch
-     - completion requests from the completion queue
+     - completion requests from the completion buffer
+   * - ``i_cpl_space[q]``
+     - fetch
+     - queue q can take a record now
    * - ``o_key_chk_valid``, ``o_key_chk``, ``i_key_chk_valid``, ``i_key_chk``
      - keys
      - key check {op, class, key type, KEY_IN_BUFFER, handle, tenant}, answered one cycle later with OK, OWNER, INVALID or WAIT. Op ``OP_NONE`` releases the mark of a dropped head and gets no answer
@@ -326,13 +335,22 @@ for the use count, is marked held and left out of the pointer, the
 reservation and the refill until a key is released. A head that fails its
 check is taken and completed with KEY_OWNER or KEY_INVALID. The DRR unit
 offers the next eligible head (D > 0, not held) in rotating order from the
-admission pointer together with a free bank set for it. When no bank set is
+admission pointer together with a free bank set for it. The set offered is
+the lowest free one on segments that hold no job, if the head fits there,
+and otherwise the lowest free one, so that new jobs do not share lanes
+while other segments stand idle. When no bank set is
 open for the head at the pointer, the unit reserves the bank set of that
 class whose most overdrawn resident queue has the highest coarse deficit
 (three-stage tournament, ties to the lower slot) and admits nothing else
 into it. After each admission or refill the admission waits three cycles so
 that the flags it changed have settled. A refill adds WEIGHT x QUANTUM to
-every backlogged queue in a sweep of eight queues per cycle.
+every backlogged queue in a sweep of eight queues per cycle. A queue is
+backlogged while it has a waiting head or a job that has not finished its
+program. A finished job waiting in ``SLOT_FINISH`` or ``SLOT_RETIRE`` does
+not count, so the queue earns no credit while the record waits, and the
+next job of the queue meets the same deficit whatever the slice phase was.
+This keeps the time from issue to completion of a constant-time job
+independent of the slice phase.
 
 An admitted job gets the slot {lead segment, bank} of its set, the next
 generation of that slot, and a copy of the queue's tenant and requester ID.
@@ -355,9 +373,19 @@ A slot passes through the states below.
    * - ``SLOT_END``
      - key setup waiting for SETUP_END
    * - ``SLOT_FINISH``
-     - status fixed, waiting until wdw_dma has nothing outstanding for the slot, the charges are handed over and the completion queue has space
+     - status fixed, waiting until wdw_dma has nothing outstanding for the slot and the completion buffer can take the record
    * - ``SLOT_RETIRE``
-     - flush sent, waiting for ``i_ctx_free``
+     - flush sent, waiting for ``i_ctx_free`` and for the last charge to be handed over
+
+The completion buffer holds 40 records in flops, oldest first. Each cycle it
+chooses the oldest record whose queue shows ``i_cpl_space``, and one cycle
+later the record moves to the request register if its queue still shows
+space. A record never passes an older record of its own queue. The last 8
+entries are a reserve. While more than 32 records are held, a finished job
+retires only if its queue shows space, and otherwise stays in its slot.
+A queue owes at most 16 records (the largest QUOTA), so two rings that are
+never drained cannot fill the buffer outside the reserve, and the reserve
+keeps room for every slot whose queue can take its record.
 
 Retirement takes one slot per cycle. It pulses ``o_ctx_retire`` and
 ``o_flush_valid``, releases the key use and pushes the completion record.
@@ -379,7 +407,10 @@ first, and the first pick rotating between expiries), and a running job that
 loses one segment drains on all of them, unless its last MM is in flight. A
 claimed job runs when all of its segments are drained. Between expiries an
 idle set of segments starts an eligible ready job at once, otherwise the
-ready job of the least overdrawn queue. A holding job is charged 16
+ready job of the least overdrawn queue. The start decision uses context
+state registered one cycle earlier and a registered rank order of the slots,
+and each start is gated by the current ``i_ctx_done`` and ``i_ctx_ready``.
+An expiry with no eligible standby job leaves a running job untouched. A holding job is charged 16
 lane-cycles per segment and cycle, and the charge is handed to its queue's
 deficit at every expiry and when the job leaves its segments. Swaps at an expiry are
 decided only after every charge of that expiry has reached the deficits.
@@ -389,15 +420,20 @@ The unit has no RAM. Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
 one, two and four-segment jobs, a reservation against saturating one-segment
 traffic, two queues sharing one locked RSA_CRT key, key-check failures, DMA
-errors and aborts, bankless key commands with the start-up setups, and the
-fairness mix 1:1:2:4 of 256-bit and 2048-bit exponentiations over 2,000,000
-cycles, which the unit test checks to 15% of the weight share.
+errors and aborts, bankless key commands with the start-up setups, full
+completion rings, a lone job that keeps its segment through the expiries of
+a 256-cycle slice at two start phases, three queues that join while another
+queue runs on credit (each must be admitted within 300 cycles of its arrival,
+on a segment of its own), and the fairness mix 1:1:2:4 of 256-bit and
+2048-bit exponentiations over 2,000,000 cycles, which the unit test checks to
+15% of the weight share.
 
-In the fairness run the four queues received 0.1216, 0.1190, 0.2637 and
-0.4957 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every
+In the fairness run the four queues received 0.1230, 0.1193, 0.2608 and
+0.4969 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every
 run checks that an eligible job waits no longer than SLICE + 835 + 56 cycles
-with its sequencer model, and the longest wait seen was 4,416 cycles at the
-default slice of 4,096.
+with its sequencer model, and the longest wait seen was 4,418 cycles at the
+default slice of 4,096. The late queues were admitted 20, 31 and 42 cycles
+after their arrival.
 
 The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
 head with an open bank set is taken within 64 cycles) and

@@ -117,9 +117,9 @@ module wdw_sched_drr
 
   assign first_queue = rotate_pick(elig_r, pointer_r);
   assign first_fits  = set_open(need_r[first_queue], cell_free_r);
-  assign first_set   = set_pick(need_r[first_queue], cell_free_r);
+  assign first_set   = set_place(need_r[first_queue], cell_free_r);
   assign other_queue = rotate_pick(fit_open, pointer_r);
-  assign other_set   = set_pick(need_r[other_queue], avail_open);
+  assign other_set   = set_place(need_r[other_queue], avail_open);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -184,6 +184,18 @@ package wdw_sched_pkg;
     return {slot, mask};
   endfunction
 
+  // free bank set for a new job, on segments with no job if it fits there so that jobs do not
+  // share lanes while other segments stand idle
+  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_place(need_e need,
+                                                           logic [NUM_CELLS-1:0] avail);
+    logic [NUM_CELLS-1:0] idle;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      idle[2*seg]   = avail[2*seg] && avail[2*seg+1];
+      idle[2*seg+1] = avail[2*seg] && avail[2*seg+1];
+    end
+    return set_open(need, idle) ? set_pick(need, idle) : set_pick(need, avail);
+  endfunction
+
   // status reported by a key-setup program, mapped to the host's view
   function automatic status_e setup_status(status_e program_status);
     case (program_status)

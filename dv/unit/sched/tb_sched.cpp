@@ -959,6 +959,39 @@ bool test_lone_job() {
   return ok;
 }
 
+// queues that join while another queue runs on credit are refilled and admitted at once
+bool test_late_joiners() {
+  Scenario sc;
+  Bench b(sc, 10);
+  b.reset();
+  for (int q = 1; q <= 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q;
+    valid_key(b, 10 + q, q, KT_MOD, 0);
+  }
+  Job big = make_job(1, OP_ECDH, 0, 0, 280000);
+  big.key_in_buffer = true;
+  b.ring_[1].push_back(big);
+  b.run(1000);
+  long arrival = b.cycle_;
+  for (int q = 2; q <= 4; q++) b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 10 + q, 20000));
+  b.run(2000);
+  for (int q = 2; q <= 4 && b.failure_.empty(); q++) {
+    long admitted = -1;
+    for (size_t i = 0; i < b.admit_order_.size(); i++)
+      if (b.admit_order_[i] == q) admitted = b.admit_cycle_[i];
+    if (admitted < 0 || admitted - arrival > 300)
+      b.fail("queue " + std::to_string(q) + " admitted " +
+             (admitted < 0 ? std::string("not yet") : std::to_string(admitted - arrival) + " cycles") +
+             " after its arrival");
+  }
+  int segs = 0;
+  for (int s = 0; s < kSlots; s++)
+    if (b.slot_state(s) != 0) segs |= b.segs_of_slot(s);
+  if (b.failure_.empty() && segs != 0xf) b.fail("late jobs share a segment while another stands idle");
+  return finish(b, "sched_late_joiners", 600000);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -970,8 +1003,8 @@ int main(int argc, char** argv) {
     bool (*fn)();
   } tests[] = {{"basic", test_basic},   {"mixed", test_mixed},   {"reservation", test_reservation},
                {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
-               {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness},
-               {"lone_job", test_lone_job}};
+               {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}, {"lone_job", test_lone_job},
+               {"late_joiners", test_late_joiners}};
   for (auto& t : tests)
     if (only.empty() || only == t.name) ok = t.fn() && ok;
   return ok ? 0 : 1;
