@@ -38,6 +38,8 @@ World::World(Bench& bench_ref)
 
 void World::start(bool with_boot) {
   bench.reset(8);
+  // descriptor fetch begins only when the scrub ends
+  bench.wait_until([&] { return !(bench.read(reg::STATUS) & reg::STATUS_SCRUBBING); }, 400000, "scrub to finish");
   if (with_boot) boot();
   host.enable_engine(true);
 }
