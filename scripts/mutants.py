@@ -80,7 +80,8 @@ def candidates(unit):
             assignment = NONBLOCKING.match(code)
             expression = code[assignment.end():] if assignment else code
             for old, new in OPERATORS:
-                if old in expression:
+                # a sized literal such as 1'b1 is a value, not the operand of + 1
+                if old in expression.replace("1'", "#'"):
                     kind = "control" if CONTROL.search(code) else "data"
                     found.append((path, index + 1, kind, old, new, text.strip()))
                     break
@@ -316,8 +317,9 @@ def run(args):
             verdict = "baseline fails"
         else:
             verdict = verdicts[row["id"]]
-        waived = row["result"].startswith("waived")
-        ok = verdict == "killed" or (verdict == "survived" and waived)
+        # a survivor passes only when waived or proved equivalent
+        settled = row["result"].startswith(("waived", "equivalent"))
+        ok = verdict == "killed" or (verdict == "survived" and settled)
         passed += ok
         failed += not ok
         print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
@@ -326,7 +328,7 @@ def run(args):
     if args.record:
         table = read_table()
         for row in table:
-            if row["id"] in verdicts and not row["result"].startswith("waived"):
+            if row["id"] in verdicts and not row["result"].startswith(("waived", "equivalent")):
                 row["result"] = verdicts[row["id"]]
         write_table(table, HEADER)
     print(f"{passed} passed, {failed} failed")
