@@ -405,14 +405,14 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
      - Latency measured
    * - C256
      - 24
-     - 28
+     - 27
      - 90
-     - 90
+     - 88
    * - C384
      - 32
-     - 36
+     - 35
      - 100
-     - 114
+     - 112
    * - C1024
      - 144
      - 168

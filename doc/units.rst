@@ -934,16 +934,16 @@ write at the lanes, with the register stage between engine and lanes:
      - C3072
      - C4096
    * - MM latency (cycles)
-     - 90
-     - 114
+     - 88
+     - 112
      - 178
      - 276
      - 306
      - 500
      - 828
    * - Initiation interval (cycles)
-     - 28
-     - 36
+     - 27
+     - 35
      - 168
      - 266
      - 296
@@ -964,10 +964,11 @@ because of its return or wrap register. In C1536 and C3072 h exceeds the
 ring length, so a second, short wave of two rows follows the first. Its
 lanes put each value on the ring a second time once the first copies have
 moved on, so both rows share one lap, and an extension takes three ring
-lengths plus h minus the ring length. About 20 cycles of the chain from q to
-u and sigma between the two extensions cannot be filled by another MM, so
-the interval is at least two extensions plus 20 cycles. For C256 and C384,
-28 and 36 are the smallest intervals found free of collisions.
+lengths plus h minus the ring length. The next MM's first products cannot
+share the gap between an MM's two extensions, which its own u and sigma
+products take, so the interval of the multi-slot classes is two extensions
+plus 2F + 32 cycles. For C256 and C384, 27 and 35 are the smallest intervals
+found free of collisions.
 
 wdw_lane
 --------

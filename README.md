@@ -1,0 +1,118 @@
+# Wadowice-PKE
+
+Wadowice-PKE is a multi-tenant public-key offload engine for a cloud data-processing unit. Up
+to 64 host queues, one per PCIe function, share one engine. Each queue posts 64-byte descriptors
+in host memory and rings a doorbell; the engine fetches them, schedules the jobs by deficit round
+robin on estimated lane-cycles, runs them on 64 residue-number-system lanes of 32 bits and writes
+each result with a 16-byte completion record. The arithmetic is Montgomery multiplication in RNS
+over two bases of primes 2^32 - c with basis extension on a segmentable ring, as in the
+"Computing with the Residue Number System" (CRNS) article, Appendix A.1 and A.3.
+
+```
+             AXI4-Lite                                   AXI4 (128-bit, 64-bit address)
+                 |                                                   |
+            +---------+   queue registers   +-----------+      +-----------+
+            | wdw_csr |-------------------->| wdw_fetch |<---->|  wdw_dma  |<---- descriptors,
+            +---------+                     +-----------+      +-----------+      operands, keys,
+                 ^ irq                            | heads            ^  ^         results, boot table
+                 |                          +-----------+            |  |
+                 |                          | wdw_sched |--------+   |  |
+                 |                          +-----------+        |   |  |
+                 |                 contexts  |        | keys     |   |  |
+                 |                     +-----------+ +----------+ |  |  |
+                 |                     |  wdw_seq  | | wdw_keys |-+--+  |
+                 |                     | 4 x (2 ctx, MM engine)  |      |
+                 |                     +-----------+ +----------+       |
+                 |                micro-ops |  transfer buses  |        |
+  entropy ---> +---------+   residues  +------------------------------+ |
+               | wdw_fwd |------------>|  wdw_lane x 64 on wdw_ring   | |
+               +---------+             |  four 16-lane segments       | |
+                    ^                  +------------------------------+ |
+                    |    binary words          | weights                |
+                    +--------------------- +---------+------------------+
+                                           | wdw_rev |  results
+                                           +---------+
+```
+
+## Features
+
+- 64 queues with doorbell, weight, outstanding-job quota, tenant ID and requester ID each.
+- Size classes of 256, 384, 1024, 1536, 2048, 3072 and 4096 bits on 9 to 129 RNS channels per
+  basis, on one, two or four 16-lane ring segments, two resident jobs per segment.
+- Operations: ECDH on P-256 and P-384, ECDSA sign and verify, X25519, RSA public and CRT sign,
+  modular exponentiation, key setup and delete.
+- Per-tenant key isolation with owner tags on 96 key-store granules, bank zeroization between
+  tenants, and per-job error containment.
+- Build options `WDW_HAS_4096` and `WDW_HAS_X25519` (both 1 by default).
+
+The specification of everything visible at the ports and registers is in `doc/interface.rst`,
+the design in `doc/architecture.rst`, and the review of the plan in `doc/design_review.rst`.
+Software sees the block through `include/wdw_regs.h`.
+
+## Building and testing
+
+The tools are Verilator 5, slang, Yosys with read_slang, g++ and OpenSSL's libcrypto
+(`libssl-dev`). The test command is:
+
+```
+make lint elab test
+```
+
+| target | what it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
+| `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt` on both builds, with fixed seeds |
+
+`make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
+report as known failures and do not fail the run.
+
+## Measured results
+
+Figures are cycles of `i_clk` unless stated. Each row names the make target and test that
+measured it.
+
+| quantity | result | target | measured by |
+| --- | --- | --- | --- |
+| P-256 ECDH, doorbell to completion record | 274,521 | none stated | `make test`, top-level `measure_ecdh` |
+| P-384 ECDH, doorbell to completion record | 513,878 | none stated | `make test`, top-level `measure_ecdh` |
+| 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
+| reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
+| top-level simulation, boot plus the two ECDH jobs above (788,399 cycles of jobs) | 121 s on one core, so at least 6,500 cycles per second | none stated | `measure_ecdh`, wall time |
+
+Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
+and the interval between independent multiplications (`make test`, `dv/unit/chan`):
+
+| class | latency | budget | interval | budget |
+| --- | --- | --- | --- | --- |
+| 256 | 88 | 90 | 27 | 24 |
+| 384 | 112 | 100 | 35 | 32 |
+| 1024 | 178 | 185 | 168 | 144 |
+| 1536 | 276 | 250 | 266 | 208 |
+| 2048 | 306 | 315 | 296 | 272 |
+| 3072 | 500 | 445 | 490 | 400 |
+| 4096 | 828 | 835 | 818 | 792 |
+
+Synthesis in the OpenROAD flow with the ASAP7 PDK at 320 MHz (3.125 ns), slow corner, before
+placement (`make synth-<unit>`):
+
+| unit | cells | RAM macros | area (um2) | worst setup slack | measured by |
+| --- | --- | --- | --- | --- | --- |
+| wdw_lane (one lane) | 39,122 | 5 | 9,190 | +685 ps | `make synth-lane` |
+| wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
+| wdw_sched | not recorded | 0 | not recorded | +791 ps | `make synth-sched` |
+| wdw_dma | 28,001 | 4 | 4,803 | +1,207 ps | `make synth-dma` |
+
+The lane and ring figures are from the current RTL. The scheduler figure is from its last timing
+change, whose report gave only the slack here, and the DMA figure from the DMA unit's last RTL
+change; both units' RTL is unchanged since.
+
+The full design (`make synth`) has not been synthesized, and no layout (`make pnr`) has
+completed. The layout is done unit by unit (lane, ring, scheduler, DMA unit) from one config and
+SDC, because the full design is far past 40,000 cells; the ring unit is `wdw_ring`, which holds
+all four segments.
+
+## Known issues
+
+The known-issues list is `dv/tests/known_issues.txt`: one line per failing test, missed target or
+feature not yet built, each with its reason.
