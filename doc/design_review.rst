@@ -85,8 +85,8 @@ is not written yet.
    * - DR-14
      - one running job with a positive deficit blocked the refill, so a new tenant waited while a bank was idle
      - medium
-     - when a waiting head fits into free banks and no waiting head has a positive deficit, every backlogged queue is refilled, whatever the deficits of resident jobs
-     - ``top_refill_idle_bank`` (planned)
+     - when a waiting head fits into free banks and no waiting head has a positive deficit, every backlogged queue is refilled, whatever the deficits of resident jobs, and a new job is placed on segments that hold no job when it fits there
+     - dv/unit/sched ``late_joiners``, ``top_refill_idle_bank`` (planned)
    * - DR-15
      - a second sign on a locked RSA_CRT key stopped the admission pointer and shut other queues out
      - medium
