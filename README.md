@@ -52,10 +52,10 @@ Software sees the block through `include/wdw_regs.h`.
 ## Building and testing
 
 The tools are Verilator 5, slang, Yosys with read_slang, g++ and OpenSSL's libcrypto
-(`libssl-dev`). The test command is:
+(`libssl-dev`). The test command, which CI runs, is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | target | what it runs |
@@ -63,6 +63,9 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt` on both builds, with fixed seeds |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
+| `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of the lane, ring, scheduler or DMA unit (`FLOW_HOME` names the OpenROAD flow) |
+| `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC |
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
 report as known failures and do not fail the run.
