@@ -39,8 +39,10 @@ over two bases of primes 2^32 - c with basis extension on a segmentable ring, as
 - 64 queues with doorbell, weight, outstanding-job quota, tenant ID and requester ID each.
 - Size classes of 256, 384, 1024, 1536, 2048, 3072 and 4096 bits on 9 to 129 RNS channels per
   basis, on one, two or four 16-lane ring segments, two resident jobs per segment.
-- Operations: ECDH on P-256 and P-384, ECDSA sign and verify, X25519, RSA public and CRT sign,
-  modular exponentiation, key setup and delete.
+- Operations that pass their top-level tests against OpenSSL and the reference model: ECDH on
+  P-256 and P-384 with point validation, X25519, RSA public, modular exponentiation, and key setup
+  and delete of modulus, RSA public and EC private keys. ECDSA sign and verify are built but fail
+  at the top level, and RSA CRT sign is not built (see the known issues).
 - Per-tenant key isolation with owner tags on 96 key-store granules, bank zeroization between
   tenants, and per-job error containment.
 - Build options `WDW_HAS_4096` and `WDW_HAS_X25519` (both 1 by default).
