@@ -105,12 +105,11 @@ placement (`make synth-<unit>`):
 | --- | --- | --- | --- | --- | --- |
 | wdw_lane (one lane) | 39,122 | 5 | 9,190 | +685 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
-| wdw_sched | not recorded | 0 | not recorded | +791 ps | `make synth-sched` |
+| wdw_sched | 129,067 | 0 | 15,835 | +791 ps | `make synth-sched` |
 | wdw_dma | 28,001 | 4 | 4,803 | +1,207 ps | `make synth-dma` |
 
-The lane and ring figures are from the current RTL. The scheduler figure is from its last timing
-change, whose report gave only the slack here, and the DMA figure from the DMA unit's last RTL
-change; both units' RTL is unchanged since.
+The lane, ring and scheduler figures are from the current RTL, the DMA figure from the DMA unit's
+last RTL change (unchanged since).
 
 The full design (`make synth`) has not been synthesized, and no layout (`make pnr`) has
 completed. The layout is done unit by unit (lane, ring, scheduler, DMA unit) from one config and
