@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vwdw_rev.h"
+#include "bits.h"
 #include "verilated.h"
 
 namespace {
@@ -62,34 +63,6 @@ const ClassInfo kClasses[7] = {{256, 9, 16, 1, 129},      {384, 13, 16, 1, 257},
 std::mt19937_64 rng(20261220);
 uint32_t pick(uint32_t n) { return uint32_t(rng() % n); }
 bool chance(uint32_t percent) { return pick(100) < percent; }
-
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& w, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    if ((w[bit / 32] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
-  }
-  return value;
-}
-
-template <std::size_t N>
-void set_bits(VlWide<N>& w, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1u)
-      w[bit / 32] |= mask;
-    else
-      w[bit / 32] &= ~mask;
-  }
-}
-
-template <typename T>
-uint64_t get_bits(const T& w, int lsb, int width) {
-  uint64_t value = uint64_t(w) >> lsb;
-  return width >= 64 ? value : value & ((uint64_t(1) << width) - 1);
-}
 
 // BIGNUM helpers
 struct Num {
