@@ -234,13 +234,11 @@ module wdw_top
   end
 
   assign fwd_boot_start = (boot_pending_r || boot_start) && !scrubbing;
-  assign csr_boot_status = '{
-          param_error: boot_status.param_error,
-          len_error: boot_status.len_error,
-          dma_error: boot_status.dma_error,
-          done: boot_status.done,
-          busy: boot_status.busy || boot_pending_r
-      };
+
+  always_comb begin
+    csr_boot_status      = boot_status;
+    csr_boot_status.busy = boot_status.busy || boot_pending_r;
+  end
 
   // descriptor fetch starts only after the scrub
   always_comb begin
