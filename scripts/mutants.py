@@ -125,10 +125,10 @@ def removed_rows():
     return removed
 
 
-def write_table(rows, header):
-    removed = removed_lines()
+def write_table(rows, newly_removed=()):
+    removed = removed_lines() + list(newly_removed)
     with open(TABLE, "w") as f:
-        f.write(header)
+        f.write(HEADER)
         f.writelines(removed)
         writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
@@ -167,21 +167,14 @@ def draw(args):
                          "kind": kind, "old": old, "new": new, "text": code,
                          "test": tests.get(unit, ""), "result": "not run", "note": ""})
             next_id += 1
-    write_table(rows, HEADER)
+    write_table(rows)
 
 
 def remove(args):
     rows = read_table()
     kept = [r for r in rows if r["id"] not in args.ids]
     gone = [r for r in rows if r["id"] in args.ids]
-    lines = removed_lines() + [f"# removed {r['id']} {r['file']}:{r['line']} {args.reason}\n"
-                               for r in gone]
-    with open(TABLE, "w") as f:
-        f.write(HEADER)
-        f.writelines(lines)
-        writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(kept)
+    write_table(kept, [f"# removed {r['id']} {r['file']}:{r['line']} {args.reason}\n" for r in gone])
 
 
 def locate(lines, row):
@@ -330,7 +323,7 @@ def run(args):
         for row in table:
             if row["id"] in verdicts and not row["result"].startswith(("waived", "equivalent")):
                 row["result"] = verdicts[row["id"]]
-        write_table(table, HEADER)
+        write_table(table)
     print(f"{passed} passed, {failed} failed")
     return failed
 
