@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+MUTANT_JOBS ?= $(JOBS)
 
 FILES := -f rtl/wdw.f
 TOP := wdw_top
@@ -44,7 +44,8 @@ acceptance:
 clean:
 	rm -rf $(BUILD)
 
-# each mutant builds its unit with two compile jobs
+# A mutant builds its unit with two compile jobs but simulates on one core, so one mutant per
+# core keeps every core busy.
 mutants:
 	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
 	  --baselines $(abspath $(BUILD))/test/unit.txt

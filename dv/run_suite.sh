@@ -14,27 +14,14 @@ tree_id() {
     git -C "$root" rev-parse HEAD 2>/dev/null
 }
 
-units() {
-  echo "tree $(tree_id || echo unknown)" >"$out/unit.tree"
-  ls -d "$root"/dv/unit/*/ 2>/dev/null | xargs -r -P "$1" -I{} sh -c \
-    'name=$(basename "$1"); log="$2/unit/$name.log"
-     if timeout 1800 bash "$1/run.sh" "$2/unit/$name" >"$log" 2>&1; then echo "PASS unit/$name"
-     else echo "FAIL unit/$name (see $log)"; fi' _ {} "$out" >"$out/unit.txt"
-}
-
-# Unit testbenches run beside the top-level builds on a quarter of the jobs, because those
-# builds leave cores idle while their largest files compile. Below four jobs they run first.
-if [ "$jobs" -ge 4 ]; then
-  units $(( jobs / 4 )) &
-  unit_pid=$!
-else
-  units 1
-  unit_pid=
-fi
-
-bash "$root/dv/run_tests.sh" "$out/top" "$jobs" >"$out/top.txt" 2>&1
+# unit testbenches and top-level runs share one schedule
+echo "tree $(tree_id || echo unknown)" >"$out/unit.tree"
+WDW_UNITS="$root/dv/unit" bash "$root/dv/run_tests.sh" "$out/top" "$jobs" >"$out/top.txt" 2>&1
 top_rc=$?
-[ -n "$unit_pid" ] && wait "$unit_pid"
+for dir in "$root"/dv/unit/*/; do
+  name=$(basename "$dir")
+  cat "$out/top/unit/$name.result" 2>/dev/null || echo "FAIL unit/$name (no result)"
+done >"$out/unit.txt"
 
 passed=0 failed=0 known=0
 while read -r verdict name rest; do

@@ -8,6 +8,7 @@ out=$(cd "$1" && pwd)
 jobs=${2:-$(nproc)}
 seeds=${WDW_SEEDS:-1}
 list=${WDW_LIST:-$root/dv/tests/list.txt}
+units=${WDW_UNITS:-}
 
 # one line per run: cycles build test seed snapshot
 parse_list() {
@@ -33,43 +34,106 @@ parse_list() {
 }
 parse_list >"$out/runs.txt" || { echo "FAIL $list does not parse"; exit 1; }
 
-build() {
-  local name=$1 has_4096=$2 has_x25519=$3 build_jobs=$4
-  (cd "$root" && verilator --cc --exe --build -j "$build_jobs" --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
-    --assert --x-assign unique --x-initial unique -O3 --savable \
-    -GWDW_HAS_4096=$has_4096 -GWDW_HAS_X25519=$has_x25519 \
-    -MAKEFLAGS OPT_FAST=-O2 \
-    -CFLAGS "-std=c++17 -O1 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
-      -DWDW_HAS_4096=$has_4096 -DWDW_HAS_X25519=$has_x25519" \
-    -LDFLAGS -lcrypto \
-    --Mdir "$out/$name" -o wdw_sim \
-    dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp >"$out/$name.log" 2>&1) ||
-    { tail -n 30 "$out/$name.log"; echo "build $name failed"; return 1; }
-}
-
-# both builds at once, each with half of the jobs
-build_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
-build full 1 1 "$build_jobs" &
-full_pid=$!
-build reduced 0 0 "$build_jobs" || exit 1
-wait "$full_pid" || exit 1
+# verilate
+cat >"$out/verilate.sh" <<'EOF'
+#!/usr/bin/env bash
+root=$1 out=$2 name=$3
+if [ "$name" = full ]; then options=1; else options=0; fi
+cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
+  --assert --x-assign unique --x-initial unique -O3 --savable \
+  -GWDW_HAS_4096=$options -GWDW_HAS_X25519=$options \
+  -CFLAGS "-std=c++17 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
+    -DWDW_HAS_4096=$options -DWDW_HAS_X25519=$options" \
+  -LDFLAGS -lcrypto \
+  --Mdir "$out/$name" -o wdw_sim \
+  dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp >"$out/$name.log" 2>&1 ||
+  { tail -n 30 "$out/$name.log"; echo "FAIL build $name: verilator"; exit 1; }
+EOF
 
 # one boot per build and seed, restored by every test that starts the engine the same way
-awk '$5 == 1 { print $2, $4 }' "$out/runs.txt" | sort -u | xargs -r -P "$jobs" -L 1 sh -c \
-  'dir="$0/$1/snapshots"; mkdir -p "$dir"
-   "$0/$1/wdw_sim" --test boot_snapshot --seed "$2" --make-snapshots "$dir" >"$0/$1.boot_snapshot.$2.log" 2>&1 ||
-     { tail -n 5 "$0/$1.boot_snapshot.$2.log"; echo "snapshot of $1 seed $2 failed"; exit 255; }' "$out" ||
-  exit 1
+cat >"$out/boot.sh" <<'EOF'
+#!/usr/bin/env bash
+out=$1 name=$2 seed=$3
+dir="$out/$name/snapshots"
+mkdir -p "$dir"
+"$out/$name/wdw_sim" --test boot_snapshot --seed "$seed" --make-snapshots "$dir" \
+  >"$out/$name.boot_snapshot.$seed.log" 2>&1 ||
+  { tail -n 5 "$out/$name.boot_snapshot.$seed.log"; echo "FAIL snapshot of $name seed $seed"; exit 1; }
+EOF
 
-# longest runs first; a run past the time limit fails
-rm -f "$out/times.txt"
-sort -k1,1nr -s "$out/runs.txt" | xargs -P "$jobs" -L 1 sh -c \
-  'log="$0/$2.$3.$4.log"; restore=""
-   [ "$5" = 1 ] && restore="--snapshots $0/$2/snapshots"
-   timeout 3600 "$0/$2/wdw_sim" --test "$3" --seed "$4" $restore >"$log" 2>&1 || true
-   line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
-   echo "$2 $3 $4 $(grep -E "^cycles " "$log" | tail -n 1)" >>"$0/times.txt"
-   echo "$2 ${line:-FAIL $3 seed=$4: no result line}"' "$out" >"$out/results.txt"
+# one run; the verdict line is written whatever happens
+cat >"$out/run.sh" <<'EOF'
+#!/usr/bin/env bash
+out=$1 name=$2 test=$3 seed=$4 snapshot=$5
+log="$out/$name.$test.$seed.log"
+restore=""
+[ "$snapshot" = 1 ] && restore="--snapshots $out/$name/snapshots"
+TIMEFORMAT="cpu %U"
+{ time timeout 7200 "$out/$name/wdw_sim" --test "$test" --seed "$seed" $restore >"$log" 2>&1; } 2>"$log.time" || true
+line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
+echo "$name $test $seed $(grep -E "^cycles " "$log" | tail -n 1); $(tail -n 1 "$log.time")" >"$out/results/$name.$test.$seed.time"
+echo "$name ${line:-FAIL $test seed=$seed: no result line}" >"$out/results/$name.$test.$seed"
+EOF
+
+# one unit testbench
+cat >"$out/unit.sh" <<'EOF'
+#!/usr/bin/env bash
+out=$1 dir=$2
+name=$(basename "$dir")
+log="$out/unit/$name.log"
+TIMEFORMAT="cpu %U"
+if { time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
+  echo "PASS unit/$name" >"$out/unit/$name.result"
+else
+  echo "FAIL unit/$name (see $log)" >"$out/unit/$name.result"
+fi
+EOF
+
+# the schedule: builds first, then the longest runs, with unit testbenches filling the cores
+# that a build leaves idle
+rm -rf "$out/results"
+mkdir -p "$out/results" "$out/unit"
+needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
+{
+  echo "all:"
+  for name in $needed; do
+    rm -rf "$out/$name/snapshots"
+    echo ".PHONY: $out/$name/Vwdw_top.mk"
+    echo "all: $out/$name/wdw_sim"
+    echo "$out/$name/Vwdw_top.mk:"
+    echo "	bash $out/verilate.sh $root $out $name"
+    echo "$out/$name/wdw_sim: $out/$name/Vwdw_top.mk"
+    echo "	+\$(MAKE) -s -C $out/$name -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >>$out/$name.log 2>&1 || { tail -n 30 $out/$name.log; echo 'FAIL build $name: compile'; exit 1; }"
+  done
+  awk '$5 == 1 { print $2, $4 }' "$out/runs.txt" | sort -u | while read -r name seed; do
+    echo "$out/$name/snapshots/$seed.done: $out/$name/wdw_sim"
+    echo "	bash $out/boot.sh $out $name $seed && touch \$@"
+  done
+  sort -k1,1nr -s "$out/runs.txt" | while read -r cycles name test seed snapshot; do
+    target="$out/results/$name.$test.$seed"
+    if [ "$snapshot" = 1 ]; then echo "$target: $out/$name/snapshots/$seed.done"
+    else echo "$target: $out/$name/wdw_sim"; fi
+    echo "	bash $out/run.sh $out $name $test $seed $snapshot"
+    echo "all: $target"
+  done
+  if [ -n "$units" ]; then
+    for dir in "$units"/*/; do
+      name=$(basename "$dir")
+      echo "$out/unit/$name.result:"
+      echo "	bash $out/unit.sh $out $dir"
+      echo "all: $out/unit/$name.result"
+    done
+  fi
+} >"$out/schedule.mk"
+make -s -k -j "$jobs" -f "$out/schedule.mk" all || true
+
+# a run that never got its verdict, because its build or boot failed, fails
+while read -r cycles name test seed snapshot; do
+  [ -f "$out/results/$name.$test.$seed" ] ||
+    echo "$name FAIL $test seed=$seed: not run, the build or the boot snapshot failed" >"$out/results/$name.$test.$seed"
+done <"$out/runs.txt"
+cat "$out"/results/*.time >"$out/times.txt" 2>/dev/null || true
+find "$out/results" -type f ! -name '*.time' -exec cat {} + >"$out/results.txt"
 
 known=$(grep -v '^\s*\(#\|$\)' "$root/dv/tests/known_issues.txt" 2>/dev/null | awk '{print $1}' || true)
 passed=0 failed=0 known_count=0

@@ -250,10 +250,22 @@ def earlier_passes(path):
         return {line.split()[1][len("unit/"):] for line in f if line.startswith("PASS unit/")}
 
 
+# cases that a unit's plain run leaves to another unit testbench
+CASE_UNITS = {("sched", "fairness"): "sched_fairness"}
+
+
+def covered(command, passed):
+    """A unit testbench that passed in make test also passed each case that it runs."""
+    match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant(?: (\w+))?", command)
+    if not match:
+        return False
+    unit, case = match.groups()
+    return CASE_UNITS.get((unit, case), unit) in passed
+
+
 def run_baseline(args, number, command):
     # the plain unit testbench passed in make test on the same clean commit
-    match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant", command)
-    if match and match.group(1) in args.passed:
+    if covered(command, args.passed):
         return True
     tree = os.path.join(args.build, f"base{number}")
     copy_tree(tree)
@@ -322,6 +334,11 @@ def run(args):
     table = read_table()
     rows = [r for r in table if not args.only or r["id"] in args.only]
     os.makedirs(args.build, exist_ok=True)
+    # Verilator's runtime and the testbench sources are the same in every copy of a unit, so
+    # ccache compiles them once; the base directory keeps the copies' own paths out of the hash
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(args.build, "ccache"),
+                          CCACHE_BASEDIR=args.build, CCACHE_NOHASHDIR="1")
     args.passed = earlier_passes(args.baselines) if args.baselines else set()
     if args.passed:
         print("NOTE baselines taken from " + args.baselines + ": " + " ".join(sorted(args.passed)))
