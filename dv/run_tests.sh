@@ -89,8 +89,7 @@ else
 fi
 EOF
 
-# the schedule: builds first, then the longest runs, with unit testbenches filling the cores
-# that a build leaves idle
+# the schedule: builds first, then the longest runs and the unit testbenches
 rm -rf "$out/results"
 mkdir -p "$out/results" "$out/unit"
 needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
@@ -116,10 +115,12 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "	bash $out/run.sh $out $name $test $seed $snapshot"
     echo "all: $target"
   done
+  # make does not start its goals in the listed order, so the unit testbenches wait for the
+  # builds that every top-level run needs
   if [ -n "$units" ]; then
     for dir in "$units"/*/; do
       name=$(basename "$dir")
-      echo "$out/unit/$name.result:"
+      echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
       echo "	bash $out/unit.sh $out $dir"
       echo "all: $out/unit/$name.result"
     done
