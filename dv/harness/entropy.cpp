@@ -8,7 +8,12 @@ namespace wdw {
 void EntropySource::drive(Vwdw_top& top) {
   if (!valid_ && rng_.percent(valid_percent)) {
     valid_ = true;
-    data_ = rng_.next();
+    if (queued.empty()) {
+      data_ = rng_.next();
+    } else {
+      data_ = queued.front();
+      queued.erase(queued.begin());
+    }
   }
   top.i_ent_valid = valid_;
   top.i_ent_data = valid_ ? data_ : 0;
@@ -24,6 +29,6 @@ void EntropySource::sample(Vwdw_top& top, bool in_reset) {
   valid_ = false;
 }
 
-void EntropySource::state(Archive& archive) { archive(valid_percent, taken, violations, valid_, data_); }
+void EntropySource::state(Archive& archive) { archive(valid_percent, queued, taken, violations, valid_, data_); }
 
 }  // namespace wdw

@@ -22,6 +22,8 @@ class EntropySource {
   void state(Archive& archive);
 
   uint32_t valid_percent = 60;
+  // offered in order before any random word
+  std::vector<uint64_t> queued;
   std::vector<uint64_t> taken;
   std::vector<std::string> violations;
 
