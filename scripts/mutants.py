@@ -319,10 +319,9 @@ def run_one(args, row):
         shutil.rmtree(tree, ignore_errors=True)
 
 
-# rough CPU seconds of one unit testbench, so that the longest start first; chan, csr and dma
-# were measured, the others are guesses
-COST = {"chan": 280, "seq": 200, "rev": 200, "sched": 200, "fetch": 150, "keys": 120, "fwd": 120,
-        "csr": 60, "dma": 40}
+# CPU seconds of one unit testbench in make test, so that the longest start first; seq is a guess
+COST = {"chan": 330, "fetch": 230, "seq": 200, "sched": 170, "fwd": 70, "rev": 70, "csr": 60, "keys": 50,
+        "dma": 40}
 
 
 def cost(command):
