@@ -69,8 +69,11 @@ log="$out/$name.$test.$seed.log"
 restore=""
 [ "$snapshot" = 1 ] && restore="--snapshots $out/$name/snapshots"
 TIMEFORMAT="cpu %U"
-{ time timeout 7200 "$out/$name/wdw_sim" --test "$test" --seed "$seed" $restore >"$log" 2>&1; } 2>"$log.time" || true
+status=0
+{ time timeout 7200 "$out/$name/wdw_sim" --test "$test" --seed "$seed" $restore >"$log" 2>&1; } 2>"$log.time" || status=$?
 line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
+# a crash or a time-out after the verdict line is still a failure
+[ "$status" -ne 0 ] && [ "${line%% *}" = PASS ] && line="FAIL $test seed=$seed: exit status $status after its PASS line"
 echo "$name $test $seed $(grep -E "^cycles " "$log" | tail -n 1); $(tail -n 1 "$log.time")" >"$out/results/$name.$test.$seed.time"
 echo "$name ${line:-FAIL $test seed=$seed: no result line}" >"$out/results/$name.$test.$seed"
 EOF
