@@ -3,7 +3,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-mkdir -p "$1/unit"
+mkdir -p "$1"
 out=$(cd "$1" && pwd)
 jobs=${2:-$(nproc)}
 known_list="$root/dv/tests/known_issues.txt"
