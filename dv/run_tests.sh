@@ -94,6 +94,7 @@ EOF
 
 # the schedule: builds first, then the longest runs and the unit testbenches
 rm -rf "$out/results"
+rm -f "$out"/unit/*.result
 mkdir -p "$out/results" "$out/unit"
 needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
 {
