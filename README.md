@@ -94,8 +94,8 @@ measured it.
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | `make test`, whole run | 78 minutes on 8 cores, 433 CPU minutes (other runs sharing the cores), before the runs were shortened and before builds, unit testbenches and runs shared one schedule | ten minutes on 8 cores | `make test`, wall and CPU time |
-| `make test`, CPU time of its parts | top-level builds 1,060 s for both, boot snapshots about 30 s each, unit testbenches 1,240 s for nine of the ten (chan 333, seq 237, fetch 228, sched 166, fwd 69, rev 66, csr 57, keys 48, dma 36, sched_fairness not measured), top-level list about 100 million cycles by its budgets | none stated | `make test`, the `.time` files beside each run's and unit testbench's log |
-| `.ci/run` on 2 cores, estimated from CPU time | about three and a half hours, lint and elab not counted (top-level runs about 20,000 CPU s, make mutants about 3,600, builds, snapshots and unit testbenches about 2,500) | within 120 minutes, aim 90 | the CPU figures above, not a 2-core run |
+| `make test`, CPU time of its parts | top-level builds 1,060 s for both, boot snapshots about 30 s each, unit testbenches 1,750 s (sched_fairness 511, chan 333, seq 237, fetch 228, sched 166, fwd 69, rev 66, csr 57, keys 48, dma 36), top-level list about 100 million cycles by its budgets | none stated | `make test`, the `.time` files beside each run's and unit testbench's log |
+| `.ci/run` on 2 cores, estimated from CPU time | about 3.7 hours, lint and elab not counted (top-level runs about 20,000 CPU s, make mutants about 3,600, builds, snapshots and unit testbenches about 2,900) | within 120 minutes, aim 90 | the CPU figures above, not a 2-core run |
 | top-level simulation speed | 6,000 to 6,400 cycles per CPU second on an idle machine, 4,200 to 4,600 per user CPU second with the machine at a load of 45 (`top_p256_sign_cycles`, 374,091 cycles in 81.6 s) | none stated | `make test`, the `cycles` line of every run's log and the CPU seconds in `times.txt` |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
