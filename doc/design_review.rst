@@ -21,12 +21,12 @@ is not written yet.
      - P-256 signs keep every bank busy while an RSA-2048 sign and a 2048-bit exponentiation wait. Each freed bank is refilled at once, so four banks are never free together and the large jobs starve. If the waiting head blocks the refill instead, the residents run out of deficit, never free a bank, and the engine deadlocks
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
-     - dv/unit/sched ``reservation``, ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell). ``top_fairness`` fails (a queue is not charged within 400,000 cycles), admission progress proof in ``sched_formal`` at two segments and four queues (planned)
+     - dv/unit/sched ``reservation``, ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell). ``top_fairness`` fails (a queue is not charged within 400,000 cycles), an admission progress proof at two segments and four queues (planned)
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
-     - dv/unit/sched ``mixed``, formal/sched_swap task ``prove`` (bounded wait of one- and two-segment jobs on two segments), all-or-none property in ``sched_formal`` and as SVA (planned)
+     - dv/unit/sched ``mixed``, formal/sched_swap task ``prove`` (bounded wait of one- and two-segment jobs on two segments), an all-or-none property in formal/ and as SVA (planned)
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
@@ -46,12 +46,12 @@ is not written yet.
      - Garner's step needs s_q on the p half, ECDSA needs r = x mod n, and key setup needs A = M1 mod N in a bank, but wdw_rev could only send to DMA and to the bit buffers, and could not read binary n, p and q
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
-     - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``top_rsa_sign``, ``top_ecdsa_sign``, ``top_key_setup`` against OpenSSL (planned)
+     - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` (Garner's step), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
-     - dv/unit/chan (products at and just inside a b < M1 N), ``top_rsa_sign`` with m just below n (planned)
+     - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and n - 2) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products
      - high
