@@ -110,9 +110,17 @@ WDW_TEST(top_isolation) {
   const char* fault_names[] = {"SLVERR on input", "DECERR on output", "malformed", "unsupported size",
                                "foreign key use", "foreign key setup", "foreign key delete", "system key setup", "clean"};
   std::map<std::string, int> injected;
+  std::vector<uint32_t> deck;
   auto faulty_job = [&]() {
     const Honest& victim = honest[bench.rng.below(3)];
-    const uint32_t kind = bench.rng.below(9);
+
+    // kinds are dealt in shuffled rounds, so one seed meets each of them
+    if (deck.empty()) {
+      for (uint32_t kind = 0; kind < 9; kind++) deck.push_back(kind);
+      for (uint32_t i = 8; i > 0; i--) std::swap(deck[i], deck[bench.rng.below(i + 1)]);
+    }
+    const uint32_t kind = deck.back();
+    deck.pop_back();
     injected[fault_names[kind]]++;
     Descriptor desc;
     switch (kind) {
@@ -230,6 +238,7 @@ WDW_TEST(top_isolation) {
               aborted, aborts.size());
   for (const auto& entry : injected) std::printf(" %s %d,", entry.first.c_str(), entry.second);
   std::printf("\n");
+  for (const char* name : fault_names) expect(injected.count(name), std::string("no faulty job had the fault ") + name);
   world.finish_test();
   print_cycles(bench, "top_isolation");
 }
