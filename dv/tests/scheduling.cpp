@@ -33,6 +33,17 @@ void finish_setups(World& world, std::initializer_list<const Tenant*> tenants) {
   for (const Tenant* tenant : tenants) expect_status(world.finish(tenant->queue, 1500000), ST_OK);
 }
 
+// C2048 tenants on consecutive queues and IDs, their keys set up, then the slice
+std::vector<Tenant> start_tenants(World& world, int first_queue, uint8_t first_id, int count, uint32_t slice) {
+  world.start();
+  std::vector<Tenant> tenants;
+  for (int i = 0; i < count; i++)
+    tenants.push_back(add_tenant(world, first_queue + i, static_cast<uint8_t>(first_id + i), 7 * i));
+  for (const Tenant& tenant : tenants) expect_status(world.finish(tenant.queue, 1500000), ST_OK);
+  world.bench.write(reg::SLICE, slice);
+  return tenants;
+}
+
 Descriptor tenant_job(World& world, const Tenant& tenant, int class_code = C2048) {
   Bn base = bn_random_below(world.bench.rng, tenant.modulus.get());
   Bn exponent = exponent64(world.bench);
@@ -73,12 +84,10 @@ enum class LoadFault { DmaError, Abort, Range, ExponentRange };
 
 void bank_reuse_case(Bench& bench, LoadFault fault, const std::string& name) {
   World world(bench);
-  world.start();
-  Tenant x = add_tenant(world, 10, 0x31, 0);
-  Tenant a = add_tenant(world, 11, 0x32, 7);
-  Tenant b = add_tenant(world, 12, 0x33, 14);
-  finish_setups(world, {&x, &a, &b});
-  bench.write(reg::SLICE, 1024);
+  const std::vector<Tenant> tenants = start_tenants(world, 10, 0x31, 3, 1024);
+  const Tenant& x = tenants[0];
+  const Tenant& a = tenants[1];
+  const Tenant& b = tenants[2];
 
   for (int round = 0; round < 2; round++) {
     Descriptor running = tenant_job(world, x);
@@ -147,12 +156,10 @@ WDW_TEST(top_range_reuse_exponent) { bank_reuse_case(bench, LoadFault::ExponentR
 // with the shortest slice every C2048 multiplication spans an expiry, including each job's last one
 WDW_TEST(top_preempt_last_mm) {
   World world(bench);
-  world.start();
-  Tenant first = add_tenant(world, 5, 0x41, 0);
-  Tenant second = add_tenant(world, 6, 0x42, 7);
-  finish_setups(world, {&first, &second});
+  const std::vector<Tenant> tenants = start_tenants(world, 5, 0x41, 2, 256);
+  const Tenant& first = tenants[0];
+  const Tenant& second = tenants[1];
   world.queue(7, 0x43, 4);
-  bench.write(reg::SLICE, 256);
   const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
 
   const Curve& p256 = curve_for_class(C256);
@@ -181,12 +188,10 @@ WDW_TEST(top_preempt_last_mm) {
 // an abort that meets a job while it is preempted
 WDW_TEST(top_abort_preempted) {
   World world(bench);
-  world.start();
-  Tenant victim = add_tenant(world, 8, 0x51, 0);
-  Tenant other = add_tenant(world, 9, 0x52, 7);
-  finish_setups(world, {&victim, &other});
   const uint32_t slice = 2048;
-  bench.write(reg::SLICE, slice);
+  const std::vector<Tenant> tenants = start_tenants(world, 8, 0x51, 2, slice);
+  const Tenant& victim = tenants[0];
+  const Tenant& other = tenants[1];
 
   int standby_hits = 0;
   for (int round = 0; round < 6; round++) {
@@ -232,11 +237,9 @@ WDW_TEST(top_abort_preempted) {
 // both banks of every segment hold a running C2048 job when reset comes
 WDW_TEST(top_reset_both_banks) {
   World world(bench);
-  world.start();
-  Tenant first = add_tenant(world, 12, 0x61, 0);
-  Tenant second = add_tenant(world, 13, 0x62, 7);
-  finish_setups(world, {&first, &second});
-  bench.write(reg::SLICE, 1024);
+  const std::vector<Tenant> tenants = start_tenants(world, 12, 0x61, 2, 1024);
+  const Tenant& first = tenants[0];
+  const Tenant& second = tenants[1];
   Descriptor jobs[2] = {tenant_job(world, first), tenant_job(world, second)};
   world.submit(first.queue, jobs[0]);
   wait_read(bench, jobs[0].in_addr, 400000, "the first job's operand reads");
@@ -428,6 +431,7 @@ struct Source {
   std::vector<int> classes;
   std::map<int, int> handles;
   std::map<int, Bn> moduli;
+  int setup_queue = -1;
   size_t outstanding = 0;
 };
 
@@ -447,9 +451,12 @@ Descriptor source_job(World& world, Source& source) {
   return modexp_job(world, code, source.handles.at(code), base.get(), exponent64(world.bench).get(), kExponentBits);
 }
 
-void add_source(World& world, Source& source, int quota, int& next_handle) {
+// key setups go to setup_queue when one is given, so that their charges stay off the source's deficit
+void add_source(World& world, Source& source, int quota, int& next_handle, int setup_queue = -1) {
   world.queue(source.queue, source.tenant, quota);
   world.bench.write(reg::queue(source.queue, reg::Q_WEIGHT), static_cast<uint32_t>(source.weight));
+  source.setup_queue = setup_queue < 0 ? source.queue : setup_queue;
+  if (setup_queue >= 0) world.queue(setup_queue, source.tenant, 4);
   for (int code : source.classes) {
     if (source.moduli.count(code)) continue;
     if (code == C256 || code == C384) {
@@ -460,8 +467,8 @@ void add_source(World& world, Source& source, int quota, int& next_handle) {
     }
     source.moduli[code] = modulus_of_bits(world.bench, class_info(code).bits);
     source.handles[code] = next_handle;
-    const size_t b = class_info(code).bytes;
-    world.submit(source.queue, world.key_setup(KEY_MOD, code, next_handle, bn_to_be(source.moduli[code].get(), b)));
+    const Bytes blob = bn_to_be(source.moduli[code].get(), class_info(code).bytes);
+    world.submit(source.setup_queue, world.key_setup(KEY_MOD, code, next_handle, blob));
     source.outstanding++;
     next_handle += key_granules(KEY_MOD, code);
   }
@@ -471,7 +478,7 @@ void add_source(World& world, Source& source, int quota, int& next_handle) {
 void finish_setups(World& world, std::vector<Source>& sources) {
   for (Source& source : sources)
     for (; source.outstanding; source.outstanding--) {
-      Done done = world.finish(source.queue, 1500000);
+      Done done = world.finish(source.setup_queue, 1500000);
       expect_status(done, ST_OK);
     }
 }
@@ -494,7 +501,7 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
     sources.push_back(make_source(50 + i, static_cast<uint8_t>(0x81 + i), weights_in_order[i], classes));
   }
   int next_handle = 0;
-  for (Source& source : sources) add_source(world, source, 4, next_handle);
+  for (int i = 0; i < 4; i++) add_source(world, sources[i], 4, next_handle, 60 + i);
   finish_setups(world, sources);
   clear_counters(bench);
   StatisticsModel model;
