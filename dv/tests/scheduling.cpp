@@ -498,10 +498,20 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   for (int i = 0; i < 4; i++) {
     std::vector<int> classes = {C256, C2048};
     if (small_only && i == 0) classes = {C256};
-    sources.push_back(make_source(50 + i, static_cast<uint8_t>(0x81 + i), weights_in_order[i], classes));
+    sources.push_back(make_source(50 + i, 0x81, weights_in_order[i], classes));
   }
+
+  // one tenant owns the four queues and a C2048 key, which a fifth queue sets up
   int next_handle = 0;
-  for (int i = 0; i < 4; i++) add_source(world, sources[i], 4, next_handle, 60 + i);
+  Source& holder = sources[3];
+  add_source(world, holder, 4, next_handle, 60);
+  for (int i = 0; i < 3; i++) {
+    if (std::count(sources[i].classes.begin(), sources[i].classes.end(), C2048)) {
+      sources[i].moduli[C2048] = bn_copy(holder.moduli.at(C2048).get());
+      sources[i].handles[C2048] = holder.handles.at(C2048);
+    }
+    add_source(world, sources[i], 4, next_handle);
+  }
   finish_setups(world, sources);
   clear_counters(bench);
   StatisticsModel model;
@@ -522,7 +532,7 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
         model.completion(source.queue, done.record.status);
         source.outstanding--;
       }
-      if (refill) top_up(world, source, 8);
+      if (refill) top_up(world, source, 5);
     }
   };
 
