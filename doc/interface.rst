@@ -1324,6 +1324,37 @@ Fair share: with every queue backlogged, the lane-cycles each queue receives
 over 2,000,000 cycles are within 5% of WEIGHT / (sum of WEIGHT) of the
 lane-cycles used.
 
+Observation port
+~~~~~~~~~~~~~~~~
+
+Two outputs show which tenant job runs on each segment. They have no function
+in the block, may be left open, and exist so that a testbench can check the
+bounded wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_dbg_seg_valid``
+     - out
+     - 4
+     - bit s is 1 while a tenant job runs on segment s
+   * - ``o_dbg_seg_queue``
+     - out
+     - 24
+     - bits 6s+5 to 6s hold the queue of that job, and 0 while bit s of ``o_dbg_seg_valid`` is 0
+
+A job runs on a segment from the cycle its context may issue there, which is
+after the previous job of the segment has drained and the lane temporaries
+have been zeroized, until the cycle it is told to stop at an expiry or its
+program ends. Both outputs are registered, so they lag that interval by one
+cycle. A multi-segment job shows on all of its segments in the same cycles.
+Start-up key setups are not shown. Both outputs are 0 during reset.
+
 Isolation
 ---------
 

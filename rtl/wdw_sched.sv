@@ -88,6 +88,10 @@ module wdw_sched
     output logic [  QUEUE_W-1:0] o_stat_charge_queue,
     output logic [ CHARGE_W-1:0] o_stat_charge_amount,
 
+    // running tenant job of each segment, for observation only
+    output logic [NUM_SEGS-1:0]              o_dbg_seg_valid,
+    output logic [NUM_SEGS-1:0][QUEUE_W-1:0] o_dbg_seg_queue,
+
     // a blinding pair being written back from a slot's bank holds the slot like a transfer
     input logic              i_pair_busy,
     input logic [SLOT_W-1:0] i_pair_slot
@@ -924,6 +928,33 @@ module wdw_sched
   always_ff @(posedge i_clk) begin
     o_stat_charge_queue  <= charged_queue;
     o_stat_charge_amount <= charged_amount;
+  end
+
+  // running queue of each segment
+  logic [NUM_SEGS-1:0] dbg_valid;
+  logic [NUM_SEGS-1:0][QUEUE_W-1:0] dbg_queue;
+
+  always_comb begin
+    dbg_valid = '0;
+    dbg_queue = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        if (swap_run[s] && !slot_job_r[s].sys && slot_job_r[s].seg_mask[seg]) begin
+          dbg_valid[seg] = 1'b1;
+          dbg_queue[seg] = slot_job_r[s].queue;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dbg_seg_valid <= '0;
+      o_dbg_seg_queue <= '0;
+    end else begin
+      o_dbg_seg_valid <= dbg_valid;
+      o_dbg_seg_queue <= dbg_queue;
+    end
   end
 
 `ifndef SYNTHESIS

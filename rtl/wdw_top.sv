@@ -66,7 +66,11 @@ module wdw_top
     input  logic [63:0] i_ent_data,
     output logic        o_ent_ready,
 
-    output logic [NUM_QUEUES-1:0] o_irq
+    output logic [NUM_QUEUES-1:0] o_irq,
+
+    // running queue of each segment, for observation only
+    output logic [NUM_SEGS-1:0]              o_dbg_seg_valid,
+    output logic [NUM_SEGS-1:0][QUEUE_W-1:0] o_dbg_seg_queue
 );
 
   // register file outputs
@@ -487,6 +491,8 @@ module wdw_top
       .o_stat_charge_valid  (stat_charge_valid),
       .o_stat_charge_queue  (stat_charge_queue),
       .o_stat_charge_amount (stat_charge_amount),
+      .o_dbg_seg_valid      (o_dbg_seg_valid),
+      .o_dbg_seg_queue      (o_dbg_seg_queue),
       .i_pair_busy          (pair_busy),
       .i_pair_slot          (pair_slot)
   );
