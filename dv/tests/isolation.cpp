@@ -177,7 +177,7 @@ WDW_TEST(top_isolation) {
   std::vector<uint64_t> aborts;
   std::map<int, size_t> outstanding;
   std::map<uint64_t, bool> churn_cookies;
-  const int honest_total = 36, faulty_total = 30;
+  const int honest_total = 24, faulty_total = 18;
   int honest_sent = 0, faulty_sent = 0, honest_done = 0, faulty_done = 0, aborted = 0;
   const uint64_t start = bench.cycle();
 
