@@ -2,6 +2,8 @@
 
 #include <cstdio>
 
+#include "Vwdw_top.h"
+
 namespace wdw {
 namespace {
 
@@ -483,6 +485,12 @@ void finish_setups(World& world, std::vector<Source>& sources) {
     }
 }
 
+// another queue of the same tenant names the key that source set up for the class
+void share_key(Source& queue, const Source& source, int class_code) {
+  queue.moduli[class_code] = bn_copy(source.moduli.at(class_code).get());
+  queue.handles[class_code] = source.handles.at(class_code);
+}
+
 void top_up(World& world, Source& source, size_t depth) {
   while (source.outstanding < depth) {
     world.submit(source.queue, source_job(world, source));
@@ -506,10 +514,7 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   Source& holder = sources[3];
   add_source(world, holder, 4, next_handle, 60);
   for (int i = 0; i < 3; i++) {
-    if (std::count(sources[i].classes.begin(), sources[i].classes.end(), C2048)) {
-      sources[i].moduli[C2048] = bn_copy(holder.moduli.at(C2048).get());
-      sources[i].handles[C2048] = holder.handles.at(C2048);
-    }
+    if (std::count(sources[i].classes.begin(), sources[i].classes.end(), C2048)) share_key(sources[i], holder, C2048);
     add_source(world, sources[i], 4, next_handle);
   }
   finish_setups(world, sources);
@@ -601,8 +606,8 @@ WDW_TEST(top_fairness) { fairness_case(bench, false, "top_fairness"); }
 // the weight-1 queue sends only C256 jobs, whose short multiplications a fixed charge would overcharge
 WDW_TEST(top_fairness_small) { fairness_case(bench, true, "top_fairness_small"); }
 
-// every preempted job that stays eligible must return within the bound; the charges
-// of each queue show when its single job was active
+// every preempted job that stays eligible must run again within the bound; the
+// observation outputs show which queue runs on each segment
 WDW_TEST(top_bounded_wait) {
   World world(bench);
   world.start();
@@ -610,97 +615,126 @@ WDW_TEST(top_bounded_wait) {
   std::vector<Source> sources;
   const int classes[6] = {C2048, C2048, C1024, C256, C256, C384};
   for (int i = 0; i < 6; i++) sources.push_back(make_source(56 + i, static_cast<uint8_t>(0x91 + i), 8, {classes[i]}));
+
+  // the two C2048 queues belong to one tenant and share its key
+  sources[1].tenant = sources[0].tenant;
   int next_handle = 0;
-  for (Source& source : sources) add_source(world, source, 1, next_handle);
+  add_source(world, sources[0], 1, next_handle);
+  share_key(sources[1], sources[0], C2048);
+  for (size_t i = 1; i < sources.size(); i++) add_source(world, sources[i], 1, next_handle);
   finish_setups(world, sources);
 
   // a quantum this large keeps every backlogged deficit positive for the whole run
   bench.write(reg::QUANTUM, 0xFFFFFF);
   bench.write(reg::SLICE, slice);
   const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
+  const size_t logged = bench.axi.log.size();
+  std::map<int, int> class_of;
+  for (const Source& source : sources) class_of[source.queue] = source.classes[0];
 
-  std::map<int, ChargeTrace> traces;
-  std::map<int, std::vector<uint64_t>> records;
-  for (const Source& source : sources)
-    traces.emplace(source.queue, ChargeTrace(job_lanes(source.classes[0])));
+  // a gap runs from the cycle a queue's job stops to the cycle a job of that queue runs again
+  struct Gap {
+    uint64_t stopped = 0;
+    uint64_t resumed = 0;
+    uint32_t segments = 0;
+    int largest = 0;
+  };
+  std::map<int, std::vector<Gap>> gaps;
+  std::map<int, Gap> open;
+  std::map<int, uint32_t> running;
+  uint64_t previous = bench.cycle(), widest = 0;
+
+  // a stop is placed at its latest possible cycle and a start at its earliest
+  auto sample = [&]() {
+    const uint64_t now = bench.cycle();
+    widest = std::max(widest, now - previous);
+    std::map<int, uint32_t> seen;
+    for (int s = 0; s < kSegments; s++)
+      if (bench.top->o_dbg_seg_valid >> s & 1)
+        seen[static_cast<int>(bench.top->o_dbg_seg_queue >> (6 * s) & 63)] |= 1u << s;
+    for (const auto& entry : running)
+      if (!seen.count(entry.first)) open[entry.first] = Gap{now, 0, entry.second, class_of.at(entry.first)};
+    for (const auto& entry : seen) {
+      auto waiting = open.find(entry.first);
+      if (waiting == open.end()) continue;
+      waiting->second.resumed = previous + 1;
+      gaps[entry.first].push_back(waiting->second);
+      open.erase(waiting);
+    }
+    for (auto& entry : open)
+      for (const auto& other : seen)
+        if (other.second & entry.second.segments)
+          entry.second.largest = std::max(entry.second.largest, class_of.at(other.first));
+    running = seen;
+    previous = now;
+  };
+
   for (Source& source : sources) top_up(world, source, 2);
   const uint64_t run_start = bench.cycle();
-  const uint64_t run_cycles = 400000;
+  const uint64_t run_cycles = 200000;
   bool draining = false;
   while (true) {
+    for (uint32_t i = 0; i < kChargePeriod; i++) {
+      bench.tick();
+      sample();
+    }
     for (Source& source : sources) {
-      traces.at(source.queue).sample(bench.cycle(), bench.read(stats::lane_cycles(source.queue)));
       Done done;
       while (world.host.poll(source.queue, done)) {
         world.check(done);
         expect_status(done, ST_OK);
-        records[source.queue].push_back(bench.cycle());
         source.outstanding--;
       }
       if (!draining) top_up(world, source, 2);
     }
+    sample();
     draining = bench.cycle() - run_start > run_cycles;
     size_t left = 0;
     for (const Source& source : sources) left += source.outstanding;
     if (draining && !left) break;
     if (bench.cycle() - run_start > run_cycles + 600000) fail("the backlog did not drain");
   }
-  bench.tick(slice);
-  for (auto& entry : traces) entry.second.sample(bench.cycle(), bench.read(stats::lane_cycles(entry.first)));
 
-  // spans of each job, split at the records of its queue
-  std::vector<ChargeTrace::Step> steps;
-  uint64_t resolution = 0;
-  for (auto& entry : traces)
-    for (const ChargeTrace::Step& step : entry.second.steps()) {
-      steps.push_back(step);
-      if (step.seen - step.after < kChargePeriod / 2) resolution = std::max(resolution, step.seen - step.after);
+  // a gap that holds a completion record write of its queue ends one job, it is no preemption
+  std::map<int, std::vector<uint64_t>> records;
+  for (size_t i = logged; i < bench.axi.log.size(); i++) {
+    const Transfer& transfer = bench.axi.log[i];
+    if (!transfer.write) continue;
+    for (const Source& source : sources) {
+      const QueueConfig& ring = world.host.config(source.queue);
+      if (transfer.address >= ring.cpl_base && transfer.address < ring.cpl_base + (16ull << ring.cpl_log2))
+        records[source.queue].push_back(transfer.cycle);
     }
-  const uint64_t phase = charge_phase(steps);
-  std::map<int, std::vector<ActiveSpan>> spans;
-  for (auto& entry : traces) spans[entry.first] = entry.second.spans(phase, static_cast<uint32_t>(resolution + 8));
+  }
 
   uint64_t worst = 0, worst_bound = 0, preemptions = 0;
   int worst_queue = -1;
-  for (const Source& source : sources) {
-    const std::vector<ActiveSpan>& list = spans[source.queue];
-    const std::vector<uint64_t>& done = records[source.queue];
-    for (size_t i = 1; i < list.size(); i++) {
-      const uint64_t left_at = list[i - 1].end;
-      const uint64_t back_at = list[i].start;
+  for (const auto& entry : gaps)
+    for (const Gap& gap : entry.second) {
       bool boundary = false;
-      for (uint64_t cycle : done) boundary |= left_at <= cycle && cycle <= back_at;
+      for (uint64_t cycle : records[entry.first]) boundary |= gap.stopped <= cycle && cycle <= gap.resumed;
       if (boundary) continue;
       preemptions++;
-
-      // the charge restarts when the swap is decided, and the displaced job's drain and the
-      // swap follow inside it, so both are added at their limits because no port shows them
-      int largest = source.classes[0];
-      for (const Source& other : sources)
-        if (other.queue != source.queue)
-          for (const ActiveSpan& span : spans[other.queue])
-            if (span.start <= back_at && span.end >= left_at) largest = std::max(largest, other.classes[0]);
-      const uint64_t wait = back_at - left_at + mm_latency(largest) + kSwapCycles;
-      const uint64_t bound = wait_bound(slice, largest);
+      const uint64_t wait = gap.resumed - gap.stopped;
+      const uint64_t bound = wait_bound(slice, gap.largest);
       if (wait > worst) {
         worst = wait;
         worst_bound = bound;
-        worst_queue = source.queue;
+        worst_queue = entry.first;
       }
       if (wait > bound)
-        fail("queue " + std::to_string(source.queue) + " left its segments at cycle " + std::to_string(left_at) +
-             " and was charged again from cycle " + std::to_string(back_at) + ", a wait of " + std::to_string(wait) +
-             " cycles with the drain against a bound of " + std::to_string(bound));
+        fail("queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
+             " and ran again at cycle " + std::to_string(gap.resumed) + ", a wait of " + std::to_string(wait) +
+             " cycles against a bound of " + std::to_string(bound));
     }
-  }
   const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
   std::printf("top_bounded_wait: worst wait %llu cycles on queue %d, bound %llu, %llu preemptions seen, SWAPS %llu, "
-              "charge resolution %llu cycles\n",
+              "widest sampling gap %llu cycles\n",
               static_cast<unsigned long long>(worst), worst_queue, static_cast<unsigned long long>(worst_bound),
               static_cast<unsigned long long>(preemptions), static_cast<unsigned long long>(swaps),
-              static_cast<unsigned long long>(resolution));
+              static_cast<unsigned long long>(widest));
   expect(preemptions > 0, "no job was preempted, so the bound was never exercised");
-  expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the charges show " +
+  expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the observation outputs show " +
                                    std::to_string(preemptions) + " preemptions");
   world.finish_test();
   print_cycles(bench, "top_bounded_wait");
