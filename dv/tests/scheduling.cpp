@@ -652,6 +652,18 @@ WDW_TEST(top_bounded_wait) {
     for (int s = 0; s < kSegments; s++)
       if (bench.top->o_dbg_seg_valid >> s & 1)
         seen[static_cast<int>(bench.top->o_dbg_seg_queue >> (6 * s) & 63)] |= 1u << s;
+
+    // a job runs on all of its segments or on none
+    for (const auto& entry : seen) {
+      const std::string where = "queue " + std::to_string(entry.first) + " at cycle " + std::to_string(now);
+      if (!class_of.count(entry.first)) fail("a job of " + where + " runs on the ring");
+      const uint32_t mask = entry.second;
+      const int wanted = class_info(class_of.at(entry.first)).segments;
+      const bool whole = wanted == 4   ? mask == 0xF
+                         : wanted == 2 ? mask == 0x3 || mask == 0xC
+                                       : __builtin_popcount(mask) == 1;
+      if (!whole) fail("the job of " + where + " runs on segments " + hex(mask));
+    }
     for (const auto& entry : running)
       if (!seen.count(entry.first)) open[entry.first] = Gap{now, 0, entry.second, class_of.at(entry.first)};
     for (const auto& entry : seen) {
