@@ -21,12 +21,12 @@ is not written yet.
      - P-256 signs keep every bank busy while an RSA-2048 sign and a 2048-bit exponentiation wait. Each freed bank is refilled at once, so four banks are never free together and the large jobs starve. If the waiting head blocks the refill instead, the residents run out of deficit, never free a bank, and the engine deadlocks
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
-     - dv/unit/sched ``reservation``, ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell). ``top_fairness`` fails (a queue is not charged within 400,000 cycles), an admission progress proof at two segments and four queues (planned)
+     - dv/unit/sched ``reservation``, ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell). ``top_fairness`` (see DR-9), an admission progress proof at two segments and four queues (planned)
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
-     - dv/unit/sched ``mixed``, formal/sched_swap task ``prove`` (bounded wait of one- and two-segment jobs on two segments), an all-or-none property in formal/ and as SVA (planned)
+     - dv/unit/sched ``mixed``, formal/sched_swap task ``prove`` (bounded wait of one- and two-segment jobs on two segments), ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), an all-or-none property in formal/ and as SVA (planned)
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
@@ -61,12 +61,12 @@ is not written yet.
      - with overlapped MMs a P-256 ladder uses about 27 cycles per MM and a 2048-bit exponentiation about 309, so a fixed per-MM charge overcharges ECDSA 3.4 times and a weight-1 queue of 256-bit jobs gets 11.6% instead of 12.5%
      - medium
      - the charge is lanes times the cycles the job is active
-     - dv/unit/sched_fairness (shares to 5 percent on five seeds, two of them with a weight-1 queue of C256 jobs only; seed 2 is 9.5 percent off and fails), ``top_fairness`` and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs), which both fail because a queue is not charged within 400,000 cycles
+     - dv/unit/sched_fairness (shares to 5 percent on five seeds, two of them with a weight-1 queue of C256 jobs only; seed 2 is 9.5 percent off and fails), ``top_fairness`` on seeds 1 to 3 and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs). On seeds 1 and 2 of ``top_fairness`` a weight-1 queue receives 12 to 14 percent less than its share, so both tests are in the known issues
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_fairness`` and ``top_bounded_wait`` print their figures and fail (see the known issues)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_fairness`` and ``top_bounded_wait`` print their figures, and ``top_fairness`` fails (see the known issues)
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low
@@ -101,4 +101,4 @@ is not written yet.
      - charging only at departure let a long-running job overrun its share
      - medium
      - every active job is charged at each slice expiry before eligibility and refill are evaluated, and a reservation picks the bank set whose queue is least overdrawn
-     - dv/unit/sched ``fairness``, ``top_fairness`` (fails, see the known issues)
+     - dv/unit/sched ``fairness``, ``top_fairness`` (fails, see DR-9)
