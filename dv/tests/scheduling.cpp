@@ -632,7 +632,8 @@ WDW_TEST(top_bounded_wait) {
   std::map<int, int> class_of;
   for (const Source& source : sources) class_of[source.queue] = source.classes[0];
 
-  // a gap runs from the cycle a queue's job stops to the cycle a job of that queue runs again
+  // a gap runs from the cycle a queue's job stops to the cycle a job of that queue runs again,
+  // and its bound takes the largest class that ran on the job's segments in between
   struct Gap {
     uint64_t stopped = 0;
     uint64_t resumed = 0;
@@ -665,7 +666,7 @@ WDW_TEST(top_bounded_wait) {
       if (!whole) fail("the job of " + where + " runs on segments " + hex(mask));
     }
     for (const auto& entry : running)
-      if (!seen.count(entry.first)) open[entry.first] = Gap{now, 0, entry.second, class_of.at(entry.first)};
+      if (!seen.count(entry.first)) open[entry.first] = Gap{now, 0, entry.second, -1};
     for (const auto& entry : seen) {
       auto waiting = open.find(entry.first);
       if (waiting == open.end()) continue;
@@ -728,7 +729,7 @@ WDW_TEST(top_bounded_wait) {
       if (boundary) continue;
       preemptions++;
       const uint64_t wait = gap.resumed - gap.stopped;
-      const uint64_t bound = wait_bound(slice, gap.largest);
+      const uint64_t bound = wait_bound(slice, gap.largest < 0 ? class_of.at(entry.first) : gap.largest);
       if (wait > worst) {
         worst = wait;
         worst_bound = bound;
