@@ -1300,6 +1300,15 @@ last result write. The 40 cycles cover the bank swap: the charges of the
 expiry, the drain guard, the zeroization of the lane temporaries and the ring
 reconfiguration.
 
+The swap is decided once every charge of the expiry has reached the deficits,
+which is 2 cycles plus 1 for each job holding segments at the expiry, and up
+to 9 more when a refill is in progress. The
+incoming job is charged from that decision, before the displaced job has
+drained. On the observation port, a job that leaves its segments at an expiry
+and stays eligible has its bits fall in the cycle after that decision and rise
+again no later than SLICE + L_MM + 40 cycles later, with L_MM of the largest
+class that ran on its segments in between.
+
 .. list-table:: Montgomery-multiplication latency L_MM (``make test``, ``dv/unit/chan``)
    :header-rows: 1
 

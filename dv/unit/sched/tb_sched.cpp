@@ -795,17 +795,16 @@ bool fairness_case(unsigned seed, int small_queue) {
   }
   char name[64];
   std::snprintf(name, sizeof name, "sched_fairness%s seed %u", small_queue >= 0 ? "_small" : "", seed);
-  if (!ok) {
-    if (std::getenv("SCHED_DUMP")) b.deficits();
-    std::printf("FAIL %s: %s%s\n", name, b.failure_.c_str(), detail.c_str());
-    return false;
-  }
-  std::printf("PASS %s (%s, longest eligible wait %ld)\n", name, detail.c_str(), b.max_wait_);
   if (std::getenv("SCHED_DUMP")) {
     b.deficits();
     std::printf("lane-cycles with positive deficit %ld, overdrawn in a reservation %ld, overdrawn otherwise %ld\n",
                 b.debt_cycles_[0], b.debt_cycles_[1], b.debt_cycles_[2]);
   }
+  if (!ok) {
+    std::printf("FAIL %s: %s%s\n", name, b.failure_.c_str(), detail.c_str());
+    return false;
+  }
+  std::printf("PASS %s (%s, longest eligible wait %ld)\n", name, detail.c_str(), b.max_wait_);
   return true;
 }
 
