@@ -720,8 +720,9 @@ WDW_TEST(top_bounded_wait) {
     }
   }
 
-  uint64_t worst = 0, worst_bound = 0, preemptions = 0;
+  uint64_t worst = 0, worst_bound = 0, preemptions = 0, over = 0;
   int worst_queue = -1;
+  std::string first_over;
   for (const auto& entry : gaps)
     for (const Gap& gap : entry.second) {
       bool boundary = false;
@@ -735,17 +736,18 @@ WDW_TEST(top_bounded_wait) {
         worst_bound = bound;
         worst_queue = entry.first;
       }
-      if (wait > bound)
-        fail("queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
-             " and ran again at cycle " + std::to_string(gap.resumed) + ", a wait of " + std::to_string(wait) +
-             " cycles against a bound of " + std::to_string(bound));
+      if (wait > bound && !over++)
+        first_over = "queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
+                     " and ran again at cycle " + std::to_string(gap.resumed) + ", a wait of " + std::to_string(wait) +
+                     " cycles against a bound of " + std::to_string(bound);
     }
   const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
-  std::printf("top_bounded_wait: worst wait %llu cycles on queue %d, bound %llu, %llu preemptions seen, SWAPS %llu, "
-              "widest sampling gap %llu cycles\n",
+  std::printf("top_bounded_wait: worst wait %llu cycles on queue %d, bound %llu, %llu of %llu preemptions over, "
+              "SWAPS %llu, widest sampling gap %llu cycles\n",
               static_cast<unsigned long long>(worst), worst_queue, static_cast<unsigned long long>(worst_bound),
-              static_cast<unsigned long long>(preemptions), static_cast<unsigned long long>(swaps),
-              static_cast<unsigned long long>(widest));
+              static_cast<unsigned long long>(over), static_cast<unsigned long long>(preemptions),
+              static_cast<unsigned long long>(swaps), static_cast<unsigned long long>(widest));
+  if (over) fail(first_over + ", the first of " + std::to_string(over) + " waits over the bound");
   expect(preemptions > 0, "no job was preempted, so the bound was never exercised");
   expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the observation outputs show " +
                                    std::to_string(preemptions) + " preemptions");
