@@ -61,12 +61,12 @@ is not written yet.
      - with overlapped MMs a P-256 ladder uses about 27 cycles per MM and a 2048-bit exponentiation about 309, so a fixed per-MM charge overcharges ECDSA 3.4 times and a weight-1 queue of 256-bit jobs gets 11.6% instead of 12.5%
      - medium
      - the charge is lanes times the cycles the job is active
-     - dv/unit/sched_fairness (shares to 5 percent on five seeds, two of them with a weight-1 queue of C256 jobs only; seed 2 is 9.5 percent off and fails), ``top_fairness`` on seeds 1 to 3 and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs). On seeds 1 and 2 of ``top_fairness`` a weight-1 queue receives 12 to 14 percent less than its share, so both tests are in the known issues
+     - dv/unit/sched_fairness (shares to 5 percent on five seeds, two of them with a weight-1 queue of C256 jobs only; seed 2 is 9.5 percent off and fails), ``top_fairness`` on seeds 1 to 3 and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs). On seeds 1 to 3 of ``top_fairness`` a weight-1 queue receives 11 to 14 percent less than its share, and ``top_fairness_small`` misses by 10.5 percent, so both tests are in the known issues
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_fairness`` and ``top_bounded_wait`` print their figures, and ``top_fairness`` fails (see the known issues)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_fairness`` and ``top_bounded_wait`` print their figures and fail (see the known issues)
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low
