@@ -1300,6 +1300,15 @@ last result write. The 40 cycles cover the bank swap: the charges of the
 expiry, the drain guard, the zeroization of the lane temporaries and the ring
 reconfiguration.
 
+The swap is decided once every charge of the expiry has reached the deficits,
+which is 2 cycles plus 1 for each job holding segments at the expiry, and up
+to 9 more when a refill is in progress. The
+incoming job is charged from that decision, before the displaced job has
+drained. On the observation port, a job that leaves its segments at an expiry
+and stays eligible has its bits fall in the cycle after that decision and rise
+again no later than SLICE + L_MM + 40 cycles later, with L_MM of the largest
+class that ran on its segments in between.
+
 .. list-table:: Montgomery-multiplication latency L_MM (``make test``, ``dv/unit/chan``)
    :header-rows: 1
 
@@ -1323,6 +1332,37 @@ reconfiguration.
 Fair share: with every queue backlogged, the lane-cycles each queue receives
 over 2,000,000 cycles are within 5% of WEIGHT / (sum of WEIGHT) of the
 lane-cycles used.
+
+Observation port
+~~~~~~~~~~~~~~~~
+
+Two outputs show which tenant job runs on each segment. They have no function
+in the block, may be left open, and exist so that a testbench can check the
+bounded wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_dbg_seg_valid``
+     - out
+     - 4
+     - bit s is 1 while a tenant job runs on segment s
+   * - ``o_dbg_seg_queue``
+     - out
+     - 24
+     - bits 6s+5 to 6s hold the queue of that job, and 0 while bit s of ``o_dbg_seg_valid`` is 0
+
+A job runs on a segment from the cycle its context may issue there, which is
+after the previous job of the segment has drained and the lane temporaries
+have been zeroized, until the cycle it is told to stop at an expiry or its
+program ends. Both outputs are registered, so they lag that interval by one
+cycle. A multi-segment job shows on all of its segments in the same cycles.
+Start-up key setups are not shown. Both outputs are 0 during reset.
 
 Isolation
 ---------

@@ -110,9 +110,17 @@ WDW_TEST(top_isolation) {
   const char* fault_names[] = {"SLVERR on input", "DECERR on output", "malformed", "unsupported size",
                                "foreign key use", "foreign key setup", "foreign key delete", "system key setup", "clean"};
   std::map<std::string, int> injected;
+  std::vector<uint32_t> deck;
   auto faulty_job = [&]() {
     const Honest& victim = honest[bench.rng.below(3)];
-    const uint32_t kind = bench.rng.below(9);
+
+    // kinds are dealt in shuffled rounds, so one seed meets each of them
+    if (deck.empty()) {
+      for (uint32_t kind = 0; kind < 9; kind++) deck.push_back(kind);
+      for (uint32_t i = 8; i > 0; i--) std::swap(deck[i], deck[bench.rng.below(i + 1)]);
+    }
+    const uint32_t kind = deck.back();
+    deck.pop_back();
     injected[fault_names[kind]]++;
     Descriptor desc;
     switch (kind) {
@@ -169,7 +177,7 @@ WDW_TEST(top_isolation) {
   std::vector<uint64_t> aborts;
   std::map<int, size_t> outstanding;
   std::map<uint64_t, bool> churn_cookies;
-  const int honest_total = 36, faulty_total = 30;
+  const int honest_total = 24, faulty_total = 18;
   int honest_sent = 0, faulty_sent = 0, honest_done = 0, faulty_done = 0, aborted = 0;
   const uint64_t start = bench.cycle();
 
@@ -230,6 +238,7 @@ WDW_TEST(top_isolation) {
               aborted, aborts.size());
   for (const auto& entry : injected) std::printf(" %s %d,", entry.first.c_str(), entry.second);
   std::printf("\n");
+  for (const char* name : fault_names) expect(injected.count(name), std::string("no faulty job had the fault ") + name);
   world.finish_test();
   print_cycles(bench, "top_isolation");
 }

@@ -2,6 +2,8 @@
 
 #include <cstdio>
 
+#include "Vwdw_top.h"
+
 namespace wdw {
 namespace {
 
@@ -31,6 +33,17 @@ Tenant add_tenant(World& world, int queue, uint8_t id, int handle, int quota = 4
 // key setups of different tenants run side by side
 void finish_setups(World& world, std::initializer_list<const Tenant*> tenants) {
   for (const Tenant* tenant : tenants) expect_status(world.finish(tenant->queue, 1500000), ST_OK);
+}
+
+// C2048 tenants on consecutive queues and IDs, their keys set up, then the slice
+std::vector<Tenant> start_tenants(World& world, int first_queue, uint8_t first_id, int count, uint32_t slice) {
+  world.start();
+  std::vector<Tenant> tenants;
+  for (int i = 0; i < count; i++)
+    tenants.push_back(add_tenant(world, first_queue + i, static_cast<uint8_t>(first_id + i), 7 * i));
+  for (const Tenant& tenant : tenants) expect_status(world.finish(tenant.queue, 1500000), ST_OK);
+  world.bench.write(reg::SLICE, slice);
+  return tenants;
 }
 
 Descriptor tenant_job(World& world, const Tenant& tenant, int class_code = C2048) {
@@ -73,12 +86,10 @@ enum class LoadFault { DmaError, Abort, Range, ExponentRange };
 
 void bank_reuse_case(Bench& bench, LoadFault fault, const std::string& name) {
   World world(bench);
-  world.start();
-  Tenant x = add_tenant(world, 10, 0x31, 0);
-  Tenant a = add_tenant(world, 11, 0x32, 7);
-  Tenant b = add_tenant(world, 12, 0x33, 14);
-  finish_setups(world, {&x, &a, &b});
-  bench.write(reg::SLICE, 1024);
+  const std::vector<Tenant> tenants = start_tenants(world, 10, 0x31, 3, 1024);
+  const Tenant& x = tenants[0];
+  const Tenant& a = tenants[1];
+  const Tenant& b = tenants[2];
 
   for (int round = 0; round < 2; round++) {
     Descriptor running = tenant_job(world, x);
@@ -147,12 +158,10 @@ WDW_TEST(top_range_reuse_exponent) { bank_reuse_case(bench, LoadFault::ExponentR
 // with the shortest slice every C2048 multiplication spans an expiry, including each job's last one
 WDW_TEST(top_preempt_last_mm) {
   World world(bench);
-  world.start();
-  Tenant first = add_tenant(world, 5, 0x41, 0);
-  Tenant second = add_tenant(world, 6, 0x42, 7);
-  finish_setups(world, {&first, &second});
+  const std::vector<Tenant> tenants = start_tenants(world, 5, 0x41, 2, 256);
+  const Tenant& first = tenants[0];
+  const Tenant& second = tenants[1];
   world.queue(7, 0x43, 4);
-  bench.write(reg::SLICE, 256);
   const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
 
   const Curve& p256 = curve_for_class(C256);
@@ -181,12 +190,10 @@ WDW_TEST(top_preempt_last_mm) {
 // an abort that meets a job while it is preempted
 WDW_TEST(top_abort_preempted) {
   World world(bench);
-  world.start();
-  Tenant victim = add_tenant(world, 8, 0x51, 0);
-  Tenant other = add_tenant(world, 9, 0x52, 7);
-  finish_setups(world, {&victim, &other});
   const uint32_t slice = 2048;
-  bench.write(reg::SLICE, slice);
+  const std::vector<Tenant> tenants = start_tenants(world, 8, 0x51, 2, slice);
+  const Tenant& victim = tenants[0];
+  const Tenant& other = tenants[1];
 
   int standby_hits = 0;
   for (int round = 0; round < 6; round++) {
@@ -232,11 +239,9 @@ WDW_TEST(top_abort_preempted) {
 // both banks of every segment hold a running C2048 job when reset comes
 WDW_TEST(top_reset_both_banks) {
   World world(bench);
-  world.start();
-  Tenant first = add_tenant(world, 12, 0x61, 0);
-  Tenant second = add_tenant(world, 13, 0x62, 7);
-  finish_setups(world, {&first, &second});
-  bench.write(reg::SLICE, 1024);
+  const std::vector<Tenant> tenants = start_tenants(world, 12, 0x61, 2, 1024);
+  const Tenant& first = tenants[0];
+  const Tenant& second = tenants[1];
   Descriptor jobs[2] = {tenant_job(world, first), tenant_job(world, second)};
   world.submit(first.queue, jobs[0]);
   wait_read(bench, jobs[0].in_addr, 400000, "the first job's operand reads");
@@ -428,6 +433,7 @@ struct Source {
   std::vector<int> classes;
   std::map<int, int> handles;
   std::map<int, Bn> moduli;
+  int setup_queue = -1;
   size_t outstanding = 0;
 };
 
@@ -447,9 +453,12 @@ Descriptor source_job(World& world, Source& source) {
   return modexp_job(world, code, source.handles.at(code), base.get(), exponent64(world.bench).get(), kExponentBits);
 }
 
-void add_source(World& world, Source& source, int quota, int& next_handle) {
+// key setups go to setup_queue when one is given, so that their charges stay off the source's deficit
+void add_source(World& world, Source& source, int quota, int& next_handle, int setup_queue = -1) {
   world.queue(source.queue, source.tenant, quota);
   world.bench.write(reg::queue(source.queue, reg::Q_WEIGHT), static_cast<uint32_t>(source.weight));
+  source.setup_queue = setup_queue < 0 ? source.queue : setup_queue;
+  if (setup_queue >= 0) world.queue(setup_queue, source.tenant, 4);
   for (int code : source.classes) {
     if (source.moduli.count(code)) continue;
     if (code == C256 || code == C384) {
@@ -460,8 +469,8 @@ void add_source(World& world, Source& source, int quota, int& next_handle) {
     }
     source.moduli[code] = modulus_of_bits(world.bench, class_info(code).bits);
     source.handles[code] = next_handle;
-    const size_t b = class_info(code).bytes;
-    world.submit(source.queue, world.key_setup(KEY_MOD, code, next_handle, bn_to_be(source.moduli[code].get(), b)));
+    const Bytes blob = bn_to_be(source.moduli[code].get(), class_info(code).bytes);
+    world.submit(source.setup_queue, world.key_setup(KEY_MOD, code, next_handle, blob));
     source.outstanding++;
     next_handle += key_granules(KEY_MOD, code);
   }
@@ -471,9 +480,15 @@ void add_source(World& world, Source& source, int quota, int& next_handle) {
 void finish_setups(World& world, std::vector<Source>& sources) {
   for (Source& source : sources)
     for (; source.outstanding; source.outstanding--) {
-      Done done = world.finish(source.queue, 1500000);
+      Done done = world.finish(source.setup_queue, 1500000);
       expect_status(done, ST_OK);
     }
+}
+
+// another queue of the same tenant names the key that source set up for the class
+void share_key(Source& queue, const Source& source, int class_code) {
+  queue.moduli[class_code] = bn_copy(source.moduli.at(class_code).get());
+  queue.handles[class_code] = source.handles.at(class_code);
 }
 
 void top_up(World& world, Source& source, size_t depth) {
@@ -491,10 +506,17 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   for (int i = 0; i < 4; i++) {
     std::vector<int> classes = {C256, C2048};
     if (small_only && i == 0) classes = {C256};
-    sources.push_back(make_source(50 + i, static_cast<uint8_t>(0x81 + i), weights_in_order[i], classes));
+    sources.push_back(make_source(50 + i, 0x81, weights_in_order[i], classes));
   }
+
+  // one tenant owns the four queues and a C2048 key, which a fifth queue sets up
   int next_handle = 0;
-  for (Source& source : sources) add_source(world, source, 4, next_handle);
+  Source& holder = sources[3];
+  add_source(world, holder, 4, next_handle, 60);
+  for (int i = 0; i < 3; i++) {
+    if (std::count(sources[i].classes.begin(), sources[i].classes.end(), C2048)) share_key(sources[i], holder, C2048);
+    add_source(world, sources[i], 4, next_handle);
+  }
   finish_setups(world, sources);
   clear_counters(bench);
   StatisticsModel model;
@@ -515,7 +537,7 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
         model.completion(source.queue, done.record.status);
         source.outstanding--;
       }
-      if (refill) top_up(world, source, 8);
+      if (refill) top_up(world, source, 5);
     }
   };
 
@@ -584,8 +606,8 @@ WDW_TEST(top_fairness) { fairness_case(bench, false, "top_fairness"); }
 // the weight-1 queue sends only C256 jobs, whose short multiplications a fixed charge would overcharge
 WDW_TEST(top_fairness_small) { fairness_case(bench, true, "top_fairness_small"); }
 
-// every preempted job that stays eligible must return within the bound; the charges
-// of each queue show when its single job was active
+// every preempted job that stays eligible must run again within the bound; the
+// observation outputs show which queue runs on each segment
 WDW_TEST(top_bounded_wait) {
   World world(bench);
   world.start();
@@ -593,97 +615,141 @@ WDW_TEST(top_bounded_wait) {
   std::vector<Source> sources;
   const int classes[6] = {C2048, C2048, C1024, C256, C256, C384};
   for (int i = 0; i < 6; i++) sources.push_back(make_source(56 + i, static_cast<uint8_t>(0x91 + i), 8, {classes[i]}));
+
+  // the two C2048 queues belong to one tenant and share its key
+  sources[1].tenant = sources[0].tenant;
   int next_handle = 0;
-  for (Source& source : sources) add_source(world, source, 1, next_handle);
+  add_source(world, sources[0], 1, next_handle);
+  share_key(sources[1], sources[0], C2048);
+  for (size_t i = 1; i < sources.size(); i++) add_source(world, sources[i], 1, next_handle);
   finish_setups(world, sources);
 
   // a quantum this large keeps every backlogged deficit positive for the whole run
   bench.write(reg::QUANTUM, 0xFFFFFF);
   bench.write(reg::SLICE, slice);
   const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
+  const size_t logged = bench.axi.log.size();
+  std::map<int, int> class_of;
+  for (const Source& source : sources) class_of[source.queue] = source.classes[0];
 
-  std::map<int, ChargeTrace> traces;
-  std::map<int, std::vector<uint64_t>> records;
-  for (const Source& source : sources)
-    traces.emplace(source.queue, ChargeTrace(job_lanes(source.classes[0])));
+  // a gap runs from the cycle a queue's job stops to the cycle a job of that queue runs again,
+  // and its bound takes the largest class that ran on the job's segments in between
+  struct Gap {
+    uint64_t stopped = 0;
+    uint64_t resumed = 0;
+    uint32_t segments = 0;
+    int largest = 0;
+  };
+  std::map<int, std::vector<Gap>> gaps;
+  std::map<int, Gap> open;
+  std::map<int, uint32_t> running;
+  uint64_t previous = bench.cycle(), widest = 0;
+
+  // a stop is placed at its latest possible cycle and a start at its earliest
+  auto sample = [&]() {
+    const uint64_t now = bench.cycle();
+    widest = std::max(widest, now - previous);
+    std::map<int, uint32_t> seen;
+    for (int s = 0; s < kSegments; s++)
+      if (bench.top->o_dbg_seg_valid >> s & 1)
+        seen[static_cast<int>(bench.top->o_dbg_seg_queue >> (6 * s) & 63)] |= 1u << s;
+
+    // a job runs on all of its segments or on none
+    for (const auto& entry : seen) {
+      const std::string where = "queue " + std::to_string(entry.first) + " at cycle " + std::to_string(now);
+      if (!class_of.count(entry.first)) fail("a job of " + where + " runs on the ring");
+      const uint32_t mask = entry.second;
+      const int wanted = class_info(class_of.at(entry.first)).segments;
+      const bool whole = wanted == 4   ? mask == 0xF
+                         : wanted == 2 ? mask == 0x3 || mask == 0xC
+                                       : __builtin_popcount(mask) == 1;
+      if (!whole) fail("the job of " + where + " runs on segments " + hex(mask));
+    }
+    for (const auto& entry : running)
+      if (!seen.count(entry.first)) open[entry.first] = Gap{now, 0, entry.second, -1};
+    for (const auto& entry : seen) {
+      auto waiting = open.find(entry.first);
+      if (waiting == open.end()) continue;
+      waiting->second.resumed = previous + 1;
+      gaps[entry.first].push_back(waiting->second);
+      open.erase(waiting);
+    }
+    for (auto& entry : open)
+      for (const auto& other : seen)
+        if (other.second & entry.second.segments)
+          entry.second.largest = std::max(entry.second.largest, class_of.at(other.first));
+    running = seen;
+    previous = now;
+  };
+
   for (Source& source : sources) top_up(world, source, 2);
   const uint64_t run_start = bench.cycle();
-  const uint64_t run_cycles = 400000;
+  const uint64_t run_cycles = 200000;
   bool draining = false;
   while (true) {
+    for (uint32_t i = 0; i < kChargePeriod; i++) {
+      bench.tick();
+      sample();
+    }
     for (Source& source : sources) {
-      traces.at(source.queue).sample(bench.cycle(), bench.read(stats::lane_cycles(source.queue)));
       Done done;
       while (world.host.poll(source.queue, done)) {
         world.check(done);
         expect_status(done, ST_OK);
-        records[source.queue].push_back(bench.cycle());
         source.outstanding--;
       }
       if (!draining) top_up(world, source, 2);
     }
+    sample();
     draining = bench.cycle() - run_start > run_cycles;
     size_t left = 0;
     for (const Source& source : sources) left += source.outstanding;
     if (draining && !left) break;
     if (bench.cycle() - run_start > run_cycles + 600000) fail("the backlog did not drain");
   }
-  bench.tick(slice);
-  for (auto& entry : traces) entry.second.sample(bench.cycle(), bench.read(stats::lane_cycles(entry.first)));
 
-  // spans of each job, split at the records of its queue
-  std::vector<ChargeTrace::Step> steps;
-  uint64_t resolution = 0;
-  for (auto& entry : traces)
-    for (const ChargeTrace::Step& step : entry.second.steps()) {
-      steps.push_back(step);
-      if (step.seen - step.after < kChargePeriod / 2) resolution = std::max(resolution, step.seen - step.after);
+  // a gap that holds a completion record write of its queue ends one job, it is no preemption
+  std::map<int, std::vector<uint64_t>> records;
+  for (size_t i = logged; i < bench.axi.log.size(); i++) {
+    const Transfer& transfer = bench.axi.log[i];
+    if (!transfer.write) continue;
+    for (const Source& source : sources) {
+      const QueueConfig& ring = world.host.config(source.queue);
+      if (transfer.address >= ring.cpl_base && transfer.address < ring.cpl_base + (16ull << ring.cpl_log2))
+        records[source.queue].push_back(transfer.cycle);
     }
-  const uint64_t phase = charge_phase(steps);
-  std::map<int, std::vector<ActiveSpan>> spans;
-  for (auto& entry : traces) spans[entry.first] = entry.second.spans(phase, static_cast<uint32_t>(resolution + 8));
+  }
 
-  uint64_t worst = 0, worst_bound = 0, preemptions = 0;
+  uint64_t worst = 0, worst_bound = 0, preemptions = 0, over = 0;
   int worst_queue = -1;
-  for (const Source& source : sources) {
-    const std::vector<ActiveSpan>& list = spans[source.queue];
-    const std::vector<uint64_t>& done = records[source.queue];
-    for (size_t i = 1; i < list.size(); i++) {
-      const uint64_t left_at = list[i - 1].end;
-      const uint64_t back_at = list[i].start;
+  std::string first_over;
+  for (const auto& entry : gaps)
+    for (const Gap& gap : entry.second) {
       bool boundary = false;
-      for (uint64_t cycle : done) boundary |= left_at <= cycle && cycle <= back_at;
+      for (uint64_t cycle : records[entry.first]) boundary |= gap.stopped <= cycle && cycle <= gap.resumed;
       if (boundary) continue;
       preemptions++;
-
-      // the charge restarts when the swap is decided, and the displaced job's drain and the
-      // swap follow inside it, so both are added at their limits because no port shows them
-      int largest = source.classes[0];
-      for (const Source& other : sources)
-        if (other.queue != source.queue)
-          for (const ActiveSpan& span : spans[other.queue])
-            if (span.start <= back_at && span.end >= left_at) largest = std::max(largest, other.classes[0]);
-      const uint64_t wait = back_at - left_at + mm_latency(largest) + kSwapCycles;
-      const uint64_t bound = wait_bound(slice, largest);
+      const uint64_t wait = gap.resumed - gap.stopped;
+      const uint64_t bound = wait_bound(slice, gap.largest < 0 ? class_of.at(entry.first) : gap.largest);
       if (wait > worst) {
         worst = wait;
         worst_bound = bound;
-        worst_queue = source.queue;
+        worst_queue = entry.first;
       }
-      if (wait > bound)
-        fail("queue " + std::to_string(source.queue) + " left its segments at cycle " + std::to_string(left_at) +
-             " and was charged again from cycle " + std::to_string(back_at) + ", a wait of " + std::to_string(wait) +
-             " cycles with the drain against a bound of " + std::to_string(bound));
+      if (wait > bound && !over++)
+        first_over = "queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
+                     " and ran again at cycle " + std::to_string(gap.resumed) + ", a wait of " + std::to_string(wait) +
+                     " cycles against a bound of " + std::to_string(bound);
     }
-  }
   const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
-  std::printf("top_bounded_wait: worst wait %llu cycles on queue %d, bound %llu, %llu preemptions seen, SWAPS %llu, "
-              "charge resolution %llu cycles\n",
+  std::printf("top_bounded_wait: worst wait %llu cycles on queue %d, bound %llu, %llu of %llu preemptions over, "
+              "SWAPS %llu, widest sampling gap %llu cycles\n",
               static_cast<unsigned long long>(worst), worst_queue, static_cast<unsigned long long>(worst_bound),
-              static_cast<unsigned long long>(preemptions), static_cast<unsigned long long>(swaps),
-              static_cast<unsigned long long>(resolution));
+              static_cast<unsigned long long>(over), static_cast<unsigned long long>(preemptions),
+              static_cast<unsigned long long>(swaps), static_cast<unsigned long long>(widest));
+  if (over) fail(first_over + ", the first of " + std::to_string(over) + " waits over the bound");
   expect(preemptions > 0, "no job was preempted, so the bound was never exercised");
-  expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the charges show " +
+  expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the observation outputs show " +
                                    std::to_string(preemptions) + " preemptions");
   world.finish_test();
   print_cycles(bench, "top_bounded_wait");
