@@ -8,6 +8,8 @@
 
 #include <cstdio>
 
+#include "support.h"
+
 namespace wdw {
 
 Bytes concat(const std::vector<Bytes>& parts) {
@@ -281,20 +283,7 @@ Bytes evp_x25519(const Bytes& scalar, const Bytes& u) {
 }
 
 bool evp_ecdsa_verify(int class_code, const Bytes& digest, const Bytes& r, const Bytes& s, const Point& key) {
-  EVP_PKEY* pub = ec_key(class_code, nullptr, key.x.get(), key.y.get());
-  ECDSA_SIG* sig = ECDSA_SIG_new();
-  ECDSA_SIG_set0(sig, BN_bin2bn(r.data(), static_cast<int>(r.size()), nullptr),
-                 BN_bin2bn(s.data(), static_cast<int>(s.size()), nullptr));
-  unsigned char* der = nullptr;
-  int der_length = i2d_ECDSA_SIG(sig, &der);
-  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new(pub, nullptr);
-  bool ok = EVP_PKEY_verify_init(ctx) > 0 &&
-            EVP_PKEY_verify(ctx, der, static_cast<size_t>(der_length), digest.data(), digest.size()) == 1;
-  EVP_PKEY_CTX_free(ctx);
-  OPENSSL_free(der);
-  ECDSA_SIG_free(sig);
-  EVP_PKEY_free(pub);
-  return ok;
+  return evp_ecdsa_accepts(class_code, digest, r, s, key.x.get(), key.y.get());
 }
 
 }  // namespace wdw

@@ -1,6 +1,6 @@
 #include <functional>
 
-#include "common.h"
+#include "support.h"
 
 namespace wdw {
 namespace {
@@ -10,13 +10,9 @@ struct Mutation {
   std::function<Descriptor(World&)> make;
 };
 
-Descriptor ecdh_buffer(World& world, int class_code = C256) {
-  const Curve& curve = curve_for_class(class_code);
-  const size_t b = class_info(class_code).bytes;
-  Bytes input = concat({bn_to_be(bn_word(3).get(), b), bn_to_be(curve.gx.get(), b), bn_to_be(curve.gy.get(), b)});
-  Descriptor desc = world.job(OP_ECDH, class_code, input, b);
-  desc.flags = kFlagKeyInBuffer;
-  return desc;
+Descriptor ecdh_buffer(World& world) {
+  const Curve& curve = curve_for_class(C256);
+  return ecdh_job(world, C256, bn_word(3).get(), 0, curve.gx.get(), curve.gy.get());
 }
 
 Descriptor sized(World& world, uint8_t opcode, int class_code, size_t in, size_t out) {

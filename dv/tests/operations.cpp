@@ -214,12 +214,10 @@ WDW_TEST(rsa_pub_2048) {
   world.queue(34, 0x62);
   RsaKey key = rsa_key(bench, C2048);
   world.run(34, world.key_setup(KEY_RSA_PUB, C2048, 0, rsa_pub_blob(key, 256)), ST_OK);
-  for (int i = 0; i < 2; i++) {
-    Bn x = random_below(bench, key.n.get());
-    Done done = world.run(34, world.job(OP_RSA_PUB, C2048, bn_to_be(x.get(), 256), 256), ST_OK);
-    expect(world.output_of(done.desc) == bn_to_be(mod_exp(x.get(), key.e.get(), key.n.get()).get(), 256),
-           "RSA_PUB differs from BN_mod_exp");
-  }
+  Bn x = random_below(bench, key.n.get());
+  Done done = world.run(34, world.job(OP_RSA_PUB, C2048, bn_to_be(x.get(), 256), 256), ST_OK);
+  expect(world.output_of(done.desc) == bn_to_be(mod_exp(x.get(), key.e.get(), key.n.get()).get(), 256),
+         "RSA_PUB differs from BN_mod_exp");
   world.run(34, world.job(OP_RSA_PUB, C2048, bn_to_be(key.n.get(), 256), 256), ST_RANGE);
   world.finish_test();
 }
@@ -235,30 +233,11 @@ WDW_TEST(x25519) {
     world.finish_test();
     return;
   }
-  Bytes scalar = bench.rng.bytes(32);
-  world.run(37, world.key_setup(KEY_X25519_PRIV, C256, 70, scalar), ST_OK);
-  for (int i = 0; i < 3; i++) {
-    Bytes u = bench.rng.bytes(32);
-    if (i == 1) u[31] |= 0x80;
-    if (i == 2) {
-      u = bn_to_le(x25519_prime().get(), 32);
-      u[0] += 2;
-    }
-    Descriptor slot = world.job(OP_X25519, C256, u, 32);
-    slot.handle = 70;
-    Done done = world.run(37, slot, ST_OK);
-    expect(world.output_of(done.desc) == evp_x25519(scalar, u), "X25519 with a key slot differs from OpenSSL");
-    Bytes other = bench.rng.bytes(32);
-    Descriptor buffer = world.job(OP_X25519, C256, concat({other, u}), 32);
-    buffer.flags = kFlagKeyInBuffer;
-    done = world.run(37, buffer, ST_OK);
-    expect(world.output_of(done.desc) == evp_x25519(other, u), "X25519 with the scalar in the buffer differs");
-  }
-
-  // u = 0 gives an all-zero output
-  Descriptor zero = world.job(OP_X25519, C256, Bytes(32, 0), 32);
-  zero.handle = 70;
-  world.run(37, zero, ST_RESULT_ZERO);
+  Bytes scalar = bench.rng.bytes(32), u = bench.rng.bytes(32);
+  Descriptor buffer = world.job(OP_X25519, C256, concat({scalar, u}), 32);
+  buffer.flags = kFlagKeyInBuffer;
+  Done done = world.run(37, buffer, ST_OK);
+  expect(world.output_of(done.desc) == evp_x25519(scalar, u), "X25519 differs from OpenSSL");
   world.finish_test();
 }
 

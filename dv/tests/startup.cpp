@@ -1,4 +1,4 @@
-#include "common.h"
+#include "support.h"
 
 namespace wdw {
 namespace {
@@ -31,15 +31,9 @@ size_t boot_reads(const Bench& bench) {
   return beats;
 }
 
-Descriptor point_job(World& world, int class_code, bool valid_point) {
+Descriptor off_curve_job(World& world, int class_code) {
   const Curve& curve = curve_for_class(class_code);
-  const size_t b = class_info(class_code).bytes;
-  Bn y = bn_copy(curve.gy.get());
-  if (!valid_point) BN_add_word(y.get(), 1);
-  Bytes input = concat({bn_to_be(bn_word(7).get(), b), bn_to_be(curve.gx.get(), b), bn_to_be(y.get(), b)});
-  Descriptor desc = world.job(OP_ECDH, class_code, input, b);
-  desc.flags = kFlagKeyInBuffer;
-  return desc;
+  return ecdh_job(world, class_code, bn_word(7).get(), 0, curve.gx.get(), bn_plus(curve.gy.get(), 1).get());
 }
 
 }  // namespace
@@ -127,7 +121,7 @@ WDW_TEST(axuser_requester) {
       const int class_code = j % 2 ? C384 : C256;
       Descriptor desc = j == 2 ? world.key_setup(KEY_EC_PRIV, class_code, static_cast<int>(bench.rng.below(80)),
                                                  bench.rng.bytes(class_info(class_code).bytes))
-                               : point_job(world, class_code, false);
+                               : off_curve_job(world, class_code);
       world.submit(q, desc);
       total++;
     }
@@ -142,15 +136,10 @@ WDW_TEST(queue_abort) {
   world.start();
   world.queue(44, 0x70, 4);
   world.queue(45, 0x71, 4);
-  const Curve& curve = curve_for_class(C384);
-  Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
-  Bytes input = concat({bn_to_be(d.get(), 48), bn_to_be(curve.gx.get(), 48), bn_to_be(curve.gy.get(), 48)});
+  const Curve& curve = curve_for_class(C256);
+  Bn d = random_scalar(bench, C256);
   std::vector<Descriptor> jobs;
-  for (int i = 0; i < 3; i++) {
-    Descriptor desc = world.job(OP_ECDH, C384, input, 48);
-    desc.flags = kFlagKeyInBuffer;
-    jobs.push_back(desc);
-  }
+  for (int i = 0; i < 3; i++) jobs.push_back(ecdh_job(world, C256, d.get(), 0, curve.gx.get(), curve.gy.get()));
   world.submit(44, jobs[0]);
   world.submit(44, jobs[1]);
   world.submit(45, jobs[2]);
@@ -181,16 +170,11 @@ WDW_TEST(reset_during_jobs) {
   world.queue(2, 0x10);
   world.queue(3, 0x11);
   const Curve& curve = curve_for_class(C256);
-  Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
-  world.run(2, world.key_setup(KEY_EC_PRIV, C256, 12, bn_to_be(d.get(), 32)), ST_OK);
+  Bn d = random_scalar(bench, C256);
+  setup_ec_key(world, 2, C256, 12, d.get());
 
   // two jobs per segment bank pair, then reset while they run
-  for (int i = 0; i < 8; i++) {
-    Bytes input = concat({bn_to_be(d.get(), 32), bn_to_be(curve.gx.get(), 32), bn_to_be(curve.gy.get(), 32)});
-    Descriptor desc = world.job(OP_ECDH, C256, input, 32);
-    desc.flags = kFlagKeyInBuffer;
-    world.submit(i % 2 ? 3 : 2, desc);
-  }
+  for (int i = 0; i < 8; i++) world.submit(i % 2 ? 3 : 2, ecdh_job(world, C256, d.get(), 0, curve.gx.get(), curve.gy.get()));
   bench.tick(bench.rng.range(2000, 20000));
   world.check_requesters();
   bench.assert_reset();
@@ -209,13 +193,8 @@ WDW_TEST(reset_during_jobs) {
   after.boot();
   after.host.enable_engine(true);
   after.queue(2, 0x10);
-  Bytes peer = concat({bn_to_be(curve.gx.get(), 32), bn_to_be(curve.gy.get(), 32)});
-  Descriptor slot = after.job(OP_ECDH, C256, peer, 32);
-  slot.handle = 12;
-  after.run(2, slot, ST_KEY_INVALID);
-  Descriptor buffer = after.job(OP_ECDH, C256, concat({bn_to_be(d.get(), 32), peer}), 32);
-  buffer.flags = kFlagKeyInBuffer;
-  after.run(2, buffer, ST_OK);
+  after.run(2, ecdh_job(after, C256, nullptr, 12, curve.gx.get(), curve.gy.get()), ST_KEY_INVALID);
+  after.run(2, ecdh_job(after, C256, d.get(), 0, curve.gx.get(), curve.gy.get()), ST_OK);
   after.finish_test();
 }
 

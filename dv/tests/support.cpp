@@ -51,18 +51,24 @@ Bn bn_param(const Pkey& key, const char* name) {
   return Bn(value);
 }
 
-Pkey rsa_public_pkey(const BIGNUM* n, const BIGNUM* e) {
-  OSSL_PARAM_BLD* build = OSSL_PARAM_BLD_new();
-  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_N, n);
-  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_E, e);
+// public key of the given algorithm from the parameters pushed into build, which it frees; null when refused
+EVP_PKEY* public_pkey(const char* algorithm, OSSL_PARAM_BLD* build) {
   OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(build);
-  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new_from_name(nullptr, "RSA", nullptr);
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new_from_name(nullptr, algorithm, nullptr);
   EVP_PKEY* key = nullptr;
   EVP_PKEY_fromdata_init(ctx);
   if (EVP_PKEY_fromdata(ctx, &key, EVP_PKEY_PUBLIC_KEY, params) <= 0) key = nullptr;
   EVP_PKEY_CTX_free(ctx);
   OSSL_PARAM_free(params);
   OSSL_PARAM_BLD_free(build);
+  return key;
+}
+
+Pkey rsa_public_pkey(const BIGNUM* n, const BIGNUM* e) {
+  OSSL_PARAM_BLD* build = OSSL_PARAM_BLD_new();
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_N, n);
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_E, e);
+  EVP_PKEY* key = public_pkey("RSA", build);
   if (!key) fail("OpenSSL refused an RSA public key");
   return own(key);
 }
@@ -206,14 +212,7 @@ bool evp_ecdsa_accepts(int class_code, const Bytes& digest, const Bytes& r, cons
   OSSL_PARAM_BLD_push_utf8_string(build, OSSL_PKEY_PARAM_GROUP_NAME, class_code == C256 ? "prime256v1" : "secp384r1",
                                   0);
   OSSL_PARAM_BLD_push_octet_string(build, OSSL_PKEY_PARAM_PUB_KEY, point.data(), point.size());
-  OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(build);
-  EVP_PKEY_CTX* make = EVP_PKEY_CTX_new_from_name(nullptr, "EC", nullptr);
-  EVP_PKEY* key = nullptr;
-  EVP_PKEY_fromdata_init(make);
-  if (EVP_PKEY_fromdata(make, &key, EVP_PKEY_PUBLIC_KEY, params) <= 0) key = nullptr;
-  EVP_PKEY_CTX_free(make);
-  OSSL_PARAM_free(params);
-  OSSL_PARAM_BLD_free(build);
+  EVP_PKEY* key = public_pkey("EC", build);
   if (!key) return false;
 
   // a coordinate at or above p, or a point off the curve, fails the public key check
@@ -250,6 +249,74 @@ std::optional<Bytes> evp_x25519_derive(const Bytes& scalar, const Bytes& u) {
   EVP_PKEY_free(peer);
   if (!ok) return std::nullopt;
   return out;
+}
+
+const char* curve_label(int class_code) { return class_code == C256 ? "P-256" : "P-384"; }
+
+Bn random_scalar(Bench& bench, int class_code) {
+  return bn_random_range(bench.rng, bn_word(1).get(), curve_for_class(class_code).n.get());
+}
+
+Point random_point(Bench& bench, int class_code) {
+  const Curve& curve = curve_for_class(class_code);
+  return scalar_mult(curve, random_scalar(bench, class_code).get(), generator(curve));
+}
+
+void setup_ec_key(World& world, int q, int class_code, int handle, const BIGNUM* d, uint8_t expected) {
+  world.run(q, world.key_setup(KEY_EC_PRIV, class_code, handle, bn_to_be(d, class_info(class_code).bytes)), expected);
+}
+
+Descriptor ecdh_job(World& world, int class_code, const BIGNUM* scalar, int handle, const BIGNUM* x,
+                    const BIGNUM* y) {
+  const size_t b = class_info(class_code).bytes;
+  Bytes input = concat({bn_to_be(x, b), bn_to_be(y, b)});
+  if (scalar) input = concat({bn_to_be(scalar, b), input});
+  Descriptor desc = world.job(OP_ECDH, class_code, input, b);
+  if (scalar) desc.flags = kFlagKeyInBuffer;
+  else desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+Descriptor ecdsa_sign_job(World& world, int class_code, int handle, const Bytes& digest, const BIGNUM* nonce,
+                          const BIGNUM* d) {
+  const size_t b = class_info(class_code).bytes;
+  Bytes input = concat({digest, bn_to_be(nonce, b)});
+  if (d) input = concat({bn_to_be(d, b), input});
+  Descriptor desc = world.job(OP_ECDSA_SIGN, class_code, input, 2 * b);
+  if (d) desc.flags = kFlagKeyInBuffer;
+  else desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+Descriptor ecdsa_verify_job(World& world, int class_code, const Bytes& digest, const Bytes& r, const Bytes& s,
+                            const BIGNUM* qx, const BIGNUM* qy) {
+  const size_t b = class_info(class_code).bytes;
+  return world.job(OP_ECDSA_VERIFY, class_code, concat({digest, r, s, bn_to_be(qx, b), bn_to_be(qy, b)}), 0);
+}
+
+Descriptor x25519_job(World& world, const Bytes* scalar, int handle, const Bytes& u) {
+  Descriptor desc = world.job(OP_X25519, C256, scalar ? concat({*scalar, u}) : u, 32);
+  if (scalar) desc.flags = kFlagKeyInBuffer;
+  else desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+void expect_shared(World& world, const Done& done, int class_code, const BIGNUM* d, const Point& peer) {
+  expect_status(done, ST_OK);
+  Bytes reference = evp_ecdh(class_code, d, peer.x.get(), peer.y.get());
+  Bytes seen = world.output_of(done.desc);
+  if (seen != reference)
+    fail(std::string(curve_label(class_code)) + " ECDH gave " + to_hex(seen) + ", OpenSSL gives " + to_hex(reference));
+}
+
+void expect_valid_signature(World& world, const Done& done, int class_code, const Bytes& hash, const Point& key) {
+  expect_status(done, ST_OK);
+  const long b = static_cast<long>(class_info(class_code).bytes);
+  Bytes out = world.output_of(done.desc);
+  Bytes r(out.begin(), out.begin() + b), s(out.begin() + b, out.end());
+  if (!evp_ecdsa_accepts(class_code, hash, r, s, key.x.get(), key.y.get()))
+    fail(std::string(curve_label(class_code)) + " signature r=" + to_hex(r) + " s=" + to_hex(s) +
+         " is refused by OpenSSL");
 }
 
 void fixed_timing(Bench& bench, uint32_t latency) {

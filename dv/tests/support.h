@@ -43,6 +43,28 @@ bool evp_ecdsa_accepts(int class_code, const Bytes& digest, const Bytes& r, cons
 // EVP_PKEY_derive result, empty when OpenSSL refuses (an all-zero output)
 std::optional<Bytes> evp_x25519_derive(const Bytes& scalar, const Bytes& u);
 
+const char* curve_label(int class_code);
+
+// scalar in [1, n - 1] and a multiple of the generator by such a scalar
+Bn random_scalar(Bench& bench, int class_code);
+Point random_point(Bench& bench, int class_code);
+
+void setup_ec_key(World& world, int q, int class_code, int handle, const BIGNUM* d, uint8_t expected = ST_OK);
+
+// a scalar, d or X25519 scalar given means KEY_IN_BUFFER, otherwise the job names the handle
+Descriptor ecdh_job(World& world, int class_code, const BIGNUM* scalar, int handle, const BIGNUM* x, const BIGNUM* y);
+Descriptor ecdsa_sign_job(World& world, int class_code, int handle, const Bytes& digest, const BIGNUM* nonce,
+                          const BIGNUM* d = nullptr);
+Descriptor ecdsa_verify_job(World& world, int class_code, const Bytes& digest, const Bytes& r, const Bytes& s,
+                            const BIGNUM* qx, const BIGNUM* qy);
+Descriptor x25519_job(World& world, const Bytes* scalar, int handle, const Bytes& u);
+
+// OK, and the shared x that OpenSSL derives
+void expect_shared(World& world, const Done& done, int class_code, const BIGNUM* d, const Point& peer);
+
+// OpenSSL accepts the engine's signature under the hash the host cut to B bytes
+void expect_valid_signature(World& world, const Done& done, int class_code, const Bytes& hash, const Point& key);
+
 // fixed memory latency, no backpressure and entropy always valid
 void fixed_timing(Bench& bench, uint32_t latency = 20);
 
