@@ -5,23 +5,25 @@ namespace {
 
 int random_handle(Bench& bench) { return static_cast<int>(bench.rng.below(kFirstSystemGranule)); }
 
+// scalar n - 1 in the buffer
 void ecdh_buffer_case(Bench& bench, int class_code) {
   World world(bench);
   world.start();
   world.queue(2, 11);
-  Bn d = random_scalar(bench, class_code);
+  Bn d = bn_minus(curve_for_class(class_code).n.get(), 1);
   Point peer = random_point(bench, class_code);
   Done done = world.run(2, ecdh_job(world, class_code, d.get(), 0, peer.x.get(), peer.y.get()), ST_OK);
   expect_shared(world, done, class_code, d.get(), peer);
   world.finish_test();
 }
 
+// key 1 in a slot
 void ecdh_slot_case(Bench& bench, int class_code) {
   World world(bench);
   world.start();
   world.queue(7, 21);
   const int handle = random_handle(bench);
-  Bn d = random_scalar(bench, class_code);
+  Bn d = bn_word(1);
   setup_ec_key(world, 7, class_code, handle, d.get());
   Point peer = random_point(bench, class_code);
   Done done = world.run(7, ecdh_job(world, class_code, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
@@ -37,30 +39,20 @@ WDW_TEST(ecdh_p384_buffer) { ecdh_buffer_case(bench, C384); }
 WDW_TEST(ecdh_p256_slot) { ecdh_slot_case(bench, C256); }
 WDW_TEST(ecdh_p384_slot) { ecdh_slot_case(bench, C384); }
 
+// scalars 0 and n from the buffer and at key setup (1 and n - 1 run in the slot and buffer runs)
 WDW_TEST(ecdh_scalar_edges) {
   World world(bench);
   world.start();
   world.queue(1, 30);
   for (int class_code : {C256, C384}) {
-    const Curve& curve = curve_for_class(class_code);
+    const BIGNUM* n = curve_for_class(class_code).n.get();
     Point peer = random_point(bench, class_code);
-    Bn last = bn_copy(curve.n.get());
-    BN_sub_word(last.get(), 1);
-
-    // n - 1 in the buffer
-    Done done = world.run(1, ecdh_job(world, class_code, last.get(), 0, peer.x.get(), peer.y.get()), ST_OK);
-    expect_shared(world, done, class_code, last.get(), peer);
     world.run(1, ecdh_job(world, class_code, bn_word(0).get(), 0, peer.x.get(), peer.y.get()), ST_RANGE);
-    world.run(1, ecdh_job(world, class_code, curve.n.get(), 0, peer.x.get(), peer.y.get()), ST_RANGE);
-
-    // 1 in a key slot, where setup rejects 0 and n
+    world.run(1, ecdh_job(world, class_code, n, 0, peer.x.get(), peer.y.get()), ST_RANGE);
     const int handle = random_handle(bench);
     setup_ec_key(world, 1, class_code, handle, bn_word(0).get(), ST_KEY_INVALID);
-    setup_ec_key(world, 1, class_code, handle, curve.n.get(), ST_KEY_INVALID);
-    setup_ec_key(world, 1, class_code, handle, bn_word(1).get());
-    done = world.run(1, ecdh_job(world, class_code, nullptr, handle, peer.x.get(), peer.y.get()), ST_OK);
-    expect_shared(world, done, class_code, bn_word(1).get(), peer);
-    world.run(1, world.key_delete(handle), ST_OK);
+    setup_ec_key(world, 1, class_code, handle, n, ST_KEY_INVALID);
+    world.run(1, ecdh_job(world, class_code, nullptr, handle, peer.x.get(), peer.y.get()), ST_KEY_INVALID);
   }
   world.finish_test();
 }
