@@ -124,7 +124,8 @@ void verify_special(CurveRun& run, const EcKey& key, const Bytes& r, const Bytes
   Bn kinv = bn_new();
   BN_mod_inverse(kinv.get(), k.get(), n, bn_ctx());
   Bn doubled_s = mod_mul(two_z.get(), kinv.get(), n);
-  verify(bn_to_be(z.get(), b), bn_to_be(rk.get(), b), bn_to_be(doubled_s.get(), b), qx, qy, ST_OK);
+  const uint64_t doubled =
+      verify(bn_to_be(z.get(), b), bn_to_be(rk.get(), b), bn_to_be(doubled_s.get(), b), qx, qy, ST_OK);
 
   // with z = -r d the two ladder results cancel and the sum is at infinity
   Bn negative = bn_new();
@@ -133,12 +134,18 @@ void verify_special(CurveRun& run, const EcKey& key, const Bytes& r, const Bytes
 
   // digest 0 runs the generator ladder with scalar 0
   Signature zero_digest = ecdsa_sign(run.curve, key.d.get(), bn_word(0).get(), k.get());
-  verify(Bytes(b, 0), bn_to_be(zero_digest.r.get(), b), bn_to_be(zero_digest.s.get(), b), qx, qy, ST_OK);
+  const uint64_t zero =
+      verify(Bytes(b, 0), bn_to_be(zero_digest.r.get(), b), bn_to_be(zero_digest.s.get(), b), qx, qy, ST_OK);
+
+  // the run has a fixed memory timing, so the two good verifies must take the same time
+  if (doubled != zero)
+    fail(std::string(curve_label(run.class_code)) + " verify took " + std::to_string(doubled) +
+         " cycles with a doubling and " + std::to_string(zero) + " with digest 0");
 }
 
-// the ordinary cases, or the sums that double, cancel or start from scalar 0
+// the ordinary cases, or the sums that double, cancel or start from scalar 0 with a fixed memory timing
 void ecdsa_verify_case(Bench& bench, int class_code, bool special) {
-  CurveRun run(bench, class_code, 22, 0x45);
+  CurveRun run(bench, class_code, 22, 0x45, special ? 20 : 0);
   const Curve& curve = run.curve;
   const size_t b = run.b;
   EcKey key = case_ec_key(class_code, 3);
@@ -151,13 +158,13 @@ void ecdsa_verify_case(Bench& bench, int class_code, bool special) {
     std::printf("%s verify z=%s r=%s s=%s Qx=%s Qy=%s, expected %s\n", curve_label(class_code), to_hex(digest).c_str(),
                 to_hex(r).c_str(), to_hex(s).c_str(), bn_to_hex(x).c_str(), bn_to_hex(y).c_str(),
                 status_name(expected));
-    const uint64_t begin = bench.cycle();
-    Done done = run.run(ecdsa_verify_job(run.world, class_code, digest, r, s, x, y), expected);
-    std::printf("ended after %llu cycles\n", static_cast<unsigned long long>(bench.cycle() - begin));
+    const uint64_t cycles = timed_job(run.world, run.q, ecdsa_verify_job(run.world, class_code, digest, r, s, x, y),
+                                      expected);
     const bool accepted = evp_ecdsa_accepts(class_code, digest, r, s, x, y);
-    if (accepted != (done.record.status == ST_OK))
+    if (accepted != (expected == ST_OK))
       fail(std::string(curve_label(class_code)) + " verify of r=" + to_hex(r) + " s=" + to_hex(s) + " ended with " +
-           status_name(done.record.status) + " while OpenSSL " + (accepted ? "accepts" : "refuses"));
+           status_name(expected) + " while OpenSSL " + (accepted ? "accepts" : "refuses"));
+    return cycles;
   };
 
   // a signature from the model with a seeded nonce, so that every run is the same

@@ -174,7 +174,8 @@ WDW_TEST(reset_during_jobs) {
   setup_ec_key(world, 2, C256, 12, d.get());
 
   // two jobs per segment bank pair, then reset while they run
-  for (int i = 0; i < 8; i++) world.submit(i % 2 ? 3 : 2, ecdh_job(world, C256, d.get(), 0, curve.gx.get(), curve.gy.get()));
+  for (int i = 0; i < 8; i++)
+    world.submit(i % 2 ? 3 : 2, ecdh_job(world, C256, d.get(), 0, curve.gx.get(), curve.gy.get()));
   bench.tick(bench.rng.range(2000, 20000));
   world.check_requesters();
   bench.assert_reset();
