@@ -84,6 +84,25 @@ WDW_TEST(desc_malformed) {
          d.class_byte = C2048;
          d.tail[5] = 1;
        })},
+      {"KEY_IN_BUFFER on MODEXP",
+       [](World& w) {
+         Descriptor d = modexp(w, C256);
+         d.flags = kFlagKeyInBuffer;
+         return d;
+       }},
+      {"ECDSA_SIGN KEY_IN_BUFFER with input length 2B",
+       [](World& w) {
+         Descriptor d = sized(w, OP_ECDSA_SIGN, C256, 64, 64);
+         d.flags = kFlagKeyInBuffer;
+         return d;
+       }},
+      {"X25519 KEY_IN_BUFFER with a handle",
+       [](World& w) {
+         Descriptor d = sized(w, OP_X25519, C256, 64, 32);
+         d.flags = kFlagKeyInBuffer;
+         d.handle = 3;
+         return d;
+       }},
       {"KEY_IN_BUFFER on ECDSA_VERIFY",
        [](World& w) {
          Descriptor d = sized(w, OP_ECDSA_VERIFY, C256, 160, 0);

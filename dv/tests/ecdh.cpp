@@ -125,6 +125,8 @@ WDW_TEST(ecdh_key_owner) {
 
   // the other tenant can neither use, replace nor delete it
   world.run(11, ecdh_job(world, C256, nullptr, handle, peer.x.get(), peer.y.get()), ST_KEY_OWNER);
+  world.run(11, ecdsa_sign_job(world, C256, handle, bench.rng.bytes(32), bn_word(1).get()), ST_KEY_OWNER);
+  if (kHasX25519) world.run(11, x25519_job(world, nullptr, handle, bench.rng.bytes(32)), ST_KEY_OWNER);
   world.run(11, world.key_delete(handle), ST_KEY_OWNER);
   setup_ec_key(world, 11, C256, handle, d.get(), ST_KEY_OWNER);
   world.run(11, world.key_setup(KEY_MOD, C384, handle - 1, bn_to_be(curve_for_class(C384).p.get(), 48)),
@@ -213,6 +215,18 @@ WDW_TEST(ecdh_dma_errors) {
   }
   bench.axi.faults.clear();
   expect(bench.read(reg::queue(50, reg::Q_ERROR)) == 0, "a job error halted the queue");
+
+  // an error on the key blob fails the setup and leaves the granule free, also where it replaced a key
+  const int handle = random_handle(bench);
+  for (bool replacing : {false, true}) {
+    if (replacing) setup_ec_key(world, 50, C256, handle, d.get());
+    Descriptor setup = world.key_setup(KEY_EC_PRIV, C256, handle, bn_to_be(d.get(), 32));
+    bench.axi.faults.push_back(FaultRange{setup.in_addr + 16, setup.in_addr + 32, kRespSlverr, true, false});
+    world.run(50, setup, ST_DMA_READ);
+    bench.axi.faults.clear();
+    world.run(50, ecdh_job(world, C256, nullptr, handle, peer.x.get(), peer.y.get()), ST_KEY_INVALID);
+  }
+  setup_ec_key(world, 51, C256, handle, d.get());
   world.finish_test();
 }
 
