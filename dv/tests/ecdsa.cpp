@@ -93,7 +93,7 @@ void ecdsa_edges_case(Bench& bench, int class_code) {
   run.setup_key(31, last.get());
   run.sign_and_check(31, bn_to_be(n, run.b), run.nonce().get(), run.public_key(last.get()));
 
-  // with z = -r d the sum z + r d is 0, so s = 0
+  // on P-256, z = -r d makes z + r d and so s zero
   if (class_code != C256) {
     run.world.finish_test();
     return;
