@@ -26,6 +26,12 @@ Descriptor modexp(World& world, int class_code) {
   return desc;
 }
 
+Descriptor key_in_buffer(Descriptor desc, int handle = 0) {
+  desc.flags = kFlagKeyInBuffer;
+  desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
 template <typename Change>
 std::function<Descriptor(World&)> ecdh_with(Change change) {
   return [change](World& world) {
@@ -84,31 +90,13 @@ WDW_TEST(desc_malformed) {
          d.class_byte = C2048;
          d.tail[5] = 1;
        })},
-      {"KEY_IN_BUFFER on MODEXP",
-       [](World& w) {
-         Descriptor d = modexp(w, C256);
-         d.flags = kFlagKeyInBuffer;
-         return d;
-       }},
+      {"KEY_IN_BUFFER on MODEXP", [](World& w) { return key_in_buffer(modexp(w, C256)); }},
       {"ECDSA_SIGN KEY_IN_BUFFER with input length 2B",
-       [](World& w) {
-         Descriptor d = sized(w, OP_ECDSA_SIGN, C256, 64, 64);
-         d.flags = kFlagKeyInBuffer;
-         return d;
-       }},
+       [](World& w) { return key_in_buffer(sized(w, OP_ECDSA_SIGN, C256, 64, 64)); }},
       {"X25519 KEY_IN_BUFFER with a handle",
-       [](World& w) {
-         Descriptor d = sized(w, OP_X25519, C256, 64, 32);
-         d.flags = kFlagKeyInBuffer;
-         d.handle = 3;
-         return d;
-       }},
+       [](World& w) { return key_in_buffer(sized(w, OP_X25519, C256, 64, 32), 3); }},
       {"KEY_IN_BUFFER on ECDSA_VERIFY",
-       [](World& w) {
-         Descriptor d = sized(w, OP_ECDSA_VERIFY, C256, 160, 0);
-         d.flags = kFlagKeyInBuffer;
-         return d;
-       }},
+       [](World& w) { return key_in_buffer(sized(w, OP_ECDSA_VERIFY, C256, 160, 0)); }},
       {"handle on ECDSA_VERIFY",
        [](World& w) {
          Descriptor d = sized(w, OP_ECDSA_VERIFY, C256, 160, 0);
