@@ -1,6 +1,6 @@
 #include <functional>
 
-#include "common.h"
+#include "support.h"
 
 namespace wdw {
 namespace {
@@ -10,13 +10,9 @@ struct Mutation {
   std::function<Descriptor(World&)> make;
 };
 
-Descriptor ecdh_buffer(World& world, int class_code = C256) {
-  const Curve& curve = curve_for_class(class_code);
-  const size_t b = class_info(class_code).bytes;
-  Bytes input = concat({bn_to_be(bn_word(3).get(), b), bn_to_be(curve.gx.get(), b), bn_to_be(curve.gy.get(), b)});
-  Descriptor desc = world.job(OP_ECDH, class_code, input, b);
-  desc.flags = kFlagKeyInBuffer;
-  return desc;
+Descriptor ecdh_buffer(World& world) {
+  const Curve& curve = curve_for_class(C256);
+  return ecdh_job(world, C256, bn_word(3).get(), 0, curve.gx.get(), curve.gy.get());
 }
 
 Descriptor sized(World& world, uint8_t opcode, int class_code, size_t in, size_t out) {
@@ -27,6 +23,12 @@ Descriptor modexp(World& world, int class_code) {
   const size_t b = class_info(class_code).bytes;
   Descriptor desc = sized(world, OP_MODEXP, class_code, 2 * b, b);
   desc.exp_bits = static_cast<uint16_t>(8 * b);
+  return desc;
+}
+
+Descriptor key_in_buffer(Descriptor desc, int handle = 0) {
+  desc.flags = kFlagKeyInBuffer;
+  desc.handle = static_cast<uint16_t>(handle);
   return desc;
 }
 
@@ -88,12 +90,13 @@ WDW_TEST(desc_malformed) {
          d.class_byte = C2048;
          d.tail[5] = 1;
        })},
+      {"KEY_IN_BUFFER on MODEXP", [](World& w) { return key_in_buffer(modexp(w, C256)); }},
+      {"ECDSA_SIGN KEY_IN_BUFFER with input length 2B",
+       [](World& w) { return key_in_buffer(sized(w, OP_ECDSA_SIGN, C256, 64, 64)); }},
+      {"X25519 KEY_IN_BUFFER with a handle",
+       [](World& w) { return key_in_buffer(sized(w, OP_X25519, C256, 64, 32), 3); }},
       {"KEY_IN_BUFFER on ECDSA_VERIFY",
-       [](World& w) {
-         Descriptor d = sized(w, OP_ECDSA_VERIFY, C256, 160, 0);
-         d.flags = kFlagKeyInBuffer;
-         return d;
-       }},
+       [](World& w) { return key_in_buffer(sized(w, OP_ECDSA_VERIFY, C256, 160, 0)); }},
       {"handle on ECDSA_VERIFY",
        [](World& w) {
          Descriptor d = sized(w, OP_ECDSA_VERIFY, C256, 160, 0);
