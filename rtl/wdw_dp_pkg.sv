@@ -197,6 +197,48 @@ package wdw_dp_pkg;
     logic        alpha_b2_to_b1;
   } dp_ringctl_t;
 
+  // field groups the engines set together
+  function automatic dp_uop_t uop_read(dp_uop_t uop, logic [BANK_ADDR_W-1:0] addr,
+                                       rd_latch_e latch);
+    uop.rd_en    = 1'b1;
+    uop.rd_addr  = addr;
+    uop.rd_latch = latch;
+    return uop;
+  endfunction
+
+  // a product reduced on its own, outside the accumulators kept for the ring
+  function automatic dp_uop_t uop_product(dp_uop_t uop, opa_e opa, opb_e opb, logic basis,
+                                          logic [SLOT_IDX_W-1:0] slot);
+    uop.mul_en    = 1'b1;
+    uop.mul_opa   = opa;
+    uop.mul_opb   = opb;
+    uop.mul_basis = basis;
+    uop.mul_slot  = slot;
+    uop.acc_idx   = 2'd3;
+    uop.acc_clear = 1'b1;
+    uop.acc_emit  = 1'b1;
+    return uop;
+  endfunction
+
+  function automatic dp_uop_t uop_hold_write(dp_uop_t uop, logic [HOLD_W-1:0] index,
+                                             hold_src_e source);
+    uop.hw_en  = 1'b1;
+    uop.hw_idx = index;
+    uop.hw_src = source;
+    return uop;
+  endfunction
+
+  // both halves of a slot from the hold pair 2 * slot and 2 * slot + 1
+  function automatic dp_uop_t uop_pair_write(dp_uop_t uop, logic [BANK_ADDR_W-1:0] addr,
+                                             logic [SLOT_IDX_W-1:0] slot);
+    uop.wr_en      = 1'b1;
+    uop.wr_addr    = addr;
+    uop.wr_src     = WS_HOLD2;
+    uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
+    uop.wr_hold_lo = HOLD_W'(2 * slot);
+    return uop;
+  endfunction
+
 
 
   // constant-slice base of each class and slot

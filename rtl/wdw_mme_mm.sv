@@ -177,6 +177,17 @@ module wdw_mme_mm
     return slice_base(cls, slot) + CONST_ADDR_W'(offset);
   endfunction
 
+  // hold registers of a slot's low and high halves
+  logic [MAX_SLOTS-1:0][HOLD_W-1:0] low_hold;
+  logic [MAX_SLOTS-1:0][HOLD_W-1:0] high_hold;
+
+  always_comb begin
+    for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+      low_hold[slot]  = hold_base_r + HOLD_W'(slot);
+      high_hold[slot] = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+    end
+  end
+
   // events of the schedule at the current step
   logic [1:0] wave;
   logic [1:0] row;
@@ -197,54 +208,25 @@ module wdw_mme_mm
         if (slot < int'(plan.slots)) begin
           // operands and the B1 half of the product
           if (step_r == STEP_W'(2 * slot)) begin
-            o_uop.rd_en    = 1'b1;
-            o_uop.rd_addr  = var_addr(src_a_r, slots, 2'(slot));
-            o_uop.rd_latch = RL_X;
+            o_uop = uop_read(o_uop, var_addr(src_a_r, slots, 2'(slot)), RL_X);
           end
           if (step_r == STEP_W'(2 * slot + 1)) begin
-            o_uop.rd_en     = 1'b1;
-            o_uop.rd_addr   = var_addr(src_b_r, slots, 2'(slot));
-            o_uop.rd_latch  = RL_Y;
-            o_uop.mul_en    = 1'b1;
-            o_uop.mul_opa   = OA_XLO;
-            o_uop.mul_opb   = OB_RLO;
-            o_uop.mul_basis = 1'b0;
-            o_uop.mul_slot  = 2'(slot);
-            o_uop.acc_idx   = 2'd3;
-            o_uop.acc_clear = 1'b1;
-            o_uop.acc_emit  = 1'b1;
+            o_uop = uop_read(o_uop, var_addr(src_b_r, slots, 2'(slot)), RL_Y);
+            o_uop = uop_product(o_uop, OA_XLO, OB_RLO, 1'b0, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 2)) begin
-            o_uop.mul_en    = 1'b1;
-            o_uop.mul_opa   = OA_XHI;
-            o_uop.mul_opb   = OB_YHI;
-            o_uop.mul_basis = 1'b1;
-            o_uop.mul_slot  = 2'(slot);
-            o_uop.acc_idx   = 2'd3;
-            o_uop.acc_clear = 1'b1;
-            o_uop.acc_emit  = 1'b1;
+            o_uop = uop_product(o_uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 8)) begin
-            o_uop.rd_en     = 1'b1;
-            o_uop.rd_addr   = var_addr(VAR_MMK, slots, 2'(slot));
-            o_uop.mul_en    = 1'b1;
-            o_uop.mul_opa   = OA_RES;
-            o_uop.mul_opb   = OB_RLO;
-            o_uop.mul_basis = 1'b0;
-            o_uop.mul_slot  = 2'(slot);
-            o_uop.acc_idx   = 2'd3;
-            o_uop.acc_clear = 1'b1;
-            o_uop.acc_emit  = 1'b1;
+            o_uop.rd_en   = 1'b1;
+            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop         = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 10)) begin
-            o_uop.hw_en  = 1'b1;
-            o_uop.hw_idx = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
-            o_uop.hw_src = HS_RES;
+            o_uop = uop_hold_write(o_uop, high_hold[slot], HS_RES);
           end
           if (step_r == STEP_W'(2 * slot + 16)) begin
-            o_uop.hw_en  = 1'b1;
-            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
-            o_uop.hw_src = HS_RES;
+            o_uop = uop_hold_write(o_uop, low_hold[slot], HS_RES);
           end
 
           // B2 step: u = r2 |M1^-1| + q |N M1^-1| + (1 - alpha1) |N|, sigma = u |(M2/m)^-1|
@@ -253,7 +235,7 @@ module wdw_mme_mm
             o_uop.cst_addr   = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 2));
             o_uop.mul_en     = 1'b1;
             o_uop.mul_opa    = OA_HOLD;
-            o_uop.mul_hold_a = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.mul_hold_a = high_hold[slot];
             o_uop.mul_opb    = OB_CDATA;
             o_uop.mul_basis  = 1'b1;
             o_uop.mul_slot   = 2'(slot);
@@ -267,7 +249,7 @@ module wdw_mme_mm
             o_uop.mul_en = 1'b1;
             o_uop.mul_opa    = ((slot == int'(plan.slots) - 1) && (plan.pair_delay == '0)) ?
                 OA_RES : OA_HOLD;
-            o_uop.mul_hold_a = hold_base_r + HOLD_W'(slot);
+            o_uop.mul_hold_a = low_hold[slot];
             o_uop.mul_opb = OB_RHI;
             o_uop.mul_basis = 1'b1;
             o_uop.mul_slot = 2'(slot);
@@ -287,27 +269,17 @@ module wdw_mme_mm
             o_uop.cu_slot   = 2'(slot);
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 8) + STEP_W'(plan.u_delay)) begin
-            o_uop.cst_en     = 1'b1;
-            o_uop.cst_addr   = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 3));
-            o_uop.mul_en     = 1'b1;
-            o_uop.mul_opa    = (plan.u_delay == '0) ? OA_RES : OA_HOLD;
-            o_uop.mul_hold_a = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
-            o_uop.mul_opb    = OB_CDATA;
-            o_uop.mul_basis  = 1'b1;
-            o_uop.mul_slot   = 2'(slot);
-            o_uop.acc_idx    = 2'd3;
-            o_uop.acc_clear  = 1'b1;
-            o_uop.acc_emit   = 1'b1;
+            o_uop.cst_en = 1'b1;
+            o_uop.cst_addr = const_addr(i_cls, 2'(slot), 9'(2 * plan.h + 3));
+            o_uop = uop_product(o_uop, (plan.u_delay == '0) ? OA_RES : OA_HOLD, OB_CDATA, 1'b1,
+                                2'(slot));
+            o_uop.mul_hold_a = high_hold[slot];
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 9)) begin
-            o_uop.hw_en  = 1'b1;
-            o_uop.hw_idx = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
-            o_uop.hw_src = HS_RES;
+            o_uop = uop_hold_write(o_uop, high_hold[slot], HS_RES);
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 16) + STEP_W'(plan.u_delay)) begin
-            o_uop.hw_en  = 1'b1;
-            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
-            o_uop.hw_src = HS_RES;
+            o_uop = uop_hold_write(o_uop, low_hold[slot], HS_RES);
           end
 
           // row results of both extensions land in the row's hold register
@@ -315,9 +287,7 @@ module wdw_mme_mm
               ((step_r == be1_end + STEP_W'(7)) || (step_r == be2_end + STEP_W'(7))) :
               ((step_r == be1_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)) ||
                (step_r == be2_start + last_wave + STEP_W'(slot + 1) * ring_len + STEP_W'(7)))) begin
-            o_uop.hw_en  = 1'b1;
-            o_uop.hw_idx = hold_base_r + HOLD_W'(slot);
-            o_uop.hw_src = HS_RES;
+            o_uop = uop_hold_write(o_uop, low_hold[slot], HS_RES);
           end
 
           // B1 result: u1 = sum - alpha2 |M2|, written with u
@@ -335,7 +305,7 @@ module wdw_mme_mm
               o_uop.wr_en      = 1'b1;
               o_uop.wr_addr    = var_addr(dst_r, slots, 2'(slot));
               o_uop.wr_src     = WS_SPLIT_RES;
-              o_uop.wr_hold_hi = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+              o_uop.wr_hold_hi = high_hold[slot];
             end
           end else if (step_r == fix_base + STEP_W'(slot)) begin
             o_uop.cst_en    = 1'b1;
@@ -348,7 +318,7 @@ module wdw_mme_mm
           if ((step_r == fix_base + STEP_W'(slot + 2)) && !(several && (slot == int'(plan.slots) - 1))) begin
             o_uop.as_en   = 1'b1;
             o_uop.as_x    = AX_HOLD;
-            o_uop.as_hold = hold_base_r + HOLD_W'(slot);
+            o_uop.as_hold = low_hold[slot];
             o_uop.as_y    = AY_CR;
             o_uop.as_neg  = 1'b1;
             o_uop.as_slot = 2'(slot);
@@ -357,7 +327,7 @@ module wdw_mme_mm
             o_uop.wr_en      = 1'b1;
             o_uop.wr_addr    = var_addr(dst_r, slots, 2'(slot));
             o_uop.wr_src     = WS_SPLIT;
-            o_uop.wr_hold_hi = hold_base_r + HOLD_W'(plan.slots) + HOLD_W'(slot);
+            o_uop.wr_hold_hi = high_hold[slot];
           end
         end
       end

@@ -106,22 +106,26 @@ module wdw_mme_prog
   function automatic dp_uop_t constant_uop(cls_e cls, logic [1:0] slot, logic [7:0] number,
                                            logic basis);
     dp_uop_t uop;
-    uop           = '0;
-    uop.mul_en    = 1'b1;
-    uop.mul_opb   = OB_ONE;
-    uop.mul_basis = basis;
-    uop.mul_slot  = slot;
-    uop.acc_idx   = 2'd3;
-    uop.acc_clear = 1'b1;
-    uop.acc_emit  = 1'b1;
+    opa_e    source;
+    uop    = '0;
+    source = (number == CONST_ONE) ? OA_ONE : OA_ZERO;
     if (number < CONST_ONE) begin
       uop.cst_en = 1'b1;
       uop.cst_addr = slice_base(cls, slot) + CONST_ADDR_W'(2 * cls_channels(cls)) +
           CONST_ADDR_W'(number);
-      uop.mul_opa = OA_CDATA;
-    end else begin
-      uop.mul_opa = (number == CONST_ONE) ? OA_ONE : OA_ZERO;
+      source = OA_CDATA;
     end
+    return uop_product(uop, source, OB_ONE, basis, slot);
+  endfunction
+
+  // the two halves of a slot land in its hold pair on consecutive steps, then go to the bank
+  function automatic dp_uop_t store_pair(dp_uop_t uop, logic [STEP_W-1:0] step,
+                                         logic [STEP_W-1:0] first, logic [BANK_ADDR_W-1:0] addr,
+                                         logic [1:0] slot);
+    if ((step == first) || (step == first + 1'b1)) begin
+      uop = uop_hold_write(uop, HOLD_W'(2 * slot) + HOLD_W'(step != first), HS_RES);
+    end
+    if (step == first + STEP_W'(2)) uop = uop_pair_write(uop, addr, slot);
     return uop;
   endfunction
 
@@ -133,44 +137,17 @@ module wdw_mme_prog
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (slot < int'(slots)) begin
               if (step_r == STEP_W'(4 * slot)) begin
-                o_uop.rd_en    = 1'b1;
-                o_uop.rd_addr  = var_addr(op_r.src_a, slots, 2'(slot));
-                o_uop.rd_latch = RL_X;
+                o_uop = uop_read(o_uop, var_addr(op_r.src_a, slots, 2'(slot)), RL_X);
               end
               if (step_r == STEP_W'(4 * slot + 1)) begin
-                o_uop.rd_en     = 1'b1;
-                o_uop.rd_addr   = var_addr(op_r.src_b, slots, 2'(slot));
-                o_uop.rd_latch  = RL_Y;
-                o_uop.mul_en    = 1'b1;
-                o_uop.mul_opa   = OA_XLO;
-                o_uop.mul_opb   = OB_RLO;
-                o_uop.mul_slot  = 2'(slot);
-                o_uop.acc_idx   = 2'd3;
-                o_uop.acc_clear = 1'b1;
-                o_uop.acc_emit  = 1'b1;
+                o_uop = uop_read(o_uop, var_addr(op_r.src_b, slots, 2'(slot)), RL_Y);
+                o_uop = uop_product(o_uop, OA_XLO, OB_RLO, 1'b0, 2'(slot));
               end
               if (step_r == STEP_W'(4 * slot + 2)) begin
-                o_uop.mul_en    = 1'b1;
-                o_uop.mul_opa   = OA_XHI;
-                o_uop.mul_opb   = OB_YHI;
-                o_uop.mul_basis = 1'b1;
-                o_uop.mul_slot  = 2'(slot);
-                o_uop.acc_idx   = 2'd3;
-                o_uop.acc_clear = 1'b1;
-                o_uop.acc_emit  = 1'b1;
+                o_uop = uop_product(o_uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
               end
-              if (step_r == STEP_W'(4 * slot + 9) || step_r == STEP_W'(4 * slot + 10)) begin
-                o_uop.hw_en  = 1'b1;
-                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 10));
-                o_uop.hw_src = HS_RES;
-              end
-              if (step_r == STEP_W'(4 * slot + 11)) begin
-                o_uop.wr_en      = 1'b1;
-                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
-                o_uop.wr_src     = WS_HOLD2;
-                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
-                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
-              end
+              o_uop = store_pair(o_uop, step_r, STEP_W'(4 * slot + 9),
+                                 var_addr(op_r.dst, slots, 2'(slot)), 2'(slot));
             end
           end
         end
@@ -184,18 +161,8 @@ module wdw_mme_prog
               if (step_r == STEP_W'(4 * slot + 1)) begin
                 o_uop = dp_uop_t'(o_uop | constant_uop(i_cls, 2'(slot), op_r.imm[15:8], 1'b1));
               end
-              if (step_r == STEP_W'(4 * slot + 8) || step_r == STEP_W'(4 * slot + 9)) begin
-                o_uop.hw_en  = 1'b1;
-                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 9));
-                o_uop.hw_src = HS_RES;
-              end
-              if (step_r == STEP_W'(4 * slot + 10)) begin
-                o_uop.wr_en      = 1'b1;
-                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
-                o_uop.wr_src     = WS_HOLD2;
-                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
-                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
-              end
+              o_uop = store_pair(o_uop, step_r, STEP_W'(4 * slot + 8),
+                                 var_addr(op_r.dst, slots, 2'(slot)), 2'(slot));
             end
           end
         end
@@ -225,9 +192,7 @@ module wdw_mme_prog
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (slot < int'(slots)) begin
               if (step_r == STEP_W'(2 * slot)) begin
-                o_uop.rd_en    = 1'b1;
-                o_uop.rd_addr  = var_addr(op_r.src_a, slots, 2'(slot));
-                o_uop.rd_latch = RL_X;
+                o_uop = uop_read(o_uop, var_addr(op_r.src_a, slots, 2'(slot)), RL_X);
               end
               if (step_r == STEP_W'(2 * slot + 2) || step_r == STEP_W'(2 * slot + 3)) begin
                 o_uop.hw_en  = 1'b1;
@@ -235,48 +200,27 @@ module wdw_mme_prog
                 o_uop.hw_src = (step_r == STEP_W'(2 * slot + 3)) ? HS_XHI : HS_XLO;
               end
               if (step_r == chain_end + STEP_W'(1 + 2 * slots + slot)) begin
-                o_uop.wr_en      = 1'b1;
-                o_uop.wr_addr    = var_addr(op_r.dst, slots, 2'(slot));
-                o_uop.wr_src     = WS_HOLD2;
-                o_uop.wr_hold_hi = HOLD_W'(2 * slot + 1);
-                o_uop.wr_hold_lo = HOLD_W'(2 * slot);
+                o_uop = uop_pair_write(o_uop, var_addr(op_r.dst, slots, 2'(slot)), 2'(slot));
               end
             end
           end
           for (int chain = 0; chain < 2 * MAX_SLOTS; chain++) begin
             if (chain < 2 * int'(slots)) begin
               if (in_chain && (phase_r == 4'(chain))) begin
-                o_uop.mul_en     = 1'b1;
-                o_uop.mul_opa    = (iter_r == '0) ? OA_HOLD : OA_EXPSEL;
+                o_uop = uop_product(o_uop, (iter_r == '0) ? OA_HOLD : OA_EXPSEL, OB_OPA, chain[0],
+                                    2'(chain / 2));
                 o_uop.mul_hold_a = (iter_r == '0) ? HOLD_W'(chain) : HOLD_W'(8 + chain);
-                o_uop.mul_bit    = BIT_IDX_W'(31 - iter_r);
-                o_uop.mul_opb    = OB_OPA;
-                o_uop.mul_basis  = chain[0];
-                o_uop.mul_slot   = 2'(chain / 2);
-                o_uop.acc_idx    = 2'd3;
-                o_uop.acc_clear  = 1'b1;
-                o_uop.acc_emit   = 1'b1;
+                o_uop.mul_bit = BIT_IDX_W'(31 - iter_r);
               end
               if (in_chain && (phase_r == 4'(chain + 7))) begin
-                o_uop.mul_en     = 1'b1;
-                o_uop.mul_opa    = OA_RES;
-                o_uop.mul_opb    = OB_HOLD;
+                o_uop = uop_product(o_uop, OA_RES, OB_HOLD, chain[0], 2'(chain / 2));
                 o_uop.mul_hold_b = HOLD_W'(chain);
-                o_uop.mul_basis  = chain[0];
-                o_uop.mul_slot   = 2'(chain / 2);
-                o_uop.acc_idx    = 2'd3;
-                o_uop.acc_clear  = 1'b1;
-                o_uop.acc_emit   = 1'b1;
               end
               if (in_chain && (phase_r == 4'(chain + 8))) begin
-                o_uop.hw_en  = 1'b1;
-                o_uop.hw_idx = HOLD_W'(8 + chain);
-                o_uop.hw_src = HS_RES;
+                o_uop = uop_hold_write(o_uop, HOLD_W'(8 + chain), HS_RES);
               end
               if (step_r == chain_end + STEP_W'(1 + chain)) begin
-                o_uop.hw_en    = 1'b1;
-                o_uop.hw_idx   = HOLD_W'(chain);
-                o_uop.hw_src   = HS_EXPSEL;
+                o_uop          = uop_hold_write(o_uop, HOLD_W'(chain), HS_EXPSEL);
                 o_uop.hw_idx2  = HOLD_W'(8 + chain);
                 o_uop.hw_basis = chain[0];
                 o_uop.hw_slot  = 2'(chain / 2);
