@@ -20,7 +20,6 @@ module wdw_lane
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_offsets       (i_const.offsets),
-      .i_tags          (i_const.tags),
       .i_present       (i_const.present),
       .i_job_lane_zero (i_const.job_lane_zero),
       .i_segment       (i_const.segment),

@@ -2,33 +2,55 @@ module wdw_lane_core
   import wdw_pkg::*;
   import wdw_primes_pkg::*;
   import wdw_dp_pkg::*;
-#(
-    localparam int unsigned TABLE_ROWS = NUM_CLASSES * MAX_SLOTS
-) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic      [2*TABLE_ROWS*OFFSET_W-1:0] i_offsets,
-    input  logic      [     TABLE_ROWS*TAG_W-1:0] i_tags,
-    input  logic      [           TABLE_ROWS-1:0] i_present,
-    input  logic      [          NUM_CLASSES-1:0] i_job_lane_zero,
-    input  logic      [                SEG_W-1:0] i_segment,
-    input  logic      [               LANE_W-1:0] i_seg_lane,
-    input  dp_uop_t                               i_uop,
-    input  logic                                  i_xfer_valid,
-    input  xfer_req_t                             i_xfer,
-    output logic                                  o_xfer_rsp_valid,
-    output xfer_rsp_t                             o_xfer_rsp,
-    output dp_ring_t                              o_ring,
-    input  dp_bcast_t                             i_bcast
+  import wdw_lane_pkg::*;
+(
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  logic      [LANE_CHANNELS-1:0][          1:0][OFFSET_W-1:0] i_offsets,
+    input  logic      [  NUM_CLASSES-1:0][MAX_SLOTS-1:0]               i_present,
+    input  logic      [  NUM_CLASSES-1:0]                              i_job_lane_zero,
+    input  logic      [        SEG_W-1:0]                              i_segment,
+    input  logic      [       LANE_W-1:0]                              i_seg_lane,
+    input  dp_uop_t                                                    i_uop,
+    input  logic                                                       i_xfer_valid,
+    input  xfer_req_t                                                  i_xfer,
+    output logic                                                       o_xfer_rsp_valid,
+    output xfer_rsp_t                                                  o_xfer_rsp,
+    output dp_ring_t                                                   o_ring,
+    input  dp_bcast_t                                                  i_bcast
 );
 
-  function automatic int unsigned row_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
-    return (cls == CLS_NONE) ? 0 : int'(cls) * MAX_SLOTS + ((int'(slot) < MAX_SLOTS) ? int'(slot) : 0);
+  // an operation without a class or past the last slot reads the first row
+  function automatic cls_e row_class(cls_e cls);
+    return (cls == CLS_NONE) ? CLS_256 : cls;
   endfunction
 
+  function automatic logic [SLOT_IDX_W-1:0] row_slot(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    return ((cls != CLS_NONE) && (int'(slot) < MAX_SLOTS)) ? slot : '0;
+  endfunction
+
+  function automatic logic present_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    return i_present[row_class(cls)][row_slot(cls, slot)];
+  endfunction
+
+  // absent rows reduce by the prime of channel zero
   function automatic logic [OFFSET_W-1:0] offset_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot,
                                                     logic basis);
-    return i_offsets[(row_of(cls, slot)*2+int'(basis))*OFFSET_W+:OFFSET_W];
+    if (!present_of(cls, slot)) return PRIME_OFFSET[9'(basis)];
+    return i_offsets[channel_position(row_class(cls), row_slot(cls, slot))][basis];
+  endfunction
+
+  // the tag is the channel number, slot * ring lanes + lane modulo ring lanes
+  function automatic logic [TAG_W-1:0] tag_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    logic        [SLOT_IDX_W-1:0] row;
+    int unsigned                  span;
+    row  = row_slot(cls, slot);
+    span = cls_segs(row_class(cls));
+    unique case (span)
+      1:       return {2'b00, row, i_seg_lane};
+      2:       return {1'b0, row, i_segment[0], i_seg_lane};
+      default: return {row, i_segment, i_seg_lane};
+    endcase
   endfunction
 
   localparam int unsigned ACC_COUNT = 4;
@@ -173,10 +195,10 @@ module wdw_lane_core
   // job lane zero sent its second-row value in the extra position, so it never copies
   assign job_lane_zero = (i_uop.cls != CLS_NONE) && i_job_lane_zero[i_uop.cls];
   assign inject_extra = i_uop.inj_extra && job_lane_zero;
-  assign inject_copy = i_uop.inj_copy && !job_lane_zero && i_present[row_of(i_uop.cls, 1)];
+  assign inject_copy = i_uop.inj_copy && !job_lane_zero && present_of(i_uop.cls, SLOT_IDX_W'(1));
   assign inject = i_uop.valid && (i_uop.inj_en || inject_extra || inject_copy);
   assign inject_row = inject_copy && !i_uop.inj_kill;
-  assign inject_tag = i_tags[row_of(i_uop.cls, i_uop.inj_slot)*TAG_W+:TAG_W];
+  assign inject_tag = tag_of(i_uop.cls, i_uop.inj_slot);
 
   // the last slot of job lane zero already rode the extra ring position in the first wave
   logic                  inject_last_slot;
@@ -187,7 +209,7 @@ module wdw_lane_core
   assign inject_last_slot = (i_uop.inj_slot != 0) && (i_uop.inj_slot == last_slot);
 
   always_comb begin
-    inject_valid = i_present[row_of(i_uop.cls, i_uop.inj_slot)];
+    inject_valid = present_of(i_uop.cls, i_uop.inj_slot);
     if (inject_extra || inject_copy) begin
       inject_valid = inject_valid && !i_uop.inj_kill;
     end else if (job_lane_zero && inject_last_slot) begin
@@ -346,7 +368,7 @@ module wdw_lane_core
   logic              second_row;
   logic              car_row;
 
-  assign second_row = i_present[row_of(s1_r.cls, 1)];
+  assign second_row = present_of(s1_r.cls, SLOT_IDX_W'(1));
   assign car_row = s1_r.mul_ring_row && i_bcast.row;
   assign car_value = (i_bcast.valid && !(car_row && !second_row)) ? i_bcast.value : '0;
   assign opa_bit = exponent_bit(offset_of(s1_r.cls, s1_r.mul_slot, s1_r.mul_basis), s1_r.mul_bit);
