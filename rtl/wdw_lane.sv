@@ -48,7 +48,7 @@ module wdw_lane
   else $error("wdw_lane %0d.%0d: constants changed", i_const.segment, i_const.seg_lane);
 
   a_read_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) xfer_read |-> ##2 o_xfer_rsp_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(xfer_read, 2) |-> o_xfer_rsp_valid)
   else $error("wdw_lane %0d.%0d: read not answered", i_const.segment, i_const.seg_lane);
 
   a_answer_requested :

@@ -36,7 +36,7 @@ module wdw_lane_core
   // absent rows reduce by the prime of channel zero
   function automatic logic [OFFSET_W-1:0] offset_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot,
                                                     logic basis);
-    if (!present_of(cls, slot)) return PRIME_OFFSET[9'(basis)];
+    if (!present_of(cls, slot)) return basis ? PRIME_OFFSET[1] : PRIME_OFFSET[0];
     return i_offsets[channel_position(row_class(cls), row_slot(cls, slot))][basis];
   endfunction
 
@@ -317,44 +317,51 @@ module wdw_lane_core
   } cu_ctl_t;
 
   stage1_t s1_r;
+  stage1_t s1_nxt;
 
+  always_comb begin
+    s1_nxt.valid        = i_uop.valid && !i_uop.zero;
+    s1_nxt.cls          = i_uop.cls;
+    s1_nxt.rd_latch     = i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
+    s1_nxt.mul_en       = i_uop.mul_en;
+    s1_nxt.mul_opa      = i_uop.mul_opa;
+    s1_nxt.mul_opb      = i_uop.mul_opb;
+    s1_nxt.mul_hold_a   = i_uop.mul_hold_a;
+    s1_nxt.mul_hold_b   = i_uop.mul_hold_b;
+    s1_nxt.mul_basis    = i_uop.mul_basis;
+    s1_nxt.mul_ring_row = i_uop.mul_ring_row;
+    s1_nxt.mul_slot     = i_uop.mul_slot;
+    s1_nxt.mul_bit      = i_uop.mul_bit;
+    s1_nxt.acc_idx      = i_uop.acc_idx;
+    s1_nxt.acc_clear    = i_uop.acc_clear;
+    s1_nxt.acc_keep     = i_uop.acc_keep;
+    s1_nxt.acc_emit     = i_uop.acc_emit;
+    s1_nxt.acc_addend   = i_uop.acc_addend;
+    s1_nxt.as_en        = i_uop.as_en;
+    s1_nxt.as_x         = i_uop.as_x;
+    s1_nxt.as_y         = i_uop.as_y;
+    s1_nxt.as_neg       = i_uop.as_neg;
+    s1_nxt.as_hold      = i_uop.as_hold;
+    s1_nxt.as_slot      = i_uop.as_slot;
+    s1_nxt.cu_en        = i_uop.cu_en;
+    s1_nxt.cu_cdata     = i_uop.cu_cdata;
+    s1_nxt.cu_factor    = i_uop.cu_factor;
+    s1_nxt.cu_imm       = i_uop.cu_imm;
+    s1_nxt.cu_addend    = i_uop.cu_addend;
+    s1_nxt.cu_slot      = i_uop.cu_slot;
+    s1_nxt.ts_en        = i_uop.ts_en;
+    s1_nxt.ts_sel       = i_uop.ts_sel;
+  end
+
+  // Reset leaves the clear pending, so the temporaries below are zero before the first operation
+  // after a reset even though they have no reset of their own.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r   <= '0;
-      zero_r <= 1'b0;
+      zero_r <= 1'b1;
     end else begin
-      zero_r            <= i_uop.valid && i_uop.zero;
-      s1_r.valid        <= i_uop.valid && !i_uop.zero;
-      s1_r.cls          <= i_uop.cls;
-      s1_r.rd_latch     <= i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
-      s1_r.mul_en       <= i_uop.mul_en;
-      s1_r.mul_opa      <= i_uop.mul_opa;
-      s1_r.mul_opb      <= i_uop.mul_opb;
-      s1_r.mul_hold_a   <= i_uop.mul_hold_a;
-      s1_r.mul_hold_b   <= i_uop.mul_hold_b;
-      s1_r.mul_basis    <= i_uop.mul_basis;
-      s1_r.mul_ring_row <= i_uop.mul_ring_row;
-      s1_r.mul_slot     <= i_uop.mul_slot;
-      s1_r.mul_bit      <= i_uop.mul_bit;
-      s1_r.acc_idx      <= i_uop.acc_idx;
-      s1_r.acc_clear    <= i_uop.acc_clear;
-      s1_r.acc_keep     <= i_uop.acc_keep;
-      s1_r.acc_emit     <= i_uop.acc_emit;
-      s1_r.acc_addend   <= i_uop.acc_addend;
-      s1_r.as_en        <= i_uop.as_en;
-      s1_r.as_x         <= i_uop.as_x;
-      s1_r.as_y         <= i_uop.as_y;
-      s1_r.as_neg       <= i_uop.as_neg;
-      s1_r.as_hold      <= i_uop.as_hold;
-      s1_r.as_slot      <= i_uop.as_slot;
-      s1_r.cu_en        <= i_uop.cu_en;
-      s1_r.cu_cdata     <= i_uop.cu_cdata;
-      s1_r.cu_factor    <= i_uop.cu_factor;
-      s1_r.cu_imm       <= i_uop.cu_imm;
-      s1_r.cu_addend    <= i_uop.cu_addend;
-      s1_r.cu_slot      <= i_uop.cu_slot;
-      s1_r.ts_en        <= i_uop.ts_en;
-      s1_r.ts_sel       <= i_uop.ts_sel;
+      s1_r   <= s1_nxt;
+      zero_r <= i_uop.valid && i_uop.zero;
     end
   end
 
@@ -632,7 +639,7 @@ module wdw_lane_core
 
   // hold registers
   always_ff @(posedge i_clk) begin
-    if (i_uop.valid && i_uop.zero) begin
+    if (!i_rst_n || (i_uop.valid && i_uop.zero)) begin
       hold_r <= '0;
     end else if (i_uop.valid && i_uop.hw_en) begin
       hold_r[i_uop.hw_idx] <= hold_wr_data;
