@@ -175,6 +175,20 @@ module wdw_ring
   end
 
 `ifndef SYNTHESIS
+  // ring state of each segment, read only by the zeroization check in wdw_top
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SEGS-1:0] seg_clean;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      seg_clean[seg] = (car_r[seg*LANES_PER_SEG+:LANES_PER_SEG] == '0) &&
+          (alpha_sum_r[seg] == '0) && (alpha_r[seg] == '0) && (alpha_bcast_r[seg] == '0);
+    end
+    seg_clean[1] = seg_clean[1] && (return_low_r == '0);
+    seg_clean[3] = seg_clean[3] && (return_high_r == '0) && (wrap_r == '0);
+  end
+
   a_ring_cfg_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ring_cfg.join_all |-> !(i_ring_cfg.join_low || i_ring_cfg.join_high))
