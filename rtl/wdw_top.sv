@@ -772,10 +772,10 @@ module wdw_top
       );
   end
 
-  // The lane temporaries hold zeros when the first micro-operation of a job of another tenant
-  // reaches a segment. The hold registers are read in that cycle and the pipeline registers in
-  // the next, before the operation has loaded any of them. The first job after a reset is not
-  // checked, because the temporaries are not reset and the scrub does not clear them.
+  // The lane temporaries and the ring state of a segment hold zeros when the first
+  // micro-operation of the first job after a reset, or of a job of another tenant, reaches the
+  // segment. The hold registers and the ring are read in that cycle and the pipeline registers in
+  // the next, before the operation has loaded any of them.
   logic [NUM_LANES-1:0] hold_zero;
   logic [NUM_LANES-1:0] pipe_zero;
   logic [NUM_SEGS-1:0][TENANT_W-1:0] seg_tenant_r;
@@ -802,8 +802,8 @@ module wdw_top
         if (ctx_run[slot] && !ctx_run_r[slot]) begin
           for (int seg = 0; seg < NUM_SEGS; seg++) begin
             if (u_sched.slot_job_r[slot].seg_mask[seg]) begin
-              seg_fresh_r[seg] <= seg_used_r[seg]
-                  && seg_tenant_r[seg] != u_sched.slot_job_r[slot].tenant;
+              seg_fresh_r[seg] <= !seg_used_r[seg]
+                  || seg_tenant_r[seg] != u_sched.slot_job_r[slot].tenant;
               seg_used_r[seg] <= 1'b1;
               seg_tenant_r[seg] <= u_sched.slot_job_r[slot].tenant;
             end
@@ -817,7 +817,7 @@ module wdw_top
     a_temps_zeroized :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         seg_fresh_r[seg] && seg_uop[seg].valid && !seg_uop[seg].zero
-        |-> &hold_zero[seg*LANES_PER_SEG+:LANES_PER_SEG]
+        |-> &hold_zero[seg*LANES_PER_SEG+:LANES_PER_SEG] && u_ring.seg_clean[seg]
         ##1 &pipe_zero[seg*LANES_PER_SEG+:LANES_PER_SEG])
     else
       $error(
