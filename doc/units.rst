@@ -1055,11 +1055,15 @@ wdw_lane
 
 wdw_lane is one ring element, instantiated 64 times. It executes the
 micro-operation of its segment on its own channels. The lane-specific
-values (prime offsets c of every class and slot, channel tags, which slots
-hold a channel, whether the lane is job lane 0, and the lane's segment and
-position) arrive on the constant port ``i_const``. The top level ties it to
-``lane_constants(n)`` from ``wdw_lane_pkg`` for lane n, so every lane is the
-same module and synthesis maps it once.
+values arrive on the constant port ``i_const``. They are the prime offsets c
+of the six channels a lane can own in both bases (one channel of a
+one-segment class, two of a two-segment class and three of a four-segment
+class), which slots of each class hold a channel, whether the lane is job
+lane 0 of each class, and the lane's segment and position. The top level ties
+the port to ``lane_constants(n)`` from ``wdw_lane_pkg`` for lane n, so every
+lane is the same module and synthesis maps it once. The channel tag is the
+channel number and is built from the slot and the lane position. A slot that
+holds no channel reduces modulo the prime of channel 0.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1099,11 @@ corrections and immediates, 16 hold registers of 32 bits, a masked table
 select and forwarding from the reducer to the operands. Every modular step
 computes both candidates and selects on the carry. The Fermat exponent
 m - 2 of CHINV comes from the lane's own offset as the complement of c + 1.
+
+A zero micro-operation clears the hold registers at once and the other
+temporaries one cycle later. The hold registers also clear in reset. The
+other temporaries have no reset, but reset leaves their clear pending, so
+every temporary holds zero before the first operation after a reset.
 
 .. list-table::
    :header-rows: 1
