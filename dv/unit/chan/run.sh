@@ -1,11 +1,13 @@
 #!/bin/sh
 # usage: run.sh <build-dir> [--long]
+# WDW_CHAN_OPT sets the testbench's compiler optimization (default -O2)
 set -e
 here=$(cd "$(dirname "$0")" && pwd)
 rtl=$(cd "$here/../../../rtl" && pwd)
 out=${1:?usage: run.sh <build-dir> [--long]}/chan
 mode=
 [ "$2" = "--long" ] && mode=+long
+opt=${WDW_CHAN_OPT:--O2}
 
 build() {
   name=$1
@@ -18,7 +20,7 @@ build() {
     "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" "$rtl/wdw_dp_pkg.sv" \
     "$rtl/mem/wdw_ram_sp.sv" "$rtl/mem/wdw_ram_1r1w.sv" \
     -F "$rtl/f/lane.f" -F "$rtl/f/ring.f" "$here/tb_chan.sv" \
-    "$here/tb_chan.cpp" -CFLAGS "-O2 -DRTL_DIR=\\\"$rtl\\\"" -LDFLAGS -lcrypto \
+    "$here/tb_chan.cpp" -CFLAGS "$opt -DRTL_DIR=\\\"$rtl\\\"" -LDFLAGS -lcrypto \
     >"$out/$name/build.log" 2>&1 || {
     tail -30 "$out/$name/build.log"
     echo "FAIL chan: build $name"
