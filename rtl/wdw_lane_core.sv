@@ -2,33 +2,55 @@ module wdw_lane_core
   import wdw_pkg::*;
   import wdw_primes_pkg::*;
   import wdw_dp_pkg::*;
-#(
-    localparam int unsigned TABLE_ROWS = NUM_CLASSES * MAX_SLOTS
-) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic      [2*TABLE_ROWS*OFFSET_W-1:0] i_offsets,
-    input  logic      [     TABLE_ROWS*TAG_W-1:0] i_tags,
-    input  logic      [           TABLE_ROWS-1:0] i_present,
-    input  logic      [          NUM_CLASSES-1:0] i_job_lane_zero,
-    input  logic      [                SEG_W-1:0] i_segment,
-    input  logic      [               LANE_W-1:0] i_seg_lane,
-    input  dp_uop_t                               i_uop,
-    input  logic                                  i_xfer_valid,
-    input  xfer_req_t                             i_xfer,
-    output logic                                  o_xfer_rsp_valid,
-    output xfer_rsp_t                             o_xfer_rsp,
-    output dp_ring_t                              o_ring,
-    input  dp_bcast_t                             i_bcast
+  import wdw_lane_pkg::*;
+(
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  logic      [LANE_CHANNELS-1:0][          1:0][OFFSET_W-1:0] i_offsets,
+    input  logic      [  NUM_CLASSES-1:0][MAX_SLOTS-1:0]               i_present,
+    input  logic      [  NUM_CLASSES-1:0]                              i_job_lane_zero,
+    input  logic      [        SEG_W-1:0]                              i_segment,
+    input  logic      [       LANE_W-1:0]                              i_seg_lane,
+    input  dp_uop_t                                                    i_uop,
+    input  logic                                                       i_xfer_valid,
+    input  xfer_req_t                                                  i_xfer,
+    output logic                                                       o_xfer_rsp_valid,
+    output xfer_rsp_t                                                  o_xfer_rsp,
+    output dp_ring_t                                                   o_ring,
+    input  dp_bcast_t                                                  i_bcast
 );
 
-  function automatic int unsigned row_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
-    return (cls == CLS_NONE) ? 0 : int'(cls) * MAX_SLOTS + ((int'(slot) < MAX_SLOTS) ? int'(slot) : 0);
+  // an operation without a class or past the last slot reads the first row
+  function automatic cls_e row_class(cls_e cls);
+    return (cls == CLS_NONE) ? CLS_256 : cls;
   endfunction
 
+  function automatic logic [SLOT_IDX_W-1:0] row_slot(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    return ((cls != CLS_NONE) && (int'(slot) < MAX_SLOTS)) ? slot : '0;
+  endfunction
+
+  function automatic logic present_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    return i_present[row_class(cls)][row_slot(cls, slot)];
+  endfunction
+
+  // absent rows reduce by the prime of channel zero
   function automatic logic [OFFSET_W-1:0] offset_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot,
                                                     logic basis);
-    return i_offsets[(row_of(cls, slot)*2+int'(basis))*OFFSET_W+:OFFSET_W];
+    if (!present_of(cls, slot)) return basis ? PRIME_OFFSET[1] : PRIME_OFFSET[0];
+    return i_offsets[channel_position(row_class(cls), row_slot(cls, slot))][basis];
+  endfunction
+
+  // the tag is the channel number, slot * ring lanes + lane modulo ring lanes
+  function automatic logic [TAG_W-1:0] tag_of(cls_e cls, logic [SLOT_IDX_W-1:0] slot);
+    logic        [SLOT_IDX_W-1:0] row;
+    int unsigned                  span;
+    row  = row_slot(cls, slot);
+    span = cls_segs(row_class(cls));
+    unique case (span)
+      1:       return {2'b00, row, i_seg_lane};
+      2:       return {1'b0, row, i_segment[0], i_seg_lane};
+      default: return {row, i_segment, i_seg_lane};
+    endcase
   endfunction
 
   localparam int unsigned ACC_COUNT = 4;
@@ -173,10 +195,10 @@ module wdw_lane_core
   // job lane zero sent its second-row value in the extra position, so it never copies
   assign job_lane_zero = (i_uop.cls != CLS_NONE) && i_job_lane_zero[i_uop.cls];
   assign inject_extra = i_uop.inj_extra && job_lane_zero;
-  assign inject_copy = i_uop.inj_copy && !job_lane_zero && i_present[row_of(i_uop.cls, 1)];
+  assign inject_copy = i_uop.inj_copy && !job_lane_zero && present_of(i_uop.cls, SLOT_IDX_W'(1));
   assign inject = i_uop.valid && (i_uop.inj_en || inject_extra || inject_copy);
   assign inject_row = inject_copy && !i_uop.inj_kill;
-  assign inject_tag = i_tags[row_of(i_uop.cls, i_uop.inj_slot)*TAG_W+:TAG_W];
+  assign inject_tag = tag_of(i_uop.cls, i_uop.inj_slot);
 
   // the last slot of job lane zero already rode the extra ring position in the first wave
   logic                  inject_last_slot;
@@ -187,7 +209,7 @@ module wdw_lane_core
   assign inject_last_slot = (i_uop.inj_slot != 0) && (i_uop.inj_slot == last_slot);
 
   always_comb begin
-    inject_valid = i_present[row_of(i_uop.cls, i_uop.inj_slot)];
+    inject_valid = present_of(i_uop.cls, i_uop.inj_slot);
     if (inject_extra || inject_copy) begin
       inject_valid = inject_valid && !i_uop.inj_kill;
     end else if (job_lane_zero && inject_last_slot) begin
@@ -295,44 +317,51 @@ module wdw_lane_core
   } cu_ctl_t;
 
   stage1_t s1_r;
+  stage1_t s1_nxt;
 
+  always_comb begin
+    s1_nxt.valid        = i_uop.valid && !i_uop.zero;
+    s1_nxt.cls          = i_uop.cls;
+    s1_nxt.rd_latch     = i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
+    s1_nxt.mul_en       = i_uop.mul_en;
+    s1_nxt.mul_opa      = i_uop.mul_opa;
+    s1_nxt.mul_opb      = i_uop.mul_opb;
+    s1_nxt.mul_hold_a   = i_uop.mul_hold_a;
+    s1_nxt.mul_hold_b   = i_uop.mul_hold_b;
+    s1_nxt.mul_basis    = i_uop.mul_basis;
+    s1_nxt.mul_ring_row = i_uop.mul_ring_row;
+    s1_nxt.mul_slot     = i_uop.mul_slot;
+    s1_nxt.mul_bit      = i_uop.mul_bit;
+    s1_nxt.acc_idx      = i_uop.acc_idx;
+    s1_nxt.acc_clear    = i_uop.acc_clear;
+    s1_nxt.acc_keep     = i_uop.acc_keep;
+    s1_nxt.acc_emit     = i_uop.acc_emit;
+    s1_nxt.acc_addend   = i_uop.acc_addend;
+    s1_nxt.as_en        = i_uop.as_en;
+    s1_nxt.as_x         = i_uop.as_x;
+    s1_nxt.as_y         = i_uop.as_y;
+    s1_nxt.as_neg       = i_uop.as_neg;
+    s1_nxt.as_hold      = i_uop.as_hold;
+    s1_nxt.as_slot      = i_uop.as_slot;
+    s1_nxt.cu_en        = i_uop.cu_en;
+    s1_nxt.cu_cdata     = i_uop.cu_cdata;
+    s1_nxt.cu_factor    = i_uop.cu_factor;
+    s1_nxt.cu_imm       = i_uop.cu_imm;
+    s1_nxt.cu_addend    = i_uop.cu_addend;
+    s1_nxt.cu_slot      = i_uop.cu_slot;
+    s1_nxt.ts_en        = i_uop.ts_en;
+    s1_nxt.ts_sel       = i_uop.ts_sel;
+  end
+
+  // Reset leaves the clear pending, so the temporaries below are zero before the first operation
+  // after a reset even though they have no reset of their own.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r   <= '0;
-      zero_r <= 1'b0;
+      zero_r <= 1'b1;
     end else begin
-      zero_r            <= i_uop.valid && i_uop.zero;
-      s1_r.valid        <= i_uop.valid && !i_uop.zero;
-      s1_r.cls          <= i_uop.cls;
-      s1_r.rd_latch     <= i_uop.rd_en ? i_uop.rd_latch : RL_NONE;
-      s1_r.mul_en       <= i_uop.mul_en;
-      s1_r.mul_opa      <= i_uop.mul_opa;
-      s1_r.mul_opb      <= i_uop.mul_opb;
-      s1_r.mul_hold_a   <= i_uop.mul_hold_a;
-      s1_r.mul_hold_b   <= i_uop.mul_hold_b;
-      s1_r.mul_basis    <= i_uop.mul_basis;
-      s1_r.mul_ring_row <= i_uop.mul_ring_row;
-      s1_r.mul_slot     <= i_uop.mul_slot;
-      s1_r.mul_bit      <= i_uop.mul_bit;
-      s1_r.acc_idx      <= i_uop.acc_idx;
-      s1_r.acc_clear    <= i_uop.acc_clear;
-      s1_r.acc_keep     <= i_uop.acc_keep;
-      s1_r.acc_emit     <= i_uop.acc_emit;
-      s1_r.acc_addend   <= i_uop.acc_addend;
-      s1_r.as_en        <= i_uop.as_en;
-      s1_r.as_x         <= i_uop.as_x;
-      s1_r.as_y         <= i_uop.as_y;
-      s1_r.as_neg       <= i_uop.as_neg;
-      s1_r.as_hold      <= i_uop.as_hold;
-      s1_r.as_slot      <= i_uop.as_slot;
-      s1_r.cu_en        <= i_uop.cu_en;
-      s1_r.cu_cdata     <= i_uop.cu_cdata;
-      s1_r.cu_factor    <= i_uop.cu_factor;
-      s1_r.cu_imm       <= i_uop.cu_imm;
-      s1_r.cu_addend    <= i_uop.cu_addend;
-      s1_r.cu_slot      <= i_uop.cu_slot;
-      s1_r.ts_en        <= i_uop.ts_en;
-      s1_r.ts_sel       <= i_uop.ts_sel;
+      s1_r   <= s1_nxt;
+      zero_r <= i_uop.valid && i_uop.zero;
     end
   end
 
@@ -346,7 +375,7 @@ module wdw_lane_core
   logic              second_row;
   logic              car_row;
 
-  assign second_row = i_present[row_of(s1_r.cls, 1)];
+  assign second_row = present_of(s1_r.cls, SLOT_IDX_W'(1));
   assign car_row = s1_r.mul_ring_row && i_bcast.row;
   assign car_value = (i_bcast.valid && !(car_row && !second_row)) ? i_bcast.value : '0;
   assign opa_bit = exponent_bit(offset_of(s1_r.cls, s1_r.mul_slot, s1_r.mul_basis), s1_r.mul_bit);
@@ -610,7 +639,7 @@ module wdw_lane_core
 
   // hold registers
   always_ff @(posedge i_clk) begin
-    if (i_uop.valid && i_uop.zero) begin
+    if (!i_rst_n || (i_uop.valid && i_uop.zero)) begin
       hold_r <= '0;
     end else if (i_uop.valid && i_uop.hw_en) begin
       hold_r[i_uop.hw_idx] <= hold_wr_data;
