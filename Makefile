@@ -48,3 +48,8 @@ clean:
 mutants:
 	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
 	  --baselines $(abspath $(BUILD))/test/unit.txt
+
+# survivors of make mutants that eqy proves equivalent, one dv/mutants/mutant<id>.eqy each
+.PHONY: mutant-proofs
+mutant-proofs:
+	python3 dv/mutants/prove.py --build $(abspath $(BUILD))/mutant-proofs

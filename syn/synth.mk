@@ -23,17 +23,22 @@ define syn_check
 	    exit bad }' $(1)
 endef
 
-.PHONY: synth synth-top pnr $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth synth-top gate-dma pnr $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
 
 synth: synth-top
 
+# The full design is timed hierarchically. Every unit is timed on its own and replaced by a
+# timing model of its ports, so the top level holds one instance per unit and stays small.
+syn_models = $(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" FLOW_VARIANT=shell run \
+  OPENROAD_EXE=$(shell command -v sta) WDW_RESULTS=$(SYN_BUILD)/results/asap7 \
+  WDW_REPORTS=$(SYN_BUILD)/reports/asap7 RUN_SCRIPT=$(CURDIR)/syn/$(1) RUN_LOG_NAME_STEM=$(2)
+
 synth-top: $(addprefix synth-,$(SYN_UNITS))
-	rm -f $(call syn_report,top,synth)
+	rm -f $(call syn_report,top,synth) $(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt
 	$(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" FLOW_VARIANT=shell $(call syn_netlist,top,shell)
-	$(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" synth \
-	  WDW_NETLISTS="$(call syn_netlist,top,shell) $(foreach unit,$(SYN_UNITS),$(call syn_netlist,$(unit),base))"
-	$(call syn_flow,top) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_synth WDW_STAGE=synth
-	$(call syn_check,$(call syn_report,top,synth),block cells area_um2 setup_wc)
+	$(call syn_models,model.tcl,wdw_model)
+	$(call syn_models,sta_top.tcl,wdw_synth)
+	$(call syn_check,$(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt,block cells macros area_um2 setup_wc top_setup_wc)
 
 $(addprefix synth-,$(SYN_BLOCKS)): synth-%:
 	rm -f $(call syn_report,$*,synth)
@@ -48,3 +53,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(call syn_flow,$*) finish
 	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_final WDW_STAGE=final
 	$(call syn_check,$(call syn_report,$*,final),block cells area_um2 setup_wc setup_bc hold_wc hold_bc routed drc_violations)
+
+# the DMA unit's synthesized netlist from X in Icarus, or another netlist of it named by GATE_NETLIST
+GATE_NETLIST ?= $(call syn_netlist,dma,base)
+
+gate-dma: synth-dma
+	sh dv/unit/dma/gate/run.sh $(abspath $(GATE_NETLIST)) $(abspath $(BUILD))

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Prove surviving mutants equivalent with eqy, from dv/mutants/mutant<id>.eqy."""
+import argparse
+import importlib.util
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+
+spec = importlib.util.spec_from_file_location("mutants", os.path.join(ROOT, "scripts", "mutants.py"))
+mutants = importlib.util.module_from_spec(spec)
+spec.loader.exec_module(mutants)
+
+
+def proofs():
+    names = sorted(n for n in os.listdir(HERE) if n.startswith("mutant") and n.endswith(".eqy"))
+    return [n[len("mutant"):-len(".eqy")] for n in names]
+
+
+def prove(args, row):
+    work = os.path.join(args.build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, side, "rtl"))
+    if not mutants.apply(os.path.join(work, "gate"), row):
+        return "line gone"
+
+    # eqy reads gold/ and gate/ relative to the folder it runs in
+    config = os.path.join(HERE, "mutant" + row["id"] + ".eqy")
+    with open(os.path.join(work, "eqy.log"), "w") as log:
+        try:
+            done = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", "eqy", config],
+                                  cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return "timed out"
+    with open(os.path.join(work, "eqy.log")) as log:
+        text = log.read()
+    if done.returncode == 0 and "Successfully proved designs equivalent" in text:
+        return "proved"
+    return "not proved"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids, every mutant<id>.eqy by default")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutant-proofs"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+
+    table = {row["id"]: row for row in mutants.read_table()}
+    passed = failed = 0
+    for number in args.ids or proofs():
+        if number not in table:
+            verdict = "not in dv/mutants.tsv"
+        elif not os.path.exists(os.path.join(HERE, "mutant" + number + ".eqy")):
+            verdict = "no eqy file"
+        else:
+            verdict = prove(args, table[number])
+        ok = verdict == "proved"
+        passed += ok
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'} mutant {number} {verdict}", flush=True)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
