@@ -43,13 +43,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export MACRO_PLACE_HALO = 2 2
 
-# The full design is synthesized bottom-up. Every unit is mapped on its own, the top level is
-# read with the units as black boxes, and the netlists are then linked, so the 64 lanes share one
-# lane netlist and memory stays bounded.
+# The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
+# read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
+# bounded.
 ifeq ($(WDW_BLOCK),top)
   export SYNTH_BLACKBOXES = $(addprefix wdw_,$(WDW_UNITS))
   export SYNTH_CANONICALIZE_TCL = $(WDW_ROOT)/syn/blackbox.tcl
-  ifneq ($(WDW_NETLISTS),)
-    export SYNTH_NETLIST_FILES = $(WDW_NETLISTS)
-  endif
 endif
