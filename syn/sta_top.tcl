@@ -2,9 +2,13 @@ foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
 }
 
-# each unit is a timing model extracted from its own netlist by syn/model.tcl
+# modelled units are timing models written by syn/model.tcl, the other units their netlists
 foreach unit $::env(WDW_UNITS) {
-  read_liberty $::env(WDW_RESULTS)/$unit/base/wdw_${unit}_wc.lib
+  if {[lsearch -exact $::env(WDW_MODELS) $unit] >= 0} {
+    read_liberty $::env(WDW_RESULTS)/$unit/base/wdw_${unit}_wc.lib
+  } else {
+    read_verilog $::env(WDW_RESULTS)/$unit/base/1_2_yosys.v
+  }
 }
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design wdw_top
@@ -31,13 +35,11 @@ proc slack_text {slack} {
 }
 
 # glue logic of the top level
-set unit_cells {}
 set cells 0
 set macros 0
 set area 0.0
 foreach cell [get_cells *] {
-  set lib_cell [get_lib_cells -of_objects $cell]
-  set master [get_property $lib_cell name]
+  set master [get_property $cell ref_name]
   if {[lsearch -exact $::env(WDW_UNITS) [string range $master 4 end]] >= 0} {
     continue
   }
@@ -45,7 +47,7 @@ foreach cell [get_cells *] {
   if {[string match fake* $master]} {
     incr macros
   }
-  set area [expr {$area + [get_property $lib_cell area]}]
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
 }
 set top_cells $cells
 
@@ -56,16 +58,19 @@ set lines {}
 foreach unit $::env(WDW_UNITS) {
   set count [llength [get_cells -filter "ref_name == wdw_$unit" *]]
   set synth_report $::env(WDW_REPORTS)/$unit/base/wdw_synth.rpt
-  set model_report $::env(REPORTS_DIR)/wdw_${unit}_model.rpt
   set unit_cells [report_value $synth_report cells]
-  set internal [report_value $model_report internal_setup_wc]
   incr cells [expr {$count * $unit_cells}]
   incr macros [expr {$count * [report_value $synth_report macros]}]
   set area [expr {$area + $count * [report_value $synth_report area_um2]}]
-  if {$internal ne "unconstrained" && $internal < $worst} {
-    set worst $internal
+  if {[lsearch -exact $::env(WDW_MODELS) $unit] >= 0} {
+    set internal [report_value $::env(REPORTS_DIR)/wdw_${unit}_model.rpt internal_setup_wc]
+    if {$internal ne "unconstrained" && $internal < $worst} {
+      set worst $internal
+    }
+    lappend lines "model wdw_$unit instances $count cells $unit_cells internal_setup_wc $internal"
+  } else {
+    lappend lines "netlist wdw_$unit instances $count cells $unit_cells"
   }
-  lappend lines "unit wdw_$unit instances $count cells $unit_cells internal_setup_wc $internal"
 }
 
 set out [open $::env(REPORTS_DIR)/wdw_synth.rpt w]

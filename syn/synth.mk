@@ -27,17 +27,20 @@ endef
 
 synth: synth-top
 
-# The full design is timed hierarchically. Every unit is timed on its own and replaced by a
-# timing model of its ports, so the top level holds one instance per unit and stays small.
-syn_models = $(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" FLOW_VARIANT=shell run \
+# The full design is timed hierarchically. The 64 lanes hold most of its cells, so the lane is
+# timed once on its own and replaced by a timing model of its ports, and the top level is timed
+# with the netlists of the other units.
+SYN_MODELS := lane
+
+syn_sta = $(call syn_flow,top) WDW_UNITS="$(1)" WDW_MODELS="$(SYN_MODELS)" FLOW_VARIANT=shell run \
   OPENROAD_EXE=$(shell command -v sta) WDW_RESULTS=$(SYN_BUILD)/results/asap7 \
-  WDW_REPORTS=$(SYN_BUILD)/reports/asap7 RUN_SCRIPT=$(CURDIR)/syn/$(1) RUN_LOG_NAME_STEM=$(2)
+  WDW_REPORTS=$(SYN_BUILD)/reports/asap7 RUN_SCRIPT=$(CURDIR)/syn/$(2) RUN_LOG_NAME_STEM=$(3)
 
 synth-top: $(addprefix synth-,$(SYN_UNITS))
 	rm -f $(call syn_report,top,synth) $(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt
 	$(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" FLOW_VARIANT=shell $(call syn_netlist,top,shell)
-	$(call syn_models,model.tcl,wdw_model)
-	$(call syn_models,sta_top.tcl,wdw_synth)
+	$(call syn_sta,$(SYN_MODELS),model.tcl,wdw_model)
+	$(call syn_sta,$(SYN_UNITS),sta_top.tcl,wdw_synth)
 	$(call syn_check,$(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt,block cells macros area_um2 setup_wc top_setup_wc)
 
 $(addprefix synth-,$(SYN_BLOCKS)): synth-%:
