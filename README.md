@@ -72,6 +72,8 @@ make lint elab test mutants
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
 | `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC |
+| `make gate-dma` | the synthesized DMA unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards |
+| `make mutant-proofs` | the eqy proofs that surviving mutants are equivalent, one `dv/mutants/mutant<id>.eqy` each |
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
 report as known failures and do not fail the run.
@@ -116,38 +118,59 @@ placement (`make synth-<unit>`):
 | --- | --- | --- | --- | --- | --- |
 | wdw_lane (one lane) | 69,234 | 5 | 12,084 | +298 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
-| wdw_sched | 99,108 | 2 | 12,417 | +681 ps | `make synth-sched` |
+| wdw_sched | 100,319 | 2 | 12,597 | +665 ps | `make synth-sched` |
 | wdw_dma | 28,001 | 4 | 4,803 | +1,207 ps | `make synth-dma` |
-| wdw_fetch | 109,973 | 4 | 22,348 | +637 ps | `make synth-fetch` |
-| wdw_csr | 94,075 | 0 | 11,726 | +1,990 ps | `make synth-csr` |
-| wdw_fwd | 146,556 | 0 | 18,790 | +1,005 ps | `make synth-fwd` |
-| wdw_keys | 35,865 | 6 | 24,823 | +1,148 ps | `make synth-keys` |
-| wdw_seq | 134,114 | 8 | 18,502 | +827 ps | `make synth-seq` |
-| wdw_rev | 51,431 | 4 | 7,890 | +1,031 ps | `make synth-rev` |
+| wdw_fetch | 108,576 | 4 | 22,236 | +685 ps | `make synth-fetch` |
+| wdw_csr | 98,249 | 2 | 12,829 | +1,441 ps | `make synth-csr` |
+| wdw_fwd | 146,464 | 0 | 18,812 | +756 ps | `make synth-fwd` |
+| wdw_keys | 36,469 | 6 | 24,879 | +1,119 ps | `make synth-keys` |
+| wdw_seq | 139,234 | 8 | 19,006 | +906 ps | `make synth-seq` |
+| wdw_rev | 52,006 | 4 | 7,945 | +1,032 ps | `make synth-rev` |
 
 Every port has a maximum delay of a quarter period and a minimum delay of 50 ps (inputs) or
 -20 ps (outputs), referenced to a virtual clock whose 250 ps source latency stands for the
-insertion delay of the flops on the other side.
+insertion delay of the flops on the other side. The reset input is not timed before placement,
+because its net has no buffer tree until then.
 
 The lane takes its position (prime offsets, channel tags and segment) on a constant port, so the
 64 lanes are one module and are mapped once. Its tables are therefore logic rather than folded
 constants, which makes one lane about 30,000 cells larger than a lane built for a single
-position (39,122 cells, 9,190 um2 in that form). The DMA figure is from the DMA unit's last RTL
-change, and the other figures from the RTL before the last RSA CRT and ECDSA changes of the
-scheduler, sequencer, key store, fwd and rev units.
+position (39,122 cells, 9,190 um2 in that form).
 
-`make synth` maps the full design bottom-up: each unit is synthesized on its own, the top level
-is read with the units as black boxes, and the netlists are linked and timed together, so the
-lane is mapped once for all 64 lanes. The linked full design has 5,181,645 cells, of which
-4,430,976 are in the 64 lanes, 346 RAM macros and 900,903 um2 of cell area. Its timing has not
-been measured, because the timing step needs more than the 15 GB that this machine could give
-it; every unit meets 320 MHz on its own with the port delays above, the lane with the least
-margin (+298 ps).
+`make synth` maps the full design bottom-up and times it hierarchically. Each unit is
+synthesized on its own and the top level is synthesized with the units as black boxes, so the
+lane is mapped once for all 64 lanes. The lane is then timed alone, and OpenSTA writes the timing
+of its ports as a liberty model (`write_timing_model`). The top level is timed with the model in
+place of each lane and with the netlists of the other units, so every path into or out of a
+lane is timed through the real logic behind its ports. The worst slack of the full design is
+the lower of that top-level slack and the slack of the paths inside the lane.
+
+| full design | value | measured by |
+| --- | --- | --- |
+| cells | 5,162,466 | `make synth` |
+| RAM macros | 350 | `make synth` |
+| cell area | 899,367 um2 | `make synth` |
+| worst setup slack, top level with the lane models | +471 ps | `make synth` |
+| worst setup slack inside the lane | +838 ps | `make synth` |
+| worst setup slack of the full design | +471 ps | `make synth` |
+
+Only the lane is modelled. The nine other units are timed from their netlists together with the
+top-level glue (602 cells). Cells, macros and area are the sums of the unit reports over every
+instance, plus the glue. The clock is ideal, with 250 ps of estimated insertion delay at every
+flop, and the reset input is not timed. The worst path runs inside wdw_fwd.
 
 The layout (`make pnr`) is done unit by unit (lane, ring, scheduler, DMA unit) from one config
 and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw_ring`, which
 holds all four segments. No layout has completed. The DMA unit's layout passed clock-tree
-synthesis and global routing with hold closed at both corners and no setup violation.
+synthesis and global routing with hold closed at both corners and no setup violation. Its
+detailed routing was resumed from global routing, because resynthesis of the current RTL gives
+the same netlist, and it was stopped in its first pass (PNR_PROGRESS) without a result.
+
+`make gate-dma` runs the synthesized DMA netlist in Icarus with the ASAP7 cell models, from X
+through 16 reset cycles with every input idle. It passes: no ready output is asserted after the
+first clock of reset, and every valid, ready, busy and error output is known in each of the 64
+cycles after reset. WLAST is left out of that set, because it is the head of the W queue and is
+X while the queue is empty, which AXI allows while WVALID is low.
 
 ## Known issues
 
