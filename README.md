@@ -164,7 +164,8 @@ and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw
 holds all four segments. No layout has completed. The DMA unit's layout passed clock-tree
 synthesis and global routing with hold closed at both corners and no setup violation. Its
 detailed routing was resumed from global routing, because resynthesis of the current RTL gives
-the same netlist, and it was stopped in its first pass (PNR_PROGRESS) without a result.
+the same netlist. It was stopped in its first pass, at 80 percent with 3,249 violations still
+to repair, because it could not finish in the time available.
 
 `make gate-dma` runs the synthesized DMA netlist in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. It passes: no ready output is asserted after the
