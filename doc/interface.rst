@@ -1049,9 +1049,8 @@ granule free and zeroized, including those of a key it was replacing. A
 successful setup writes the owner tag, type and class, derives the key's
 constants on the engine and, for RSA_CRT, forms the first blinding pair of each
 half from entropy words. The blinding value r of a half is B/2 bytes of
-entropy, drawn again while it is zero. A setup whose r is a nonzero multiple of
-p or q fails with KEY_INVALID, which for a consistent key has a probability
-below 2^-500. KEY_DELETE zeroizes its granules and frees them.
+entropy, drawn again while it is zero or a multiple of p (q in the q half).
+KEY_DELETE zeroizes its granules and frees them.
 
 Boot table
 ----------
@@ -1199,18 +1198,19 @@ retirement, so one RSA_CRT key serves one job at a time. A KEY_SETUP of an
 RSA_CRT key is split into halves in the same way.
 
 ECDSA_SIGN adds rho n to the nonce with a 64-bit rho from the entropy port and
-inverts the nonce as (k beta)^-1 beta, where beta is one more than a second
-64-bit entropy value and so is never zero modulo n. Entropy values never
-change a result. Any other drawn value that is zero modulo its modulus is
-discarded and drawn again. A job that needs an entropy word waits while ``i_ent_valid``
-is low, and jobs that need entropy at the same time take words in a free
-order.
+inverts the nonce as (k beta)^-1 beta, where beta is B bytes of entropy,
+drawn again while it is zero modulo n. Entropy values never change a result.
+Any other drawn value that is zero modulo its modulus is discarded and drawn
+again. A job that needs an entropy word waits while ``i_ent_valid`` is low,
+and jobs that need entropy at the same time take words in a free order.
 
 For each operation, class and flag setting, the number of cycles from
 admission to retirement of a job that runs alone, with a fixed memory latency
 and ``i_ent_valid`` held high, is the same for every key, scalar, nonce,
 message and operand. It depends only on public values: the MODEXP exponent
-length and the RSA public exponent e.
+length and the RSA public exponent e. A second draw of r or beta adds time
+that depends on the entropy alone, and it happens with a probability below
+2^-255.
 
 Scheduling
 ----------

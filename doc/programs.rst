@@ -253,7 +253,7 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - subroutine call to imm and return
    * - 9
      - ``IK_JUMP``
-     - jump to imm, always (``sub`` 0), when the descriptor has KEY_IN_BUFFER (``sub`` 1), or in the q-half context of a split RSA_CRT job (``sub`` 2)
+     - jump to imm, always (``sub`` 0), when the descriptor has KEY_IN_BUFFER (``sub`` 1), in the q-half context of a split RSA_CRT job (``sub`` 2), or when the last returned reverse-converter flag is 1 (``sub`` 3, ``JC_ZERO``). A ``JC_ZERO`` jump first waits for the job's reverse-converter requests
    * - 10
      - ``IK_FAIL``
      - waits for the job's reverse-converter requests, then records status imm[7:0] when the last returned flag equals ``sub[0]``. It does not branch
@@ -261,7 +261,9 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - ``IK_END``
      - ends the program with status imm[7:0]
 
-Loops and calls nest two deep each and the program counter has 10 bits. No
+Loops and calls nest two deep each and the program counter has 10 bits. A
+call and a return each take the two cycles of any instruction, one to fetch
+and one to issue, and they need not wait for the engine. No
 table in the package holds more than 64 instructions, so that synthesis maps
 each to a ROM of at most 4,096 bits, and a longer block is split in two.
 Besides ``IK_FAIL``, a failure is recorded when a load reports a range
@@ -293,63 +295,75 @@ ROM layout
      - Entered for
    * - ``SETUP``
      - 0
-     - 32
+     - 13
      - KEY_SETUP and the start-up system key setups
+   * - ``SETUP_SUBS``
+     - 13
+     - 28
+     - subroutines of the key setups
    * - ``ECDH_HEAD``, ``ECDH_SLOT``, ``ECDH_BUFFER``, ``ECDH_BODY``
-     - 32
+     - 41
      - 25
      - ECDH
    * - ``LADDER_STEP``, ``LADDER_FINISH``
-     - 57
+     - 66
      - 82
      - subroutine, one Weierstrass ladder step
    * - ``AFFINE_X``
-     - 139
+     - 148
      - 16
      - subroutine, affine x of R0
    * - ``EC_SUBS``
-     - 155
+     - 164
      - 53
      - the subroutines of the table below
    * - ``ECDSA_SIGN``
-     - 208
-     - 51
+     - 217
+     - 53
      - ECDSA_SIGN
    * - ``ECDSA_VERIFY``, ``VERIFY_POINTS``
-     - 259
+     - 270
      - 74
      - ECDSA_VERIFY
    * - ``MODEXP``, ``RSA_PUB``, ``EXP_BODY``
-     - 333
-     - 66
+     - 344
+     - 24
      - MODEXP and RSA_PUB
+   * - ``WINDOW_POWER``
+     - 368
+     - 44
+     - subroutine, window table and exponentiation
    * - ``X25519_HEAD``, ``X25519_SLOT``, ``X25519_BUFFER``, ``X25519_BODY``
-     - 399
+     - 412
      - 62
      - X25519
    * - ``REFUSE``
-     - 461
+     - 474
      - 1
      - every other operation, and a class or operation left out of the build. Ends with UNSUPPORTED
    * - ``SIGN_HALF``
-     - 462
-     - 25
+     - 475
+     - 19
      - RSA_SIGN C2048 and C3072, both halves
    * - ``SIGN_WHOLE``
-     - 487
-     - 27
+     - 494
+     - 21
      - RSA_SIGN C4096
+   * - ``SIGN_KEYS``
+     - 515
+     - 8
+     - subroutine, the key vectors of one sign half
    * - ``SIGN_POWER``
-     - 514
-     - 56
+     - 523
+     - 14
      - subroutine, blinded exponentiation of one half
    * - ``SETUP_CRT_HEAD``, ``SETUP_CRT_TAIL``
-     - 570
-     - 69
+     - 537
+     - 44
      - KEY_SETUP of RSA_CRT C2048 and C3072, both halves
    * - the same tables twice, the second time under ``KS_OTHER``
-     - 639
-     - 138
+     - 581
+     - 88
      - KEY_SETUP of RSA_CRT C4096
 
 The curve programs share the subroutines of ``EC_SUBS``. Each ends with a
@@ -389,6 +403,33 @@ return and none nests a call.
    * - ``BLIND_NONCE``
      - 49
      - 8 bytes of entropy to wdw_rev, which streams k + rho n into the bit buffer
+
+The RSA programs and the key setups have subroutines of their own, listed
+below with their start addresses. ``SIGN_POWER`` calls ``WINDOW_POWER``,
+which is the only call made from inside a subroutine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Subroutine
+     - Start
+     - Action
+   * - ``MODULUS_MMK``
+     - 13
+     - N^-1 in every channel into ``V_NINV``, and ``VAR_MMK`` of the loaded modulus
+   * - ``SQUARE_M1``
+     - 22
+     - loads the second M1 mod N stream into the bit buffer and forms ``VAR_R2`` by the masked Horner loop
+   * - ``BLIND_STEP``
+     - 36
+     - one step of the ladder over r of an RSA_CRT setup, inside the caller's loop
+   * - ``WINDOW_POWER``
+     - 368
+     - the window table from entries 0 and 1, then every window of the exponent into ``V_POWER``
+   * - ``SIGN_KEYS``
+     - 515
+     - N, MMK, R2, R3, the blinding pair and qinv of one sign half
 
 Programs
 --------
@@ -482,11 +523,12 @@ stored but not used.
 3. qinv is streamed from the key store and taken into Montgomery form as
    MM(qinv, R2).
 4. r is an entropy load of B bytes of the half class, which wdw_fwd draws
-   again while it is zero. The program forms r M1 mod p as MM(r, R2) and
-   fails with KEY_INVALID when it is zero mod p.
+   again while it is zero. The program forms r M1 mod p as MM(r, R2), tests
+   it for zero in wdw_rev and, when it is zero mod p, jumps back to the load
+   with ``JC_ZERO`` to draw r again.
 5. B = r^(p-2) in Montgomery form comes from a Montgomery ladder over the
    8B bits of the Fermat exponent p - 2 (``KR_BITS`` of component D). Each
-   step swaps the pair on a change of bit, then forms the product and the
+   step (``BLIND_STEP``) swaps the pair on a change of bit, then forms the product and the
    square into the other variable set, so both MMs of a step are independent.
 6. A = r^e comes from the same ladder over the 64 bits of e.
 7. N, MMK, R2, R3, qinv, A and B are stored to the half's vectors.
@@ -548,8 +590,9 @@ ECDSA sign
 3. The ladder of ECDH runs over 8B + 64 bits from R1 = G, then ``AFFINE_X``
    gives x.
 4. x (below p, so below 2n) returns through wdw_rev and wdw_fwd as r. The
-   group order is loaded as the modulus, and beta is formed as one plus 8
-   bytes of entropy. r = 0 modulo n fails with RESULT_ZERO.
+   group order is loaded as the modulus, and r = 0 modulo n fails with
+   RESULT_ZERO. beta is an entropy load of B bytes, which is tested in
+   wdw_rev and drawn again with ``JC_ZERO`` while it is zero modulo n.
 5. k, beta, z, r and d are put in Montgomery form, and ``INVERT_N`` raises
    k beta to n - 2 over the constant bits of n - 2. Multiplying by beta gives
    k^-1.
@@ -610,6 +653,8 @@ exponent of the key (``KR_BITS`` of component E). Both continue in
 5. MM by one to leave Montgomery form, conversion, and the write of the
    result reduced modulo N.
 
+Steps 2 to 4 are the subroutine ``WINDOW_POWER``, which the RSA sign shares.
+
 MM count: 33 + 6 (ceil(E / 5) - 1), which is 105 for E = 64.
 
 RSA CRT sign
@@ -625,15 +670,15 @@ reverse-converter requests and sets the half of its key-store requests. Each
 half:
 
 1. loads N, MMK, R2 and R3 of its half, the blinding pair A and B and qinv
-   (zero in the q half), and reads m twice. The first read is a bit-buffer
+   (zero in the q half) in ``SIGN_KEYS``, and reads m twice. The first read is a bit-buffer
    load in the whole class, which checks m < n and fails with RANGE. The
    second converts all B bytes of m into the half class, which is exact
    because m is below M1 M2. dp (dq) streams into the bit buffer,
 2. in ``SIGN_POWER``, forms the one, the weight constants and the Montgomery
    one, brings m into Montgomery form with MM(m, 1) and an MM by R3, and
    multiplies it by A, which is kept in Montgomery form in the key store,
-3. builds the 32-entry table of the blinded base and runs the windows of
-   ``EXP_BODY`` over the 8B/2 bits of dp with no leading bits to skip,
+3. builds the 32-entry table of the blinded base and runs the windows over
+   the 8B/2 bits of dp in ``WINDOW_POWER``, with no leading bits to skip,
 4. multiplies by B, which removes r because A^dp = r^(e dp) = r mod p,
    squares A and B, and leaves the half result both in Montgomery form
    (``V_POWER``) and out of it (``V_SIGN_HALF``),
@@ -683,7 +728,13 @@ issued is fixed, so the time from job start to done depends only on public
 values and on other traffic. The argument rests on these rules:
 
 * Loop counts come from the class, the descriptor's exponent length, or a
-  constant. The only conditional jump tests KEY_IN_BUFFER.
+  constant. Conditional jumps test KEY_IN_BUFFER, the q-half context, or the
+  zero test of a drawn value. The last draws r of an RSA_CRT setup again
+  while it is a multiple of p, and beta of ECDSA sign while it is zero
+  modulo n. The time this adds depends on the entropy alone, and it happens
+  with a probability below 2^-255.
+* Calls and returns are fixed in number for each operation, class and flag
+  setting, like every other instruction.
 * A secret bit is used only as the bit of a CSWAP or CSEL, both of which read
   and write both operands, or as the index of a TSEL, which reads all 32
   table entries. These take the same engine cycles for every bit value.

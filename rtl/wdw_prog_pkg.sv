@@ -79,7 +79,8 @@ package wdw_prog_pkg;
   typedef enum logic [3:0] {
     JC_ALWAYS        = 4'd0,
     JC_KEY_IN_BUFFER = 4'd1,
-    JC_CRT_Q         = 4'd2
+    JC_CRT_Q         = 4'd2,
+    JC_ZERO          = 4'd3
   } jump_cond_e;
 
   // bit of a load's sub field that reports its range failure as SIG_INVALID
@@ -519,6 +520,14 @@ package wdw_prog_pkg;
     return word;
   endfunction
 
+  // Jumps when the last zero test found zero, after the job's reverse-converter requests. Only
+  // a redraw of entropy uses it, so the time it adds depends on the entropy alone.
+  function automatic instr_t redraw_if_zero(logic [PC_W-1:0] target);
+    instr_t word;
+    word = jump(JC_ZERO, target);
+    return word;
+  endfunction
+
   function automatic instr_t call(logic [PC_W-1:0] target);
     instr_t word;
     word = NOP;
@@ -559,9 +568,10 @@ package wdw_prog_pkg;
   // verilog_format: off
   // Program layout. No table is longer than 64 instructions, because synthesis maps every table to
   // a ROM of its own and refuses one above 4,096 bits.
-  localparam int unsigned SETUP_LEN = 32;
-  localparam int unsigned SETUP_CRT_HEAD_LEN = 33;
-  localparam int unsigned SETUP_CRT_TAIL_LEN = 36;
+  localparam int unsigned SETUP_LEN = 13;
+  localparam int unsigned SETUP_SUBS_LEN = 28;
+  localparam int unsigned SETUP_CRT_HEAD_LEN = 14;
+  localparam int unsigned SETUP_CRT_TAIL_LEN = 30;
   localparam int unsigned SETUP_CRT_LEN = SETUP_CRT_HEAD_LEN + SETUP_CRT_TAIL_LEN;
   localparam int unsigned SETUP_CRT_WHOLE_LEN = 2 * SETUP_CRT_LEN;
   localparam int unsigned ECDH_HEAD_LEN = 2;
@@ -575,21 +585,24 @@ package wdw_prog_pkg;
   localparam int unsigned ECDSA_VERIFY_LEN = 28;
   localparam int unsigned VERIFY_POINTS_LEN = 46;
   localparam int unsigned LADDER_ADD_ENTRY = 4;
-  localparam int unsigned ECDSA_SIGN_LEN = 51;
+  localparam int unsigned ECDSA_SIGN_LEN = 53;
   localparam int unsigned MODEXP_LEN = 7;
   localparam int unsigned RSA_PUB_LEN = 6;
-  localparam int unsigned EXP_BODY_LEN = 53;
+  localparam int unsigned EXP_BODY_LEN = 11;
+  localparam int unsigned WINDOW_POWER_LEN = 44;
   localparam int unsigned X25519_HEAD_LEN = 4;
   localparam int unsigned X25519_SLOT_LEN = 3;
   localparam int unsigned X25519_BUFFER_LEN = 3;
   localparam int unsigned X25519_BODY_LEN = 52;
   localparam int unsigned REFUSE_LEN = 1;
-  localparam int unsigned SIGN_HALF_LEN = 25;
-  localparam int unsigned SIGN_WHOLE_LEN = 27;
-  localparam int unsigned SIGN_POWER_LEN = 56;
+  localparam int unsigned SIGN_HALF_LEN = 19;
+  localparam int unsigned SIGN_WHOLE_LEN = 21;
+  localparam int unsigned SIGN_KEYS_LEN = 8;
+  localparam int unsigned SIGN_POWER_LEN = 14;
 
   localparam int unsigned SETUP_PC = 0;
-  localparam int unsigned ECDH_PC = SETUP_PC + SETUP_LEN;
+  localparam int unsigned SETUP_SUBS_PC = SETUP_PC + SETUP_LEN;
+  localparam int unsigned ECDH_PC = SETUP_SUBS_PC + SETUP_SUBS_LEN;
   localparam int unsigned ECDH_SLOT_PC = ECDH_PC + ECDH_HEAD_LEN;
   localparam int unsigned ECDH_BUFFER_PC = ECDH_SLOT_PC + ECDH_SLOT_LEN;
   localparam int unsigned ECDH_BODY_PC = ECDH_BUFFER_PC + ECDH_BUFFER_LEN;
@@ -603,14 +616,16 @@ package wdw_prog_pkg;
   localparam int unsigned MODEXP_PC = VERIFY_POINTS_PC + VERIFY_POINTS_LEN;
   localparam int unsigned RSA_PUB_PC = MODEXP_PC + MODEXP_LEN;
   localparam int unsigned EXP_BODY_PC = RSA_PUB_PC + RSA_PUB_LEN;
-  localparam int unsigned X25519_PC = EXP_BODY_PC + EXP_BODY_LEN;
+  localparam int unsigned WINDOW_POWER_PC = EXP_BODY_PC + EXP_BODY_LEN;
+  localparam int unsigned X25519_PC = WINDOW_POWER_PC + WINDOW_POWER_LEN;
   localparam int unsigned X25519_SLOT_PC = X25519_PC + X25519_HEAD_LEN;
   localparam int unsigned X25519_BUFFER_PC = X25519_SLOT_PC + X25519_SLOT_LEN;
   localparam int unsigned X25519_BODY_PC = X25519_BUFFER_PC + X25519_BUFFER_LEN;
   localparam int unsigned REFUSE_PC = X25519_BODY_PC + X25519_BODY_LEN;
   localparam int unsigned SIGN_HALF_PC = REFUSE_PC + REFUSE_LEN;
   localparam int unsigned SIGN_WHOLE_PC = SIGN_HALF_PC + SIGN_HALF_LEN;
-  localparam int unsigned SIGN_POWER_PC = SIGN_WHOLE_PC + SIGN_WHOLE_LEN;
+  localparam int unsigned SIGN_KEYS_PC = SIGN_WHOLE_PC + SIGN_WHOLE_LEN;
+  localparam int unsigned SIGN_POWER_PC = SIGN_KEYS_PC + SIGN_KEYS_LEN;
   localparam int unsigned SIGN_END_PC = SIGN_POWER_PC + SIGN_POWER_LEN;
   localparam int unsigned SETUP_CRT_PC = SIGN_END_PC;
   localparam int unsigned SETUP_CRT_TAIL_PC = SETUP_CRT_PC + SETUP_CRT_HEAD_LEN;
@@ -619,6 +634,11 @@ package wdw_prog_pkg;
   localparam int unsigned SETUP_CRT_Q_PC = SETUP_CRT_WHOLE_PC + SETUP_CRT_LEN;
   localparam int unsigned SETUP_CRT_Q_TAIL_PC = SETUP_CRT_Q_PC + SETUP_CRT_HEAD_LEN;
   localparam int unsigned SETUP_CRT_END_PC = SETUP_CRT_WHOLE_PC + SETUP_CRT_WHOLE_LEN;
+
+  // key setup subroutines inside SETUP_SUBS
+  localparam int unsigned MODULUS_MMK_PC = SETUP_SUBS_PC;
+  localparam int unsigned SQUARE_M1_PC = SETUP_SUBS_PC + 9;
+  localparam int unsigned BLIND_STEP_PC = SETUP_SUBS_PC + 23;
 
   // curve subroutines inside EC_SUBS
   localparam int unsigned FIELD_KEYS_PC = EC_SUBS_PC;
@@ -634,6 +654,7 @@ package wdw_prog_pkg;
   // entries inside ECDSA_SIGN
   localparam int unsigned SIGN_BUFFER_PC = ECDSA_SIGN_PC + 9;
   localparam int unsigned SIGN_BODY_PC = ECDSA_SIGN_PC + 14;
+  localparam int unsigned SIGN_BETA_PC = ECDSA_SIGN_PC + 30;
 
   // Montgomery ladder points (x2, z2) and (x3, z3), renamed by loop parity like L_X0
   localparam logic [VAR_W-1:0] M_X2 = 7'd16;
@@ -676,7 +697,26 @@ package wdw_prog_pkg;
   localparam instr_t SETUP[SETUP_LEN] = '{
       rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_DESC, KC_N),
       ld_rev_modulus(VAR_N),
+      call(PC_W'(MODULUS_MMK_PC)),
 
+      // A = M1 mod N, as a value and as bits
+      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
+      ld_rev(V_A),
+      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
+      call(PC_W'(SQUARE_M1_PC)),
+      last(mm(VAR_R3, VAR_R2, VAR_R2)),
+
+      // store
+      key_store(VAR_N, KV_N),
+      key_store(VAR_MMK, KV_MMK),
+      key_store(VAR_R2, KV_R2),
+      key_store(VAR_R3, KV_R3),
+      finish(ST_OK)
+  };
+
+  // Subroutines of the key setups. They hold no request that names a key, because the q pass of a
+  // C4096 RSA_CRT setup renames only the words of its own tables.
+  localparam instr_t SETUP_SUBS[SETUP_SUBS_LEN] = '{
       // lambda1 in B1, N M1^-1 in B2
       chinv(V_NINV, VAR_N),
       ldc(V_T0, 8'd2, 8'd0),
@@ -686,15 +726,11 @@ package wdw_prog_pkg;
       sub(V_T1, V_ZERO, V_T1, 16'd0),
       mov(VAR_MMK, V_T2, HALF_B2),
       mov(VAR_MMK, V_T1, HALF_B1),
-
-      // A = M1 mod N, as a value and as bits
-      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
-      ld_rev(V_A),
-      rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_N),
-      ld_rev_bits(),
-      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
+      ret(),
 
       // R2 = A * A by Horner over the bits of A, masked because A is secret for a private prime
+      ld_rev_bits(),
+      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
       zero(V_ACC),
       loop(CNT_CLS_B16, 16'd0),
       loop(CNT_IMM, 16'd16),
@@ -706,14 +742,14 @@ package wdw_prog_pkg;
       mm(V_ACC, V_ACC, V_A),
       next(),
       mov(VAR_R2, V_ACC, HALF_BOTH),
-      last(mm(VAR_R3, VAR_R2, VAR_R2)),
+      ret(),
 
-      // store
-      key_store(VAR_N, KV_N),
-      key_store(VAR_MMK, KV_MMK),
-      key_store(VAR_R2, KV_R2),
-      key_store(VAR_R3, KV_R3),
-      finish(ST_OK)
+      // ladder step of the blinding powers, inside the caller's loop
+      bits(3'd1),
+      pp(cswap(L_X0, L_X1, BS_XOR)),
+      pp(mm(L_X1N, L_X0, L_X1)),
+      pp(mm(L_X0N, L_X0, L_X0)),
+      ret()
   };
 
   // blinding value r and r M1 mod p
@@ -726,36 +762,13 @@ package wdw_prog_pkg;
   localparam instr_t SETUP_CRT_HEAD[SETUP_CRT_HEAD_LEN] = '{
       rev(RV_KEY_TO_FWD, V_NONE, 3'd0, KS_DESC, KC_P),
       ld_rev_modulus(VAR_N),
+      call(PC_W'(MODULUS_MMK_PC)),
 
-      // lambda1 in B1, p M1^-1 in B2
-      chinv(V_NINV, VAR_N),
-      ldc(V_T0, 8'd2, 8'd0),
-      pmul(V_T1, V_NINV, V_T0),
-      pmul(V_T2, VAR_N, V_T0),
-      zero(V_ZERO),
-      sub(V_T1, V_ZERO, V_T1, 16'd0),
-      mov(VAR_MMK, V_T2, HALF_B2),
-      mov(VAR_MMK, V_T1, HALF_B1),
-
-      // A = M1 mod p, as a value and as bits
+      // R2 and R3 of p
       rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_P),
       ld_rev(V_A),
       rev(RV_M1_MOD_N, V_NONE, 3'd0, KS_DESC, KC_P),
-      ld_rev_bits(),
-      rev(RV_BITS, V_NONE, 3'd0, KS_DESC, KC_N),
-
-      // R2 by the masked Horner loop, then R3
-      zero(V_ACC),
-      loop(CNT_CLS_B16, 16'd0),
-      loop(CNT_IMM, 16'd16),
-      bits(3'd1),
-      add(V_ACC, V_ACC, V_ACC),
-      csel(V_MASKED, V_ZERO, V_A, BS_CUR),
-      add(V_ACC, V_ACC, V_MASKED),
-      next(),
-      mm(V_ACC, V_ACC, V_A),
-      next(),
-      mov(VAR_R2, V_ACC, HALF_BOTH),
+      call(PC_W'(SQUARE_M1_PC)),
       mm(VAR_R3, VAR_R2, VAR_R2),
 
       // one, the Montgomery one and the CRT weight constants
@@ -769,13 +782,14 @@ package wdw_prog_pkg;
       mm(V_T3, V_T0, VAR_R2)
   };
 
+  // The redraw jump names SETUP_CRT_TAIL_PC, and the C4096 copies move it to their own tail.
   localparam instr_t SETUP_CRT_TAIL[SETUP_CRT_TAIL_LEN] = '{
-      // r from the entropy port, failing if r is a multiple of p
+      // r from the entropy port, drawn again while it is a multiple of p
       ld_entropy(V_RAND),
       mm(V_RAND_M, V_RAND, VAR_R2),
       pmul(V_T1, V_RAND_M, V_CW),
       rev(RV_ZERO_TEST, V_T1, 3'd0, KS_DESC, KC_P),
-      fail_if(1'b1, ST_KEY_INVALID),
+      redraw_if_zero(PC_W'(SETUP_CRT_TAIL_PC)),
 
       // B = r^(p-2)
       bits_rewind(),
@@ -783,10 +797,7 @@ package wdw_prog_pkg;
       mov(L_X0, V_ONEM, HALF_BOTH),
       mov(L_X1, V_RAND_M, HALF_BOTH),
       loop(CNT_CLS_BITS, 16'd0),
-      bits(3'd1),
-      pp(cswap(L_X0, L_X1, BS_XOR)),
-      pp(mm(L_X1N, L_X0, L_X1)),
-      pp(mm(L_X0N, L_X0, L_X0)),
+      call(PC_W'(BLIND_STEP_PC)),
       next(),
       cswap(L_X0, L_X1, BS_CUR),
       mov(V_T2, L_X0, HALF_BOTH),
@@ -797,10 +808,7 @@ package wdw_prog_pkg;
       mov(L_X0, V_ONEM, HALF_BOTH),
       mov(L_X1, V_RAND_M, HALF_BOTH),
       loop(CNT_IMM, 16'(RSA_E_BITS)),
-      bits(3'd1),
-      pp(cswap(L_X0, L_X1, BS_XOR)),
-      pp(mm(L_X1N, L_X0, L_X1)),
-      pp(mm(L_X0N, L_X0, L_X0)),
+      call(PC_W'(BLIND_STEP_PC)),
       next(),
       last(cswap(L_X0, L_X1, BS_CUR)),
 
@@ -818,9 +826,14 @@ package wdw_prog_pkg;
   // C4096 key setup runs both halves in one context from the same tables: the p half without its
   // finish or last mark, a macro that waits until the p half's stores have read their variables,
   // then the q half with its key, reverse-converter and load requests under KS_OTHER.
-  function automatic instr_t crt_pass(instr_t word, logic q_pass);
+  function automatic instr_t crt_pass(instr_t word, logic q_pass, logic [PC_W-1:0] tail_pc);
     instr_t renamed;
+    logic [PC_W-1:0] target;
     renamed = word;
+    if (word.kind == IK_JUMP) begin
+      target = word.imm[PC_W-1:0] - PC_W'(SETUP_CRT_TAIL_PC) + tail_pc;
+      renamed.imm = 16'(target);
+    end
     if (!q_pass) renamed.last = 1'b0;
     if (q_pass && (word.kind == IK_KEY || word.kind == IK_REV || word.kind == IK_LD))
       renamed = other_half(word);
@@ -1097,14 +1110,17 @@ package wdw_prog_pkg;
       rev(RV_TO_FWD, V_T1, 3'd0, KS_SYS_P, KC_N),
       ld_rev(V_R),
 
-      // Arithmetic is mod n from here. Beta is one plus 64 bits of entropy, which is never zero
-      // mod n and so needs no second draw.
+      // arithmetic is mod n from here
       call(PC_W'(ORDER_KEYS_PC)),
-      ld_entropy_short(V_BETA, 16'd8),
-      add(V_BETA, V_BETA, V_ONE),
       pmul(V_RW, V_R, V_CW),
       rev(RV_ZERO_TEST, V_RW, 3'd0, KS_SYS_N, KC_N),
       fail_if(1'b1, ST_RESULT_ZERO),
+
+      // beta of the class width, drawn again while it is zero mod n
+      ld_entropy(V_BETA),
+      pmul(V_T1, V_BETA, V_CW),
+      rev(RV_ZERO_TEST, V_T1, 3'd0, KS_SYS_N, KC_N),
+      redraw_if_zero(PC_W'(SIGN_BETA_PC)),
 
       // Montgomery forms, k beta and r d
       mm(V_ONEM, VAR_R2, V_ONE),
@@ -1248,17 +1264,27 @@ package wdw_prog_pkg;
       jump(JC_ALWAYS, PC_W'(EXP_BODY_PC))
   };
 
-  // fixed window of 5 bits: every window squares five times and multiplies by a table entry,
-  // window 0 by the Montgomery one
   localparam instr_t EXP_BODY[EXP_BODY_LEN] = '{
       chinv(V_NINV, VAR_N),
       pmul(V_ONE, VAR_N, V_NINV),
       ldc(V_CW, 8'd3, 8'd0),
       mm(V_ONEM, VAR_R2, V_ONE),
-
-      // table of base^i in Montgomery form
       mov(wt(0), V_ONEM, HALF_BOTH),
       mm(wt(1), V_BASE, VAR_R2),
+      call(PC_W'(WINDOW_POWER_PC)),
+
+      // out of Montgomery form, as CRT weights
+      mm(V_POWER, V_POWER, V_ONE),
+      last(pmul(V_POWER, V_POWER, V_CW)),
+      rev(RV_STORE, V_POWER, 3'd0, KS_DESC, KC_N),
+      finish(ST_OK)
+  };
+
+  // Fixed window of 5 bits over the exponent in the bit buffer, from the first two table entries
+  // into V_POWER. Every window squares five times and multiplies by a table entry, window 0 by
+  // the Montgomery one.
+  localparam instr_t WINDOW_POWER[WINDOW_POWER_LEN] = '{
+      // table of powers in Montgomery form
       mm(wt(2), wt(1), wt(1)),
       mm(wt(3), wt(2), wt(1)),
       mm(wt(4), wt(2), wt(2)),
@@ -1295,7 +1321,7 @@ package wdw_prog_pkg;
       bits_by(BC_FIRST),
       tsel(V_POWER, WINDOW_TABLE),
 
-      loop_or_skip(CNT_WINDOWS, PC_W'(EXP_BODY_PC + 49)),
+      loop_or_skip(CNT_WINDOWS, PC_W'(WINDOW_POWER_PC + WINDOW_POWER_LEN - 1)),
       mm(V_POWER, V_POWER, V_POWER),
       mm(V_POWER, V_POWER, V_POWER),
       mm(V_POWER, V_POWER, V_POWER),
@@ -1305,12 +1331,7 @@ package wdw_prog_pkg;
       tsel(V_ENTRY, WINDOW_TABLE),
       mm(V_POWER, V_POWER, V_ENTRY),
       next(),
-
-      // out of Montgomery form, as CRT weights
-      mm(V_POWER, V_POWER, V_ONE),
-      last(pmul(V_POWER, V_POWER, V_CW)),
-      rev(RV_STORE, V_POWER, 3'd0, KS_DESC, KC_N),
-      finish(ST_OK)
+      ret()
   };
 
   // X25519 (RFC 7748): u and the scalar from the key slot or the buffer, then the curve constant
@@ -1403,17 +1424,11 @@ package wdw_prog_pkg;
   // RSA CRT sign. C2048 and C3072 run one half in each segment pair, the p half in the lead
   // context and the q half in the context of segment 2, both from SIGN_HALF. C4096 runs both
   // halves in one context from SIGN_WHOLE, the q half first under KS_OTHER.
-  localparam int unsigned SIGN_GARNER_PC = SIGN_HALF_PC + 16;
-  localparam int unsigned SIGN_Q_END_PC = SIGN_HALF_PC + 23;
+  localparam int unsigned SIGN_GARNER_PC = SIGN_HALF_PC + 10;
+  localparam int unsigned SIGN_Q_END_PC = SIGN_HALF_PC + 17;
 
   localparam instr_t SIGN_HALF[SIGN_HALF_LEN] = '{
-      key_load(VAR_N, KV_N, KS_DESC),
-      key_load(VAR_MMK, KV_MMK, KS_DESC),
-      key_load(VAR_R2, KV_R2, KS_DESC),
-      key_load(VAR_R3, KV_R3, KS_DESC),
-      key_load(V_BLIND_A, KV_BLIND_A, KS_DESC),
-      key_load(V_BLIND_B, KV_BLIND_B, KS_DESC),
-      key_load(V_QINV, KV_QINV, KS_DESC),
+      call(PC_W'(SIGN_KEYS_PC)),
       ld_bits(3'd0, CHK_BELOW, KS_DESC, KC_N),
       ld_input(V_BASE, 3'd0, CHK_NONE, KS_DESC, KC_N),
       key_bits(KC_DP, KS_DESC),
@@ -1458,6 +1473,16 @@ package wdw_prog_pkg;
       // p half on the same m, with s_q back in the bank as the last operand of the slot
       rev(RV_TO_FWD, V_SIGN_HALF, 3'd0, KS_DESC, KC_Q),
       ld_rev(V_SQ),
+      call(PC_W'(SIGN_KEYS_PC)),
+      key_bits(KC_DP, KS_DESC),
+      call(PC_W'(SIGN_POWER_PC)),
+      key_store(V_BLIND_A, KV_BLIND_A),
+      key_store(V_BLIND_B, KV_BLIND_B),
+      jump(JC_ALWAYS, PC_W'(SIGN_GARNER_PC))
+  };
+
+  // the half's key vectors, qinv read as zero in the q half
+  localparam instr_t SIGN_KEYS[SIGN_KEYS_LEN] = '{
       key_load(VAR_N, KV_N, KS_DESC),
       key_load(VAR_MMK, KV_MMK, KS_DESC),
       key_load(VAR_R2, KV_R2, KS_DESC),
@@ -1465,11 +1490,7 @@ package wdw_prog_pkg;
       key_load(V_BLIND_A, KV_BLIND_A, KS_DESC),
       key_load(V_BLIND_B, KV_BLIND_B, KS_DESC),
       key_load(V_QINV, KV_QINV, KS_DESC),
-      key_bits(KC_DP, KS_DESC),
-      call(PC_W'(SIGN_POWER_PC)),
-      key_store(V_BLIND_A, KV_BLIND_A),
-      key_store(V_BLIND_B, KV_BLIND_B),
-      jump(JC_ALWAYS, PC_W'(SIGN_GARNER_PC))
+      ret()
   };
 
   // m^d mod the half modulus, blinded by the key's pair, which is squared for the next job. m is
@@ -1484,49 +1505,7 @@ package wdw_prog_pkg;
       mm(V_T3, V_T2, VAR_R3),
       mm(wt(1), V_T3, V_BLIND_A),
       mov(wt(0), V_ONEM, HALF_BOTH),
-      mm(wt(2), wt(1), wt(1)),
-      mm(wt(3), wt(2), wt(1)),
-      mm(wt(4), wt(2), wt(2)),
-      mm(wt(5), wt(4), wt(1)),
-      mm(wt(6), wt(3), wt(3)),
-      mm(wt(7), wt(6), wt(1)),
-      mm(wt(8), wt(4), wt(4)),
-      mm(wt(9), wt(8), wt(1)),
-      mm(wt(10), wt(5), wt(5)),
-      mm(wt(11), wt(10), wt(1)),
-      mm(wt(12), wt(6), wt(6)),
-      mm(wt(13), wt(12), wt(1)),
-      mm(wt(14), wt(7), wt(7)),
-      mm(wt(15), wt(14), wt(1)),
-      mm(wt(16), wt(8), wt(8)),
-      mm(wt(17), wt(16), wt(1)),
-      mm(wt(18), wt(9), wt(9)),
-      mm(wt(19), wt(18), wt(1)),
-      mm(wt(20), wt(10), wt(10)),
-      mm(wt(21), wt(20), wt(1)),
-      mm(wt(22), wt(11), wt(11)),
-      mm(wt(23), wt(22), wt(1)),
-      mm(wt(24), wt(12), wt(12)),
-      mm(wt(25), wt(24), wt(1)),
-      mm(wt(26), wt(13), wt(13)),
-      mm(wt(27), wt(26), wt(1)),
-      mm(wt(28), wt(14), wt(14)),
-      mm(wt(29), wt(28), wt(1)),
-      mm(wt(30), wt(15), wt(15)),
-      mm(wt(31), wt(30), wt(1)),
-      bits_by(BC_SKIP),
-      bits_by(BC_FIRST),
-      tsel(V_POWER, WINDOW_TABLE),
-      loop_or_skip(CNT_WINDOWS, PC_W'(SIGN_POWER_PC + 51)),
-      mm(V_POWER, V_POWER, V_POWER),
-      mm(V_POWER, V_POWER, V_POWER),
-      mm(V_POWER, V_POWER, V_POWER),
-      mm(V_POWER, V_POWER, V_POWER),
-      mm(V_POWER, V_POWER, V_POWER),
-      bits(3'd5),
-      tsel(V_ENTRY, WINDOW_TABLE),
-      mm(V_POWER, V_POWER, V_ENTRY),
-      next(),
+      call(PC_W'(WINDOW_POWER_PC)),
       mm(V_POWER, V_POWER, V_BLIND_B),
       mm(V_BLIND_A, V_BLIND_A, V_BLIND_A),
       mm(V_BLIND_B, V_BLIND_B, V_BLIND_B),
@@ -1571,7 +1550,8 @@ package wdw_prog_pkg;
   function automatic instr_t fetch(logic [PC_W-1:0] pc);
     int unsigned address;
     address = int'(pc);
-    if (address < ECDH_PC) return SETUP[address-SETUP_PC];
+    if (address < SETUP_SUBS_PC) return SETUP[address-SETUP_PC];
+    if (address < ECDH_PC) return SETUP_SUBS[address-SETUP_SUBS_PC];
     if (address < ECDH_SLOT_PC) return ECDH_HEAD[address-ECDH_PC];
     if (address < ECDH_BUFFER_PC) return ECDH_SLOT[address-ECDH_SLOT_PC];
     if (address < ECDH_BODY_PC) return ECDH_BUFFER[address-ECDH_BUFFER_PC];
@@ -1585,26 +1565,32 @@ package wdw_prog_pkg;
     if (address < MODEXP_PC) return VERIFY_POINTS[address-VERIFY_POINTS_PC];
     if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
     if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
-    if (address < X25519_PC) return EXP_BODY[address-EXP_BODY_PC];
+    if (address < WINDOW_POWER_PC) return EXP_BODY[address-EXP_BODY_PC];
+    if (address < X25519_PC) return WINDOW_POWER[address-WINDOW_POWER_PC];
     if (address < X25519_SLOT_PC) return X25519_HEAD[address-X25519_PC];
     if (address < X25519_BUFFER_PC) return X25519_SLOT[address-X25519_SLOT_PC];
     if (address < X25519_BODY_PC) return X25519_BUFFER[address-X25519_BUFFER_PC];
     if (address < REFUSE_PC) return X25519_BODY[address-X25519_BODY_PC];
     if (address < SIGN_HALF_PC) return REFUSE[0];
     if (address < SIGN_WHOLE_PC) return SIGN_HALF[address-SIGN_HALF_PC];
-    if (address < SIGN_POWER_PC) return SIGN_WHOLE[address-SIGN_WHOLE_PC];
+    if (address < SIGN_KEYS_PC) return SIGN_WHOLE[address-SIGN_WHOLE_PC];
+    if (address < SIGN_POWER_PC) return SIGN_KEYS[address-SIGN_KEYS_PC];
     if (address < SIGN_END_PC) return SIGN_POWER[address-SIGN_POWER_PC];
     if (address < SETUP_CRT_TAIL_PC) return SETUP_CRT_HEAD[address-SETUP_CRT_PC];
     if (address < SETUP_CRT_WHOLE_PC) return SETUP_CRT_TAIL[address-SETUP_CRT_TAIL_PC];
     if (address < SETUP_CRT_P_TAIL_PC)
-      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_WHOLE_PC], 1'b0);
+      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_WHOLE_PC], 1'b0, PC_W'(SETUP_CRT_P_TAIL_PC));
     if (address + 1 < SETUP_CRT_Q_PC)
-      return crt_pass(SETUP_CRT_TAIL[address-SETUP_CRT_P_TAIL_PC], 1'b0);
+      return crt_pass(
+          SETUP_CRT_TAIL[address-SETUP_CRT_P_TAIL_PC], 1'b0, PC_W'(SETUP_CRT_P_TAIL_PC)
+      );
     if (address < SETUP_CRT_Q_PC) return zero(V_ZERO);
     if (address < SETUP_CRT_Q_TAIL_PC)
-      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_Q_PC], 1'b1);
+      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_Q_PC], 1'b1, PC_W'(SETUP_CRT_Q_TAIL_PC));
     if (address < SETUP_CRT_END_PC)
-      return crt_pass(SETUP_CRT_TAIL[address-SETUP_CRT_Q_TAIL_PC], 1'b1);
+      return crt_pass(
+          SETUP_CRT_TAIL[address-SETUP_CRT_Q_TAIL_PC], 1'b1, PC_W'(SETUP_CRT_Q_TAIL_PC)
+      );
     return REFUSE[0];
   endfunction
 

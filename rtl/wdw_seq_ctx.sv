@@ -223,6 +223,7 @@ module wdw_seq_ctx
       IK_REV:  operands_ready = rev_operands;
       IK_BITS: operands_ready = (ir_r.sub != BSRC_BUFFER) || bit_available;
       IK_FAIL: operands_ready = (rev_count_r == '0);
+      IK_JUMP: operands_ready = (ir_r.sub != JC_ZERO) || (rev_count_r == '0);
       default: operands_ready = 1'b1;
     endcase
   end
@@ -414,7 +415,7 @@ module wdw_seq_ctx
         go = (ir_r.sub == BSRC_RESET) || (bits_count == '0) || (shift_bit && bits_instr_done);
         IK_LOOP: go = (loop_sp_r != LOOP_DEPTH_W'(LOOP_DEPTH));
         IK_CALL: go = (call_sp_r != CALL_DEPTH_W'(CALL_DEPTH));
-        IK_FAIL: go = operands_ready;
+        IK_FAIL, IK_JUMP: go = operands_ready;
         default: go = 1'b1;
       endcase
     end
@@ -434,6 +435,7 @@ module wdw_seq_ctx
         else if (ir_r.sub == JC_KEY_IN_BUFFER && job_r.flags[FLAG_KEY_IN_BUFFER])
           pc_nxt = ir_r.imm[PC_W-1:0];
         else if (ir_r.sub == JC_CRT_Q && crt_job && SLOT[2]) pc_nxt = ir_r.imm[PC_W-1:0];
+        else if (ir_r.sub == JC_ZERO && flag_r) pc_nxt = ir_r.imm[PC_W-1:0];
       end
       default: ;
     endcase
