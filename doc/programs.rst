@@ -262,8 +262,9 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - ends the program with status imm[7:0]
 
 Loops and calls nest two deep each and the program counter has 10 bits. A
-call and a return each take the two cycles of any instruction, one to fetch
-and one to issue, and they need not wait for the engine. No
+call and a return are fetched and issued like any other instruction, which
+takes two cycles when the fetch port is free. They do not wait for the
+engine, so they usually pass while MMs run. No
 table in the package holds more than 64 instructions, so that synthesis maps
 each to a ROM of at most 4,096 bits, and a longer block is split in two.
 Besides ``IK_FAIL``, a failure is recorded when a load reports a range
@@ -442,7 +443,8 @@ cycles (C256, C384, larger classes), and gives CHINV 70 cycles and every
 other macro-instruction 8. For C384 and for C1536 and above these are
 shorter than the engine measured by dv/unit/chan, so those cycle figures are
 lower bounds. The testbench does not time the P-384 sign, and its MM count
-is taken from the program text.
+is taken from the program text. The RSA_CRT row is one p half with r drawn
+once. A second draw, forced by an entropy value equal to p, added 305 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -455,15 +457,19 @@ is taken from the program text.
    * - key setup C256 / C384
      - 795 / 1,187
      - 17 / 25
-     - 6,375 / 9,754
+     - 6,369 / 9,758
    * - key setup C1024 / C1536 / C2048
      - 3,147 / 4,715 / 6,283
      - 65 / 97 / 129
-     - 29,938 / 44,781 / 59,411
+     - 29,951 / 44,797 / 59,407
    * - key setup C3072 / C4096
      - 9,419 / 12,555
      - 193 / 257
-     - 88,920 / 118,422
+     - 88,931 / 118,428
+   * - RSA_CRT key setup, one C1024 half
+     - 6,424
+     - 2,244
+     - 427,921
    * - ECDH P-256 / P-384
      - 20,892 / 31,450
      - 7,307 / 11,081
@@ -471,7 +477,7 @@ is taken from the program text.
    * - ECDSA sign P-256 / P-384
      - 26,445 / not timed
      - 9,467 / 13,488
-     - 343,656 / not timed
+     - 343,740 / not timed
    * - ECDSA verify P-256 / P-384
      - 41,915 / 62,960
      - 14,679 / 22,156
@@ -479,11 +485,11 @@ is taken from the program text.
    * - MODEXP, 64-bit exponent, C256 / C1024
      - 123
      - 105
-     - 9,112 / 20,295
+     - 9,112 / 20,291
    * - RSA public C2048
      - 123
      - 105
-     - 19,693
+     - 19,692
    * - X25519
      - 5,624
      - 3,063

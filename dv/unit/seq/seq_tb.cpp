@@ -488,7 +488,9 @@ enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
 enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
 enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
-enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_D = 7 };
+enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_QINV = 6, KC_D = 7 };
+enum Vec { KV_QINV = 4, KV_BLIND_A = 5, KV_BLIND_B = 6 };
+const int KT_RSA_CRT = 3;
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
              RV_MOD_N, RV_BLIND, RV_GARNER, RV_BITS };
 
@@ -578,28 +580,41 @@ struct FwdModel {
   std::map<int, std::deque<Bn>> to_rev;         // to-bits values for RV_BITS
 };
 
-struct RevModel {
+// requests served one at a time, in order
+struct RequestQueue {
   std::deque<Packed> requests;
   bool busy = false;
-  Packed current{116};
+  Packed current;
   uint64_t done_at = 0;
   bool queued = false;
-  std::deque<std::tuple<int, int, int>> done_events;  // slot, flag, status
-  std::deque<std::tuple<int, uint32_t, int>> bits;    // slot, word, last
+
+  explicit RequestQueue(int width) : current(width) {}
+
+  void start(int latency) {
+    if (busy || requests.empty()) return;
+    current = requests.front();
+    requests.pop_front();
+    busy = true;
+    queued = false;
+    done_at = g_cycle + delay(latency);
+  }
 };
 
-struct KeyModel {
-  std::deque<Packed> requests;
-  bool busy = false;
-  Packed current{37};
-  uint64_t done_at = 0;
-  bool queued = false;
+struct RevModel : RequestQueue {
+  std::deque<std::tuple<int, int, int>> done_events;  // slot, flag, status
+  std::deque<std::tuple<int, uint32_t, int>> bits;    // slot, word, last
+  RevModel() : RequestQueue(116) {}
+};
+
+struct KeyModel : RequestQueue {
   std::deque<int> done_events;
   std::deque<std::tuple<int, uint32_t, int>> bits;
+  KeyModel() : RequestQueue(37) {}
 };
 
 FwdModel g_fwd;
 RevModel g_rev;
+std::deque<Bn> g_entropy;  // values the entropy port gives ahead of random ones
 KeyModel g_key;
 
 // jobs
@@ -978,6 +993,9 @@ void Bench::tick() {
     } else if (src == 2) {
       value = std::move(g_fwd.rev_words[slot].front());
       g_fwd.rev_words[slot].pop_front();
+    } else if (!g_entropy.empty()) {
+      value = std::move(g_entropy.front());
+      g_entropy.pop_front();
     } else {
       value = bn_word(0);
       BN_rand(value.get(), int(kLd.get(request, L_NBYTES)) * 8, -1, 0);
@@ -1008,14 +1026,8 @@ void Bench::tick() {
     g_fwd.busy = false;
   }
 
-  // reverse converter: in order
-  if (!g_rev.busy && !g_rev.requests.empty()) {
-    g_rev.current = g_rev.requests.front();
-    g_rev.requests.pop_front();
-    g_rev.busy = true;
-    g_rev.queued = false;
-    g_rev.done_at = g_cycle + delay(40);
-  }
+  // reverse converter
+  g_rev.start(40);
   if (g_rev.busy) {
     Packed& request = g_rev.current;
     int op = int(kRev.get(request, R_OP));
@@ -1094,13 +1106,7 @@ void Bench::tick() {
   }
 
   // key store
-  if (!g_key.busy && !g_key.requests.empty()) {
-    g_key.current = g_key.requests.front();
-    g_key.requests.pop_front();
-    g_key.busy = true;
-    g_key.queued = false;
-    g_key.done_at = g_cycle + delay(12);
-  }
+  g_key.start(12);
   if (g_key.busy) {
     Packed& request = g_key.current;
     int op = int(kKey.get(request, K_OP));
@@ -1226,11 +1232,13 @@ int next_key() {
   return handle;
 }
 
-Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y,
-              bool in_buffer, int expect, const std::string& name) {
+// The private scalar goes to a key slot, or with in_buffer into the first input field. The
+// other fields follow it, and the output fields are filled with 0xa5.
+Job* curve_job(int op, const Curve& curve, const BIGNUM* d, bool in_buffer,
+               const std::vector<const BIGNUM*>& fields, int outputs, const std::string& name) {
   Job* job = new Job();
   job->name = name;
-  job->op = OP_ECDH;
+  job->op = op;
   job->cls = curve.cls;
   int bytes = kClasses[curve.cls].bytes;
   job->in_addr = g_next_buffer;
@@ -1245,12 +1253,25 @@ Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM
     job->handle = next_key();
     g_keys.comps[job->handle][KC_D] = bn(d);
   }
-  write_be(job->in_addr + field * bytes, x, bytes);
-  write_be(job->in_addr + (field + 1) * bytes, y, bytes);
-  for (int index = 0; index < bytes; index++) g_memory[job->out_addr + index] = 0xa5;
+  for (const BIGNUM* value : fields) write_be(job->in_addr + field++ * bytes, value, bytes);
+  for (int index = 0; index < outputs * bytes; index++) g_memory[job->out_addr + index] = 0xa5;
+  return job;
+}
+
+Job* ecdh_job(const Curve& curve, const BIGNUM* d, const BIGNUM* x, const BIGNUM* y,
+              bool in_buffer, int expect, const std::string& name) {
+  Job* job = curve_job(OP_ECDH, curve, d, in_buffer, {x, y}, 1, name);
   job->expect_status = expect;
   if (expect == ST_OK) job->expect_out = shared_x(curve, d, x, y);
   return job;
+}
+
+// compares one output of a job that should have succeeded
+bool check_result(const Job& job, const std::string& what, const BIGNUM* got,
+                  const BIGNUM* expect) {
+  if (job.expect_status != ST_OK || BN_cmp(got, expect) == 0) return true;
+  error(job.name + ": " + what + " " + hex(got) + ", expected " + hex(expect));
+  return false;
 }
 
 bool check_job(Job& job) {
@@ -1261,13 +1282,8 @@ bool check_job(Job& job) {
     ok = false;
   }
   int bytes = kClasses[job.cls].bytes;
-  if (job.op == OP_MODEXP || job.op == OP_RSA_PUB) {
-    Bn out = read_be(job.out_addr, bytes);
-    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
-      error(job.name + ": result " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
-      ok = false;
-    }
-  }
+  if (job.op == OP_MODEXP || job.op == OP_RSA_PUB)
+    ok &= check_result(job, "result", read_be(job.out_addr, bytes).get(), job.expect_out.get());
   if (job.op == OP_ECDSA_SIGN) {
     Bn r = read_be(job.out_addr, bytes), s = read_be(job.out_addr + bytes, bytes);
     if (job.expect_status == ST_OK && (BN_cmp(r.get(), job.expect_out.get()) != 0 ||
@@ -1277,19 +1293,10 @@ bool check_job(Job& job) {
       ok = false;
     }
   }
-  if (job.op == OP_X25519) {
-    Bn out = read_le(job.out_addr, bytes);
-    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
-      error(job.name + ": u = " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
-      ok = false;
-    }
-  }
+  if (job.op == OP_X25519)
+    ok &= check_result(job, "u", read_le(job.out_addr, bytes).get(), job.expect_out.get());
   if (job.op == OP_ECDH) {
-    Bn out = read_be(job.out_addr, bytes);
-    if (job.expect_status == ST_OK && BN_cmp(out.get(), job.expect_out.get()) != 0) {
-      error(job.name + ": x = " + hex(out.get()) + ", expected " + hex(job.expect_out.get()));
-      ok = false;
-    }
+    ok &= check_result(job, "x", read_be(job.out_addr, bytes).get(), job.expect_out.get());
     if (job.expect_status != ST_OK) {
       for (int index = 0; index < bytes; index++)
         if (g_memory[job.out_addr + index] != 0xa5) {
@@ -1347,6 +1354,48 @@ Job* setup_job(int op, int cls, int handle, const BIGNUM* n, const std::string& 
   Bn modulus = bn(n);
   job->check = [modulus = std::shared_ptr<BIGNUM>(BN_dup(n), BN_free)](Job& self) {
     if (self.status == ST_OK) check_setup(self, modulus.get());
+  };
+  return job;
+}
+
+// value of a stored vector, out of Montgomery form modulo p
+Bn stored_value(int handle, int vec, int cls, const BIGNUM* p) {
+  const Basis& basis = g_basis[cls];
+  Bn value = crt(g_keys.vectors[{handle, vec}].first, basis.m1, basis.M1.get());
+  Bn m1_inverse = bn();
+  BN_mod_inverse(m1_inverse.get(), basis.M1.get(), p, ctx());
+  BN_mod_mul(value.get(), value.get(), m1_inverse.get(), p, ctx());
+  return value;
+}
+
+// One RSA_CRT half in the p context. The blinding pair must satisfy A^dp B = 1 mod p, because
+// A = r^e and B = r^-1 for the r drawn.
+Job* crt_setup_job(int cls, int handle, const BIGNUM* p, const BIGNUM* e, const std::string& name) {
+  Job* job = setup_job(OP_KEY_SETUP, cls, handle, p, name);
+  job->flags = KT_RSA_CRT << 4;
+  Bn p_minus_2 = bn(p), qinv = bn();
+  BN_sub_word(p_minus_2.get(), 2);
+  BN_rand_range(qinv.get(), p);
+  g_keys.comps[handle][KC_P] = bn(p);
+  g_keys.comps[handle][KC_D] = std::move(p_minus_2);
+  g_keys.comps[handle][KC_E] = bn(e);
+  g_keys.comps[handle][KC_QINV] = bn(qinv.get());
+  auto shared = [](const BIGNUM* value) { return std::shared_ptr<BIGNUM>(BN_dup(value), BN_free); };
+  job->check = [p = shared(p), e = shared(e), qinv = shared(qinv.get())](Job& self) {
+    if (self.status != ST_OK) return;
+    check_setup(self, p.get());
+    Bn p_minus_1 = bn(p.get()), dp = bn(), power = bn();
+    BN_sub_word(p_minus_1.get(), 1);
+    BN_mod_inverse(dp.get(), e.get(), p_minus_1.get(), ctx());
+    Bn a = stored_value(self.handle, KV_BLIND_A, self.cls, p.get());
+    Bn b = stored_value(self.handle, KV_BLIND_B, self.cls, p.get());
+    BN_mod_exp(power.get(), a.get(), dp.get(), p.get(), ctx());
+    BN_mod_mul(power.get(), power.get(), b.get(), p.get(), ctx());
+    if (!BN_is_one(power.get())) error(self.name + ": blinding pair A^dp B is not 1");
+    Bn q = stored_value(self.handle, KV_QINV, self.cls, p.get());
+    Bn reduced = bn();
+    BN_nnmod(reduced.get(), qinv.get(), p.get(), ctx());
+    if (BN_cmp(q.get(), reduced.get()) != 0) error(self.name + ": KV_QINV wrong");
   };
   return job;
 }
@@ -1412,11 +1461,16 @@ Job* x25519_job(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& 
   return job;
 }
 
+void print_cycles(const Job& job, const std::string& label) {
+  printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", label.c_str(),
+         (unsigned long long)(job.done_cycle - job.start_cycle), job.op_count, job.mm_count);
+}
+
 // runs each job alone with fixed latencies and compares traces and cycle counts
-void constant_time(Bench& bench, std::vector<Job*> jobs) {
+void constant_time(Bench& bench, std::vector<Job*> jobs, int slot = 2) {
   g_random_ports = false;
   for (Job* job : jobs) {
-    job->slot = 2;
+    job->slot = slot;
     bench.jobs = {job};
     bench.run(20000000);
     check_job(*job);
@@ -1426,9 +1480,7 @@ void constant_time(Bench& bench, std::vector<Job*> jobs) {
     if (job->done_cycle - job->start_cycle != jobs[0]->done_cycle - jobs[0]->start_cycle)
       error(job->name + ": cycle count differs");
   }
-  printf("  %s alone: %llu cycles, %d macro-instructions, %d MMs\n", jobs[0]->name.c_str(),
-         (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
-         jobs[0]->mm_count);
+  print_cycles(*jobs[0], jobs[0]->name + " alone");
   g_random_ports = true;
 }
 
@@ -1455,26 +1507,7 @@ bool in_scalar_range(const Curve& curve, const BIGNUM* value) {
 // d comes from a key slot, or with in_buffer from the input buffer ahead of z and k
 Job* sign_job(const Curve& curve, const BIGNUM* d, const BIGNUM* k, const BIGNUM* z, bool in_buffer,
               const std::string& name) {
-  Job* job = new Job();
-  job->name = name;
-  job->op = OP_ECDSA_SIGN;
-  job->cls = curve.cls;
-  int bytes = kClasses[curve.cls].bytes;
-  job->in_addr = g_next_buffer;
-  job->out_addr = g_next_buffer + 0x400;
-  g_next_buffer += 0x800;
-  int field = 0;
-  if (in_buffer) {
-    job->flags = 1;
-    write_be(job->in_addr, d, bytes);
-    field = 1;
-  } else {
-    job->handle = next_key();
-    g_keys.comps[job->handle][KC_D] = bn(d);
-  }
-  write_be(job->in_addr + field * bytes, z, bytes);
-  write_be(job->in_addr + (field + 1) * bytes, k, bytes);
-  for (int index = 0; index < 2 * bytes; index++) g_memory[job->out_addr + index] = 0xa5;
+  Job* job = curve_job(OP_ECDSA_SIGN, curve, d, in_buffer, {z, k}, 2, name);
   job->expect_status = ST_OK;
   if (!in_scalar_range(curve, k) || (in_buffer && !in_scalar_range(curve, d))) {
     job->expect_status = ST_RANGE;
@@ -1579,8 +1612,7 @@ int main(int argc, char** argv) {
   bench.run(2000000);
   for (Job* job : setup) {
     check_job(*job);
-    printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
-           (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count, job->mm_count);
+    print_cycles(*job, job->name);
   }
   for (Job* job : setup)
     if (bench.zero_total[job->slot / 2][job->slot & 1] < 256)
@@ -1612,12 +1644,41 @@ int main(int argc, char** argv) {
     }
     for (Job* job : jobs) {
       check_job(*job);
-      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
-             (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count,
-             job->mm_count);
+      print_cycles(*job, job->name);
     }
   }
   report("tenant key setup", before);
+
+  // RSA_CRT halves, the last with an entropy value that is a multiple of p and must be drawn again
+  before = g_errors.size();
+  {
+    Bn p = bn(), e = bn_word(65537), p_minus_1 = bn(), divisor = bn();
+    do {
+      BN_generate_prime_ex(p.get(), 1024, 0, nullptr, nullptr, nullptr);
+      BN_copy(p_minus_1.get(), p.get());
+      BN_sub_word(p_minus_1.get(), 1);
+      BN_gcd(divisor.get(), e.get(), p_minus_1.get(), ctx());
+    } while (!BN_is_one(divisor.get()));
+    std::vector<Job*> jobs;
+    for (int index = 0; index < 2; index++)
+      jobs.push_back(crt_setup_job(2, 60 + index, p.get(), e.get(),
+                                   "RSA_CRT setup C1024 timing " + std::to_string(index)));
+    constant_time(bench, jobs, 0);
+    Job* redraw = crt_setup_job(2, 62, p.get(), e.get(), "RSA_CRT setup r = p");
+    g_entropy.push_back(bn(p.get()));
+    g_random_ports = false;
+    redraw->slot = 0;
+    bench.jobs = {redraw};
+    bench.run(3000000);
+    g_random_ports = true;
+    check_job(*redraw);
+    if (!g_entropy.empty()) error("RSA_CRT setup r = p: entropy value not used");
+    g_entropy.clear();
+    if (redraw->done_cycle - redraw->start_cycle <= jobs[0]->done_cycle - jobs[0]->start_cycle)
+      error("RSA_CRT setup r = p: no second draw");
+    print_cycles(*redraw, redraw->name);
+  }
+  report("RSA_CRT key setup", before);
 
   // modular exponentiation and RSA public operations with the keys set up above
   before = g_errors.size();
@@ -1681,9 +1742,7 @@ int main(int argc, char** argv) {
     bench.run(10000000);
     for (Job* job : {wide, rsa}) {
       check_job(*job);
-      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", job->name.c_str(),
-             (unsigned long long)(job->done_cycle - job->start_cycle), job->op_count,
-             job->mm_count);
+      print_cycles(*job, job->name);
     }
   }
   report("modexp and RSA public", before);
@@ -1785,9 +1844,7 @@ int main(int argc, char** argv) {
     bench.run(10000000);
     bench.preempt = false;
     for (Job* job : jobs) check_job(*job);
-    printf("  X25519: %llu cycles, %d macro-instructions, %d MMs\n",
-           (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
-           jobs[0]->mm_count);
+    print_cycles(*jobs[0], "X25519");
   }
   report("X25519", before);
 
@@ -1834,9 +1891,7 @@ int main(int argc, char** argv) {
     for (Job* job : jobs) {
       check_job(*job);
     }
-    printf("  %s ECDH: %llu cycles alone or shared, %d macro-instructions, %d MMs\n", tag.c_str(),
-           (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
-           jobs[0]->mm_count);
+    print_cycles(*jobs[0], tag + " ECDH alone or shared");
     report(tag + " ECDH random keys", before);
 
     // failures
@@ -2012,15 +2067,12 @@ int main(int argc, char** argv) {
       bench.run(40000000);
       bench.preempt = false;
       for (Job* job : jobs) check_job(*job);
-      printf("  %s: %llu cycles, %d macro-instructions, %d MMs\n", jobs[0]->name.c_str(),
-             (unsigned long long)(jobs[0]->done_cycle - jobs[0]->start_cycle), jobs[0]->op_count,
-             jobs[0]->mm_count);
+      print_cycles(*jobs[0], jobs[0]->name);
     }
     report(tag + " ECDSA verify", before);
 
     // constant time: same trace and cycle count for every scalar, run alone with fixed latencies
     before = g_errors.size();
-    g_random_ports = false;
     std::vector<Job*> timing;
     Bn x, y;
     random_point(*curve, x, y);
@@ -2031,24 +2083,10 @@ int main(int argc, char** argv) {
         BN_copy(d.get(), curve->n.get());
         BN_sub_word(d.get(), 1);
       }
-      Job* job = ecdh_job(*curve, d.get(), x.get(), y.get(), false, ST_OK,
-                          tag + " timing " + std::to_string(index));
-      job->slot = 2;
-      bench.jobs = {job};
-      bench.run(20000000);
-      check_job(*job);
-      timing.push_back(job);
+      timing.push_back(ecdh_job(*curve, d.get(), x.get(), y.get(), false, ST_OK,
+                                tag + " ECDH timing " + std::to_string(index)));
     }
-    for (Job* job : timing) {
-      if (job->trace != timing[0]->trace)
-        error(job->name + ": macro-instruction trace depends on the scalar");
-      if (job->done_cycle - job->start_cycle != timing[0]->done_cycle - timing[0]->start_cycle)
-        error(job->name + ": cycle count depends on the scalar");
-    }
-    printf("  %s ECDH alone: %llu cycles, %d macro-instructions, %d MMs\n", tag.c_str(),
-           (unsigned long long)(timing[0]->done_cycle - timing[0]->start_cycle),
-           timing[0]->op_count, timing[0]->mm_count);
-    g_random_ports = true;
+    constant_time(bench, timing);
     report(tag + " ECDH constant time", before);
   }
 
