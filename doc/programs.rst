@@ -261,12 +261,12 @@ An instruction is the packed ``instr_t`` of ``wdw_prog_pkg``, 62 bits wide.
      - ``IK_END``
      - ends the program with status imm[7:0]
 
-Loops and calls nest two deep each and the program counter has 10 bits. A
+Loops and calls nest two deep each and the program counter has 10 bits. No
+table in the package holds more than 64 instructions, so that synthesis maps
+each to a ROM of at most 4,096 bits, and a longer block is split in two. A
 call and a return are fetched and issued like any other instruction, which
 takes two cycles when the fetch port is free. They do not wait for the
-engine, so they usually pass while MMs run. No
-table in the package holds more than 64 instructions, so that synthesis maps
-each to a ROM of at most 4,096 bits, and a longer block is split in two.
+engine, so they usually pass while MMs run.
 Besides ``IK_FAIL``, a failure is recorded when a load reports a range
 failure (RANGE), when a reverse-converter request returns a status other
 than OK, and when a skipped exponent bit is one. A recorded failure stops

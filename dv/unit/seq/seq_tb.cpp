@@ -818,6 +818,19 @@ void Bench::tick() {
     top->i_ld_done_valid = 1;
   }
 
+  // the head of a bit-word queue, held until taken
+  auto offer_bits = [&](const std::deque<std::tuple<int, uint32_t, int>>& queue, auto& valid,
+                        auto& port) {
+    valid = !queue.empty();
+    if (queue.empty()) return;
+    auto [slot, word, last] = queue.front();
+    Packed bits(kBitWord.total);
+    kBitWord.put(bits, 0, slot);
+    kBitWord.put(bits, 1, word);
+    kBitWord.put(bits, 2, last);
+    store(bits, port);
+  };
+
   // reverse converter
   top->i_rev_ready = g_random_ports ? (g_rng() % 3 != 0) : 1;
   top->i_rev_done_valid = 0;
@@ -831,16 +844,7 @@ void Bench::tick() {
     store(done, top->i_rev_done);
     top->i_rev_done_valid = 1;
   }
-  top->i_rev_bits_valid = 0;
-  if (!g_rev.bits.empty()) {
-    auto [slot, word, last] = g_rev.bits.front();
-    Packed bits(kBitWord.total);
-    kBitWord.put(bits, 0, slot);
-    kBitWord.put(bits, 1, word);
-    kBitWord.put(bits, 2, last);
-    store(bits, top->i_rev_bits);
-    top->i_rev_bits_valid = 1;
-  }
+  offer_bits(g_rev.bits, top->i_rev_bits_valid, top->i_rev_bits);
 
   // key store
   top->i_key_ready = g_random_ports ? (g_rng() % 3 != 0) : 1;
@@ -850,16 +854,7 @@ void Bench::tick() {
     g_key.done_events.pop_front();
     top->i_key_done_valid = 1;
   }
-  top->i_key_bits_valid = 0;
-  if (!g_key.bits.empty()) {
-    auto [slot, word, last] = g_key.bits.front();
-    Packed bits(kBitWord.total);
-    kBitWord.put(bits, 0, slot);
-    kBitWord.put(bits, 1, word);
-    kBitWord.put(bits, 2, last);
-    store(bits, top->i_key_bits);
-    top->i_key_bits_valid = 1;
-  }
+  offer_bits(g_key.bits, top->i_key_bits_valid, top->i_key_bits);
 
   // transfer sources
   auto offer = [&](XferSource& source, auto& valid, auto& port) {
