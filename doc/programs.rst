@@ -549,6 +549,9 @@ and a C4096 half streams 4160.
 Measured by the top-level test ``key_setup_rsa_crt`` (make test), from the
 TAIL write to the completion record with the job alone: RSA-2048 key setup
 555,501 cycles, RSA-3072 1,119,419 cycles and RSA-4096 3,071,652 cycles.
+These figures were taken before ``MODULUS_MMK``, ``SQUARE_M1`` and
+``BLIND_STEP`` became subroutines, a change that added 2 cycles to a C1024
+half in dv/unit/seq (427,919 to 427,921).
 
 For C4096 the single context runs both halves from the same two tables: the
 p half, a macro that waits until the p half's stores have read their
@@ -768,13 +771,15 @@ Not built
 * Fermat inversion is plain square-and-multiply, with no addition chain.
 
 The programs pass dv/unit/seq against its engine model. At the top level a
-P-256 ECDSA sign takes 373,590 cycles from the TAIL write to the completion
+P-256 ECDSA sign takes 373,766 cycles from the TAIL write to the completion
 record with a memory latency of 100 cycles, measured by the test
-``top_p256_sign_cycles`` of ``make test``. Four such signs from four queues
+``top_p256_sign_cycles`` of ``make test``. Of these, 176 cycles come from the
+full-width beta and its zero test, which replaced one plus 64 bits of
+entropy. Four such signs from four queues
 on the four segments at once each took at most 0.63 percent longer than one
 alone (test ``top_p256_sign_x4``), because the shared units serve a sign only
-at its start and end. With a memory latency of 20 cycles a sign takes
-373,270 cycles on P-256 and 663,828 cycles on P-384, the same for every key,
-digest and nonce tried (tests ``ecdsa_constant_time_p256`` and
-``ecdsa_constant_time_p384``). Top-level tests that still fail are listed with their reasons in
+at its start and end. With a memory latency of 20 cycles and the 64-bit
+beta, a sign took 373,270 cycles on P-256 and 663,828 cycles on P-384, the
+same for every key, digest and nonce tried (tests
+``ecdsa_constant_time_p256`` and ``ecdsa_constant_time_p384``). Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.
