@@ -19,7 +19,8 @@ const Kind kKinds[] = {
 uint64_t rsa_sign(World& world, const Kind& kind, int index) {
   const size_t b = class_info(kind.class_code).bytes;
   RsaKey key = case_rsa_key(kind.class_code, index);
-  world.run(0, world.key_setup(KEY_RSA_CRT, kind.class_code, 0, rsa_crt_blob(key, b)), ST_OK);
+  // the C4096 key setup takes about 3.1 million cycles, past the default wait
+  world.run(0, world.key_setup(KEY_RSA_CRT, kind.class_code, 0, rsa_crt_blob(key, b)), ST_OK, 4000000);
   Bn m = bn_random_below(world.bench.rng, key.n.get());
   Descriptor desc = world.job(OP_RSA_SIGN, kind.class_code, bn_to_be(m.get(), b), b);
   const uint64_t cycles = timed_job(world, 0, desc);
