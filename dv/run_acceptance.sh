@@ -9,8 +9,9 @@ jobs=${2:-$(nproc)}
 build_jobs=${3:-$jobs}
 
 (cd "$root" && verilator --cc --exe --build -j "$build_jobs" --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
-  --assert --x-assign unique --x-initial unique -O3 \
+  --assert --x-assign unique --x-initial unique -O3 --savable \
   -GWDW_HAS_4096=1 -GWDW_HAS_X25519=1 \
+  -MAKEFLAGS OPT_FAST=-O2 \
   -CFLAGS "-std=c++17 -O1 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
     -DWDW_HAS_4096=1 -DWDW_HAS_X25519=1" \
   -LDFLAGS -lcrypto \
