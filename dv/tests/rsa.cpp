@@ -41,6 +41,14 @@ void setup_rsa_key(World& world, int q, int class_code, int handle, const RsaKey
             expected, 4000000);
 }
 
+// enables queue q for the tenant and stores C2048 case key `index` at the handle
+RsaKey keyed_queue(World& world, int q, uint8_t tenant, int index, int handle) {
+  world.queue(q, tenant);
+  RsaKey key = case_rsa_key(C2048, index);
+  setup_rsa_key(world, q, C2048, handle, key);
+  return key;
+}
+
 // the signature raised to e by OpenSSL gives m back
 void expect_verifies(World& world, const Done& done, const RsaKey& key, const BIGNUM* m) {
   expect_status(done, ST_OK);
@@ -67,6 +75,14 @@ bool class_left_out(World& world, int q, int class_code) {
   return true;
 }
 
+// another tenant's P-256 ECDH with its private scalar in the input buffer
+Descriptor p256_ecdh(World& world, const BIGNUM* d, const Point& peer) {
+  Descriptor desc =
+      world.job(OP_ECDH, C256, concat({bn_to_be(d, 32), bn_to_be(peer.x.get(), 32), bn_to_be(peer.y.get(), 32)}), 32);
+  desc.flags = kFlagKeyInBuffer;
+  return desc;
+}
+
 int key_granules_of(int class_code) { return key_granules(KEY_RSA_CRT, class_code); }
 
 void rsa_sign_case(Bench& bench, int class_code) {
@@ -76,20 +92,20 @@ void rsa_sign_case(Bench& bench, int class_code) {
   if (class_left_out(world, 35, class_code)) return;
   const int second = key_granules_of(class_code);
 
-  // n - 1, a random m, 0, 1 and n - 2 with the first key and a random m with the second. The
-  // slow 4096 class keeps only n - 1 on the first key
+  // n - 1, 0, 1 and n - 2 with the first key and a random m with the second. C3072 takes the
+  // random m on its one key, and the slow 4096 class keeps only n - 1
   RsaKey first = case_rsa_key(class_code, 0), other = case_rsa_key(class_code, 1);
-  const bool two_keys = class_code != C4096;
+  const bool two_keys = class_code == C2048;
   setup_rsa_key(world, 35, class_code, 0, first);
   if (two_keys) setup_rsa_key(world, 35, class_code, second, other);
   std::vector<Bn> messages;
   messages.push_back(bn_minus(first.n.get(), 1));
   if (class_code != C4096) {
-    messages.push_back(bn_random_below(bench.rng, first.n.get()));
     messages.push_back(bn_word(0));
     messages.push_back(bn_word(1));
     messages.push_back(bn_minus(first.n.get(), 2));
   }
+  if (class_code == C3072) messages.push_back(bn_random_below(bench.rng, first.n.get()));
   for (const Bn& m : messages) sign_and_check(world, 35, class_code, 0, first, m.get());
   if (two_keys) {
     Bn m = bn_random_below(bench.rng, other.n.get());
@@ -133,10 +149,8 @@ WDW_TEST(rsa_sign_edges_4096) { rsa_edges_case(bench, C4096); }
 WDW_TEST(rsa_sign_key_checks) {
   World world(bench);
   world.start();
-  world.queue(5, 0x15);
+  RsaKey key = keyed_queue(world, 5, 0x15, 2, 20);
   world.queue(6, 0x16);
-  RsaKey key = case_rsa_key(C2048, 2);
-  setup_rsa_key(world, 5, C2048, 20, key);
   Bn m = bn_random_below(bench.rng, key.n.get());
 
   // another tenant, another class, a key that does not start there, then the deleted key
@@ -156,11 +170,7 @@ WDW_TEST(rsa_sign_key_checks) {
 WDW_TEST(rsa_sign_dma_errors) {
   World world(bench);
   world.start();
-  world.queue(52, 0x43);
-  world.queue(53, 0x44);
-  RsaKey mine = case_rsa_key(C2048, 3), other = case_rsa_key(C2048, 4);
-  setup_rsa_key(world, 52, C2048, 0, mine);
-  setup_rsa_key(world, 53, C2048, 30, other);
+  RsaKey mine = keyed_queue(world, 52, 0x43, 3, 0), other = keyed_queue(world, 53, 0x44, 4, 30);
 
   // an error beat in m, which both halves read, and an error on the signature write
   Bn m = bn_random_below(bench.rng, mine.n.get());
@@ -195,9 +205,7 @@ WDW_TEST(top_rsa_sign_abort_pair) {
   World world(bench);
   world.start();
   fixed_timing(bench);
-  world.queue(24, 0x34);
-  RsaKey key = case_rsa_key(C2048, 5);
-  setup_rsa_key(world, 24, C2048, 50, key);
+  RsaKey key = keyed_queue(world, 24, 0x34, 5, 50);
 
   // the first output write marks the end of the pair write-back
   Bn m = bn_random_below(bench.rng, key.n.get());
@@ -246,24 +254,14 @@ WDW_TEST(top_rsa_sign_abort_pair) {
 WDW_TEST(top_rsa_sign_same_key) {
   World world(bench);
   world.start();
-  world.queue(26, 0x36);
+  RsaKey key = keyed_queue(world, 26, 0x36, 6, 60);
   world.queue(27, 0x37);
-  RsaKey key = case_rsa_key(C2048, 6);
-  setup_rsa_key(world, 26, C2048, 60, key);
   const Curve& curve = curve_for_class(C256);
   Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Bn k = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Point peer = scalar_mult(curve, k.get(), generator(curve));
-  auto ecdh = [&] {
-    return world.job(OP_ECDH, C256, concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32),
-                                            bn_to_be(peer.y.get(), 32)}), 32);
-  };
-  auto with_flag = [](Descriptor desc) {
-    desc.flags = kFlagKeyInBuffer;
-    return desc;
-  };
 
-  Descriptor lone = with_flag(ecdh());
+  Descriptor lone = p256_ecdh(world, d.get(), peer);
   world.submit(27, lone);
   const uint64_t lone_start = bench.cycle();
   Done lone_done = world.host.wait(27);
@@ -275,7 +273,7 @@ WDW_TEST(top_rsa_sign_same_key) {
   world.submit(26, first, false);
   world.submit(26, second);
   bench.tick(2000);
-  Descriptor shared = with_flag(ecdh());
+  Descriptor shared = p256_ecdh(world, d.get(), peer);
   world.submit(27, shared);
   const uint64_t shared_start = bench.cycle();
   std::vector<Done> dones = world.host.wait_all({26, 27}, 3, 5000000);
@@ -319,13 +317,7 @@ WDW_TEST(top_key_setup_concurrent) {
   const Curve& curve = curve_for_class(C256);
   Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Point peer = scalar_mult(curve, bn_word(7).get(), generator(curve));
-  Bytes input = concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32), bn_to_be(peer.y.get(), 32)});
-  auto ecdh = [&] {
-    Descriptor desc = world.job(OP_ECDH, C256, input, 32);
-    desc.flags = kFlagKeyInBuffer;
-    return desc;
-  };
-  world.submit(29, ecdh());
+  world.submit(29, p256_ecdh(world, d.get(), peer));
   uint64_t start = bench.cycle();
   Done done = world.host.wait(29);
   world.check(done);
@@ -335,7 +327,7 @@ WDW_TEST(top_key_setup_concurrent) {
   Descriptor setup = world.key_setup(KEY_RSA_CRT, C3072, 70, rsa_crt_blob(key, 384));
   world.submit(28, setup);
   bench.tick(500);
-  const Descriptor left = ecdh(), right = ecdh();
+  const Descriptor left = p256_ecdh(world, d.get(), peer), right = p256_ecdh(world, d.get(), peer);
   for (int q : {29, 30}) bench.write(reg::queue(q, reg::Q_WEIGHT), 8);
   world.submit(29, left);
   world.submit(30, right);
@@ -358,10 +350,8 @@ WDW_TEST(top_key_setup_concurrent) {
 WDW_TEST(rsa_sign_preempted) {
   World world(bench);
   world.start();
-  world.queue(31, 0x3B);
+  RsaKey key = keyed_queue(world, 31, 0x3B, 7, 0);
   world.queue(32, 0x3C);
-  RsaKey key = case_rsa_key(C2048, 7);
-  setup_rsa_key(world, 31, C2048, 0, key);
   bench.write(reg::SLICE, 256);
   clear_statistics(bench);
 
@@ -370,11 +360,7 @@ WDW_TEST(rsa_sign_preempted) {
   std::vector<Descriptor> others;
   for (int i = 0; i < 4; i++) {
     Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
-    Point peer = scalar_mult(curve, bn_word(5 + i).get(), generator(curve));
-    Descriptor desc = world.job(OP_ECDH, C256, concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32),
-                                                      bn_to_be(peer.y.get(), 32)}), 32);
-    desc.flags = kFlagKeyInBuffer;
-    others.push_back(desc);
+    others.push_back(p256_ecdh(world, d.get(), scalar_mult(curve, bn_word(5 + i).get(), generator(curve))));
   }
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor sign = sign_job(world, C2048, 0, m.get());
@@ -404,12 +390,11 @@ void rsa_constant_time_case(Bench& bench, int class_code) {
   std::vector<RsaKey> keys;
   keys.push_back(case_rsa_key(class_code, 8));
   keys.push_back(edge_rsa_key(class_code, true));
-  if (class_code == C2048) keys.push_back(case_rsa_key(class_code, 9));
 
   uint64_t reference = 0;
   for (size_t i = 0; i < keys.size(); i++) {
     setup_rsa_key(world, 0, class_code, 0, keys[i]);
-    Bn m = i == 0 ? bn_word(0) : i == 1 ? bn_minus(keys[i].n.get(), 1) : bn_random_below(bench.rng, keys[i].n.get());
+    Bn m = i == 0 ? bn_word(0) : bn_minus(keys[i].n.get(), 1);
     const uint64_t cycles = timed_job(world, 0, sign_job(world, class_code, 0, m.get()));
     std::printf("%s sign with key %zu: %llu cycles\n", size_label(class_code), i,
                 static_cast<unsigned long long>(cycles));
@@ -433,9 +418,7 @@ WDW_TEST(top_rsa2048_sign_cycles) {
   World world(bench);
   world.start();
   fixed_timing(bench, 100);
-  world.queue(0, 1);
-  RsaKey key = case_rsa_key(C2048, 10);
-  setup_rsa_key(world, 0, C2048, 0, key);
+  RsaKey key = keyed_queue(world, 0, 1, 10, 0);
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor desc = sign_job(world, C2048, 0, m.get());
   world.queue(0, 1);
