@@ -60,21 +60,20 @@ Done run_long(World& world, int queue, const Descriptor& desc, uint8_t expected,
 
 }  // namespace
 
-// OpenSSL keys of the three sizes, each class placed after the one before
+// OpenSSL keys of two sizes, the second placed after the first. rsa_sign_4096 sets up and
+// times the C4096 key, which alone takes about 3.1 million cycles
 WDW_TEST(key_setup_rsa_crt) {
-  bench.watchdog = 16000000;
   World world(bench);
   world.start();
   world.queue(40, 0x70);
-  const int classes[] = {C2048, C3072, C4096};
-  const int handles[] = {0, 11, 26};
-  for (int index = 0; index < 3; index++) {
+  const int classes[] = {C2048, C3072};
+  const int handles[] = {0, 11};
+  for (int index = 0; index < 2; index++) {
     const int code = classes[index];
     const size_t b = class_info(code).bytes;
     CrtKey key = openssl_key(class_info(code).bits);
-    const bool built = code != C4096 || WDW_HAS_4096;
-    Done done = run_long(world, 40, world.key_setup(KEY_RSA_CRT, code, handles[index], crt_blob(key, b)),
-                         built ? ST_OK : ST_UNSUPPORTED, 12000000);
+    Done done = run_long(world, 40, world.key_setup(KEY_RSA_CRT, code, handles[index], crt_blob(key, b)), ST_OK,
+                         3000000);
     std::printf("  RSA-%d key setup: %llu cycles from TAIL to completion\n", class_info(code).bits,
                 static_cast<unsigned long long>(done.done_cycle - done.submit_cycle));
   }

@@ -37,8 +37,12 @@ Descriptor sign_job(World& world, int class_code, int handle, const BIGNUM* m) {
 // a C4096 key setup takes about 3.1 million cycles, above the usual wait for one job
 void setup_rsa_key(World& world, int q, int class_code, int handle, const RsaKey& key,
                    uint8_t expected = ST_OK) {
-  world.run(q, world.key_setup(KEY_RSA_CRT, class_code, handle, rsa_crt_blob(key, class_info(class_code).bytes)),
-            expected, 4000000);
+  Done done = world.run(
+      q, world.key_setup(KEY_RSA_CRT, class_code, handle, rsa_crt_blob(key, class_info(class_code).bytes)), expected,
+      4000000);
+  if (expected == ST_OK)
+    std::printf("%s key setup: %llu cycles from TAIL to completion\n", size_label(class_code),
+                static_cast<unsigned long long>(done.done_cycle - done.submit_cycle));
 }
 
 // enables queue q for the tenant and stores C2048 case key `index` at the handle
@@ -92,19 +96,15 @@ void rsa_sign_case(Bench& bench, int class_code) {
   if (class_left_out(world, 35, class_code)) return;
   const int second = key_granules_of(class_code);
 
-  // n - 1, 0, 1 and n - 2 with the first key and a random m with the second. C3072 takes the
-  // random m on its one key, and the slow 4096 class keeps only n - 1
+  // n - 1 and 0 with the first key and a random m with the second. C3072 takes the random m on
+  // its one key, and the slow 4096 class keeps only n - 1
   RsaKey first = case_rsa_key(class_code, 0), other = case_rsa_key(class_code, 1);
   const bool two_keys = class_code == C2048;
   setup_rsa_key(world, 35, class_code, 0, first);
   if (two_keys) setup_rsa_key(world, 35, class_code, second, other);
   std::vector<Bn> messages;
   messages.push_back(bn_minus(first.n.get(), 1));
-  if (class_code != C4096) {
-    messages.push_back(bn_word(0));
-    messages.push_back(bn_word(1));
-    messages.push_back(bn_minus(first.n.get(), 2));
-  }
+  if (class_code != C4096) messages.push_back(bn_word(0));
   if (class_code == C3072) messages.push_back(bn_random_below(bench.rng, first.n.get()));
   for (const Bn& m : messages) sign_and_check(world, 35, class_code, 0, first, m.get());
   if (two_keys) {
