@@ -1,6 +1,12 @@
+#include <unistd.h>
+
 #include <cstdio>
 
+#include "Vwdw_top.h"
+#include "state.h"
 #include "support.h"
+#include "verilated.h"
+#include "verilated_save.h"
 
 namespace wdw {
 namespace {
@@ -199,19 +205,59 @@ WDW_TEST(rsa_sign_dma_errors) {
   world.finish_test();
 }
 
-// aborts around the end of the exponentiation, where each half writes its pair back, then a
-// signature error on the output, each followed by a sign that must verify
+// testbench and model state kept in a file, so that one sign can be stopped at many cycles
+class Checkpoint {
+ public:
+  explicit Checkpoint(Bench& bench)
+      : bench_(bench), path_("/tmp/wdw_checkpoint." + std::to_string(getpid()) + ".snap") {
+    Archive image;
+    bench.state(image);
+    VerilatedSave out;
+    out.open(path_);
+    if (!out.isOpen()) fail("cannot write " + path_);
+    std::string bytes = image.image();
+    out << bytes;
+    out << bench.context.get();
+    out << *bench.top;
+  }
+  ~Checkpoint() { std::remove(path_.c_str()); }
+
+  void restore() {
+    std::string bytes;
+    VerilatedRestore in;
+    in.open(path_);
+    if (!in.isOpen()) fail("cannot read " + path_);
+    in >> bytes;
+    in >> bench_.context.get();
+    in >> *bench_.top;
+    in.close();
+    Archive image(bytes);
+    bench_.state(image);
+  }
+
+ private:
+  Bench& bench_;
+  std::string path_;
+};
+
+// The ports do not show the blinding-pair write-back, so its place is found from the stops.
+// An abort during an exponentiation stops the sign at the next multiplication, while one
+// during the write-back waits for both stores, so the write-back is taken as the span of
+// abort cycles whose stop comes latest after them. One sign is stopped from a checkpoint at
+// every 40th cycle of the last 3,000 before its first output write, the first cycle of that
+// span is found by bisection, and the abort lands there. An output write error follows, then
+// a sign that must verify with the pair that the aborted sign left.
 WDW_TEST(top_rsa_sign_abort_pair) {
   World world(bench);
   world.start();
   fixed_timing(bench);
   RsaKey key = keyed_queue(world, 24, 0x34, 5, 50);
 
-  // the first output write marks the end of the pair write-back
+  // first output write of a sign that runs to its end
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor reference = sign_job(world, C2048, 50, m.get());
   world.submit(24, reference);
-  const uint64_t start = bench.cycle();
+  uint64_t start = bench.cycle();
   const size_t first_transfer = bench.axi.log.size();
   Done done = world.host.wait(24, 3000000);
   world.check(done);
@@ -221,32 +267,88 @@ WDW_TEST(top_rsa_sign_abort_pair) {
     if (bench.axi.log[i].write && bench.axi.log[i].address >= reference.out_addr &&
         bench.axi.log[i].address < reference.out_addr + 256)
       output_cycle = bench.axi.log[i].cycle - start;
-  expect(output_cycle != 0, "no output write seen");
+  expect(output_cycle > 3000, "no output write seen");
   std::printf("RSA-2048 sign: first output write %llu cycles after the TAIL write\n",
               static_cast<unsigned long long>(output_cycle));
 
-  for (uint64_t before : {3000u, 800u, 200u, 40u}) {
-    Bn message = bn_random_below(bench.rng, key.n.get());
-    Descriptor desc = sign_job(world, C2048, 50, message.get());
-    world.submit(24, desc);
-    bench.tick(output_cycle > before ? output_cycle - before : 0);
+  // checkpoint 3,000 cycles before the first output write
+  Bn message = bn_random_below(bench.rng, key.n.get());
+  Descriptor desc = sign_job(world, C2048, 50, message.get());
+  world.submit(24, desc);
+  start = bench.cycle();
+  const uint64_t saved = output_cycle - 3000;
+  bench.tick(saved);
+  Checkpoint checkpoint(bench);
+  const QueueConfig& config = world.host.config(24);
+  const uint64_t ring_low = config.cpl_base, ring_high = config.cpl_base + (16ull << config.cpl_log2);
+
+  // abort at a cycle after the TAIL write and wait for the record, without the host
+  struct Stop {
+    uint64_t abort;
+    uint64_t record;
+    bool output;
+  };
+  auto stop_at = [&](uint64_t at) {
+    checkpoint.restore();
+    bench.tick(at - saved);
+    size_t seen = bench.axi.log.size();
     bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
-    Done aborted = world.host.wait(24, 3000000);
-    if (aborted.record.status == ST_OK) expect_verifies(world, aborted, key, message.get());
-    else {
-      expect_status(aborted, ST_ABORTED);
-      if (world.output_of(desc) != world.guard[desc.out_addr]) fail("an aborted sign wrote its output");
+    Stop stop{at, 0, false};
+    for (uint64_t cycle = 0; cycle < 20000 && !stop.record; cycle++) {
+      bench.tick();
+      for (; seen < bench.axi.log.size(); seen++) {
+        const Transfer& transfer = bench.axi.log[seen];
+        if (!transfer.write) continue;
+        if (transfer.address >= desc.out_addr && transfer.address < desc.out_addr + 256) stop.output = true;
+        if (transfer.address >= ring_low && transfer.address < ring_high) stop.record = transfer.cycle - start;
+      }
     }
-    std::printf("abort %llu cycles before the output write: %s\n", static_cast<unsigned long long>(before),
-                status_name(aborted.record.status));
-    sign_and_check(world, 24, C2048, 50, key, message.get());
+    if (!stop.record) fail("no completion record within 20,000 cycles of the abort at " + std::to_string(at));
+    return stop;
+  };
+
+  // every 40th cycle up to the first abort that comes too late to stop the output
+  std::vector<Stop> stops;
+  for (uint64_t at = saved; at < output_cycle; at += 40) {
+    Stop stop = stop_at(at);
+    std::printf("abort %llu cycles before the output write: record %llu cycles later%s\n",
+                static_cast<unsigned long long>(output_cycle - at),
+                static_cast<unsigned long long>(stop.record - at), stop.output ? ", output written" : "");
+    if (stop.output) break;
+    stops.push_back(stop);
   }
+  expect(stops.size() > 1, "no abort stopped the sign before its output");
+
+  // the span whose first abort waits longest, and its first cycle
+  size_t latest = 1;
+  for (size_t i = 2; i < stops.size(); i++)
+    if (stops[i].record != stops[i - 1].record &&
+        stops[i].record - stops[i].abort > stops[latest].record - stops[latest].abort)
+      latest = i;
+  expect(stops[latest].record != stops[latest - 1].record, "the stops show no span before the output");
+  uint64_t low = stops[latest - 1].abort, high = stops[latest].abort;
+  while (high - low > 1) {
+    const uint64_t middle = low + (high - low) / 2;
+    (stop_at(middle).record == stops[latest].record ? high : low) = middle;
+  }
+  std::printf("write-back taken as the aborts from %llu cycles before the output write, record at %llu\n",
+              static_cast<unsigned long long>(output_cycle - high),
+              static_cast<unsigned long long>(stops[latest].record));
+
+  // the abort that lands there, with the host
+  checkpoint.restore();
+  bench.tick(high - saved);
+  bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+  Done aborted = world.host.wait(24, 100000);
+  expect_status(aborted, ST_ABORTED);
+  expect(aborted.done_cycle - start >= stops[latest].record, "the landed abort stopped before the write-back ended");
+  if (world.output_of(desc) != world.guard[desc.out_addr]) fail("an aborted sign wrote its output");
 
   Descriptor write_fault = sign_job(world, C2048, 50, m.get());
   bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + 256, kRespSlverr, false, true});
   world.run(24, write_fault, ST_DMA_WRITE);
   bench.axi.faults.clear();
-  sign_and_check(world, 24, C2048, 50, key, m.get());
+  sign_and_check(world, 24, C2048, 50, key, message.get());
   world.finish_test();
 }
 
