@@ -149,6 +149,21 @@ and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw
 holds all four segments. No layout has completed. The DMA unit's layout passed clock-tree
 synthesis and global routing with hold closed at both corners and no setup violation.
 
+## Acceptance
+
+`make acceptance` runs the customer's acceptance, one run per key. It has not completed. Its
+last start, on commit 7287f20, was stopped before its simulator had finished building, because
+the eight cores it ran on were loaded about six times over, so no key has a result from it.
+Before that, only `accept_p256_00` had been run, and it passed at 373,266 cycles.
+
+| kind | keys passed | cycles per key | commit |
+| --- | --- | --- | --- |
+| RSA-2048 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| RSA-3072 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| RSA-4096 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| P-256 ECDSA sign | 0 of 24 run (`accept_p256_00` passed in an earlier run) | 373,266 in that run | 7287f20 |
+| P-384 ECDSA sign | 0 of 24 run | not measured | 7287f20 |
+
 ## Known issues
 
 The known-issues list is `dv/tests/known_issues.txt`: one line per failing test, missed target or
