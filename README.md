@@ -161,7 +161,7 @@ Before that, only `accept_p256_00` had been run, and it passed at 373,266 cycles
 | RSA-2048 CRT sign | 0 of 24 run | not measured | 7287f20 |
 | RSA-3072 CRT sign | 0 of 24 run | not measured | 7287f20 |
 | RSA-4096 CRT sign | 0 of 24 run | not measured | 7287f20 |
-| P-256 ECDSA sign | 0 of 24 run (`accept_p256_00` passed in an earlier run) | 373,266 in that run | 7287f20 |
+| P-256 ECDSA sign | 0 of 24 run | not measured | 7287f20 |
 | P-384 ECDSA sign | 0 of 24 run | not measured | 7287f20 |
 
 ## Known issues
