@@ -87,7 +87,7 @@ measured it.
 | P-256 ECDSA sign on one segment, doorbell to completion record | 373,590 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.63 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 663,828, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,605 | none stated | `make test`, top-level `key_setup_rsa_crt` |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,605 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 274,528 | none stated | `make test`, top-level `measure_ecdh` |
 | P-384 ECDH, doorbell to completion record | 513,891 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
