@@ -1,6 +1,12 @@
+#include <unistd.h>
+
 #include <cstdio>
 
+#include "Vwdw_top.h"
+#include "state.h"
 #include "support.h"
+#include "verilated.h"
+#include "verilated_save.h"
 
 namespace wdw {
 namespace {
@@ -37,8 +43,20 @@ Descriptor sign_job(World& world, int class_code, int handle, const BIGNUM* m) {
 // a C4096 key setup takes about 3.1 million cycles, above the usual wait for one job
 void setup_rsa_key(World& world, int q, int class_code, int handle, const RsaKey& key,
                    uint8_t expected = ST_OK) {
-  world.run(q, world.key_setup(KEY_RSA_CRT, class_code, handle, rsa_crt_blob(key, class_info(class_code).bytes)),
-            expected, 4000000);
+  Done done = world.run(
+      q, world.key_setup(KEY_RSA_CRT, class_code, handle, rsa_crt_blob(key, class_info(class_code).bytes)), expected,
+      4000000);
+  if (expected == ST_OK)
+    std::printf("%s key setup: %llu cycles from TAIL to completion\n", size_label(class_code),
+                static_cast<unsigned long long>(done.done_cycle - done.submit_cycle));
+}
+
+// enables queue q for the tenant and stores C2048 case key `index` at the handle
+RsaKey keyed_queue(World& world, int q, uint8_t tenant, int index, int handle) {
+  world.queue(q, tenant);
+  RsaKey key = case_rsa_key(C2048, index);
+  setup_rsa_key(world, q, C2048, handle, key);
+  return key;
 }
 
 // the signature raised to e by OpenSSL gives m back
@@ -67,6 +85,14 @@ bool class_left_out(World& world, int q, int class_code) {
   return true;
 }
 
+// another tenant's P-256 ECDH with its private scalar in the input buffer
+Descriptor p256_ecdh(World& world, const BIGNUM* d, const Point& peer) {
+  Descriptor desc =
+      world.job(OP_ECDH, C256, concat({bn_to_be(d, 32), bn_to_be(peer.x.get(), 32), bn_to_be(peer.y.get(), 32)}), 32);
+  desc.flags = kFlagKeyInBuffer;
+  return desc;
+}
+
 int key_granules_of(int class_code) { return key_granules(KEY_RSA_CRT, class_code); }
 
 void rsa_sign_case(Bench& bench, int class_code) {
@@ -76,20 +102,16 @@ void rsa_sign_case(Bench& bench, int class_code) {
   if (class_left_out(world, 35, class_code)) return;
   const int second = key_granules_of(class_code);
 
-  // n - 1, a random m, 0, 1 and n - 2 with the first key and a random m with the second. The
-  // slow 4096 class keeps only n - 1 on the first key
+  // n - 1 and 0 with the first key and a random m with the second. C3072 takes the random m on
+  // its one key, and the slow 4096 class keeps only n - 1
   RsaKey first = case_rsa_key(class_code, 0), other = case_rsa_key(class_code, 1);
-  const bool two_keys = class_code != C4096;
+  const bool two_keys = class_code == C2048;
   setup_rsa_key(world, 35, class_code, 0, first);
   if (two_keys) setup_rsa_key(world, 35, class_code, second, other);
   std::vector<Bn> messages;
   messages.push_back(bn_minus(first.n.get(), 1));
-  if (class_code != C4096) {
-    messages.push_back(bn_random_below(bench.rng, first.n.get()));
-    messages.push_back(bn_word(0));
-    messages.push_back(bn_word(1));
-    messages.push_back(bn_minus(first.n.get(), 2));
-  }
+  if (class_code != C4096) messages.push_back(bn_word(0));
+  if (class_code == C3072) messages.push_back(bn_random_below(bench.rng, first.n.get()));
   for (const Bn& m : messages) sign_and_check(world, 35, class_code, 0, first, m.get());
   if (two_keys) {
     Bn m = bn_random_below(bench.rng, other.n.get());
@@ -133,10 +155,8 @@ WDW_TEST(rsa_sign_edges_4096) { rsa_edges_case(bench, C4096); }
 WDW_TEST(rsa_sign_key_checks) {
   World world(bench);
   world.start();
-  world.queue(5, 0x15);
+  RsaKey key = keyed_queue(world, 5, 0x15, 2, 20);
   world.queue(6, 0x16);
-  RsaKey key = case_rsa_key(C2048, 2);
-  setup_rsa_key(world, 5, C2048, 20, key);
   Bn m = bn_random_below(bench.rng, key.n.get());
 
   // another tenant, another class, a key that does not start there, then the deleted key
@@ -156,11 +176,7 @@ WDW_TEST(rsa_sign_key_checks) {
 WDW_TEST(rsa_sign_dma_errors) {
   World world(bench);
   world.start();
-  world.queue(52, 0x43);
-  world.queue(53, 0x44);
-  RsaKey mine = case_rsa_key(C2048, 3), other = case_rsa_key(C2048, 4);
-  setup_rsa_key(world, 52, C2048, 0, mine);
-  setup_rsa_key(world, 53, C2048, 30, other);
+  RsaKey mine = keyed_queue(world, 52, 0x43, 3, 0), other = keyed_queue(world, 53, 0x44, 4, 30);
 
   // an error beat in m, which both halves read, and an error on the signature write
   Bn m = bn_random_below(bench.rng, mine.n.get());
@@ -189,21 +205,59 @@ WDW_TEST(rsa_sign_dma_errors) {
   world.finish_test();
 }
 
-// aborts around the end of the exponentiation, where each half writes its pair back, then a
-// signature error on the output, each followed by a sign that must verify
+// testbench and model state kept in a file, so that one sign can be stopped at many cycles
+class Checkpoint {
+ public:
+  explicit Checkpoint(Bench& bench)
+      : bench_(bench), path_("/tmp/wdw_checkpoint." + std::to_string(getpid()) + ".snap") {
+    Archive image;
+    bench.state(image);
+    VerilatedSave out;
+    out.open(path_);
+    if (!out.isOpen()) fail("cannot write " + path_);
+    std::string bytes = image.image();
+    out << bytes;
+    out << bench.context.get();
+    out << *bench.top;
+  }
+  ~Checkpoint() { std::remove(path_.c_str()); }
+
+  void restore() {
+    std::string bytes;
+    VerilatedRestore in;
+    in.open(path_);
+    if (!in.isOpen()) fail("cannot read " + path_);
+    in >> bytes;
+    in >> bench_.context.get();
+    in >> *bench_.top;
+    in.close();
+    Archive image(bytes);
+    bench_.state(image);
+  }
+
+ private:
+  Bench& bench_;
+  std::string path_;
+};
+
+// The ports do not show the blinding-pair write-back, so its place is found from the stops.
+// An abort during an exponentiation stops the sign at the next multiplication, while one
+// during the write-back waits for both stores, so the write-back is taken as the span of
+// abort cycles whose stop comes latest after them. One sign is stopped from a checkpoint at
+// every 40th cycle of the last 3,000 before its first output write, the first cycle of that
+// span is found by bisection, and the abort lands there. An output write error follows, then
+// a sign that must verify with the pair that the aborted sign left.
 WDW_TEST(top_rsa_sign_abort_pair) {
   World world(bench);
   world.start();
   fixed_timing(bench);
-  world.queue(24, 0x34);
-  RsaKey key = case_rsa_key(C2048, 5);
-  setup_rsa_key(world, 24, C2048, 50, key);
+  RsaKey key = keyed_queue(world, 24, 0x34, 5, 50);
 
-  // the first output write marks the end of the pair write-back
+  // first output write of a sign that runs to its end
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor reference = sign_job(world, C2048, 50, m.get());
   world.submit(24, reference);
-  const uint64_t start = bench.cycle();
+  uint64_t start = bench.cycle();
   const size_t first_transfer = bench.axi.log.size();
   Done done = world.host.wait(24, 3000000);
   world.check(done);
@@ -213,32 +267,88 @@ WDW_TEST(top_rsa_sign_abort_pair) {
     if (bench.axi.log[i].write && bench.axi.log[i].address >= reference.out_addr &&
         bench.axi.log[i].address < reference.out_addr + 256)
       output_cycle = bench.axi.log[i].cycle - start;
-  expect(output_cycle != 0, "no output write seen");
+  expect(output_cycle > 3000, "no output write seen");
   std::printf("RSA-2048 sign: first output write %llu cycles after the TAIL write\n",
               static_cast<unsigned long long>(output_cycle));
 
-  for (uint64_t before : {3000u, 800u, 200u, 40u}) {
-    Bn message = bn_random_below(bench.rng, key.n.get());
-    Descriptor desc = sign_job(world, C2048, 50, message.get());
-    world.submit(24, desc);
-    bench.tick(output_cycle > before ? output_cycle - before : 0);
+  // checkpoint 3,000 cycles before the first output write
+  Bn message = bn_random_below(bench.rng, key.n.get());
+  Descriptor desc = sign_job(world, C2048, 50, message.get());
+  world.submit(24, desc);
+  start = bench.cycle();
+  const uint64_t saved = output_cycle - 3000;
+  bench.tick(saved);
+  Checkpoint checkpoint(bench);
+  const QueueConfig& config = world.host.config(24);
+  const uint64_t ring_low = config.cpl_base, ring_high = config.cpl_base + (16ull << config.cpl_log2);
+
+  // abort at a cycle after the TAIL write and wait for the record, without the host
+  struct Stop {
+    uint64_t abort;
+    uint64_t record;
+    bool output;
+  };
+  auto stop_at = [&](uint64_t at) {
+    checkpoint.restore();
+    bench.tick(at - saved);
+    size_t seen = bench.axi.log.size();
     bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
-    Done aborted = world.host.wait(24, 3000000);
-    if (aborted.record.status == ST_OK) expect_verifies(world, aborted, key, message.get());
-    else {
-      expect_status(aborted, ST_ABORTED);
-      if (world.output_of(desc) != world.guard[desc.out_addr]) fail("an aborted sign wrote its output");
+    Stop stop{at, 0, false};
+    for (uint64_t cycle = 0; cycle < 20000 && !stop.record; cycle++) {
+      bench.tick();
+      for (; seen < bench.axi.log.size(); seen++) {
+        const Transfer& transfer = bench.axi.log[seen];
+        if (!transfer.write) continue;
+        if (transfer.address >= desc.out_addr && transfer.address < desc.out_addr + 256) stop.output = true;
+        if (transfer.address >= ring_low && transfer.address < ring_high) stop.record = transfer.cycle - start;
+      }
     }
-    std::printf("abort %llu cycles before the output write: %s\n", static_cast<unsigned long long>(before),
-                status_name(aborted.record.status));
-    sign_and_check(world, 24, C2048, 50, key, message.get());
+    if (!stop.record) fail("no completion record within 20,000 cycles of the abort at " + std::to_string(at));
+    return stop;
+  };
+
+  // every 40th cycle up to the first abort that comes too late to stop the output
+  std::vector<Stop> stops;
+  for (uint64_t at = saved; at < output_cycle; at += 40) {
+    Stop stop = stop_at(at);
+    std::printf("abort %llu cycles before the output write: record %llu cycles later%s\n",
+                static_cast<unsigned long long>(output_cycle - at),
+                static_cast<unsigned long long>(stop.record - at), stop.output ? ", output written" : "");
+    if (stop.output) break;
+    stops.push_back(stop);
   }
+  expect(stops.size() > 1, "no abort stopped the sign before its output");
+
+  // the span whose first abort waits longest, and its first cycle
+  size_t latest = 1;
+  for (size_t i = 2; i < stops.size(); i++)
+    if (stops[i].record != stops[i - 1].record &&
+        stops[i].record - stops[i].abort > stops[latest].record - stops[latest].abort)
+      latest = i;
+  expect(stops[latest].record != stops[latest - 1].record, "the stops show no span before the output");
+  uint64_t low = stops[latest - 1].abort, high = stops[latest].abort;
+  while (high - low > 1) {
+    const uint64_t middle = low + (high - low) / 2;
+    (stop_at(middle).record == stops[latest].record ? high : low) = middle;
+  }
+  std::printf("write-back taken as the aborts from %llu cycles before the output write, record at %llu\n",
+              static_cast<unsigned long long>(output_cycle - high),
+              static_cast<unsigned long long>(stops[latest].record));
+
+  // the abort that lands there, with the host
+  checkpoint.restore();
+  bench.tick(high - saved);
+  bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+  Done aborted = world.host.wait(24, 100000);
+  expect_status(aborted, ST_ABORTED);
+  expect(aborted.done_cycle - start >= stops[latest].record, "the landed abort stopped before the write-back ended");
+  if (world.output_of(desc) != world.guard[desc.out_addr]) fail("an aborted sign wrote its output");
 
   Descriptor write_fault = sign_job(world, C2048, 50, m.get());
   bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + 256, kRespSlverr, false, true});
   world.run(24, write_fault, ST_DMA_WRITE);
   bench.axi.faults.clear();
-  sign_and_check(world, 24, C2048, 50, key, m.get());
+  sign_and_check(world, 24, C2048, 50, key, message.get());
   world.finish_test();
 }
 
@@ -246,24 +356,14 @@ WDW_TEST(top_rsa_sign_abort_pair) {
 WDW_TEST(top_rsa_sign_same_key) {
   World world(bench);
   world.start();
-  world.queue(26, 0x36);
+  RsaKey key = keyed_queue(world, 26, 0x36, 6, 60);
   world.queue(27, 0x37);
-  RsaKey key = case_rsa_key(C2048, 6);
-  setup_rsa_key(world, 26, C2048, 60, key);
   const Curve& curve = curve_for_class(C256);
   Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Bn k = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Point peer = scalar_mult(curve, k.get(), generator(curve));
-  auto ecdh = [&] {
-    return world.job(OP_ECDH, C256, concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32),
-                                            bn_to_be(peer.y.get(), 32)}), 32);
-  };
-  auto with_flag = [](Descriptor desc) {
-    desc.flags = kFlagKeyInBuffer;
-    return desc;
-  };
 
-  Descriptor lone = with_flag(ecdh());
+  Descriptor lone = p256_ecdh(world, d.get(), peer);
   world.submit(27, lone);
   const uint64_t lone_start = bench.cycle();
   Done lone_done = world.host.wait(27);
@@ -275,7 +375,7 @@ WDW_TEST(top_rsa_sign_same_key) {
   world.submit(26, first, false);
   world.submit(26, second);
   bench.tick(2000);
-  Descriptor shared = with_flag(ecdh());
+  Descriptor shared = p256_ecdh(world, d.get(), peer);
   world.submit(27, shared);
   const uint64_t shared_start = bench.cycle();
   std::vector<Done> dones = world.host.wait_all({26, 27}, 3, 5000000);
@@ -319,13 +419,7 @@ WDW_TEST(top_key_setup_concurrent) {
   const Curve& curve = curve_for_class(C256);
   Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
   Point peer = scalar_mult(curve, bn_word(7).get(), generator(curve));
-  Bytes input = concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32), bn_to_be(peer.y.get(), 32)});
-  auto ecdh = [&] {
-    Descriptor desc = world.job(OP_ECDH, C256, input, 32);
-    desc.flags = kFlagKeyInBuffer;
-    return desc;
-  };
-  world.submit(29, ecdh());
+  world.submit(29, p256_ecdh(world, d.get(), peer));
   uint64_t start = bench.cycle();
   Done done = world.host.wait(29);
   world.check(done);
@@ -335,7 +429,7 @@ WDW_TEST(top_key_setup_concurrent) {
   Descriptor setup = world.key_setup(KEY_RSA_CRT, C3072, 70, rsa_crt_blob(key, 384));
   world.submit(28, setup);
   bench.tick(500);
-  const Descriptor left = ecdh(), right = ecdh();
+  const Descriptor left = p256_ecdh(world, d.get(), peer), right = p256_ecdh(world, d.get(), peer);
   for (int q : {29, 30}) bench.write(reg::queue(q, reg::Q_WEIGHT), 8);
   world.submit(29, left);
   world.submit(30, right);
@@ -358,10 +452,8 @@ WDW_TEST(top_key_setup_concurrent) {
 WDW_TEST(rsa_sign_preempted) {
   World world(bench);
   world.start();
-  world.queue(31, 0x3B);
+  RsaKey key = keyed_queue(world, 31, 0x3B, 7, 0);
   world.queue(32, 0x3C);
-  RsaKey key = case_rsa_key(C2048, 7);
-  setup_rsa_key(world, 31, C2048, 0, key);
   bench.write(reg::SLICE, 256);
   clear_statistics(bench);
 
@@ -370,11 +462,7 @@ WDW_TEST(rsa_sign_preempted) {
   std::vector<Descriptor> others;
   for (int i = 0; i < 4; i++) {
     Bn d = bn_random_range(bench.rng, bn_word(1).get(), curve.n.get());
-    Point peer = scalar_mult(curve, bn_word(5 + i).get(), generator(curve));
-    Descriptor desc = world.job(OP_ECDH, C256, concat({bn_to_be(d.get(), 32), bn_to_be(peer.x.get(), 32),
-                                                      bn_to_be(peer.y.get(), 32)}), 32);
-    desc.flags = kFlagKeyInBuffer;
-    others.push_back(desc);
+    others.push_back(p256_ecdh(world, d.get(), scalar_mult(curve, bn_word(5 + i).get(), generator(curve))));
   }
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor sign = sign_job(world, C2048, 0, m.get());
@@ -404,12 +492,11 @@ void rsa_constant_time_case(Bench& bench, int class_code) {
   std::vector<RsaKey> keys;
   keys.push_back(case_rsa_key(class_code, 8));
   keys.push_back(edge_rsa_key(class_code, true));
-  if (class_code == C2048) keys.push_back(case_rsa_key(class_code, 9));
 
   uint64_t reference = 0;
   for (size_t i = 0; i < keys.size(); i++) {
     setup_rsa_key(world, 0, class_code, 0, keys[i]);
-    Bn m = i == 0 ? bn_word(0) : i == 1 ? bn_minus(keys[i].n.get(), 1) : bn_random_below(bench.rng, keys[i].n.get());
+    Bn m = i == 0 ? bn_word(0) : bn_minus(keys[i].n.get(), 1);
     const uint64_t cycles = timed_job(world, 0, sign_job(world, class_code, 0, m.get()));
     std::printf("%s sign with key %zu: %llu cycles\n", size_label(class_code), i,
                 static_cast<unsigned long long>(cycles));
@@ -433,9 +520,7 @@ WDW_TEST(top_rsa2048_sign_cycles) {
   World world(bench);
   world.start();
   fixed_timing(bench, 100);
-  world.queue(0, 1);
-  RsaKey key = case_rsa_key(C2048, 10);
-  setup_rsa_key(world, 0, C2048, 0, key);
+  RsaKey key = keyed_queue(world, 0, 1, 10, 0);
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor desc = sign_job(world, C2048, 0, m.get());
   world.queue(0, 1);

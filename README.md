@@ -89,7 +89,7 @@ measured it.
 | P-256 ECDSA sign on one segment, doorbell to completion record | 373,766 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.63 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 663,828 with the earlier 64-bit beta, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,605 | none stated | `make test`, top-level `key_setup_rsa_crt` |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,605 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 274,528 | none stated | `make test`, top-level `measure_ecdh` |
 | P-384 ECDH, doorbell to completion record | 513,891 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
@@ -174,6 +174,21 @@ through 16 reset cycles with every input idle. It passes: no ready output is ass
 first clock of reset, and every valid, ready, busy and error output is known in each of the 64
 cycles after reset. WLAST is left out of that set, because it is the head of the W queue and is
 X while the queue is empty, which AXI allows while WVALID is low.
+
+## Acceptance
+
+`make acceptance` runs the customer's acceptance, one run per key. It has not completed. Its
+last start, on commit 7287f20, was stopped after three keys, because the eight cores it ran on
+were loaded about six times over and its build alone took more than two hours. The three P-256
+keys that ran passed at one cycle count.
+
+| kind | keys passed | cycles per key | commit |
+| --- | --- | --- | --- |
+| RSA-2048 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| RSA-3072 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| RSA-4096 CRT sign | 0 of 24 run | not measured | 7287f20 |
+| P-256 ECDSA sign | 3 of 24 run, 3 passed (keys 00 to 02) | 373,270 | 7287f20 |
+| P-384 ECDSA sign | 0 of 24 run | not measured | 7287f20 |
 
 ## Known issues
 
