@@ -1,4 +1,4 @@
-# units are timed one after another in one session, so the libraries are read once
+# units are timed one after another in one OpenROAD run, so the libraries are read once
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
 }
