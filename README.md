@@ -95,6 +95,8 @@ measured it.
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
+| fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
+| wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 4,912 cycles (C2048 queue 57, seed 1); 140 of 195 returns over the bound, the first at 2,601 against 2,394 for C2048 | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
 | `make test`, whole run | 78 minutes on 8 cores, 433 CPU minutes (other runs sharing the cores), before the runs were shortened and before builds, unit testbenches and runs shared one schedule | ten minutes on 8 cores | `make test`, wall and CPU time |
 | `make test`, CPU time of its parts | top-level builds 1,060 s for both, boot snapshots about 30 s each, unit testbenches 1,750 s (sched_fairness 511, chan 333, seq 237, fetch 228, sched 166, fwd 69, rev 66, csr 57, keys 48, dma 36), top-level list about 100 million cycles by its budgets | none stated | `make test`, the `.time` files beside each run's and unit testbench's log |
 | `.ci/run` on 2 cores, estimated from CPU time | about 3.7 hours, lint and elab not counted (top-level runs about 20,000 CPU s, make mutants about 3,600, builds, snapshots and unit testbenches about 2,900) | within 120 minutes, aim 90 | the CPU figures above, not a 2-core run |
@@ -118,7 +120,7 @@ placement (`make synth-<unit>`):
 
 | unit | cells | RAM macros | area (um2) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| wdw_lane (one lane) | 69,234 | 5 | 12,084 | +298 ps | `make synth-lane` |
+| wdw_lane (one lane) | 42,803 | 5 | 9,568 | +667 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
 | wdw_sched | 100,319 | 2 | 12,597 | +665 ps | `make synth-sched` |
 | wdw_dma | 28,001 | 4 | 4,803 | +1,207 ps | `make synth-dma` |
@@ -134,10 +136,11 @@ Every port has a maximum delay of a quarter period and a minimum delay of 50 ps 
 insertion delay of the flops on the other side. The reset input is not timed before placement,
 because its net has no buffer tree until then.
 
-The lane takes its position (prime offsets, channel tags and segment) on a constant port, so the
-64 lanes are one module and are mapped once. Its tables are therefore logic rather than folded
-constants, which makes one lane about 30,000 cells larger than a lane built for a single
-position (39,122 cells, 9,190 um2 in that form).
+The lane takes its position on a constant port (the prime offsets of the six channels it can
+own, their presence per class, its segment and its place in the segment), so the 64 lanes are
+one module and are mapped once. The offsets are therefore logic rather than folded constants,
+which makes one lane 3,681 cells larger than a lane built for a single position (39,122 cells,
+9,190 um2 in that form).
 
 `make synth` maps the full design bottom-up and times it hierarchically. Each unit is
 synthesized on its own and the top level is synthesized with the units as black boxes, so the
@@ -157,7 +160,10 @@ the lower of that top-level slack and the slack of the paths inside the lane.
 | worst setup slack of the full design | +471 ps | `make synth` |
 
 Only the lane is modelled. The nine other units are timed from their netlists together with the
-top-level glue (602 cells). Cells, macros and area are the sums of the unit reports over every
+top-level glue (602 cells). These full-design figures were taken with the lane of the previous
+form, whose whole offset tables came in on its port (69,234 cells, +298 ps alone); the current
+lane (42,803 cells, +667 ps alone) has not been through `make synth` yet, and with it the
+cell count would be about 1.7 million lower. Cells, macros and area are the sums of the unit reports over every
 instance, plus the glue. The clock is ideal, with 250 ps of estimated insertion delay at every
 flop, and the reset input is not timed. The worst path runs inside wdw_fwd.
 
