@@ -87,9 +87,9 @@ measured it.
 | --- | --- | --- | --- |
 | RSA-2048 CRT sign, doorbell to completion record | 249,826, with SEG_BUSY counting 249,576 cycles on all four segments, so the two halves run together | at most 300,000 | `make test`, top-level `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment, doorbell to completion record | 373,766 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
-| four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.63 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
-| P-384 ECDSA sign, issue to completion with fixed memory latency | 663,828 with the earlier 64-bit beta, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,605 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
+| four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.61 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
+| P-384 ECDSA sign, issue to completion with fixed memory latency | 664,090, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,591 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 274,528 | none stated | `make test`, top-level `measure_ecdh` |
 | P-384 ECDH, doorbell to completion record | 513,891 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
@@ -97,10 +97,10 @@ measured it.
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 4,912 cycles (C2048 queue 57, seed 1); 140 of 195 returns over the bound, the first at 2,601 against 2,394 for C2048 | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `make test`, whole run | 78 minutes on 8 cores, 433 CPU minutes (other runs sharing the cores), before the runs were shortened and before builds, unit testbenches and runs shared one schedule | ten minutes on 8 cores | `make test`, wall and CPU time |
-| `make test`, CPU time of its parts | top-level builds 1,060 s for both, boot snapshots about 30 s each, unit testbenches 1,750 s (sched_fairness 511, chan 333, seq 237, fetch 228, sched 166, fwd 69, rev 66, csr 57, keys 48, dma 36), top-level list about 100 million cycles by its budgets | none stated | `make test`, the `.time` files beside each run's and unit testbench's log |
-| `.ci/run` on 2 cores, estimated from CPU time | about 3.7 hours, lint and elab not counted (top-level runs about 20,000 CPU s, make mutants about 3,600, builds, snapshots and unit testbenches about 2,900) | within 120 minutes, aim 90 | the CPU figures above, not a 2-core run |
-| top-level simulation speed | 6,000 to 6,400 cycles per CPU second on an idle machine, 4,200 to 4,600 per user CPU second with the machine at a load of 45 (`top_p256_sign_cycles`, 374,091 cycles in 81.6 s) | none stated | `make test`, the `cycles` line of every run's log and the CPU seconds in `times.txt` |
+| `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
+| `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
+| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run |
+| top-level simulation speed | 5,830 cycles per CPU second over the whole top-level list, 6,040 for `rsa_sign_4096` (4.69 million cycles in 798 s) | none stated | `make test`, the `cycles` line of every run's log and its `.time` file |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
