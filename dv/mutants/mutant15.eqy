@@ -38,6 +38,8 @@ gold-match *
 gold-match *
 
 # each matched vector is one partition rather than one per bit
+# owner_r is not grouped, so that each granule's owner tag is its own partition, because the
+# whole vector as one partition was still undecided after 20 minutes
 [collect wdw_keys]
 group chk_answer
 group chk_claim
@@ -91,7 +93,6 @@ group o_sys_req_handle
 group o_sys_req_valid
 group o_xfer
 group o_xfer_valid
-group owner_r
 group ram_addr
 group ram_en
 group ram_rdata
