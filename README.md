@@ -67,7 +67,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt`, each on the builds and seeds that its line names (`dv/harness/README.rst`) |
-| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, about ten million cycles each, outside CI |
+| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, about ten million cycles each, outside CI; both passed on the current RTL (9.51 million cycles each, run one by one with the `make test` binary) |
 | `make acceptance` | the customer's acceptance: 24 OpenSSL keys for each of RSA CRT sign at 2048, 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key, outside CI |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
@@ -88,6 +88,7 @@ measured it.
 | RSA-2048 CRT sign, doorbell to completion record | 249,826, with SEG_BUSY counting 249,576 cycles on all four segments, so the two halves run together | at most 300,000 | `make test`, top-level `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment, doorbell to completion record | 373,766 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.61 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
+| RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 664,090, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
 | RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,501 / 1,119,399 / 3,071,591 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 274,528 | none stated | `make test`, top-level `measure_ecdh` |
