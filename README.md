@@ -184,18 +184,18 @@ X while the queue is empty, which AXI allows while WVALID is low.
 
 ## Acceptance
 
-`make acceptance` runs the customer's acceptance, one run per key. It has not completed. Its
-last start, on commit 7287f20, was stopped after three keys, because the eight cores it ran on
-were loaded about six times over and its build alone took more than two hours. The three P-256
-keys that ran passed at one cycle count.
+`make acceptance` runs the customer's acceptance, one run per key, outside CI. Its last run, on
+commit 3d5a359 (the RTL of this tree) with four keys at a time, was stopped after the P-256 and
+P-384 kinds and eight RSA-2048 keys, so the RSA kinds are not complete. Every key that ran
+passed, and every key of a kind took the same number of cycles from issue to completion.
 
 | kind | keys passed | cycles per key | commit |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign | 0 of 24 run | not measured | 7287f20 |
-| RSA-3072 CRT sign | 0 of 24 run | not measured | 7287f20 |
-| RSA-4096 CRT sign | 0 of 24 run | not measured | 7287f20 |
-| P-256 ECDSA sign | 3 of 24 run, 3 passed (keys 00 to 02) | 373,270 | 7287f20 |
-| P-384 ECDSA sign | 0 of 24 run | not measured | 7287f20 |
+| RSA-2048 CRT sign | 8 of 24 run, 8 passed (keys 00 to 07) | 249,649 | 3d5a359 |
+| RSA-3072 CRT sign | 0 of 24 run | not measured | 3d5a359 |
+| RSA-4096 CRT sign | 0 of 24 run | not measured | 3d5a359 |
+| P-256 ECDSA sign | 24 of 24 passed | 373,446 | 3d5a359 |
+| P-384 ECDSA sign | 24 of 24 passed | 664,090 | 3d5a359 |
 
 ## Known issues
 
