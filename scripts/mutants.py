@@ -250,22 +250,10 @@ def earlier_passes(path):
         return {line.split()[1][len("unit/"):] for line in f if line.startswith("PASS unit/")}
 
 
-# cases that a unit's plain run leaves to another unit testbench
-CASE_UNITS = {("sched", "fairness"): "sched_fairness"}
-
-
-def covered(command, passed):
-    """A unit testbench that passed in make test also passed each case that it runs."""
-    match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant(?: (\w+))?", command)
-    if not match:
-        return False
-    unit, case = match.groups()
-    return CASE_UNITS.get((unit, case), unit) in passed
-
-
 def run_baseline(args, number, command):
     # the plain unit testbench passed in make test on the same clean commit
-    if covered(command, args.passed):
+    match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant", command)
+    if match and match.group(1) in args.passed:
         return True
     tree = os.path.join(args.build, f"base{number}")
     copy_tree(tree)
@@ -319,8 +307,8 @@ def run_one(args, row):
         shutil.rmtree(tree, ignore_errors=True)
 
 
-# CPU seconds of one unit testbench in make test, so that the longest start first; seq is a guess
-COST = {"chan": 330, "fetch": 230, "seq": 200, "sched": 170, "fwd": 70, "rev": 70, "csr": 60, "keys": 50,
+# CPU seconds of one unit testbench in make test, so that the longest start first
+COST = {"chan": 370, "seq": 290, "fetch": 230, "sched": 180, "fwd": 80, "rev": 60, "csr": 60, "keys": 40,
         "dma": 40}
 
 
