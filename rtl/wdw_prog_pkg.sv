@@ -714,8 +714,8 @@ package wdw_prog_pkg;
       finish(ST_OK)
   };
 
-  // Subroutines of the key setups. They hold no request that names a key, because the q pass of a
-  // C4096 RSA_CRT setup renames only the words of its own tables.
+  // Subroutines of the key setups. They name no p or q component, because the q pass of a C4096
+  // RSA_CRT setup renames only the words of its own tables.
   localparam instr_t SETUP_SUBS[SETUP_SUBS_LEN] = '{
       // lambda1 in B1, N M1^-1 in B2
       chinv(V_NINV, VAR_N),
