@@ -222,6 +222,11 @@ client may have eight bursts awaiting their B. An AW is issued only once its
 whole burst is buffered, W follows AW order, and one response per request
 (``o_wr_rsp``, with ``err`` if any burst failed) follows the last B.
 
+Both sides split their requests in ``wdw_dma_burst``, which holds one
+request per client, registers the length of the client's next burst, issues
+bursts round robin on AR or AW and keeps the tag of every burst in flight
+until its response.
+
 .. list-table:: Job tracking
    :header-rows: 1
    :widths: 30 18 52

@@ -39,14 +39,10 @@ module wdw_dma_rd
     output job_tag_t              o_err_tag
 );
 
-  localparam int unsigned BEATS_W = DMA_LEN_W - 4 + 1;
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned SPACE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned READS_W = $clog2(MAX_READS + 1);
   localparam int unsigned CLIENT_W = $clog2(NUM_RD);
-  localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
-  localparam int unsigned INFO_W = $bits(job_tag_t) + 1;
-  localparam int unsigned INFO_COUNT_W = $clog2(MAX_READS + 1);
 
   typedef struct packed {
     job_tag_t tag;
@@ -54,28 +50,18 @@ module wdw_dma_rd
   } burst_info_t;
 
   // request splitting
-  logic        [  NUM_RD-1:0]              active_r;
-  logic        [  NUM_RD-1:0][ ADDR_W-1:0] addr_r;
-  logic        [  NUM_RD-1:0][BEATS_W-1:0] beats_left_r;
-  job_tag_t    [  NUM_RD-1:0]              tag_r;
-  logic        [  NUM_RD-1:0][  RID_W-1:0] rid_r;
-  logic        [  NUM_RD-1:0][SPACE_W-1:0] space_r;
-  logic        [  NUM_RD-1:0][BURST_W-1:0] burst_beats;
-  logic        [  NUM_RD-1:0]              burst_fresh_r;
-  logic        [  NUM_RD-1:0]              burst_last_r;
-  logic        [  NUM_RD-1:0]              eligible;
+  logic        [  NUM_RD-1:0]              room;
   logic        [  NUM_RD-1:0]              grant;
-  logic        [CLIENT_W-1:0]              grant_index;
-  logic        [CLIENT_W-1:0]              rr_last_r;
-  logic                                    ar_load;
+  logic        [CLIENT_W-1:0]              grant_index_unused;
+  logic        [  NUM_RD-1:0][BURST_W-1:0] burst_beats;
+  logic        [  NUM_RD-1:0][SPACE_W-1:0] space_r;
   logic        [ READS_W-1:0]              reads_r;
 
   // burst bookkeeping per ID
-  logic        [  NUM_RD-1:0]              info_push;
   logic        [  NUM_RD-1:0]              info_pop;
-  burst_info_t [  NUM_RD-1:0]              info_head;
+  job_tag_t    [  NUM_RD-1:0]              info_tag;
+  logic        [  NUM_RD-1:0]              info_last;
   logic        [  NUM_RD-1:0]              info_empty;
-  logic        [  NUM_RD-1:0]              info_full;
 
   // registered R beat
   logic                                    r_valid_r;
@@ -93,73 +79,40 @@ module wdw_dma_rd
   logic        [  NUM_RD-1:0]              beat_free;
   logic        [  NUM_RD-1:0]              beat_drop;
 
-  // burst length: remaining beats, the 4 KB page and the burst limit
-  for (genvar c = 0; c < NUM_RD; c++) begin : g_split
-    logic [BEATS_W-1:0] to_page;
-    logic [BEATS_W-1:0] limit;
-    logic [BURST_W-1:0] burst_next;
-
-    assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr_r[c][11:4]);
-    assign limit = (to_page < BEATS_W'(MAX_BURST)) ? to_page : BEATS_W'(MAX_BURST);
-    assign burst_next = (beats_left_r[c] < limit) ? BURST_W'(beats_left_r[c]) : BURST_W'(limit);
-
-    // the length is registered to keep the page arithmetic off the issue path, so a client is
-    // eligible again two cycles after each change of its request
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        burst_fresh_r[c] <= 1'b0;
-        burst_beats[c]   <= '0;
-        burst_last_r[c]  <= 1'b0;
-      end else begin
-        burst_fresh_r[c] <= active_r[c] && !grant[c] && !(i_req_valid[c] && o_req_ready[c]);
-        burst_beats[c]   <= burst_next;
-        burst_last_r[c]  <= (beats_left_r[c] == BEATS_W'(burst_next));
-      end
-    end
-    assign eligible[c] = active_r[c] && burst_fresh_r[c] && !info_full[c] && (space_r[c] >= SPACE_W'(burst_beats[c]));
-  end
-
-  // round-robin issue
-  assign ar_load = !o_axi_arvalid || i_axi_arready;
-
-  always_comb begin
-    grant = '0;
-    grant_index = '0;
-    for (int step = 1; step <= NUM_RD; step++) begin
-      logic [CLIENT_W-1:0] c;
-      c = rr_last_r + CLIENT_W'(step);
-      if (ar_load && reads_r < READS_W'(MAX_READS) && eligible[c] && grant == '0) begin
-        grant[c] = 1'b1;
-        grant_index = CLIENT_W'(c);
-      end
-    end
-  end
+  // requests split into bursts and issued on AR
+  wdw_dma_burst #(
+      .CLIENTS   (NUM_RD),
+      .MAX_BURST (MAX_BURST),
+      .MAX_BURSTS(MAX_READS)
+  ) u_burst (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req        (i_req),
+      .i_room       (room),
+      .i_issue_en   (reads_r < READS_W'(MAX_READS)),
+      .o_grant      (grant),
+      .o_grant_index(grant_index_unused),
+      .o_burst_beats(burst_beats),
+      .o_axi_axvalid(o_axi_arvalid),
+      .i_axi_axready(i_axi_arready),
+      .o_axi_axid   (o_axi_arid),
+      .o_axi_axaddr (o_axi_araddr),
+      .o_axi_axlen  (o_axi_arlen),
+      .o_axi_axsize (o_axi_arsize),
+      .o_axi_axburst(o_axi_arburst),
+      .o_axi_axuser (o_axi_aruser),
+      .i_info_pop   (info_pop),
+      .o_info_tag   (info_tag),
+      .o_info_last  (info_last),
+      .o_info_empty (info_empty)
+  );
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_request
-    // nothing is accepted while the unit is held in reset
-    assign o_req_ready[c] = !active_r[c] && i_rst_n;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        active_r[c]     <= 1'b0;
-        addr_r[c]       <= '0;
-        beats_left_r[c] <= '0;
-        tag_r[c]        <= '0;
-        rid_r[c]        <= '0;
-      end else if (i_req_valid[c] && o_req_ready[c]) begin
-        active_r[c]     <= 1'b1;
-        addr_r[c]       <= i_req[c].addr;
-        beats_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
-        tag_r[c]        <= i_req[c].tag;
-        rid_r[c]        <= i_req[c].rid;
-      end else if (grant[c]) begin
-        active_r[c]     <= !burst_last_r[c];
-        addr_r[c]       <= addr_r[c] + (ADDR_W'(burst_beats[c]) << 4);
-        beats_left_r[c] <= beats_left_r[c] - BEATS_W'(burst_beats[c]);
-      end
-    end
-
     // beats reserved in the client buffer at issue and freed when delivered or dropped
+    assign room[c] = (space_r[c] >= SPACE_W'(burst_beats[c]));
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         space_r[c] <= SPACE_W'(BUF_BEATS);
@@ -169,33 +122,7 @@ module wdw_dma_rd
       end
     end
 
-    logic [INFO_COUNT_W-1:0] info_count;
-
-    assign info_push[c] = grant[c];
-
-    wdw_dma_fifo #(
-        .WIDTH(INFO_W),
-        .DEPTH(MAX_READS)
-    ) u_info (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (info_push[c]),
-        .i_data ({tag_r[c], burst_last_r[c]}),
-        .i_pop  (info_pop[c]),
-        .o_data (info_head[c]),
-        .o_count(info_count)
-    );
-
-    assign info_empty[c] = (info_count == '0);
-    assign info_full[c]  = (info_count == INFO_COUNT_W'(MAX_READS));
-
 `ifndef SYNTHESIS
-    a_request_shape :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] && o_req_ready[c] |-> i_req[c].addr[3:0] == 4'd0
-        && i_req[c].nbytes[3:0] == 4'd0 && i_req[c].nbytes != '0)
-    else $error("wdw_dma_rd: client %0d request not in whole beats", c);
-
     a_request_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
@@ -204,30 +131,6 @@ module wdw_dma_rd
     else $error("wdw_dma_rd: client %0d request changed while stalled", c);
 `endif
   end
-
-  // address channel register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_axi_arvalid <= 1'b0;
-      o_axi_arid    <= '0;
-      o_axi_araddr  <= '0;
-      o_axi_arlen   <= '0;
-      o_axi_aruser  <= '0;
-      rr_last_r     <= '0;
-    end else if (ar_load) begin
-      o_axi_arvalid <= (grant != '0);
-      if (grant != '0) begin
-        o_axi_arid   <= AXI_ID_W'(grant_index);
-        o_axi_araddr <= addr_r[grant_index];
-        o_axi_arlen  <= 8'(burst_beats[grant_index] - 1'b1);
-        o_axi_aruser <= rid_r[grant_index];
-        rr_last_r    <= grant_index;
-      end
-    end
-  end
-
-  assign o_axi_arsize  = 3'd4;
-  assign o_axi_arburst = 2'b01;
 
   // reads in flight, counted from issue to the last beat
   always_ff @(posedge i_clk) begin
@@ -259,7 +162,7 @@ module wdw_dma_rd
   end
 
   // dispatch to the client of the ID
-  assign r_info = info_head[r_client_r];
+  assign r_info = '{tag: info_tag[r_client_r], req_last: info_last[r_client_r]};
   assign r_dead = r_info.tag.is_job && (i_slot_gen[r_info.tag.slot] != r_info.tag.gen);
   assign r_req_end = r_last_r && r_info.req_last;
 
@@ -328,23 +231,6 @@ module wdw_dma_rd
   a_r_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !info_empty[r_client_r])
   else $error("wdw_dma_rd: read data for an ID with no burst outstanding");
-
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
-      o_axi_araddr
-  ) && $stable(
-      o_axi_arlen
-  ) && $stable(
-      o_axi_arid
-  ))
-  else $error("wdw_dma_rd: AR changed while stalled");
-
-  a_ar_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid |-> 13'(o_axi_araddr[11:0]) + ((13'(o_axi_arlen) + 13'd1) << 4) <= 13'd4096)
-  else $error("wdw_dma_rd: burst crosses a 4 KB boundary");
-
 `endif
 
 endmodule

@@ -44,12 +44,9 @@ module wdw_dma_wr
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned STORE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
-  localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
-  localparam int unsigned INFO_W = $bits(job_tag_t) + 1;
   localparam int unsigned ORDER_W = CLIENT_W + BURST_W;
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
-  localparam int unsigned INFO_COUNT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
   localparam int unsigned RAM_DEPTH = NUM_WR * BUF_BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
@@ -68,21 +65,12 @@ module wdw_dma_wr
   } order_t;
 
   // request splitting
-  logic        [       NUM_WR-1:0]              active_r;
-  logic        [       NUM_WR-1:0][ ADDR_W-1:0] addr_r;
-  logic        [       NUM_WR-1:0][BEATS_W-1:0] beats_left_r;
   logic        [       NUM_WR-1:0][BEATS_W-1:0] collect_left_r;
-  job_tag_t    [       NUM_WR-1:0]              tag_r;
-  logic        [       NUM_WR-1:0][  RID_W-1:0] rid_r;
   logic        [       NUM_WR-1:0][STORE_W-1:0] loose_r;
+  logic        [       NUM_WR-1:0]              room;
   logic        [       NUM_WR-1:0][BURST_W-1:0] burst_beats;
-  logic        [       NUM_WR-1:0]              burst_fresh_r;
-  logic        [       NUM_WR-1:0]              burst_last_r;
-  logic        [       NUM_WR-1:0]              eligible;
   logic        [       NUM_WR-1:0]              grant;
   logic        [     CLIENT_W-1:0]              grant_index;
-  logic        [     CLIENT_W-1:0]              rr_last_r;
-  logic                                         aw_load;
 
   // write data memory, one region per client
   logic        [       NUM_WR-1:0]              data_want;
@@ -112,56 +100,44 @@ module wdw_dma_wr
 
   // responses
   logic        [       NUM_WR-1:0]              info_pop;
-  burst_info_t [       NUM_WR-1:0]              info_head;
+  job_tag_t    [       NUM_WR-1:0]              info_tag;
+  logic        [       NUM_WR-1:0]              info_last;
   logic        [       NUM_WR-1:0]              info_empty;
-  logic        [       NUM_WR-1:0]              info_full;
   logic                                         b_valid_r;
   logic        [     CLIENT_W-1:0]              b_client_r;
   logic                                         b_err_r;
   burst_info_t                                  b_info;
   logic        [       NUM_WR-1:0]              req_err_r;
 
-  // an AW goes out only once its whole burst is buffered, so a slow client never holds W
-  for (genvar c = 0; c < NUM_WR; c++) begin : g_split
-    logic [BEATS_W-1:0] to_page;
-    logic [BEATS_W-1:0] limit;
-    logic [BURST_W-1:0] burst_next;
-
-    assign to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr_r[c][11:4]);
-    assign limit = (to_page < BEATS_W'(MAX_BURST)) ? to_page : BEATS_W'(MAX_BURST);
-    assign burst_next = (beats_left_r[c] < limit) ? BURST_W'(beats_left_r[c]) : BURST_W'(limit);
-
-    // the length is registered to keep the page arithmetic off the issue path, so a client is
-    // eligible again two cycles after each change of its request
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        burst_fresh_r[c] <= 1'b0;
-        burst_beats[c]   <= '0;
-        burst_last_r[c]  <= 1'b0;
-      end else begin
-        burst_fresh_r[c] <= active_r[c] && !grant[c] && !(i_req_valid[c] && o_req_ready[c]);
-        burst_beats[c]   <= burst_next;
-        burst_last_r[c]  <= (beats_left_r[c] == BEATS_W'(burst_next));
-      end
-    end
-    assign eligible[c] = active_r[c] && burst_fresh_r[c] && !info_full[c] && !order_full
-        && (loose_r[c] >= STORE_W'(burst_beats[c]));
-  end
-
-  assign aw_load = !o_axi_awvalid || i_axi_awready;
-
-  always_comb begin
-    grant = '0;
-    grant_index = '0;
-    for (int step = 1; step <= NUM_WR; step++) begin
-      logic [CLIENT_W-1:0] c;
-      c = rr_last_r + CLIENT_W'(step);
-      if (aw_load && eligible[c] && grant == '0) begin
-        grant[c] = 1'b1;
-        grant_index = CLIENT_W'(c);
-      end
-    end
-  end
+  // requests split into bursts and issued on AW
+  wdw_dma_burst #(
+      .CLIENTS   (NUM_WR),
+      .MAX_BURST (MAX_BURST),
+      .MAX_BURSTS(MAX_WRITES)
+  ) u_burst (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req        (i_req),
+      .i_room       (room),
+      .i_issue_en   (!order_full),
+      .o_grant      (grant),
+      .o_grant_index(grant_index),
+      .o_burst_beats(burst_beats),
+      .o_axi_axvalid(o_axi_awvalid),
+      .i_axi_axready(i_axi_awready),
+      .o_axi_axid   (o_axi_awid),
+      .o_axi_axaddr (o_axi_awaddr),
+      .o_axi_axlen  (o_axi_awlen),
+      .o_axi_axsize (o_axi_awsize),
+      .o_axi_axburst(o_axi_awburst),
+      .o_axi_axuser (o_axi_awuser),
+      .i_info_pop   (info_pop),
+      .o_info_tag   (info_tag),
+      .o_info_last  (info_last),
+      .o_info_empty (info_empty)
+  );
 
   // one client writes the data memory per cycle, in turn
   always_comb begin
@@ -182,31 +158,11 @@ module wdw_dma_wr
   end
 
   for (genvar c = 0; c < NUM_WR; c++) begin : g_request
-    logic [INFO_COUNT_W-1:0] info_count;
+    // an AW goes out only once its whole burst is buffered, so a slow client never holds W
+    assign room[c] = (loose_r[c] >= STORE_W'(burst_beats[c]));
 
-    assign o_req_ready[c] = !active_r[c] && i_rst_n;
     assign o_ready[c] = data_turn[c];
     assign data_push[c] = i_valid[c] && o_ready[c];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        active_r[c]     <= 1'b0;
-        addr_r[c]       <= '0;
-        beats_left_r[c] <= '0;
-        tag_r[c]        <= '0;
-        rid_r[c]        <= '0;
-      end else if (i_req_valid[c] && o_req_ready[c]) begin
-        active_r[c]     <= 1'b1;
-        addr_r[c]       <= i_req[c].addr;
-        beats_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
-        tag_r[c]        <= i_req[c].tag;
-        rid_r[c]        <= i_req[c].rid;
-      end else if (grant[c]) begin
-        active_r[c]     <= !burst_last_r[c];
-        addr_r[c]       <= addr_r[c] + (ADDR_W'(burst_beats[c]) << 4);
-        beats_left_r[c] <= beats_left_r[c] - BEATS_W'(burst_beats[c]);
-      end
-    end
 
     // beats still owed by the client, and buffered beats not yet given to a burst
     always_ff @(posedge i_clk) begin
@@ -224,29 +180,7 @@ module wdw_dma_wr
       end
     end
 
-    wdw_dma_fifo #(
-        .WIDTH(INFO_W),
-        .DEPTH(MAX_WRITES)
-    ) u_info (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (grant[c]),
-        .i_data ({tag_r[c], burst_last_r[c]}),
-        .i_pop  (info_pop[c]),
-        .o_data (info_head[c]),
-        .o_count(info_count)
-    );
-
-    assign info_empty[c] = (info_count == '0);
-    assign info_full[c]  = (info_count == INFO_COUNT_W'(MAX_WRITES));
-
 `ifndef SYNTHESIS
-    a_request_shape :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] && o_req_ready[c] |-> i_req[c].addr[3:0] == 4'd0
-        && i_req[c].nbytes[3:0] == 4'd0 && i_req[c].nbytes != '0)
-    else $error("wdw_dma_wr: client %0d request not in whole beats", c);
-
     a_last_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         data_push[c] |-> i_data[c].last == (collect_left_r[c] == BEATS_W'(1)))
@@ -261,31 +195,7 @@ module wdw_dma_wr
 `endif
   end
 
-  // address channel register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_axi_awvalid <= 1'b0;
-      o_axi_awid    <= '0;
-      o_axi_awaddr  <= '0;
-      o_axi_awlen   <= '0;
-      o_axi_awuser  <= '0;
-      rr_last_r     <= '0;
-    end else if (aw_load) begin
-      o_axi_awvalid <= (grant != '0);
-      if (grant != '0) begin
-        o_axi_awid   <= AXI_ID_W'(grant_index);
-        o_axi_awaddr <= addr_r[grant_index];
-        o_axi_awlen  <= 8'(burst_beats[grant_index] - 1'b1);
-        o_axi_awuser <= rid_r[grant_index];
-        rr_last_r    <= grant_index;
-      end
-    end
-  end
-
-  assign o_axi_awsize  = 3'd4;
-  assign o_axi_awburst = 2'b01;
-
-  assign order_push    = (grant != '0);
+  assign order_push = (grant != '0);
 
   wdw_dma_fifo #(
       .WIDTH(ORDER_W),
@@ -387,7 +297,7 @@ module wdw_dma_wr
     end
   end
 
-  assign b_info = info_head[b_client_r];
+  assign b_info = '{tag: info_tag[b_client_r], req_last: info_last[b_client_r]};
 
   always_comb begin
     for (int c = 0; c < NUM_WR; c++) begin
@@ -430,17 +340,6 @@ module wdw_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !info_empty[b_client_r])
   else $error("wdw_dma_wr: write response for an ID with no burst outstanding");
 
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
-      o_axi_awaddr
-  ) && $stable(
-      o_axi_awlen
-  ) && $stable(
-      o_axi_awid
-  ))
-  else $error("wdw_dma_wr: AW changed while stalled");
-
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
@@ -449,11 +348,6 @@ module wdw_dma_wr
       o_axi_wlast
   ))
   else $error("wdw_dma_wr: W changed while stalled");
-
-  a_aw_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid |-> 13'(o_axi_awaddr[11:0]) + ((13'(o_axi_awlen) + 13'd1) << 4) <= 13'd4096)
-  else $error("wdw_dma_wr: burst crosses a 4 KB boundary");
 `endif
 
 endmodule
