@@ -124,7 +124,7 @@ placement (`make synth-<unit>`):
 | wdw_lane (one lane) | 42,803 | 5 | 9,568 | +667 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
 | wdw_sched | 100,319 | 2 | 12,597 | +665 ps | `make synth-sched` |
-| wdw_dma | 28,001 | 4 | 4,803 | +1,207 ps | `make synth-dma` |
+| wdw_dma | 27,791 | 4 | 4,789 | +1,252 ps | `make synth-dma` |
 | wdw_fetch | 108,576 | 4 | 22,236 | +685 ps | `make synth-fetch` |
 | wdw_csr | 98,249 | 2 | 12,829 | +1,441 ps | `make synth-csr` |
 | wdw_fwd | 146,464 | 0 | 18,812 | +756 ps | `make synth-fwd` |
@@ -172,9 +172,11 @@ The layout (`make pnr`) is done unit by unit (lane, ring, scheduler, DMA unit) f
 and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw_ring`, which
 holds all four segments. No layout has completed. The DMA unit's layout passed clock-tree
 synthesis and global routing with hold closed at both corners and no setup violation. Its
-detailed routing was resumed from global routing, because resynthesis of the current RTL gives
-the same netlist. It was stopped in its first pass, at 80 percent with 3,249 violations still
-to repair, because it could not finish in the time available.
+detailed routing was resumed from global routing, because resynthesis of the RTL of that time
+gave the same netlist. It was stopped in its first pass, at 80 percent with 3,249 violations
+still to repair, because it could not finish in the time available. That layout is of the DMA
+unit before its read and write sides shared `wdw_dma_burst` (28,001 cells), so it does not
+match the current netlist.
 
 `make gate-dma` runs the synthesized DMA netlist in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. It passes: no ready output is asserted after the
