@@ -49,7 +49,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, every mutant<id>.eqy by default")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutant-proofs"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=3600)
+    # mutant 15 needs about 100 minutes with two jobs on a loaded machine
+    parser.add_argument("--timeout", type=int, default=10800)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
