@@ -123,13 +123,13 @@ placement (`make synth-<unit>`):
 | --- | --- | --- | --- | --- | --- |
 | wdw_lane (one lane) | 42,803 | 5 | 9,568 | +667 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
-| wdw_sched | 100,319 | 2 | 12,597 | +665 ps | `make synth-sched` |
+| wdw_sched | 99,064 | 2 | 12,526 | +633 ps | `make synth-sched` |
 | wdw_dma | 27,791 | 4 | 4,789 | +1,252 ps | `make synth-dma` |
 | wdw_fetch | 108,576 | 4 | 22,236 | +685 ps | `make synth-fetch` |
 | wdw_csr | 98,249 | 2 | 12,829 | +1,441 ps | `make synth-csr` |
 | wdw_fwd | 146,464 | 0 | 18,812 | +756 ps | `make synth-fwd` |
 | wdw_keys | 36,469 | 6 | 24,879 | +1,119 ps | `make synth-keys` |
-| wdw_seq | 139,234 | 8 | 19,006 | +906 ps | `make synth-seq` |
+| wdw_seq | 138,299 | 8 | 18,924 | +831 ps | `make synth-seq` |
 | wdw_rev | 52,006 | 4 | 7,945 | +1,032 ps | `make synth-rev` |
 
 Every port has a maximum delay of a quarter period and a minimum delay of 50 ps (inputs) or
