@@ -153,20 +153,21 @@ the lower of that top-level slack and the slack of the paths inside the lane.
 
 | full design | value | measured by |
 | --- | --- | --- |
-| cells | 5,162,466 | `make synth` |
+| cells | 3,468,692 | `make synth` |
 | RAM macros | 350 | `make synth` |
-| cell area | 899,367 um2 | `make synth` |
-| worst setup slack, top level with the lane models | +471 ps | `make synth` |
-| worst setup slack inside the lane | +838 ps | `make synth` |
-| worst setup slack of the full design | +471 ps | `make synth` |
+| cell area | 738,208 um2 | `make synth` |
+| worst setup slack, top level with the lane models | +478 ps | `make synth` |
+| worst setup slack inside the lane | +1,214 ps | `make synth` |
+| worst setup slack of the full design | +478 ps | `make synth` |
 
 Only the lane is modelled. The nine other units are timed from their netlists together with the
-top-level glue (602 cells). These full-design figures were taken with the lane of the previous
-form, whose whole offset tables came in on its port (69,234 cells, +298 ps alone); the current
-lane (42,803 cells, +667 ps alone) has not been through `make synth` yet, and with it the
-cell count would be about 1.7 million lower. Cells, macros and area are the sums of the unit reports over every
-instance, plus the glue. The clock is ideal, with 250 ps of estimated insertion delay at every
-flop, and the reset input is not timed. The worst path runs inside wdw_fwd.
+top-level glue (602 cells). The lane netlist is the current one, with the offsets of its six
+channels on its constant port (42,803 cells). The DMA unit in this run is the one before its
+read and write sides shared `wdw_dma_burst` (28,001 cells), 210 cells more than the current
+unit. Cells, macros and area are the sums of the unit reports over every instance, plus the
+glue. The clock is ideal, with 250 ps of estimated insertion delay at every flop, and the reset
+input is not timed. The worst path starts and ends in wdw_fwd and passes through logic of
+wdw_rev and wdw_seq on the way.
 
 The layout (`make pnr`) is done unit by unit (lane, ring, scheduler, DMA unit) from one config
 and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw_ring`, which
