@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -250,12 +251,11 @@ def earlier_passes(path):
         return {line.split()[1][len("unit/"):] for line in f if line.startswith("PASS unit/")}
 
 
-def run_baseline(args, number, command):
+def run_baseline(args, tree, command):
     # the plain unit testbench passed in make test on the same clean commit
     match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant", command)
     if match and match.group(1) in args.passed:
         return True
-    tree = os.path.join(args.build, f"base{number}")
     copy_tree(tree)
     try:
         return run_test(args, tree, command)
@@ -289,8 +289,7 @@ def builds(tree, unit, whole):
     return unit_lint(tree, unit)
 
 
-def run_one(args, row):
-    tree = os.path.join(args.build, "mutant" + row["id"])
+def run_one(args, tree, row):
     copy_tree(tree)
     try:
         if not apply(tree, row):
@@ -321,8 +320,7 @@ def run(args):
     table = read_table()
     rows = [r for r in table if not args.only or r["id"] in args.only]
     os.makedirs(args.build, exist_ok=True)
-    # Verilator's runtime and the testbench sources are the same in every copy of a unit, so
-    # ccache compiles them once; the base directory keeps the copies' own paths out of the hash
+    # a copy of a unit takes from ccache every object that its mutant leaves unchanged
     if shutil.which("ccache") and "OBJCACHE" not in os.environ:
         os.environ.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(args.build, "ccache"),
                           CCACHE_BASEDIR=args.build, CCACHE_NOHASHDIR="1")
@@ -341,17 +339,41 @@ def run(args):
         if not args.whole:
             print("NOTE make lint-full fails on the unmutated tree, so each mutant is linted in its unit")
 
-    # Baselines and mutants share one pool, longest first. A kill only counts where the
-    # unmutated tree passes the same test.
-    commands = sorted({r["test"] for r in rows if r["test"]})
-    tasks = [("base", c) for c in commands] + [("mutant", r) for r in rows if r["test"]]
-    tasks.sort(key=lambda t: -cost(t[1] if t[0] == "base" else t[1]["test"]))
+    # Baselines and mutants share one pool. A kill only counts where the unmutated tree passes
+    # the same test. Each round takes one task of every test command, longest first, so that
+    # the later mutants of a unit start after its first build is in ccache.
+    commands = sorted({r["test"] for r in rows if r["test"]}, key=lambda c: (-cost(c), c))
+    queues = {c: [("base", c)] + [("mutant", r) for r in rows if r["test"] == c] for c in commands}
+    tasks = []
+    for index in range(max([len(q) for q in queues.values()] + [0])):
+        tasks += [queues[c][index] for c in commands if index < len(queues[c])]
+
+    # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
+    # ccache can only serve a copy at the path of an earlier one. A command reuses its trees.
+    lock = threading.Lock()
+    free = {c: [] for c in commands}
+    made = {}
+
+    def take(command):
+        with lock:
+            if free[command]:
+                return free[command].pop()
+            match = re.search(r"dv/unit/(\w+)/", command)
+            name = match.group(1) if match else "top"
+            made[name] = made.get(name, 0) + 1
+            return os.path.join(args.build, f"{name}{made[name]}")
 
     def work(task):
         kind, item = task
-        if kind == "base":
-            return run_baseline(args, commands.index(item), item)
-        return run_one(args, item)
+        command = item if kind == "base" else item["test"]
+        tree = take(command)
+        try:
+            if kind == "base":
+                return run_baseline(args, tree, item)
+            return run_one(args, tree, item)
+        finally:
+            with lock:
+                free[command].append(tree)
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(work, tasks))
