@@ -9,6 +9,7 @@ jobs=${2:-$(nproc)}
 seeds=${WDW_SEEDS:-1}
 list=${WDW_LIST:-$root/dv/tests/list.txt}
 units=${WDW_UNITS:-}
+profile=${WDW_PROFILE:-1}
 
 # one line per run: cycles build test seed snapshot
 parse_list() {
@@ -48,6 +49,22 @@ cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f 
   --Mdir "$out/$name" -o wdw_sim \
   dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp >"$out/$name.log" 2>&1 ||
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: verilator"; exit 1; }
+EOF
+
+# The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
+# branch and call counts then steer the second compile. The runs are about a third shorter for
+# about eight more CPU minutes per build. A training run that fails only leaves the profile short.
+cat >"$out/profile.sh" <<'EOF'
+#!/usr/bin/env bash
+out=$1 name=$2
+dir="$out/$name"
+rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir"/*.gcda "$dir/wdw_sim"
+make -s -C "$dir" -f Vwdw_top.mk OPT_FAST="-O1 -fprofile-generate -fprofile-update=single" OPT_SLOW=-O0 \
+  OPT_GLOBAL=-O1 USER_LDFLAGS=-fprofile-generate >>"$out/$name.log" 2>&1 ||
+  { tail -n 30 "$out/$name.log"; echo "FAIL build $name: instrumented compile"; exit 1; }
+"$dir/wdw_sim" --test top_p256_sign_cycles --seed 1 >"$out/$name.profile.log" 2>&1
+rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir/wdw_sim"
+touch "$dir/profile.done"
 EOF
 
 # one boot per build and seed, restored by every test that starts the engine the same way
@@ -105,8 +122,16 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "all: $out/$name/wdw_sim"
     echo "$out/$name/Vwdw_top.mk:"
     echo "	bash $out/verilate.sh $root $out $name"
-    echo "$out/$name/wdw_sim: $out/$name/Vwdw_top.mk"
-    echo "	+\$(MAKE) -s -C $out/$name -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >>$out/$name.log 2>&1 || { tail -n 30 $out/$name.log; echo 'FAIL build $name: compile'; exit 1; }"
+    fast=-O1
+    if [ "$profile" = 1 ]; then
+      fast="'-O1 -fprofile-use -fprofile-partial-training -Wno-missing-profile'"
+      echo "$out/$name/profile.done: $out/$name/Vwdw_top.mk"
+      echo "	+bash $out/profile.sh $out $name"
+      echo "$out/$name/wdw_sim: $out/$name/profile.done"
+    else
+      echo "$out/$name/wdw_sim: $out/$name/Vwdw_top.mk"
+    fi
+    echo "	+\$(MAKE) -s -C $out/$name -f Vwdw_top.mk OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=-O1 >>$out/$name.log 2>&1 || { tail -n 30 $out/$name.log; echo 'FAIL build $name: compile'; exit 1; }"
   done
   awk '$5 == 1 { print $2, $4 }' "$out/runs.txt" | sort -u | while read -r name seed; do
     echo "$out/$name/snapshots/$seed.done: $out/$name/wdw_sim"
