@@ -102,6 +102,10 @@ out=$1 dir=$2
 name=$(basename "$dir")
 log="$out/unit/$name.log"
 TIMEFORMAT="cpu %U"
+# units that share a build, and Verilator's runtime, compile once
+if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$out/unit/ccache"
+fi
 if { time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
   echo "PASS unit/$name" >"$out/unit/$name.result"
 else
@@ -150,6 +154,10 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     for dir in "$units"/*/; do
       name=$(basename "$dir")
       echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
+      # a unit that runs another unit's script starts after it, to find its objects in ccache
+      for other in $(grep -o '\.\./[a-z_0-9]*/run\.sh' "$dir/run.sh" | cut -d/ -f2 | sort -u); do
+        if [ -d "$units/$other" ]; then echo "$out/unit/$name.result: | $out/unit/$other.result"; fi
+      done
       echo "	bash $out/unit.sh $out $dir"
       echo "all: $out/unit/$name.result"
     done
