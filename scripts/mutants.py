@@ -253,7 +253,8 @@ def earlier_passes(path):
 
 def run_baseline(args, tree, command):
     # the plain unit testbench passed in make test on the same clean commit
-    match = re.fullmatch(r"bash dv/unit/(\w+)/run\.sh build/mutant", command)
+    # an optimization level set for the mutant runs changes no verdict
+    match = re.fullmatch(r"(?:WDW_\w+_OPT=-O\d )?bash dv/unit/(\w+)/run\.sh build/mutant", command)
     if match and match.group(1) in args.passed:
         return True
     copy_tree(tree)
