@@ -67,7 +67,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt`, each on the builds and seeds that its line names (`dv/harness/README.rst`) |
-| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, about ten million cycles each, outside CI; both passed on the current RTL (9.51 million cycles each, run one by one with the `make test` binary) |
+| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, which are too long for CI; the two C4096 runs passed on the current RTL (9.51 million cycles each, run one by one with the `make test` binary) |
 | `make acceptance` | the customer's acceptance: 24 OpenSSL keys for each of RSA CRT sign at 2048, 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key, outside CI |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
@@ -98,10 +98,10 @@ measured it.
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 4,912 cycles (C2048 queue 57, seed 1); 140 of 195 returns over the bound, the first at 2,601 against 2,394 for C2048 | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
-| `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
-| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run |
-| top-level simulation speed | 5,830 cycles per CPU second over the whole top-level list, 6,040 for `rsa_sign_4096` (4.69 million cycles in 798 s) | none stated | `make test`, the `cycles` line of every run's log and its `.time` file |
+| `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches; both measured before the top-level models were compiled with a profile | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
+| `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it, and before the profile-guided compile | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
+| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) before the profile-guided compile; about 2.4 hours (about 285 CPU minutes) expected with it and with the cached unit builds, not yet measured in a whole run | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run; the expected figure adds the savings of single runs measured side by side (`dv/harness/README.rst`) to it |
+| top-level simulation speed | 5,830 cycles per CPU second over the whole top-level list, 6,040 for `rsa_sign_4096` (4.69 million cycles in 798 s), both before the profile-guided compile; with it, 10,130 for `top_rsa2048_sign_cycles` (806,053 cycles in 79.6 s) against 6,150 (131.1 s) for the same test without it, the two binaries run side by side | none stated | `make test`, the `cycles` line of every run's log and its `.time` file; the profile figures by `wdw_sim --test top_rsa2048_sign_cycles` on both binaries |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
