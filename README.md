@@ -100,7 +100,7 @@ measured it.
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 4,912 cycles (C2048 queue 57, seed 1); 140 of 195 returns over the bound, the first at 2,601 against 2,394 for C2048 | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
 | `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches; both measured before the top-level models were compiled with a profile | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
 | `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it, and before the profile-guided compile | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
-| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) before the profile-guided compile; about 2.4 hours (about 285 CPU minutes) expected with it and with the cached unit builds, not yet measured in a whole run | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run; the expected figure adds the savings of single runs measured side by side (`dv/harness/README.rst`) to it |
+| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) before the profile-guided compile; about 2.3 hours (about 275 CPU minutes) expected with it and with the cached unit builds, not yet measured in a whole run | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run; the expected figure adds the savings of single runs measured side by side (`dv/harness/README.rst`) to it |
 | top-level simulation speed | 5,830 cycles per CPU second over the whole top-level list, 6,040 for `rsa_sign_4096` (4.69 million cycles in 798 s), both before the profile-guided compile; with it, 10,130 for `top_rsa2048_sign_cycles` (806,053 cycles in 79.6 s) against 6,150 (131.1 s) for the same test without it, the two binaries run side by side | none stated | `make test`, the `cycles` line of every run's log and its `.time` file; the profile figures by `wdw_sim --test top_rsa2048_sign_cycles` on both binaries |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
