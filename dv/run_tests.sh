@@ -52,8 +52,8 @@ cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f 
 EOF
 
 # The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
-# branch and call counts then steer the second compile. The runs are about a third shorter for
-# about eight more CPU minutes per build. A training run that fails only leaves the profile short.
+# branch and call counts then steer the second compile. The runs take 40 to 50 percent less CPU
+# time for about eight more CPU minutes per build. A failing training run still leaves a profile.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
