@@ -19,6 +19,8 @@ class EntropySource {
   void drive(Vwdw_top& top);
   void sample(Vwdw_top& top, bool in_reset);
   void reset() { valid_ = false; }
+  // drops a word offered but not yet taken, so that the next word offered is the first queued one
+  void withdraw() { valid_ = false; }
   void state(Archive& archive);
 
   uint32_t valid_percent = 60;

@@ -325,6 +325,26 @@ WDW_TEST(ecdh_constant_time_no_slice) {
   world.finish_test();
 }
 
+// a random P-384 key and n - 1 in a slot, which must take the same time
+WDW_TEST(ecdh_constant_time_p384_slot) {
+  World world(bench);
+  world.start();
+  fixed_timing(bench);
+  world.queue(0, 1);
+  Point peer = random_point(bench, C384);
+  uint64_t cycles[2];
+  for (int i = 0; i < 2; i++) {
+    Bn d = i ? bn_minus(curve_for_class(C384).n.get(), 1) : random_scalar(bench, C384);
+    setup_ec_key(world, 0, C384, 5, d.get());
+    Descriptor desc = ecdh_job(world, C384, nullptr, 5, peer.x.get(), peer.y.get());
+    cycles[i] = timed_job(world, 0, desc);
+    expect_shared(world, Done{{}, desc, 0, 0, 0}, C384, d.get(), peer);
+    world.run(0, world.key_delete(5), ST_OK);
+  }
+  expect_equal(cycles[0], cycles[1], "P-384 ECDH with a random key and key n - 1 in a slot");
+  world.finish_test();
+}
+
 // a random scalar and n - 1 from the buffer on each curve, which must take the same time
 WDW_TEST(measure_ecdh) {
   World world(bench);

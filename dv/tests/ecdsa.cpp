@@ -272,23 +272,77 @@ void expect_same_time(CurveRun& run, const std::vector<TimedSign>& signs, bool i
   }
 }
 
-// nonce 1 with digest 0 and nonce n - 1 with a digest above n, from a slot, and on P-256 also from the buffer
-void ecdsa_constant_time_case(Bench& bench, int class_code) {
+// nonce 1 with digest 0 and nonce n - 1 with a digest above n from a slot, and d = 1 and a random d from the buffer
+void ecdsa_constant_time_case(Bench& bench, int class_code, bool in_slot, bool in_buffer) {
   CurveRun run(bench, class_code, 0, 1, 20);
   const size_t b = run.b;
-  EcKey key = case_ec_key(class_code, 6);
-  std::vector<TimedSign> slot;
-  slot.push_back(TimedSign{bn_copy(key.d.get()), Bytes(b, 0), bn_word(1)});
-  slot.push_back(TimedSign{run.last(), Bytes(b, 0xFF), run.last()});
-  expect_same_time(run, slot, false);
+  if (in_slot) {
+    EcKey key = case_ec_key(class_code, 6);
+    std::vector<TimedSign> slot;
+    slot.push_back(TimedSign{bn_copy(key.d.get()), Bytes(b, 0), bn_word(1)});
+    slot.push_back(TimedSign{run.last(), Bytes(b, 0xFF), run.last()});
+    expect_same_time(run, slot, false);
+  }
 
-  if (class_code == C256) {
+  if (in_buffer) {
     std::vector<TimedSign> buffer;
     buffer.push_back(TimedSign{bn_word(1), Bytes(b, 0xFF), run.nonce()});
     buffer.push_back(TimedSign{run.nonce(), bench.rng.bytes(b), run.last()});
     expect_same_time(run, buffer, true);
   }
   run.world.finish_test();
+}
+
+// 64-bit entropy words of a value, the most significant first
+std::vector<uint64_t> entropy_words(const BIGNUM* value, size_t bytes) {
+  Bytes data = bn_to_be(value, bytes);
+  std::vector<uint64_t> words;
+  for (size_t i = 0; i < bytes; i += 8) {
+    uint64_t word = 0;
+    for (size_t j = 0; j < 8; j++) word = word << 8 | data[i + j];
+    words.push_back(word);
+  }
+  return words;
+}
+
+std::string words_hex(const std::vector<uint64_t>& words) {
+  std::string text;
+  char buffer[20];
+  for (uint64_t word : words) {
+    std::snprintf(buffer, sizeof buffer, "%s%016llx", text.empty() ? "" : " ", static_cast<unsigned long long>(word));
+    text += buffer;
+  }
+  return text;
+}
+
+// a sign from the slot whose first entropy words are the given ones, and which must take exactly expected words
+uint64_t entropy_sign(CurveRun& run, int handle, const Point& key, const std::vector<uint64_t>& words,
+                      size_t expected) {
+  EntropySource& entropy = run.bench.entropy;
+
+  // the source already holds a random word for the next job, which would come first
+  entropy.withdraw();
+  entropy.queued = words;
+  const size_t before = entropy.taken.size();
+  std::printf("%s sign with the entropy words %s\n", curve_label(run.class_code), words_hex(words).c_str());
+  Bytes digest = run.bench.rng.bytes(run.b);
+  Descriptor desc = run.sign(handle, digest, run.nonce().get());
+  const uint64_t cycles = timed_job(run.world, run.q, desc);
+  Done done{};
+  done.desc = desc;
+  expect_valid_signature(run.world, done, run.class_code, digest, key);
+
+  const size_t drawn = entropy.taken.size() - before;
+  std::printf("entropy words taken by the sign: %zu, expected %zu\n", drawn, expected);
+  const size_t chosen = std::min(drawn, words.size());
+  std::vector<uint64_t> first(entropy.taken.begin() + static_cast<long>(before),
+                              entropy.taken.begin() + static_cast<long>(before + chosen));
+  expect(std::equal(first.begin(), first.end(), words.begin()),
+         "the sign took " + words_hex(first) + " before the chosen words");
+  expect(drawn == expected,
+         "the sign took " + std::to_string(drawn) + " entropy words, " + std::to_string(expected) + " expected");
+  entropy.queued.clear();
+  return cycles;
 }
 
 constexpr uint64_t kSignLimit = 450000;
@@ -304,8 +358,9 @@ WDW_TEST(ecdsa_verify_p384) { ecdsa_verify_case(bench, C384, false); }
 WDW_TEST(ecdsa_verify_sums_p256) { ecdsa_verify_case(bench, C256, true); }
 WDW_TEST(ecdsa_verify_sums_p384) { ecdsa_verify_case(bench, C384, true); }
 WDW_TEST(ecdsa_dma_errors) { ecdsa_dma_case(bench, C256); }
-WDW_TEST(ecdsa_constant_time_p256) { ecdsa_constant_time_case(bench, C256); }
-WDW_TEST(ecdsa_constant_time_p384) { ecdsa_constant_time_case(bench, C384); }
+WDW_TEST(ecdsa_constant_time_p256) { ecdsa_constant_time_case(bench, C256, true, true); }
+WDW_TEST(ecdsa_constant_time_p384) { ecdsa_constant_time_case(bench, C384, true, false); }
+WDW_TEST(ecdsa_constant_time_p384_buffer) { ecdsa_constant_time_case(bench, C384, false, true); }
 
 // the performance limits assume a memory latency of at most 100 cycles
 WDW_TEST(top_p256_sign_cycles) {
@@ -325,6 +380,37 @@ WDW_TEST(top_p256_sign_cycles) {
   const size_t drawn = bench.entropy.taken.size() - words;
   std::printf("entropy words taken by the sign: %zu\n", drawn);
   expect(drawn >= 2, "the sign took " + std::to_string(drawn) + " entropy words, rho and beta need two");
+  run.world.finish_test();
+}
+
+// rho is the first word of a sign and beta the next B / 8, and a beta that is zero modulo n is drawn again
+WDW_TEST(ecdsa_sign_entropy_p256) {
+  CurveRun run(bench, C256, 9, 0x52, 20);
+  EcKey key = case_ec_key(C256, 12);
+  run.setup_key(14, key.d.get());
+  const BIGNUM* n = run.curve.n.get();
+
+  // rho = 2^64 - 1 and beta = 2^64 are taken as drawn
+  const uint64_t ones = ~uint64_t{0};
+  const uint64_t single = entropy_sign(run, 14, key.q, {ones, 0, 0, 1, 0}, 5);
+
+  // rho = 0 is taken, beta = 0 and beta = n are drawn again, and beta = n + 1 is taken
+  std::vector<uint64_t> words = {0, 0, 0, 0, 0};
+  for (uint64_t word : entropy_words(n, run.b)) words.push_back(word);
+  Bn above = bn_plus(n, 1);
+  for (uint64_t word : entropy_words(above.get(), run.b)) words.push_back(word);
+  const uint64_t redrawn = entropy_sign(run, 14, key.q, words, 13);
+
+  // beta = 2^256 - 1 is taken, with rho = 0 again
+  words.assign(5, ones);
+  words[0] = 0;
+  const uint64_t top = entropy_sign(run, 14, key.q, words, 5);
+  if (top != single)
+    fail("signs that drew beta once took " + std::to_string(single) + " and " + std::to_string(top) + " cycles");
+
+  if (redrawn <= single)
+    fail("a sign that drew beta three times took " + std::to_string(redrawn) + " cycles, one that drew it once " +
+         std::to_string(single));
   run.world.finish_test();
 }
 
