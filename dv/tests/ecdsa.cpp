@@ -376,10 +376,10 @@ WDW_TEST(top_p256_sign_cycles) {
               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(kSignLimit));
   if (cycles > kSignLimit) fail("P-256 sign took " + std::to_string(cycles) + " cycles");
 
-  // rho and beta each take a 64-bit word
+  // one word of rho and four of beta
   const size_t drawn = bench.entropy.taken.size() - words;
   std::printf("entropy words taken by the sign: %zu\n", drawn);
-  expect(drawn >= 2, "the sign took " + std::to_string(drawn) + " entropy words, rho and beta need two");
+  expect(drawn == 5, "the sign took " + std::to_string(drawn) + " entropy words, rho and beta need five");
   run.world.finish_test();
 }
 
