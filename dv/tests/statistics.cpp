@@ -1,5 +1,9 @@
 #include "traffic.h"
 
+#include <cstdio>
+
+#include "Vwdw_top.h"
+
 namespace wdw {
 namespace {
 
@@ -40,6 +44,99 @@ Sample sample(Bench& bench, uint16_t low) {
   out.after = bench.cycle();
   return out;
 }
+
+// the observation outputs tallied in every cycle, with the slack that each start and stop
+// allows between a job's run, its charge and the busy count of its segments
+struct RunTally {
+  std::array<uint64_t, 64> cycles{};
+  std::array<uint64_t, 64> starts{};
+  std::array<uint64_t, 64> slack{};
+  std::array<uint64_t, kSegments> segment_cycles{};
+  std::array<uint64_t, kSegments> segment_starts{};
+  std::array<uint64_t, kSegments> segment_slack{};
+  std::array<uint64_t, kSegments> swap_in_slack{};
+  std::array<uint64_t, kSegments> last_stop{};
+  std::array<uint64_t, kSegments> last_drain{};
+  std::array<int, kSegments> queue_on{};
+  uint32_t valid = 0;
+
+  void sample(const Vwdw_top& top, uint64_t now, const std::array<int, 64>& class_of) {
+    const uint32_t seen = top.o_dbg_seg_valid;
+    for (int s = 0; s < kSegments; s++) {
+      const bool was = valid >> s & 1;
+      const bool runs = seen >> s & 1;
+      const int q = static_cast<int>(top.o_dbg_seg_queue >> (6 * s) & 63);
+      if (was && (!runs || q != queue_on[s])) {
+        // a drain may finish a second multiplication that was waiting to issue
+        const uint64_t drain = 2 * mm_latency(class_of[queue_on[s]]) + kSwapCycles + 8;
+        last_stop[s] = now;
+        last_drain[s] = drain;
+        slack[queue_on[s]] += drain;
+        segment_slack[s] += drain;
+      }
+      if (!runs) continue;
+      if (class_of[q] < 0) fail("queue " + std::to_string(q) + " runs on segment " + std::to_string(s));
+      if (!was || q != queue_on[s]) {
+        // a charge starts at the swap decision, no later than the stop of the job it displaces
+        const uint64_t handover = last_stop[s] && now - last_stop[s] <= last_drain[s] ? now - last_stop[s] : 0;
+        const uint64_t lead = handover + kSwapCycles + 16;
+        starts[q]++;
+        slack[q] += lead;
+        segment_starts[s]++;
+        segment_slack[s] += lead;
+        swap_in_slack[s] += lead;
+      }
+      cycles[q]++;
+      segment_cycles[s]++;
+      queue_on[s] = q;
+    }
+    valid = seen;
+  }
+};
+
+// register writes that keep the tally going while the port answers
+class Driver {
+ public:
+  Driver(World& world, const std::array<int, 64>& class_of) : world_(world), class_of_(class_of) {
+    world.host.release_records = false;
+  }
+  ~Driver() { world_.host.release_records = true; }
+
+  void tick(uint64_t count = 1) {
+    for (uint64_t i = 0; i < count; i++) {
+      world_.bench.tick();
+      tally.sample(*world_.bench.top, world_.bench.cycle(), class_of_);
+    }
+  }
+
+  void write(uint16_t address, uint32_t data) {
+    Bench& bench = world_.bench;
+    bench.lite.start_write(address, data, 0xF);
+    const uint64_t limit = bench.cycle() + 2000;
+    while (bench.lite.busy()) {
+      if (bench.cycle() > limit) fail("write of " + hex(address) + " got no response");
+      tick();
+    }
+    if (bench.lite.write_resp) fail("write of " + hex(address) + " answered " + std::to_string(bench.lite.write_resp));
+  }
+
+  void submit(int queue, const Descriptor& desc) {
+    const uint16_t index = world_.submit(queue, desc, false);
+    write(reg::queue(queue, reg::Q_TAIL), static_cast<uint16_t>(index + 1));
+  }
+
+  bool poll(int queue, Done& done) {
+    if (!world_.host.poll(queue, done)) return false;
+    write(reg::queue(queue, reg::Q_CPL_HEAD), world_.host.cpl_head(queue));
+    return true;
+  }
+
+  RunTally tally;
+
+ private:
+  World& world_;
+  const std::array<int, 64>& class_of_;
+};
 
 }  // namespace
 
@@ -265,6 +362,257 @@ WDW_TEST(stats_jobs) {
          std::to_string(busy) + " busy lane-cycles");
   world.finish_test();
   print_cycles(bench, "stats_jobs");
+}
+
+// good jobs beside DMA_READ, DMA_WRITE, RANGE, KEY_OWNER and ABORTED ones on six queues and
+// three classes, then every counter against the records, the memory log and the observation outputs
+WDW_TEST(stats_mixed) {
+  World world(bench);
+  world.start();
+
+  struct Source {
+    int queue;
+    uint8_t tenant;
+    int class_code;
+    int handle;
+    const BIGNUM* modulus;
+    int jobs;
+    int outstanding = 0;
+    uint64_t abort_at = 0;
+  };
+  const Curve& p256 = curve_for_class(C256);
+  const Curve& p384 = curve_for_class(C384);
+  Bn n1024 = modulus_of_bits(bench, 1024);
+  std::vector<Source> sources = {
+      {1, 0x61, C256, 89, p256.p.get(), 8},  {2, 0x62, C384, 91, p384.p.get(), 6},
+      {3, 0x63, C1024, 20, n1024.get(), 5},  {4, 0x63, C1024, 20, n1024.get(), 5},
+      {5, 0x65, C256, 90, p256.n.get(), 8},  {6, 0x66, C384, 93, p384.n.get(), 5},
+  };
+  constexpr int kForeignQueue = 5;
+  constexpr int kAbortQueue = 6;
+  std::array<int, 64> class_of;
+  class_of.fill(-1);
+  for (const Source& source : sources) {
+    world.queue(source.queue, source.tenant, 4);
+    class_of[source.queue] = source.class_code;
+  }
+  setup_modulus(world, 3, C1024, 20, n1024.get());
+  const uint32_t slice = 256u << bench.rng.below(4);
+  bench.write(reg::SLICE, slice);
+  clear_counters(bench);
+  StatisticsModel model;
+  const size_t logged = bench.axi.log.size();
+  Driver driver(world, class_of);
+  const uint64_t traffic_start = bench.cycle();
+
+  // each job draws its fault, and the abort queue holds one job at a time
+  std::map<uint8_t, int> drawn;
+  auto next_job = [&](Source& source) {
+    const size_t b = class_info(source.class_code).bytes;
+    Bn base = bn_random_below(bench.rng, source.modulus);
+    Bn exponent = bn_word(bench.rng.next() | 1ull << 63);
+    uint8_t kind = ST_OK;
+    const uint32_t draw = bench.rng.below(100);
+    if (source.queue == kForeignQueue) kind = draw < 35 ? ST_KEY_OWNER : ST_OK;
+    else if (source.queue != kAbortQueue && draw >= 55)
+      kind = draw < 70 ? ST_DMA_READ : draw < 85 ? ST_DMA_WRITE : ST_RANGE;
+    if (kind == ST_RANGE) base = bn_copy(source.modulus);
+    if (kind == ST_KEY_OWNER) base = bn_word(3);
+    Descriptor desc = kind == ST_KEY_OWNER
+                          ? modexp_job(world, C1024, 20, base.get(), exponent.get(), 64)
+                          : modexp_job(world, source.class_code, source.handle, base.get(), exponent.get(), 64);
+    if (kind == ST_DMA_READ)
+      bench.axi.faults.push_back(FaultRange{desc.in_addr, desc.in_addr + 16, kRespSlverr, true, false});
+    if (kind == ST_DMA_WRITE)
+      bench.axi.faults.push_back(FaultRange{desc.out_addr + 16 * bench.rng.below(static_cast<uint32_t>(b / 16)),
+                                            desc.out_addr + b, kRespDecerr, false, true});
+    drawn[kind]++;
+    driver.submit(source.queue, desc);
+    source.jobs--;
+    source.outstanding++;
+    if (source.queue == kAbortQueue) source.abort_at = bench.cycle() + bench.rng.range(0, 12000);
+  };
+
+  // traffic until every queue has sent its jobs and every record is in
+  int aborted = 0;
+  const uint64_t limit = bench.cycle() + 600000;
+  for (;;) {
+    bool busy = false;
+    for (Source& source : sources) {
+      const int depth = source.queue == kAbortQueue ? 1 : 2;
+      while (source.jobs > 0 && source.outstanding < depth) next_job(source);
+      if (source.queue == kAbortQueue && source.abort_at && bench.cycle() >= source.abort_at) {
+        driver.write(reg::queue(kAbortQueue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+        source.abort_at = 0;
+      }
+      Done done;
+      while (driver.poll(source.queue, done)) {
+        source.outstanding--;
+        source.abort_at = 0;
+        model.completion(source.queue, done.record.status);
+        if (source.queue == kAbortQueue && done.record.status == ST_ABORTED) {
+          aborted++;
+          expect(world.output_of(done.desc) == world.guard[done.desc.out_addr], "an aborted job wrote its output");
+          continue;
+        }
+        world.check(done);
+      }
+      busy |= source.jobs > 0 || source.outstanding > 0;
+    }
+    if (!busy) break;
+    if (bench.cycle() > limit) fail("the traffic did not end within 600,000 cycles");
+    driver.tick(64);
+  }
+  std::printf("traffic from cycle %llu to %llu\n", static_cast<unsigned long long>(traffic_start),
+              static_cast<unsigned long long>(bench.cycle()));
+  driver.tick(1000);
+  count_transfers(model, bench, logged);
+  const Counters seen = read_counters(bench);
+  const RunTally& tally = driver.tally;
+  std::printf("slice %u, jobs OK %d, DMA_READ %d, DMA_WRITE %d, RANGE %d, KEY_OWNER %d, aborts met %d\n", slice,
+              drawn[ST_OK], drawn[ST_DMA_READ], drawn[ST_DMA_WRITE], drawn[ST_RANGE], drawn[ST_KEY_OWNER], aborted);
+
+  // records and DMA errors are exact
+  std::vector<std::string> problems;
+  const std::string difference = model.compare(seen, true);
+  if (!difference.empty()) problems.push_back(difference);
+
+  // a queue is charged for at least the cycles it ran and at most the swaps around them
+  for (const Source& source : sources) {
+    const int q = source.queue;
+    const std::string name = "queue " + std::to_string(q);
+    const uint64_t segments = static_cast<uint64_t>(class_info(source.class_code).segments);
+    const uint64_t lanes = static_cast<uint64_t>(job_lanes(source.class_code));
+    const uint64_t charged = seen.lane_cycles[q] / kLanesPerSegment;
+    const uint64_t ran = tally.cycles[q];
+    std::printf("%s: charged %llu segment-cycles, ran %llu in %llu starts, slack %llu\n", name.c_str(),
+                static_cast<unsigned long long>(charged), static_cast<unsigned long long>(ran),
+                static_cast<unsigned long long>(tally.starts[q] / segments),
+                static_cast<unsigned long long>(tally.slack[q]));
+    if (seen.lane_cycles[q] % lanes)
+      problems.push_back("Q_LANE_CYCLES[" + std::to_string(q) + "] is " + std::to_string(seen.lane_cycles[q]) +
+                         ", not a multiple of " + std::to_string(lanes) + " lanes");
+    if (charged + tally.starts[q] < ran)
+      problems.push_back(name + " ran " + std::to_string(ran) + " segment-cycles and was charged " +
+                         std::to_string(charged));
+    if (charged > ran + tally.slack[q])
+      problems.push_back(name + " was charged " + std::to_string(charged) + " segment-cycles, " +
+                         std::to_string(charged - ran) + " more than it ran in " +
+                         std::to_string(tally.starts[q] / segments) + " starts, over their slack of " +
+                         std::to_string(tally.slack[q]));
+  }
+
+  // every segment is busy for the cycles it shows a job, and the drains after them
+  uint64_t swap_in = 0, starts = 0;
+  for (int s = 0; s < kSegments; s++) {
+    std::printf("segment %d: busy %llu, ran %llu in %llu starts\n", s,
+                static_cast<unsigned long long>(seen.seg_busy[s]),
+                static_cast<unsigned long long>(tally.segment_cycles[s]),
+                static_cast<unsigned long long>(tally.segment_starts[s]));
+    if (seen.seg_busy[s] + tally.segment_starts[s] < tally.segment_cycles[s] ||
+        seen.seg_busy[s] > tally.segment_cycles[s] + tally.segment_slack[s])
+      problems.push_back("SEG_BUSY[" + std::to_string(s) + "] is " + std::to_string(seen.seg_busy[s]) + " for " +
+                         std::to_string(tally.segment_cycles[s]) + " cycles shown in " +
+                         std::to_string(tally.segment_starts[s]) + " starts");
+    swap_in += tally.swap_in_slack[s];
+    starts += tally.segment_starts[s];
+  }
+
+  // the charges exceed the busy cycles only by the swap-in of each start
+  const uint64_t busy = seen.total_seg_busy();
+  const uint64_t charged = seen.total_lane_cycles() / kLanesPerSegment;
+  std::printf("charged %llu segment-cycles, busy %llu, swap-in slack %llu over %llu segment starts\n",
+              static_cast<unsigned long long>(charged), static_cast<unsigned long long>(busy),
+              static_cast<unsigned long long>(swap_in), static_cast<unsigned long long>(starts));
+  if (charged < busy || charged > busy + swap_in)
+    problems.push_back(std::to_string(charged) + " segment-cycles were charged for " + std::to_string(busy) +
+                       " busy ones, against a swap-in slack of " + std::to_string(swap_in) + " over " +
+                       std::to_string(starts) + " segment starts");
+
+  // each start that is not a job's first follows a swap
+  uint64_t activations = 0, admitted = 0, completed = 0;
+  for (const Source& source : sources) {
+    const int q = source.queue;
+    activations += tally.starts[q] / static_cast<uint64_t>(class_info(source.class_code).segments);
+    admitted += seen.jobs_ok[q] + seen.jobs_error[q];
+    completed += seen.jobs_ok[q];
+  }
+  admitted -= static_cast<uint64_t>(drawn[ST_KEY_OWNER]);
+  completed += static_cast<uint64_t>(drawn[ST_DMA_WRITE]);
+  std::printf("%llu activations, %llu swaps\n", static_cast<unsigned long long>(activations),
+              static_cast<unsigned long long>(seen.swaps));
+  if (seen.swaps + completed > activations || seen.swaps + admitted < activations)
+    problems.push_back("SWAPS is " + std::to_string(seen.swaps) + " for " + std::to_string(activations) +
+                       " activations of " + std::to_string(completed) + " to " + std::to_string(admitted) +
+                       " jobs that ran");
+  for (const std::string& problem : problems) std::printf("%s\n", problem.c_str());
+  if (!problems.empty()) fail(problems.front());
+  world.finish_test();
+  print_cycles(bench, "stats_mixed");
+}
+
+// the first jobs in both banks of every segment after start-up, two C256 jobs on each of four queues
+WDW_TEST(stats_startup_charge) {
+  World world(bench);
+  world.start();
+  std::array<int, 64> class_of;
+  class_of.fill(-1);
+  for (int q = 1; q <= kSegments; q++) {
+    world.queue(q, static_cast<uint8_t>(0x70 + q), 4);
+    class_of[q] = C256;
+  }
+  clear_counters(bench);
+  StatisticsModel model;
+  const size_t logged = bench.axi.log.size();
+  Driver driver(world, class_of);
+  const Curve& p256 = curve_for_class(C256);
+  for (int round = 0; round < 2; round++)
+    for (int q = 1; q <= kSegments; q++) {
+      Bn base = bn_random_below(bench.rng, p256.p.get());
+      Bn exponent = bn_word(bench.rng.next() | 1ull << 63);
+      driver.submit(q, modexp_job(world, C256, 89, base.get(), exponent.get(), 64));
+    }
+  int left = 2 * kSegments;
+  const uint64_t limit = bench.cycle() + 100000;
+  while (left) {
+    if (bench.cycle() > limit) fail("the eight jobs did not end within 100,000 cycles");
+    driver.tick(64);
+    for (int q = 1; q <= kSegments; q++) {
+      Done done;
+      if (!driver.poll(q, done)) continue;
+      world.check(done);
+      expect_status(done, ST_OK);
+      model.completion(q, ST_OK);
+      left--;
+    }
+  }
+  driver.tick(300);
+  count_transfers(model, bench, logged);
+  const Counters seen = read_counters(bench);
+  std::vector<std::string> problems;
+  const std::string difference = model.compare(seen, true);
+  if (!difference.empty()) problems.push_back(difference);
+  const RunTally& tally = driver.tally;
+  for (int q = 1; q <= kSegments; q++) {
+    const uint64_t charged = seen.lane_cycles[q] / kLanesPerSegment;
+    std::printf("queue %d: charged %llu segment-cycles, ran %llu\n", q, static_cast<unsigned long long>(charged),
+                static_cast<unsigned long long>(tally.cycles[q]));
+    if (charged + tally.starts[q] < tally.cycles[q] || charged > tally.cycles[q] + tally.slack[q])
+      problems.push_back("queue " + std::to_string(q) + " was charged " + std::to_string(charged) +
+                         " segment-cycles for jobs that ran " + std::to_string(tally.cycles[q]));
+  }
+  for (int s = 0; s < kSegments; s++) {
+    std::printf("segment %d: busy %llu, ran %llu\n", s, static_cast<unsigned long long>(seen.seg_busy[s]),
+                static_cast<unsigned long long>(tally.segment_cycles[s]));
+    if (seen.seg_busy[s] + tally.segment_starts[s] < tally.segment_cycles[s] ||
+        seen.seg_busy[s] > tally.segment_cycles[s] + tally.segment_slack[s])
+      problems.push_back("SEG_BUSY[" + std::to_string(s) + "] is " + std::to_string(seen.seg_busy[s]) + " for " +
+                         std::to_string(tally.segment_cycles[s]) + " cycles shown");
+  }
+  for (const std::string& problem : problems) std::printf("%s\n", problem.c_str());
+  if (!problems.empty()) fail(problems.front());
+  world.finish_test();
+  print_cycles(bench, "stats_startup_charge");
 }
 
 }  // namespace wdw
