@@ -191,28 +191,14 @@ module wdw_mme
     for (int slot = 0; slot < MAX_SLOTS; slot++) begin
       if (slot < int'(slot_count)) begin
         if (step == 2 * slot) begin
-          uop.rd_en    = 1'b1;
-          uop.rd_addr  = BANK_ADDR_W'(src_a * slot_count + BANK_ADDR_W'(slot));
-          uop.rd_latch = RL_X;
+          uop = uop_read(uop, BANK_ADDR_W'(src_a * slot_count + BANK_ADDR_W'(slot)), RL_X);
         end
         if (step == 2 * slot + 1) begin
-          uop.rd_en    = 1'b1;
-          uop.rd_addr  = BANK_ADDR_W'(src_b * slot_count + BANK_ADDR_W'(slot));
-          uop.rd_latch = RL_Y;
-          uop.mul_opa  = OA_XLO;
-          uop.mul_opb  = OB_RLO;
+          uop = uop_read(uop, BANK_ADDR_W'(src_b * slot_count + BANK_ADDR_W'(slot)), RL_Y);
+          uop = uop_product(uop, OA_XLO, OB_RLO, 1'b0, 2'(slot));
         end
         if (step == 2 * slot + 2) begin
-          uop.mul_opa   = OA_XHI;
-          uop.mul_opb   = OB_YHI;
-          uop.mul_basis = 1'b1;
-        end
-        if ((step == 2 * slot + 1) || (step == 2 * slot + 2)) begin
-          uop.mul_en    = 1'b1;
-          uop.mul_slot  = 2'(slot);
-          uop.acc_idx   = 2'd3;
-          uop.acc_clear = 1'b1;
-          uop.acc_emit  = 1'b1;
+          uop = uop_product(uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
         end
       end
     end

@@ -218,9 +218,8 @@ module wdw_mme_mm
             o_uop = uop_product(o_uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 8)) begin
-            o_uop.rd_en   = 1'b1;
-            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
-            o_uop         = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
+            o_uop = uop_read(o_uop, var_addr(VAR_MMK, slots, 2'(slot)), RL_NONE);
+            o_uop = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 10)) begin
             o_uop = uop_hold_write(o_uop, high_hold[slot], HS_RES);
@@ -244,8 +243,7 @@ module wdw_mme_mm
             o_uop.acc_keep   = 1'b1;
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 1)) begin
-            o_uop.rd_en = 1'b1;
-            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop = uop_read(o_uop, var_addr(VAR_MMK, slots, 2'(slot)), RL_NONE);
             o_uop.mul_en = 1'b1;
             o_uop.mul_opa    = ((slot == int'(plan.slots) - 1) && (plan.pair_delay == '0)) ?
                 OA_RES : OA_HOLD;
@@ -261,8 +259,7 @@ module wdw_mme_mm
           // free two cycles later for the next MM's xi read
           if (step_r == pair_base + STEP_W'(2 * slot) + (plan.corr_early ? STEP_W'(0) : STEP_W'(2)))
           begin
-            o_uop.rd_en     = 1'b1;
-            o_uop.rd_addr   = var_addr(VAR_N, slots, 2'(slot));
+            o_uop           = uop_read(o_uop, var_addr(VAR_N, slots, 2'(slot)), RL_NONE);
             o_uop.cu_en     = 1'b1;
             o_uop.cu_factor = CF_ALPHA_M1;
             o_uop.cu_addend = 1'b1;
