@@ -446,7 +446,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - Target
      - Status
    * - RSA-2048 CRT sign, at most 300,000 cycles
-     - 249,769 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
+     - 246,706 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
    * - P-256 ECDSA sign on one segment, at most 450,000 cycles
      - 343,642 cycles from job start to done and 9,467 MMs, measured by dv/unit/seq (make test) against its engine model (II 28, latency 92). Not yet measured at the top level, where the ECDSA tests are known failures
    * - four concurrent P-256 signs, each at most 5% slower

@@ -996,9 +996,10 @@ same multiplier, bank port, constant port, hold register, adder, ring
 injection or alpha cycle, and an assertion (``a_mm_no_collision``) checks
 this in simulation. A new MM places its operand reads straight into the
 outgoing timeline, so it starts in the cycle it is accepted. An instruction
-that reads the result of an MM can be accepted in the cycle that the last
-write of that MM leaves the engine, because its own first read leaves a cycle
-later and both pass the same register stage to the lanes. Short
+that reads or writes a variable of an MM can be accepted in the cycle that
+the last write of that MM leaves the engine, because every bank access of the
+MM has left by then and the instruction's own accesses leave later through
+the same register stage to the lanes. Short
 operations are inserted into a six-cycle window wherever the bank ports and
 the adder are free.
 

@@ -60,7 +60,7 @@ module wdw_mme
   logic        [NUM_MM-1:0]            mm_start;
   logic        [NUM_MM-1:0]            mm_run;
   logic        [NUM_MM-1:0]            mm_busy;
-  logic        [NUM_MM-1:0]            mm_dst_pending;
+  logic        [NUM_MM-1:0]            mm_pending;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_a;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_b;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_dst;
@@ -87,22 +87,22 @@ module wdw_mme
         .FIRST_STEP(TIMELINE + 1),
         .TAIL      (TIMELINE + 2)
     ) u_mm (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_start      (mm_start[i]),
-        .i_cls        (cls_r),
-        .i_src_a      (i_op.src_a),
-        .i_src_b      (i_op.src_b),
-        .i_dst        (i_op.dst),
-        .i_hold_base  (hold_base),
-        .o_run        (mm_run[i]),
-        .o_busy       (mm_busy[i]),
-        .o_dst_pending(mm_dst_pending[i]),
-        .o_src_a      (mm_src_a[i]),
-        .o_src_b      (mm_src_b[i]),
-        .o_dst        (mm_dst[i]),
-        .o_uop        (mm_uop[i]),
-        .o_ring_ctl   (mm_ring_ctl[i])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (mm_start[i]),
+        .i_cls      (cls_r),
+        .i_src_a    (i_op.src_a),
+        .i_src_b    (i_op.src_b),
+        .i_dst      (i_op.dst),
+        .i_hold_base(hold_base),
+        .o_run      (mm_run[i]),
+        .o_busy     (mm_busy[i]),
+        .o_pending  (mm_pending[i]),
+        .o_src_a    (mm_src_a[i]),
+        .o_src_b    (mm_src_b[i]),
+        .o_dst      (mm_dst[i]),
+        .o_uop      (mm_uop[i]),
+        .o_ring_ctl (mm_ring_ctl[i])
     );
   end
 
@@ -322,12 +322,12 @@ module wdw_mme
       read_after  = reads_var(new_write_a, mm_src_a[i], mm_src_b[i], 1'b1);
       read_after  = read_after || reads_var(new_write_b, mm_src_a[i], mm_src_b[i], 1'b1);
       write_after = (new_write_a == mm_dst[i]) || (new_write_b == mm_dst[i]);
-      if (mm_dst_pending[i]) begin
+      if (mm_pending[i]) begin
         if (new_reads_a && (new_read_a == mm_dst[i])) hazard = 1'b1;
         if (new_reads_b && (new_read_b == mm_dst[i])) hazard = 1'b1;
         if (new_reads_n && ((mm_dst[i] == VAR_N) || (mm_dst[i] == VAR_MMK))) hazard = 1'b1;
+        if (new_writes && (read_after || write_after)) hazard = 1'b1;
       end
-      if (mm_busy[i] && new_writes && (read_after || write_after)) hazard = 1'b1;
     end
     short_r_a   = short_op.src_a;
     short_r_b   = short_op.src_b;

@@ -15,7 +15,7 @@ module wdw_mme_mm
     input  logic        [HOLD_W-1:0] i_hold_base,
     output logic                     o_run,
     output logic                     o_busy,
-    output logic                     o_dst_pending,
+    output logic                     o_pending,
     output logic        [ VAR_W-1:0] o_src_a,
     output logic        [ VAR_W-1:0] o_src_b,
     output logic        [ VAR_W-1:0] o_dst,
@@ -141,8 +141,8 @@ module wdw_mme_mm
     end else if (busy_r) begin
       step_r <= step_r + 1'b1;
       if (step_r == last_step) run_r <= 1'b0;
-      // step s leaves the engine when step_r reaches s + FIRST_STEP, and a reader of the result
-      // may start in the cycle the last write leaves because its first read leaves a cycle later
+      // step s leaves the engine when step_r reaches s + FIRST_STEP, so every read and write of
+      // the MM has left once its last write does, and a later read or write leaves after it
       if (step_r == last_step + STEP_W'(FIRST_STEP - 1)) pending_r <= 1'b0;
       if (step_r == last_step + STEP_W'(TAIL + 1)) busy_r <= 1'b0;
       if (in_be) begin
@@ -168,12 +168,12 @@ module wdw_mme_mm
     end
   end
 
-  assign o_run         = run_r;
-  assign o_busy        = busy_r;
-  assign o_dst_pending = pending_r;
-  assign o_src_a       = src_a_r;
-  assign o_src_b       = src_b_r;
-  assign o_dst         = dst_r;
+  assign o_run     = run_r;
+  assign o_busy    = busy_r;
+  assign o_pending = pending_r;
+  assign o_src_a   = src_a_r;
+  assign o_src_b   = src_b_r;
+  assign o_dst     = dst_r;
 
   function automatic logic [BANK_ADDR_W-1:0] var_addr(
       logic [VAR_W-1:0] variable, logic [STEP_W-1:0] slot_count, logic [1:0] slot);

@@ -85,14 +85,14 @@ measured it.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 249,769, with SEG_BUSY counting 249,519 cycles on all four segments, so the two halves run together | at most 300,000 | `make test`, top-level `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment, doorbell to completion record | 372,797 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
-| four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.61 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,706, with SEG_BUSY counting 246,456 cycles on all four segments, so the two halves run together | at most 300,000 | `make test`, top-level `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment, doorbell to completion record | 370,370 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
+| four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.62 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
-| P-384 ECDSA sign, issue to completion with fixed memory latency | 662,737, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
+| P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
 | RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,468 / 1,119,445 / 3,071,601 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
-| P-256 ECDH, doorbell to completion record | 273,754 | none stated | `make test`, top-level `measure_ecdh` |
-| P-384 ECDH, doorbell to completion record | 512,733 | none stated | `make test`, top-level `measure_ecdh` |
+| P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test`, top-level `measure_ecdh` |
+| P-384 ECDH, doorbell to completion record | 510,624 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
