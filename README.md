@@ -90,7 +90,7 @@ measured it.
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.62 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 555,468 / 1,119,445 / 3,071,601 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,035 / 1,114,358 / 3,058,158 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test`, top-level `measure_ecdh` |
 | P-384 ECDH, doorbell to completion record | 510,624 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
