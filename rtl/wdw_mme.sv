@@ -60,6 +60,7 @@ module wdw_mme
   logic        [NUM_MM-1:0]            mm_start;
   logic        [NUM_MM-1:0]            mm_run;
   logic        [NUM_MM-1:0]            mm_busy;
+  logic        [NUM_MM-1:0]            mm_pending;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_a;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_src_b;
   logic        [NUM_MM-1:0][VAR_W-1:0] mm_dst;
@@ -96,6 +97,7 @@ module wdw_mme
         .i_hold_base(hold_base),
         .o_run      (mm_run[i]),
         .o_busy     (mm_busy[i]),
+        .o_pending  (mm_pending[i]),
         .o_src_a    (mm_src_a[i]),
         .o_src_b    (mm_src_b[i]),
         .o_dst      (mm_dst[i]),
@@ -191,28 +193,14 @@ module wdw_mme
     for (int slot = 0; slot < MAX_SLOTS; slot++) begin
       if (slot < int'(slot_count)) begin
         if (step == 2 * slot) begin
-          uop.rd_en    = 1'b1;
-          uop.rd_addr  = BANK_ADDR_W'(src_a * slot_count + BANK_ADDR_W'(slot));
-          uop.rd_latch = RL_X;
+          uop = uop_read(uop, BANK_ADDR_W'(src_a * slot_count + BANK_ADDR_W'(slot)), RL_X);
         end
         if (step == 2 * slot + 1) begin
-          uop.rd_en    = 1'b1;
-          uop.rd_addr  = BANK_ADDR_W'(src_b * slot_count + BANK_ADDR_W'(slot));
-          uop.rd_latch = RL_Y;
-          uop.mul_opa  = OA_XLO;
-          uop.mul_opb  = OB_RLO;
+          uop = uop_read(uop, BANK_ADDR_W'(src_b * slot_count + BANK_ADDR_W'(slot)), RL_Y);
+          uop = uop_product(uop, OA_XLO, OB_RLO, 1'b0, 2'(slot));
         end
         if (step == 2 * slot + 2) begin
-          uop.mul_opa   = OA_XHI;
-          uop.mul_opb   = OB_YHI;
-          uop.mul_basis = 1'b1;
-        end
-        if ((step == 2 * slot + 1) || (step == 2 * slot + 2)) begin
-          uop.mul_en    = 1'b1;
-          uop.mul_slot  = 2'(slot);
-          uop.acc_idx   = 2'd3;
-          uop.acc_clear = 1'b1;
-          uop.acc_emit  = 1'b1;
+          uop = uop_product(uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
         end
       end
     end
@@ -334,7 +322,7 @@ module wdw_mme
       read_after  = reads_var(new_write_a, mm_src_a[i], mm_src_b[i], 1'b1);
       read_after  = read_after || reads_var(new_write_b, mm_src_a[i], mm_src_b[i], 1'b1);
       write_after = (new_write_a == mm_dst[i]) || (new_write_b == mm_dst[i]);
-      if (mm_busy[i]) begin
+      if (mm_pending[i]) begin
         if (new_reads_a && (new_read_a == mm_dst[i])) hazard = 1'b1;
         if (new_reads_b && (new_read_b == mm_dst[i])) hazard = 1'b1;
         if (new_reads_n && ((mm_dst[i] == VAR_N) || (mm_dst[i] == VAR_MMK))) hazard = 1'b1;

@@ -15,6 +15,7 @@ module wdw_mme_mm
     input  logic        [HOLD_W-1:0] i_hold_base,
     output logic                     o_run,
     output logic                     o_busy,
+    output logic                     o_pending,
     output logic        [ VAR_W-1:0] o_src_a,
     output logic        [ VAR_W-1:0] o_src_b,
     output logic        [ VAR_W-1:0] o_dst,
@@ -33,6 +34,7 @@ module wdw_mme_mm
 
   logic              run_r;
   logic              busy_r;
+  logic              pending_r;
   logic [STEP_W-1:0] step_r;
   logic [ VAR_W-1:0] src_a_r;
   logic [ VAR_W-1:0] src_b_r;
@@ -123,20 +125,25 @@ module wdw_mme_mm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r  <= 1'b0;
-      busy_r <= 1'b0;
-      step_r <= '0;
-      pos_r  <= '0;
-      lap_r  <= '0;
+      run_r     <= 1'b0;
+      busy_r    <= 1'b0;
+      pending_r <= 1'b0;
+      step_r    <= '0;
+      pos_r     <= '0;
+      lap_r     <= '0;
     end else if (i_start) begin
-      run_r  <= 1'b1;
-      busy_r <= 1'b1;
-      step_r <= STEP_W'(FIRST_STEP);
-      pos_r  <= '0;
-      lap_r  <= '0;
+      run_r     <= 1'b1;
+      busy_r    <= 1'b1;
+      pending_r <= 1'b1;
+      step_r    <= STEP_W'(FIRST_STEP);
+      pos_r     <= '0;
+      lap_r     <= '0;
     end else if (busy_r) begin
       step_r <= step_r + 1'b1;
       if (step_r == last_step) run_r <= 1'b0;
+      // step s leaves the engine when step_r reaches s + FIRST_STEP, so every read and write of
+      // the MM has left once its last write does, and a later read or write leaves after it
+      if (step_r == last_step + STEP_W'(FIRST_STEP - 1)) pending_r <= 1'b0;
       if (step_r == last_step + STEP_W'(TAIL + 1)) busy_r <= 1'b0;
       if (in_be) begin
         if ((pos_r == 7'(ring_len - 1'b1)) && !copy_lap) begin
@@ -161,11 +168,12 @@ module wdw_mme_mm
     end
   end
 
-  assign o_run   = run_r;
-  assign o_busy  = busy_r;
-  assign o_src_a = src_a_r;
-  assign o_src_b = src_b_r;
-  assign o_dst   = dst_r;
+  assign o_run     = run_r;
+  assign o_busy    = busy_r;
+  assign o_pending = pending_r;
+  assign o_src_a   = src_a_r;
+  assign o_src_b   = src_b_r;
+  assign o_dst     = dst_r;
 
   function automatic logic [BANK_ADDR_W-1:0] var_addr(
       logic [VAR_W-1:0] variable, logic [STEP_W-1:0] slot_count, logic [1:0] slot);
@@ -218,9 +226,8 @@ module wdw_mme_mm
             o_uop = uop_product(o_uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 8)) begin
-            o_uop.rd_en   = 1'b1;
-            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
-            o_uop         = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
+            o_uop = uop_read(o_uop, var_addr(VAR_MMK, slots, 2'(slot)), RL_NONE);
+            o_uop = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
           end
           if (step_r == STEP_W'(2 * slot + 10)) begin
             o_uop = uop_hold_write(o_uop, high_hold[slot], HS_RES);
@@ -244,8 +251,7 @@ module wdw_mme_mm
             o_uop.acc_keep   = 1'b1;
           end
           if (step_r == pair_base + STEP_W'(2 * slot + 1)) begin
-            o_uop.rd_en = 1'b1;
-            o_uop.rd_addr = var_addr(VAR_MMK, slots, 2'(slot));
+            o_uop = uop_read(o_uop, var_addr(VAR_MMK, slots, 2'(slot)), RL_NONE);
             o_uop.mul_en = 1'b1;
             o_uop.mul_opa    = ((slot == int'(plan.slots) - 1) && (plan.pair_delay == '0)) ?
                 OA_RES : OA_HOLD;
@@ -261,8 +267,7 @@ module wdw_mme_mm
           // free two cycles later for the next MM's xi read
           if (step_r == pair_base + STEP_W'(2 * slot) + (plan.corr_early ? STEP_W'(0) : STEP_W'(2)))
           begin
-            o_uop.rd_en     = 1'b1;
-            o_uop.rd_addr   = var_addr(VAR_N, slots, 2'(slot));
+            o_uop           = uop_read(o_uop, var_addr(VAR_N, slots, 2'(slot)), RL_NONE);
             o_uop.cu_en     = 1'b1;
             o_uop.cu_factor = CF_ALPHA_M1;
             o_uop.cu_addend = 1'b1;
