@@ -1199,7 +1199,9 @@ RSA_CRT key is split into halves in the same way.
 
 ECDSA_SIGN adds rho n to the nonce with a 64-bit rho from the entropy port and
 inverts the nonce as (k beta)^-1 beta, where beta is B bytes of entropy,
-drawn again while it is zero modulo n. Entropy values never change a result.
+drawn again while it is zero modulo n. The job draws rho as its first entropy
+word and beta later as B/8 words, the first word the most significant and each
+word a big-endian 64-bit value. Entropy values never change a result.
 Any other drawn value that is zero modulo its modulus is discarded and drawn
 again. A job that needs an entropy word waits while ``i_ent_valid`` is low,
 and jobs that need entropy at the same time take words in a free order.
