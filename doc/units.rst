@@ -871,6 +871,14 @@ context is not the engine owner or the engine is idle. A context reports
 done once it has ended or failed (or was stopped), has no request
 outstanding and is drained.
 
+A macro-instruction that waits in the core's register when the drain begins
+is not handed to the engine while its context is unfinished. It is parked in
+a register of the context's bank and issued first when that context runs
+again, so a drain lasts at most the rest of the MMs already accepted. While
+an instruction is parked, the context sends no request that needs a quiet
+engine and does not end. A parked instruction of a context that is stopped or
+fails is dropped at retirement.
+
 The two contexts of a split RSA_CRT job sit in the same bank of cores 0 and
 2 (slots s and s XOR 4), and each sees the other's done flag, counted only
 when that half ended with OK. The context in core 2 is the q half. It maps

@@ -87,6 +87,14 @@ module wdw_seq_core
   logic                                    mme_ready;
   logic                                    mme_idle;
   logic                                    zero_done;
+  logic          [NUM_BANKS-1:0]           unfinished;
+  logic          [NUM_BANKS-1:0]           parked_r;
+  mac_op_t       [NUM_BANKS-1:0]           parked_op_r;
+  logic          [NUM_BANKS-1:0]           parked;
+  logic                                    park;
+  logic                                    restore;
+  logic                                    pick;
+  logic                                    pick_bank;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ctx
     wdw_seq_ctx #(
@@ -107,6 +115,8 @@ module wdw_seq_core
         .o_ready          (o_ready[bank]),
         .o_last           (o_last[bank]),
         .o_wants_run      (wants_run[bank]),
+        .o_unfinished     (unfinished[bank]),
+        .i_parked         (parked[bank]),
         .i_peer_done      (i_peer_done[bank]),
         .o_seg_mask       (o_seg_mask[bank]),
         .o_cls            (cls[bank]),
@@ -143,7 +153,8 @@ module wdw_seq_core
 
     assign owner_run[bank] = (state_r == ENG_RUN) && (owner_r == bank[0]);
     assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
-    assign engine_quiet[bank] = o_drained[bank] || engine_empty;
+    assign parked[bank] = parked_r[bank] || (park && owner_r == bank[0]);
+    assign engine_quiet[bank] = (o_drained[bank] || engine_empty) && !parked[bank];
   end
 
   // instruction fetch, the running context first
@@ -165,6 +176,14 @@ module wdw_seq_core
   // macro-instruction register
   assign mac_take = (state_r == ENG_RUN) && (!mac_valid_r || mme_ready);
 
+  // A displaced job takes back the macro-instruction that the engine has not accepted and issues
+  // it first when it runs again, so a drain waits only for the multiplications in flight.
+  assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r];
+
+  assign pick = (state_r == ENG_IDLE) && (wants_run != '0);
+  assign pick_bank = !wants_run[0];
+  assign restore = pick && parked_r[pick_bank];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mac_valid_r <= 1'b0;
@@ -172,11 +191,31 @@ module wdw_seq_core
       accepted_r  <= 1'b0;
     end else begin
       accepted_r <= mac_valid_r && mme_ready;
-      if (mac_take && mac_valid[owner_r]) begin
+      if (restore) begin
+        mac_valid_r <= 1'b1;
+        mac_op_r    <= parked_op_r[pick_bank];
+      end else if (mac_take && mac_valid[owner_r]) begin
         mac_valid_r <= 1'b1;
         mac_op_r    <= mac_op[owner_r];
-      end else if (mme_ready) begin
+      end else if (mme_ready || park) begin
         mac_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // parked macro-instruction per bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r    <= '0;
+      parked_op_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (i_start[bank] || i_retire[bank] || (restore && pick_bank == bank[0])) begin
+          parked_r[bank] <= 1'b0;
+        end else if (park && owner_r == bank[0]) begin
+          parked_r[bank]    <= 1'b1;
+          parked_op_r[bank] <= mac_op_r;
+        end
       end
     end
   end
@@ -192,12 +231,9 @@ module wdw_seq_core
       fetch_turn_r <= !fetch_turn_r;
       case (state_r)
         ENG_IDLE: begin
-          if (wants_run[0]) begin
+          if (pick) begin
             state_r <= ENG_RUN;
-            owner_r <= 1'b0;
-          end else if (wants_run[1]) begin
-            state_r <= ENG_RUN;
-            owner_r <= 1'b1;
+            owner_r <= pick_bank;
           end
         end
         ENG_RUN: if (!wants_run[owner_r]) state_r <= ENG_DRAIN;
@@ -222,7 +258,7 @@ module wdw_seq_core
   ) u_mme (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_op_valid      (mac_valid_r),
+      .i_op_valid      (mac_valid_r && !park),
       .o_op_ready      (mme_ready),
       .i_op            (mac_op_r),
       .i_cls           (cls[owner_r]),
@@ -249,10 +285,20 @@ module wdw_seq_core
 
   a_mac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mac_valid_r && !mme_ready |=> mac_valid_r && $stable(
+      mac_valid_r && !mme_ready && !park |=> mac_valid_r && $stable(
       mac_op_r
   ))
   else $error("wdw_seq_core: macro-instruction changed before it was taken");
+
+  a_drain_issues_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ENG_DRAIN && unfinished[owner_r] |-> !(mac_valid_r && mme_ready))
+  else $error("wdw_seq_core: macro-instruction of a displaced job issued during the drain");
+
+  a_parked_off_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ENG_RUN |-> !parked_r[owner_r])
+  else $error("wdw_seq_core: running job still has a parked macro-instruction");
 
   a_lead_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

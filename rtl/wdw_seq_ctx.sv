@@ -21,6 +21,8 @@ module wdw_seq_ctx
     output logic    o_ready,
     output logic    o_last,
     output logic    o_wants_run,
+    output logic    o_unfinished,
+    input  logic    i_parked,
     // done flag of the context of the same bank in the other segment pair
     input  logic    i_peer_done,
     output logic [NUM_SEGS-1:0] o_seg_mask,
@@ -416,6 +418,7 @@ module wdw_seq_ctx
         IK_LOOP: go = (loop_sp_r != LOOP_DEPTH_W'(LOOP_DEPTH));
         IK_CALL: go = (call_sp_r != CALL_DEPTH_W'(CALL_DEPTH));
         IK_FAIL, IK_JUMP: go = operands_ready;
+        IK_END: go = !i_parked;
         default: go = 1'b1;
       endcase
     end
@@ -652,6 +655,7 @@ module wdw_seq_ctx
   assign o_ready = active && (!ir_valid_r || operands_ready);
   assign o_last = last_r;
   assign o_wants_run = active && i_run;
+  assign o_unfinished = resident_r && !done_r && !ended_r;
   assign o_seg_mask = job_r.seg_mask;
   assign o_cls = job_r.cls;
 
