@@ -789,6 +789,31 @@ module wdw_top
   logic [NUM_SEGS-1:0] seg_fresh_r;
   logic [NUM_SLOTS-1:0] ctx_run_r;
 
+  // The scheduler keeps one record for both halves of a split sign and raises the run flag of
+  // the q half before that half may be loaded. Each context's tenant and segments are therefore
+  // taken from its own job start, and its run counts from the first cycle it is loaded.
+  logic [NUM_SLOTS-1:0][TENANT_W-1:0] ctx_tenant_r;
+  logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] ctx_seg_mask_r;
+  logic [NUM_SLOTS-1:0] ctx_loaded_r;
+  logic [NUM_SLOTS-1:0] ctx_running;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_tenant_r   <= '0;
+      ctx_seg_mask_r <= '0;
+      ctx_loaded_r   <= '0;
+    end else begin
+      ctx_loaded_r <= ctx_loaded_r & ~ctx_retire;
+      if (job_start_valid) begin
+        ctx_tenant_r[job_start.slot]   <= job_start.tenant;
+        ctx_seg_mask_r[job_start.slot] <= job_start.seg_mask;
+        ctx_loaded_r[job_start.slot]   <= 1'b1;
+      end
+    end
+  end
+
+  assign ctx_running = ctx_run & ctx_loaded_r;
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_temps_zero
     assign hold_zero[lane] = g_lane[lane].u_lane.u_core.hold_zero;
     assign pipe_zero[lane] = g_lane[lane].u_lane.u_core.pipe_zero;
@@ -800,18 +825,17 @@ module wdw_top
       seg_used_r  <= '0;
       seg_fresh_r <= '0;
     end else begin
-      ctx_run_r <= ctx_run;
+      ctx_run_r <= ctx_running;
       for (int seg = 0; seg < NUM_SEGS; seg++) begin
         if (seg_uop[seg].valid && !seg_uop[seg].zero) seg_fresh_r[seg] <= 1'b0;
       end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (ctx_run[slot] && !ctx_run_r[slot]) begin
+        if (ctx_running[slot] && !ctx_run_r[slot]) begin
           for (int seg = 0; seg < NUM_SEGS; seg++) begin
-            if (u_sched.slot_job_r[slot].seg_mask[seg]) begin
-              seg_fresh_r[seg] <= !seg_used_r[seg]
-                  || seg_tenant_r[seg] != u_sched.slot_job_r[slot].tenant;
-              seg_used_r[seg] <= 1'b1;
-              seg_tenant_r[seg] <= u_sched.slot_job_r[slot].tenant;
+            if (ctx_seg_mask_r[slot][seg]) begin
+              seg_fresh_r[seg]  <= !seg_used_r[seg] || seg_tenant_r[seg] != ctx_tenant_r[slot];
+              seg_used_r[seg]   <= 1'b1;
+              seg_tenant_r[seg] <= ctx_tenant_r[slot];
             end
           end
         end
