@@ -248,8 +248,24 @@ module wdw_sched_admit
 
   // per-queue head flags
   logic [NUM_QUEUES-1:0] head_dropped;
+  logic                  key_event_seen_r;
+  logic                  wait_stale;
 
   assign head_dropped = head_valid_r & ~i_head_valid & ~took_r;
+
+  // The key store reads the key in the cycle the check is sent, before a release of that cycle
+  // lands. A release between that cycle and the answer would clear the held flags before this
+  // head is held, so a WAIT answer then leaves the head unheld to be checked again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_event_seen_r <= 1'b0;
+    end else begin
+      key_event_seen_r <= adm_state_r == ADM_CHECK && !check_answered
+          && (i_key_event || key_event_seen_r);
+    end
+  end
+
+  assign wait_stale = i_key_event || key_event_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,7 +299,7 @@ module wdw_sched_admit
         marked_r[o_admit_queue]    <= 1'b0;
       end
       if (check_answered && adm_kind_r != KIND_UNMARK) begin
-        if (i_key_chk == KCHK_WAIT) held_r[adm_queue_r] <= 1'b1;
+        if (i_key_chk == KCHK_WAIT && !wait_stale) held_r[adm_queue_r] <= 1'b1;
         if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
         if ((i_head_info[adm_queue_r].op == OP_KEY_SETUP || i_head_info[adm_queue_r].op == OP_KEY_DELETE)
             && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT)) begin

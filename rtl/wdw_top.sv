@@ -857,6 +857,16 @@ module wdw_top
       );
   end
 
+  // a held head waits for a key in use, whose release is the event that frees it
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_held_key
+    a_held_key_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_sched.u_admit.held_r[q] && u_sched.u_admit.i_head_valid[q]
+        && u_sched.i_head_info[q].key_handle < GRANULE_W'(NUM_GRANULES)
+        |-> u_keys.uses_r[u_sched.i_head_info[q].key_handle] != '0)
+    else $error("wdw_top: head of queue %0d held on a key nobody uses", q);
+  end
+
   a_no_irq_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> o_irq == '0)
   else $error("wdw_top: interrupt raised out of reset");
