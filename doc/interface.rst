@@ -468,7 +468,7 @@ and gets one consistent 48-bit value while the counter moves. The snapshot is
    * - 0x220
      - SWAPS
      - RO
-     - jobs that left their segments at a slice expiry (one per job, whatever its number of segments)
+     - jobs that left their segments at a slice expiry with multiplications still to issue (one per job, whatever its number of segments)
    * - 0x228
      - DMA_ERRORS
      - RO
@@ -1291,8 +1291,10 @@ sequencer stops issuing, the multiplications in flight complete, the lane
 temporaries are zeroized, the ring is reconfigured, and the new job starts
 when all of its segments are ready. An active job with D <= 0 keeps its
 segments when no eligible job needs them. A job whose last Montgomery
-multiplication is in flight at the expiry finishes and retires instead of
-swapping.
+multiplication has been accepted by the MM engine also leaves its segments
+when an eligible job takes one of them. That multiplication completes in the
+drain, and the job finishes its remaining reverse conversions and writes from
+its bank without running again. Such a departure is not counted in SWAPS.
 
 Bounded wait: a resident job that stays eligible becomes active no later than
 SLICE + L_MM + 40 cycles after it first becomes eligible. L_MM is the

@@ -404,8 +404,10 @@ Swaps follow the rules of the interface document. A job holds its segments
 while it runs, drains or has claimed them. At a slice expiry every eligible
 standby job claims all of its segments (jobs that were already eligible
 first, and the first pick rotating between expiries), and a running job that
-loses one segment drains on all of them, unless its last MM is in flight. A
-claimed job runs when all of its segments are drained. Between expiries an
+loses one segment drains on all of them. A job whose last MM is in flight
+drains in the same way but is not counted as a swap, and it ends from its
+bank with no engine, so it is never started again. A claimed job runs when
+all of its segments are drained. Between expiries an
 idle set of segments starts an eligible ready job at once, otherwise the
 ready job of the least overdrawn queue. The start decision uses context
 state registered one cycle earlier and a registered rank order of the slots,
@@ -919,7 +921,7 @@ every bank of every segment is zeroized (``o_scrubbing``).
      - level until retirement, with OK or the program's status (ABORTED after a stop)
    * - ``o_ctx_drained[s]``, ``o_ctx_ready[s]``, ``o_ctx_last[s]``
      - sched
-     - not issuing and nothing in flight, next instruction can issue, last MM issued
+     - not issuing and nothing in flight, next instruction can issue, last MM accepted by the engine
    * - ``o_ctx_free[s]``
      - sched
      - slot empty and its bank zeroized on every segment it held

@@ -96,9 +96,9 @@ module wdw_sched_swap
   logic [SLOTS-1:0] eligible;
   logic [ SEGS-1:0] seg_held;
 
-  // The start decision reads the context answers a cycle late and only gates its result with
-  // the current ones. A context finishes only while it holds its segments, so a late done flag
-  // never lets a finished job start.
+  // The start decision reads the context answers a cycle late and gates its result with the
+  // current ones, so a late done flag never lets a finished job start. A job past its last
+  // multiplication needs no engine and is never started again.
   logic [SLOTS-1:0] live_r;
   logic [SLOTS-1:0] ctx_ready_r;
   logic [SLOTS-1:0] startable;
@@ -108,7 +108,7 @@ module wdw_sched_swap
       live_r      <= '0;
       ctx_ready_r <= '0;
     end else begin
-      live_r      <= i_live;
+      live_r      <= i_live & ~i_ctx_last;
       ctx_ready_r <= i_ctx_ready;
     end
   end
@@ -214,12 +214,14 @@ module wdw_sched_swap
       end
       claim_nxt |= started & startable;
 
-      // a job that loses one segment leaves all, unless its last multiplication is in flight
+      // A job that loses one segment leaves all. One whose last multiplication is in flight
+      // leaves as well and ends from its bank, because its remaining requests need no engine,
+      // so that departure is no swap.
       for (int s = 0; s < SLOTS; s++) begin
-        if (run_r[s] && run_nxt[s] && !i_ctx_last[s] && (taken & i_seg_mask[s]) != '0) begin
+        if (run_r[s] && run_nxt[s] && (taken & i_seg_mask[s]) != '0) begin
           run_nxt[s]   = 1'b0;
           drain_nxt[s] = 1'b1;
-          swapped[s]   = 1'b1;
+          swapped[s]   = !i_ctx_last[s];
         end
       end
     end else begin

@@ -88,6 +88,7 @@ module wdw_seq_core
   logic                                    mme_idle;
   logic                                    zero_done;
   logic          [NUM_BANKS-1:0]           unfinished;
+  logic          [NUM_BANKS-1:0]           ctx_last;
   logic          [NUM_BANKS-1:0]           parked_r;
   mac_op_t       [NUM_BANKS-1:0]           parked_op_r;
   logic          [NUM_BANKS-1:0]           parked;
@@ -113,7 +114,7 @@ module wdw_seq_core
         .o_done           (o_done[bank]),
         .o_status         (o_status[bank]),
         .o_ready          (o_ready[bank]),
-        .o_last           (o_last[bank]),
+        .o_last           (ctx_last[bank]),
         .o_wants_run      (wants_run[bank]),
         .o_unfinished     (unfinished[bank]),
         .i_parked         (parked[bank]),
@@ -155,6 +156,9 @@ module wdw_seq_core
     assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
     assign parked[bank] = parked_r[bank] || (park && owner_r == bank[0]);
     assign engine_quiet[bank] = (o_drained[bank] || engine_empty) && !parked[bank];
+
+    // the last macro-instruction counts as in flight once the engine has accepted it
+    assign o_last[bank] = ctx_last[bank] && !parked[bank] && !(mac_valid_r && owner_r == bank[0]);
   end
 
   // instruction fetch, the running context first

@@ -67,6 +67,8 @@ module wdw_sched_swap_formal
   logic [3:0]      done_r;
   logic [3:0]      stop_r;
   logic [3:0]      holding_r;
+  logic [3:0]      last_r;
+  logic [3:0]      run_r;
   logic [3:0][1:0] mask_r;
   logic [3:0][2:0] drain_wait_r;
   logic [3:0][2:0] last_wait_r;
@@ -78,6 +80,8 @@ module wdw_sched_swap_formal
     done_r       <= i_ctx_done;
     stop_r       <= i_stop;
     holding_r    <= holding;
+    last_r       <= i_ctx_last;
+    run_r        <= run;
     mask_r       <= i_seg_mask;
     for (int s = 0; s < 4; s++) begin
       drain_wait_r[s] <= (drain[s] && !run[s] && !i_ctx_drained[s]) ? drain_wait_r[s] + 3'd1 : 3'd0;
@@ -85,7 +89,9 @@ module wdw_sched_swap_formal
       if (!i_resident[s] || i_ctx_done[s]) last_wait_r[s] <= '0;
       else if (last_wait_r[s] != '0 || (run[s] && i_ctx_last[s]))
         last_wait_r[s] <= last_wait_r[s] + 3'd1;
-      if (!i_rst_n || !i_live[s] || i_stop[s] || !i_ctx_ready[s] || !i_positive[s] || holding[s]) begin
+      // a job past its last multiplication needs no engine, so it does not wait
+      if (!i_rst_n || !i_live[s] || i_stop[s] || !i_ctx_ready[s] || !i_positive[s] || holding[s]
+          || i_ctx_last[s]) begin
         wait_r[s] <= '0;
       end else if (wait_r[s] != '1) begin
         wait_r[s] <= wait_r[s] + 6'd1;
@@ -108,6 +114,9 @@ module wdw_sched_swap_formal
         if (resident_r[s] && !i_resident[s]) assume (!holding_r[s] && !holding[s]);
         if (drain_wait_r[s] >= 3'(DRAIN_MAX)) assume (i_ctx_drained[s]);
         if (last_wait_r[s] >= 3'(LAST_MAX)) assume (i_ctx_done[s]);
+        // the last multiplication issues while the job runs, and the flag stays until the end
+        if (!last_r[s] && i_ctx_last[s]) assume (run[s] || run_r[s]);
+        if (resident_r[s] && i_resident[s] && last_r[s] && !i_ctx_done[s]) assume (i_ctx_last[s]);
       end
     end
     // a two-segment job and a job in the same bank of segment 1 never coexist

@@ -68,6 +68,8 @@ struct Context {
   bool done = false;
   int status = ST_OK;
   bool running = false;
+  // past the issue of its last MM, after which the job ends without the engine
+  bool finishing = false;
   bool drained = true;
   int drain_timer = 0;
   int free_timer = 0;
@@ -319,8 +321,7 @@ class Bench {
       if (resident && c.done) done |= 1 << s;
       if (c.drained) drained |= 1 << s;
       if (resident && !c.done && c.load == 0) ready |= 1 << s;
-      if (resident && c.running && !c.done && c.remaining <= kMmLatency[c.job.cls] && c.load == 0)
-        last |= 1 << s;
+      if (resident && c.finishing && !c.done) last |= 1 << s;
       if (c.state == Context::FREE) free |= 1 << s;
       if (resident && (c.load > 0 || c.out_timer > 0)) busy |= 1 << s;
       status |= uint64_t(c.status) << (8 * s);
@@ -494,7 +495,7 @@ class Bench {
         c.drained = false;
       }
       if (!r && c.running) {
-        if (!c.done) preemptions_++;
+        if (!c.done && !c.finishing) preemptions_++;
         c.running = false;
         c.drain_timer = rand(1, kMmLatency[c.job.cls] + 20);
       }
@@ -515,7 +516,8 @@ class Bench {
         c.status = ST_ABORTED;
         continue;
       }
-      if (c.running && c.load == 0) {
+      if (c.running && c.remaining <= kMmLatency[c.job.cls] && c.load == 0) c.finishing = true;
+      if ((c.running || c.finishing) && c.load == 0) {
         if (c.stop_budget > 0) c.stop_budget--;
         if (--c.remaining <= 0 || c.stop_budget == 0) {
           c.done = true;
