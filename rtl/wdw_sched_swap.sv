@@ -291,7 +291,8 @@ module wdw_sched_swap
         logic [CHARGE_W-1:0] lanes;
         taken_now = o_charge_valid && i_charge_ready && o_charge_slot == INDEX_W'(s);
         base = taken_now ? '0 : charge_r[s];
-        lanes = CHARGE_W'(LANES_PER_SEG * $countones(i_seg_mask[s]));
+        // a start-up setup gathers nothing, or the next job in its slot would pay for it
+        lanes = i_sys[s] ? '0 : CHARGE_W'(LANES_PER_SEG * $countones(i_seg_mask[s]));
         if (!holding[s] || base <= ~lanes) charge_r[s] <= holding[s] ? base + lanes : base;
         if (taken_now) begin
           charge_pend_r[s] <= 1'b0;
@@ -318,6 +319,14 @@ module wdw_sched_swap
         segs_seen |= i_seg_mask[s];
       end
     end
+  end
+
+  // start-up setups are never charged
+  for (genvar s = 0; s < SLOTS; s++) begin : g_sys_charge
+    a_sys_gathers_nothing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_sys[s] && i_resident[s] |-> charge_r[s] == '0 && !charge_pend_r[s])
+    else $error("wdw_sched_swap: start-up setup in slot %0d gathered a charge", s);
   end
 
   a_one_context_per_segment :
