@@ -452,7 +452,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - four concurrent P-256 signs, each at most 5% slower
      - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice
+     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw none of 188 returns of preempted jobs over the bound, the longest 2,367 cycles against 2,394 for C2048
    * - fair share within 5% over 2 million cycles
      - dv/unit/sched runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 3, and with one weight-1 queue sending 256-bit jobs only on seeds 4 and 5, and checks each share to 5%. Seed 2 misses (see the known issues). A 2048-bit job holds one bank of all four segments and cannot leave it before it ends, so when both banks hold such jobs of overdrawn queues one of them runs to its end on credit it does not have, about 1.9 million lane-cycles or 12% of a weight-1 share over the window. The 5% target is not yet measured at the top level
    * - 320 MHz in ASAP7 at the slow corner

@@ -97,7 +97,7 @@ measured it.
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seeds 1, 3: 0.1249 / 0.1220 / 0.2443 / 0.5088 and 0.1197 / 0.1215 / 0.2622 / 0.4967; seed 2: 0.1224 / 0.1369 / 0.2379 / 0.5028 (misses); seeds 1 and 3 were measured before the last RSA CRT changes of the scheduler | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
-| wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 4,912 cycles (C2048 queue 57, seed 1); 140 of 195 returns over the bound, the first at 2,601 against 2,394 for C2048 | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
+| wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,367 cycles (C2048 queue 56, seed 1); none of 188 returns over the bound | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
 | `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
 | `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
 | `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run |
