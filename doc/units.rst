@@ -440,11 +440,13 @@ after their arrival.
 The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
 head with an open bank set is taken within 64 cycles) and
 ``a_one_context_per_segment`` run in every simulation. Two SymbiYosys
-proofs are run outside ``make``. ``formal/sched_swap`` (task ``prove``)
-proves for the swap unit on two segments with four slots and a slice of 8
-cycles that no segment has two contexts, that only a resident job runs, and
-that an eligible job runs within SLICE + 18 cycles when drains and last MMs
-end within 3 cycles. It passes. ``formal/sched_banks`` checks exclusive bank
+proofs are run outside ``make``. ``formal/sched_swap`` checks for the swap
+unit on two segments with four slots and a slice of 8 cycles that no segment
+has two contexts, that only a resident job runs, and
+that an eligible job that has not issued its last MM runs within SLICE + 18
+cycles when drains, and jobs past their last MM, end within 3 cycles. Its
+task ``bmc`` passes at a depth of 40 cycles, and its task ``prove`` was not
+decided after 50 minutes. ``formal/sched_banks`` checks exclusive bank
 ownership of the whole scheduler at four queues by bounded model checking,
 and its task ``quick`` passes at a depth of 24 cycles.
 
