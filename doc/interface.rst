@@ -468,7 +468,7 @@ and gets one consistent 48-bit value while the counter moves. The snapshot is
    * - 0x220
      - SWAPS
      - RO
-     - jobs that left their segments at a slice expiry (one per job, whatever its number of segments)
+     - jobs that left their segments at a slice expiry with multiplications still to issue (one per job, whatever its number of segments)
    * - 0x228
      - DMA_ERRORS
      - RO
@@ -1199,7 +1199,9 @@ RSA_CRT key is split into halves in the same way.
 
 ECDSA_SIGN adds rho n to the nonce with a 64-bit rho from the entropy port and
 inverts the nonce as (k beta)^-1 beta, where beta is B bytes of entropy,
-drawn again while it is zero modulo n. Entropy values never change a result.
+drawn again while it is zero modulo n. The job draws rho as its first entropy
+word and beta later as B/8 words, the first word the most significant and each
+word a big-endian 64-bit value. Entropy values never change a result.
 Any other drawn value that is zero modulo its modulus is discarded and drawn
 again. A job that needs an entropy word waits while ``i_ent_valid`` is low,
 and jobs that need entropy at the same time take words in a free order.
@@ -1289,8 +1291,10 @@ sequencer stops issuing, the multiplications in flight complete, the lane
 temporaries are zeroized, the ring is reconfigured, and the new job starts
 when all of its segments are ready. An active job with D <= 0 keeps its
 segments when no eligible job needs them. A job whose last Montgomery
-multiplication is in flight at the expiry finishes and retires instead of
-swapping.
+multiplication has been accepted by the MM engine also leaves its segments
+when an eligible job takes one of them. That multiplication completes in the
+drain, and the job finishes its remaining reverse conversions and writes from
+its bank without running again. Such a departure is not counted in SWAPS.
 
 Bounded wait: a resident job that stays eligible becomes active no later than
 SLICE + L_MM + 40 cycles after it first becomes eligible. L_MM is the

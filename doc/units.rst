@@ -409,8 +409,10 @@ Swaps follow the rules of the interface document. A job holds its segments
 while it runs, drains or has claimed them. At a slice expiry every eligible
 standby job claims all of its segments (jobs that were already eligible
 first, and the first pick rotating between expiries), and a running job that
-loses one segment drains on all of them, unless its last MM is in flight. A
-claimed job runs when all of its segments are drained. Between expiries an
+loses one segment drains on all of them. A job whose last MM is in flight
+drains in the same way but is not counted as a swap, and it ends from its
+bank with no engine, so it is never started again. A claimed job runs when
+all of its segments are drained. Between expiries an
 idle set of segments starts an eligible ready job at once, otherwise the
 ready job of the least overdrawn queue. The start decision uses context
 state registered one cycle earlier and a registered rank order of the slots,
@@ -443,11 +445,13 @@ after their arrival.
 The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
 head with an open bank set is taken within 64 cycles) and
 ``a_one_context_per_segment`` run in every simulation. Two SymbiYosys
-proofs are run outside ``make``. ``formal/sched_swap`` (task ``prove``)
-proves for the swap unit on two segments with four slots and a slice of 8
-cycles that no segment has two contexts, that only a resident job runs, and
-that an eligible job runs within SLICE + 18 cycles when drains and last MMs
-end within 3 cycles. It passes. ``formal/sched_banks`` checks exclusive bank
+proofs are run outside ``make``. ``formal/sched_swap`` checks for the swap
+unit on two segments with four slots and a slice of 8 cycles that no segment
+has two contexts, that only a resident job runs, and
+that an eligible job that has not issued its last MM runs within SLICE + 18
+cycles when drains, and jobs past their last MM, end within 3 cycles. Its
+task ``bmc`` passes at a depth of 40 cycles, and its task ``prove`` was not
+decided after 50 minutes. ``formal/sched_banks`` checks exclusive bank
 ownership of the whole scheduler at four queues by bounded model checking,
 and its task ``quick`` passes at a depth of 24 cycles.
 
@@ -876,6 +880,14 @@ context is not the engine owner or the engine is idle. A context reports
 done once it has ended or failed (or was stopped), has no request
 outstanding and is drained.
 
+A macro-instruction that waits in the core's register when the drain begins
+is not handed to the engine while its context is unfinished. It is parked in
+a register of the context's bank and issued first when that context runs
+again, so a drain lasts at most the rest of the MMs already accepted. While
+an instruction is parked, the context sends no request that needs a quiet
+engine and does not end. A parked instruction of a context that is stopped or
+fails is dropped at retirement.
+
 The two contexts of a split RSA_CRT job sit in the same bank of cores 0 and
 2 (slots s and s XOR 4), and each sees the other's done flag, counted only
 when that half ended with OK. The context in core 2 is the q half. It maps
@@ -916,7 +928,7 @@ every bank of every segment is zeroized (``o_scrubbing``).
      - level until retirement, with OK or the program's status (ABORTED after a stop)
    * - ``o_ctx_drained[s]``, ``o_ctx_ready[s]``, ``o_ctx_last[s]``
      - sched
-     - not issuing and nothing in flight, next instruction can issue, last MM issued
+     - not issuing and nothing in flight, next instruction can issue, last MM accepted by the engine
    * - ``o_ctx_free[s]``
      - sched
      - slot empty and its bank zeroized on every segment it held

@@ -96,9 +96,9 @@ module wdw_sched_swap
   logic [SLOTS-1:0] eligible;
   logic [ SEGS-1:0] seg_held;
 
-  // The start decision reads the context answers a cycle late and only gates its result with
-  // the current ones. A context finishes only while it holds its segments, so a late done flag
-  // never lets a finished job start.
+  // The start decision reads the context answers a cycle late and gates its result with the
+  // current ones, so a late done flag never lets a finished job start. A job past its last
+  // multiplication needs no engine and is never started again.
   logic [SLOTS-1:0] live_r;
   logic [SLOTS-1:0] ctx_ready_r;
   logic [SLOTS-1:0] startable;
@@ -108,7 +108,7 @@ module wdw_sched_swap
       live_r      <= '0;
       ctx_ready_r <= '0;
     end else begin
-      live_r      <= i_live;
+      live_r      <= i_live & ~i_ctx_last;
       ctx_ready_r <= i_ctx_ready;
     end
   end
@@ -214,12 +214,14 @@ module wdw_sched_swap
       end
       claim_nxt |= started & startable;
 
-      // a job that loses one segment leaves all, unless its last multiplication is in flight
+      // A job that loses one segment leaves all. One whose last multiplication is in flight
+      // leaves as well and ends from its bank, because its remaining requests need no engine,
+      // so that departure is no swap.
       for (int s = 0; s < SLOTS; s++) begin
-        if (run_r[s] && run_nxt[s] && !i_ctx_last[s] && (taken & i_seg_mask[s]) != '0) begin
+        if (run_r[s] && run_nxt[s] && (taken & i_seg_mask[s]) != '0) begin
           run_nxt[s]   = 1'b0;
           drain_nxt[s] = 1'b1;
-          swapped[s]   = 1'b1;
+          swapped[s]   = !i_ctx_last[s];
         end
       end
     end else begin
@@ -289,7 +291,8 @@ module wdw_sched_swap
         logic [CHARGE_W-1:0] lanes;
         taken_now = o_charge_valid && i_charge_ready && o_charge_slot == INDEX_W'(s);
         base = taken_now ? '0 : charge_r[s];
-        lanes = CHARGE_W'(LANES_PER_SEG * $countones(i_seg_mask[s]));
+        // a start-up setup gathers nothing, or the next job in its slot would pay for it
+        lanes = i_sys[s] ? '0 : CHARGE_W'(LANES_PER_SEG * $countones(i_seg_mask[s]));
         if (!holding[s] || base <= ~lanes) charge_r[s] <= holding[s] ? base + lanes : base;
         if (taken_now) begin
           charge_pend_r[s] <= 1'b0;
@@ -316,6 +319,14 @@ module wdw_sched_swap
         segs_seen |= i_seg_mask[s];
       end
     end
+  end
+
+  // start-up setups are never charged
+  for (genvar s = 0; s < SLOTS; s++) begin : g_sys_charge
+    a_sys_gathers_nothing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_sys[s] && i_resident[s] |-> charge_r[s] == '0 && !charge_pend_r[s])
+    else $error("wdw_sched_swap: start-up setup in slot %0d gathered a charge", s);
   end
 
   a_one_context_per_segment :
