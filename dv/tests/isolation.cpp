@@ -31,10 +31,10 @@ Bytes point_bytes(Bench& bench, int class_code) {
   return concat({bn_to_be(peer.x.get(), b), bn_to_be(peer.y.get(), b)});
 }
 
-Bn rsa_modulus() {
-  Bn p = bn_new(), q = bn_new(), n = bn_new();
-  BN_generate_prime_ex(p.get(), 1024, 0, nullptr, nullptr, nullptr);
-  BN_generate_prime_ex(q.get(), 1024, 0, nullptr, nullptr, nullptr);
+Bn rsa_modulus(Bench& bench) {
+  Bn e = bn_word(65537), n = bn_new();
+  Bn p = prime_of_bits(bench, 1024, e.get());
+  Bn q = prime_of_bits(bench, 1024, e.get());
   BN_mul(n.get(), p.get(), q.get(), bn_ctx());
   return n;
 }
@@ -91,7 +91,7 @@ WDW_TEST(top_isolation) {
   std::vector<Honest> honest;
   for (int i = 0; i < 3; i++) {
     Honest tenant{24 + i, static_cast<uint8_t>(0x21 + i), 2 + 12 * i, 3 + 12 * i, 10 + 12 * i,
-                  random_scalar(bench, C256), rsa_modulus()};
+                  random_scalar(bench, C256), rsa_modulus(bench)};
     world.queue(tenant.queue, tenant.tenant, 6);
     world.submit(tenant.queue, world.key_setup(KEY_EC_PRIV, C256, tenant.ec_handle, bn_to_be(tenant.ec_key.get(), 32)));
     world.submit(tenant.queue,

@@ -1,9 +1,6 @@
-#include <openssl/core_names.h>
-#include <openssl/evp.h>
-
 #include <cstdio>
 
-#include "common.h"
+#include "traffic.h"
 
 namespace wdw {
 namespace {
@@ -12,21 +9,23 @@ struct CrtKey {
   Bn n, e, p, q, dp, dq, qinv;
 };
 
-Bn rsa_param(EVP_PKEY* pkey, const char* name) {
-  BIGNUM* value = nullptr;
-  if (!EVP_PKEY_get_bn_param(pkey, name, &value)) fail(std::string("RSA key without ") + name);
-  return Bn(value);
-}
+// a key from primes the bench seed picks, so a run repeats with its seed
+CrtKey seeded_key(Bench& bench, int bits) {
+  CrtKey key{bn_new(), bn_word(65537), nullptr, nullptr, bn_new(), bn_new(), bn_new()};
+  do {
+    key.p = prime_of_bits(bench, bits / 2, key.e.get());
+    key.q = prime_of_bits(bench, bits / 2, key.e.get());
+  } while (BN_cmp(key.p.get(), key.q.get()) == 0);
+  BN_mul(key.n.get(), key.p.get(), key.q.get(), bn_ctx());
 
-// a key from the OpenSSL key generator, which the bench seed does not reach
-CrtKey openssl_key(int bits) {
-  EVP_PKEY* pkey = EVP_PKEY_Q_keygen(nullptr, nullptr, "RSA", static_cast<size_t>(bits));
-  if (!pkey) fail("OpenSSL did not generate an RSA key");
-  CrtKey key{rsa_param(pkey, OSSL_PKEY_PARAM_RSA_N),        rsa_param(pkey, OSSL_PKEY_PARAM_RSA_E),
-             rsa_param(pkey, OSSL_PKEY_PARAM_RSA_FACTOR1),  rsa_param(pkey, OSSL_PKEY_PARAM_RSA_FACTOR2),
-             rsa_param(pkey, OSSL_PKEY_PARAM_RSA_EXPONENT1), rsa_param(pkey, OSSL_PKEY_PARAM_RSA_EXPONENT2),
-             rsa_param(pkey, OSSL_PKEY_PARAM_RSA_COEFFICIENT1)};
-  EVP_PKEY_free(pkey);
+  Bn p1 = bn_copy(key.p.get()), q1 = bn_copy(key.q.get()), phi = bn_new(), d = bn_new();
+  BN_sub_word(p1.get(), 1);
+  BN_sub_word(q1.get(), 1);
+  BN_mul(phi.get(), p1.get(), q1.get(), bn_ctx());
+  if (!BN_mod_inverse(d.get(), key.e.get(), phi.get(), bn_ctx())) fail("e has no inverse");
+  BN_mod(key.dp.get(), d.get(), p1.get(), bn_ctx());
+  BN_mod(key.dq.get(), d.get(), q1.get(), bn_ctx());
+  BN_mod_inverse(key.qinv.get(), key.q.get(), key.p.get(), bn_ctx());
   return key;
 }
 
@@ -60,7 +59,7 @@ Done run_long(World& world, int queue, const Descriptor& desc, uint8_t expected,
 
 }  // namespace
 
-// OpenSSL keys of two sizes, the second placed after the first. rsa_sign_4096 sets up and
+// seeded keys of two sizes, the second placed after the first. rsa_sign_4096 sets up and
 // times the C4096 key, which alone takes about 3.1 million cycles
 WDW_TEST(key_setup_rsa_crt) {
   World world(bench);
@@ -71,7 +70,7 @@ WDW_TEST(key_setup_rsa_crt) {
   for (int index = 0; index < 2; index++) {
     const int code = classes[index];
     const size_t b = class_info(code).bytes;
-    CrtKey key = openssl_key(class_info(code).bits);
+    CrtKey key = seeded_key(bench, class_info(code).bits);
     Done done = run_long(world, 40, world.key_setup(KEY_RSA_CRT, code, handles[index], crt_blob(key, b)), ST_OK,
                          3000000);
     std::printf("  RSA-%d key setup: %llu cycles from TAIL to completion\n", class_info(code).bits,
@@ -79,7 +78,7 @@ WDW_TEST(key_setup_rsa_crt) {
   }
 
   // a second setup replaces the key in place, and a delete frees it
-  CrtKey again = openssl_key(2048);
+  CrtKey again = seeded_key(bench, 2048);
   world.run(40, world.key_setup(KEY_RSA_CRT, C2048, 0, crt_blob(again, 256)), ST_OK);
   world.run(40, world.key_delete(0), ST_OK);
   world.finish_test();
@@ -90,7 +89,7 @@ WDW_TEST(key_setup_rsa_crt_bad) {
   World world(bench);
   world.start();
   world.queue(41, 0x71);
-  CrtKey good = openssl_key(2048);
+  CrtKey good = seeded_key(bench, 2048);
   const size_t b = 256, half = 128;
 
   struct Case {
@@ -142,7 +141,7 @@ WDW_TEST(key_setup_zero_residue) {
   Bn e = bn_word(65537);
   world.run(42, world.key_setup(KEY_RSA_PUB, C2048, 8, concat({bn_to_be(n2048.get(), 256), bn_to_be(e.get(), 8)})),
             ST_KEY_INVALID);
-  CrtKey good = openssl_key(2048);
+  CrtKey good = seeded_key(bench, 2048);
   world.run(42, world.key_setup(KEY_RSA_PUB, C2048, 8, concat({bn_to_be(good.n.get(), 256), bn_to_be(e.get(), 8)})),
             ST_OK);
   world.finish_test();

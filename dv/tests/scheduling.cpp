@@ -336,8 +336,9 @@ WDW_TEST(top_modexp_c3072) {
   finish_setups(world, {&tenant});
   for (int bits : {64, 300}) {
     Bn base = bn_random_below(bench.rng, tenant.modulus.get());
-    Bn exponent = bn_new();
-    BN_rand(exponent.get(), bits, BN_RAND_TOP_ONE, BN_RAND_BOTTOM_ANY);
+    Bn exponent = bn_from_be(bench.rng.bytes(static_cast<size_t>((bits + 7) / 8)));
+    BN_mask_bits(exponent.get(), bits);
+    BN_set_bit(exponent.get(), bits - 1);
     Done done = world.run(30, modexp_job(world, C3072, 0, base.get(), exponent.get(), bits), ST_OK);
     Bn expected = bn_new();
     BN_mod_exp(expected.get(), base.get(), exponent.get(), tenant.modulus.get(), bn_ctx());

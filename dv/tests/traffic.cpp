@@ -60,6 +60,23 @@ Bn modulus_of_bits(Bench& bench, int bits) {
   }
 }
 
+// first prime up from a seeded start whose p - 1 is prime to e. The top two bits are set, so two
+// such primes make a modulus of exactly twice the length
+Bn prime_of_bits(Bench& bench, int bits, const BIGNUM* e) {
+  for (;;) {
+    Bytes data = bench.rng.bytes(static_cast<size_t>(bits / 8));
+    data[0] |= 0xC0;
+    data.back() |= 1;
+    Bn candidate = bn_from_be(data);
+    for (; BN_num_bits(candidate.get()) == bits; BN_add_word(candidate.get(), 2)) {
+      Bn minus = bn_copy(candidate.get()), gcd = bn_new();
+      BN_sub_word(minus.get(), 1);
+      BN_gcd(gcd.get(), minus.get(), e, bn_ctx());
+      if (BN_is_one(gcd.get()) && BN_check_prime(candidate.get(), bn_ctx(), nullptr) == 1) return candidate;
+    }
+  }
+}
+
 void setup_modulus(World& world, int queue, int class_code, int handle, const BIGNUM* modulus) {
   const size_t b = class_info(class_code).bytes;
   world.run(queue, world.key_setup(KEY_MOD, class_code, handle, bn_to_be(modulus, b)), ST_OK);

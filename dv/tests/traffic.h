@@ -14,6 +14,7 @@ void count_transfers(StatisticsModel& model, const Bench& bench, size_t first);
 
 Descriptor modexp_job(World& world, int class_code, int handle, const BIGNUM* base, const BIGNUM* exponent, int bits);
 Bn modulus_of_bits(Bench& bench, int bits);
+Bn prime_of_bits(Bench& bench, int bits, const BIGNUM* e);
 void setup_modulus(World& world, int queue, int class_code, int handle, const BIGNUM* modulus);
 
 void print_cycles(const Bench& bench, const std::string& test);
