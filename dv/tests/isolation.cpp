@@ -1,6 +1,10 @@
 #include "traffic.h"
 
+#include <array>
 #include <cstdio>
+#include <set>
+
+#include "Vwdw_top.h"
 
 namespace wdw {
 namespace {
@@ -82,6 +86,72 @@ Descriptor valid_job(World& world, const Honest& owner, bool use_slots) {
   }
 }
 
+struct Sent {
+  int queue;
+  Descriptor desc;
+  uint64_t cycle;
+  std::string fault;
+};
+
+std::string describe(const Descriptor& desc) {
+  char text[128];
+  std::snprintf(text, sizeof text, "cookie %llu %s class %d handle %u flags 0x%02x",
+                static_cast<unsigned long long>(desc.cookie), opcode_name(desc.opcode), desc.class_byte, desc.handle,
+                desc.flags);
+  return text;
+}
+
+// what the ports show of jobs that never completed
+void print_stall(Bench& bench, const std::vector<std::string>& journal, const std::map<uint64_t, Sent>& pending,
+                 const std::vector<uint64_t>& aborts, const std::vector<int>& queues) {
+  std::printf("doorbells and completion records:\n");
+  for (const std::string& line : journal) std::printf("  %s\n", line.c_str());
+  std::printf("jobs without a completion record at cycle %llu:\n", static_cast<unsigned long long>(bench.cycle()));
+  for (const auto& entry : pending)
+    std::printf("  queue %d %s, doorbell at cycle %llu%s%s\n", entry.second.queue, describe(entry.second.desc).c_str(),
+                static_cast<unsigned long long>(entry.second.cycle), entry.second.fault.empty() ? "" : ", fault ",
+                entry.second.fault.c_str());
+  std::printf("aborts of the faulty queue at cycles:");
+  for (uint64_t cycle : aborts) std::printf(" %llu", static_cast<unsigned long long>(cycle));
+  std::printf("\n");
+
+  for (int q : queues) {
+    const uint32_t head = bench.read(reg::queue(q, reg::Q_HEAD)), tail = bench.read(reg::queue(q, reg::Q_TAIL));
+    const uint32_t cpl_tail = bench.read(reg::queue(q, reg::Q_CPL_TAIL));
+    const uint32_t cpl_head = bench.read(reg::queue(q, reg::Q_CPL_HEAD));
+    const uint32_t ctrl = bench.read(reg::queue(q, reg::Q_CTRL)), error = bench.read(reg::queue(q, reg::Q_ERROR));
+    const uint32_t irq = bench.read(reg::queue(q, reg::Q_IRQ_STATUS));
+    std::printf("  queue %d HEAD %u TAIL %u CPL_TAIL %u CPL_HEAD %u CTRL 0x%x ERROR 0x%x IRQ_STATUS 0x%x", q, head, tail,
+                cpl_tail, cpl_head, ctrl, error, irq);
+    std::printf(" LANE_CYCLES %llu JOBS_OK %llu JOBS_ERROR %llu\n",
+                static_cast<unsigned long long>(read_counter(bench, stats::lane_cycles(q))),
+                static_cast<unsigned long long>(read_counter(bench, stats::jobs_ok(q))),
+                static_cast<unsigned long long>(read_counter(bench, stats::jobs_error(q))));
+  }
+  const Counters before = read_counters(bench);
+
+  // observation outputs over 4,096 cycles
+  std::array<uint32_t, kSegments> busy{};
+  std::array<std::set<int>, kSegments> seen;
+  for (int i = 0; i < 4096; i++) {
+    for (int s = 0; s < kSegments; s++)
+      if (bench.top->o_dbg_seg_valid >> s & 1) {
+        busy[s]++;
+        seen[s].insert(static_cast<int>(bench.top->o_dbg_seg_queue >> (6 * s) & 63));
+      }
+    bench.tick();
+  }
+  const Counters after = read_counters(bench);
+  for (int s = 0; s < kSegments; s++) {
+    std::printf("  segment %d: valid %u of 4096 cycles, queues", s, busy[s]);
+    for (int q : seen[s]) std::printf(" %d", q);
+    std::printf(", SEG_BUSY %llu then %llu\n", static_cast<unsigned long long>(before.seg_busy[s]),
+                static_cast<unsigned long long>(after.seg_busy[s]));
+  }
+  std::printf("  SWAPS %llu then %llu, DMA_ERRORS %llu\n", static_cast<unsigned long long>(before.swaps),
+              static_cast<unsigned long long>(after.swaps), static_cast<unsigned long long>(after.dma_errors));
+}
+
 }  // namespace
 
 // honest tenants run mixed traffic while one tenant sends every kind of fault
@@ -111,6 +181,7 @@ WDW_TEST(top_isolation) {
                                "foreign key use", "foreign key setup", "foreign key delete", "system key setup", "clean"};
   std::map<std::string, int> injected;
   std::vector<uint32_t> deck;
+  std::string last_fault;
   auto faulty_job = [&]() {
     const Honest& victim = honest[bench.rng.below(3)];
 
@@ -122,6 +193,7 @@ WDW_TEST(top_isolation) {
     const uint32_t kind = deck.back();
     deck.pop_back();
     injected[fault_names[kind]]++;
+    last_fault = fault_names[kind];
     Descriptor desc;
     switch (kind) {
       case 0:
@@ -174,6 +246,20 @@ WDW_TEST(top_isolation) {
   };
 
   std::map<uint64_t, uint64_t> faulty_submitted;
+  std::map<uint64_t, Sent> pending;
+  std::vector<std::string> journal;
+  auto note_sent = [&](const Sent& sent) {
+    pending[sent.desc.cookie] = sent;
+    journal.push_back("cycle " + std::to_string(sent.cycle) + " queue " + std::to_string(sent.queue) + " doorbell " +
+                      describe(sent.desc) + (sent.fault.empty() ? "" : ", fault " + sent.fault));
+  };
+  uint64_t last_record = bench.cycle();
+  auto note_done = [&](const Done& done) {
+    last_record = bench.cycle();
+    pending.erase(done.desc.cookie);
+    journal.push_back("cycle " + std::to_string(done.done_cycle) + " queue " + std::to_string(done.queue) +
+                      " record cookie " + std::to_string(done.desc.cookie) + " " + status_name(done.record.status));
+  };
   std::vector<uint64_t> aborts;
   std::map<int, size_t> outstanding;
   std::map<uint64_t, bool> churn_cookies;
@@ -188,11 +274,13 @@ WDW_TEST(top_isolation) {
                                                                      : valid_job(world, tenant, bench.rng.percent(50));
         if (desc.opcode == OP_KEY_SETUP || desc.opcode == OP_KEY_DELETE) churn_cookies[desc.cookie] = true;
         world.submit(tenant.queue, desc);
+        note_sent(Sent{tenant.queue, desc, bench.cycle(), ""});
         outstanding[tenant.queue]++;
         honest_sent++;
       }
       Done done;
       while (world.host.poll(tenant.queue, done)) {
+        note_done(done);
         world.check(done);
         if (churn_cookies.count(done.desc.cookie)) {
           tenant.churn_busy = false;
@@ -207,15 +295,18 @@ WDW_TEST(top_isolation) {
       Descriptor desc = faulty_job();
       faulty_submitted[desc.cookie] = bench.cycle();
       world.submit(kFaultyQueue, desc);
+      note_sent(Sent{kFaultyQueue, desc, bench.cycle(), last_fault});
       outstanding[kFaultyQueue]++;
       faulty_sent++;
     }
     if (bench.rng.percent(1) && outstanding[kFaultyQueue]) {
       aborts.push_back(bench.cycle());
+      journal.push_back("cycle " + std::to_string(bench.cycle()) + " queue 27 ABORT");
       bench.write(reg::queue(kFaultyQueue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
     }
     Done done;
     while (world.host.poll(kFaultyQueue, done)) {
+      note_done(done);
       outstanding[kFaultyQueue]--;
       faulty_done++;
       bool abort_met = false;
@@ -228,7 +319,10 @@ WDW_TEST(top_isolation) {
       world.check(done);
     }
     bench.tick(64);
-    if (bench.cycle() - start > 5000000) fail("the mixed traffic did not finish");
+    if (bench.cycle() - start > 5000000 || bench.cycle() - last_record > 1500000) {
+      print_stall(bench, journal, pending, aborts, {24, 25, 26, kFaultyQueue});
+      fail("the mixed traffic did not finish");
+    }
   }
 
   expect(bench.read(reg::queue(kFaultyQueue, reg::Q_ERROR)) == 0, "job faults halted the faulty queue");
