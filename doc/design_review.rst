@@ -66,7 +66,7 @@ is not written yet.
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_fairness`` and ``top_bounded_wait`` print their figures and fail (see the known issues)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_bounded_wait`` passes. ``top_fairness`` prints its figures and fails (see the known issues)
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low

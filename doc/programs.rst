@@ -771,7 +771,7 @@ Not built
 * Fermat inversion is plain square-and-multiply, with no addition chain.
 
 The programs pass dv/unit/seq against its engine model. At the top level a
-P-256 ECDSA sign takes 373,766 cycles from the TAIL write to the completion
+P-256 ECDSA sign takes 370,370 cycles from the TAIL write to the completion
 record with a memory latency of 100 cycles, measured by the test
 ``top_p256_sign_cycles`` of ``make test``. Of these, 176 cycles come from the
 full-width beta and its zero test, which replaced one plus 64 bits of

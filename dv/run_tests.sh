@@ -53,7 +53,8 @@ EOF
 
 # The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
 # branch and call counts then steer the second compile. The runs take 40 to 50 percent less CPU
-# time for about eight more CPU minutes per build. A failing training run still leaves a profile.
+# time for about eight more CPU minutes per build. A training run that fails still leaves a
+# profile, and one that leaves none fails the build.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
@@ -63,6 +64,8 @@ make -s -C "$dir" -f Vwdw_top.mk OPT_FAST="-O1 -fprofile-generate -fprofile-upda
   OPT_GLOBAL=-O1 USER_LDFLAGS=-fprofile-generate >>"$out/$name.log" 2>&1 ||
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: instrumented compile"; exit 1; }
 "$dir/wdw_sim" --test top_p256_sign_cycles --seed 1 >"$out/$name.profile.log" 2>&1
+ls "$dir"/*.gcda >/dev/null 2>&1 ||
+  { tail -n 30 "$out/$name.profile.log"; echo "FAIL build $name: the training run left no profile"; exit 1; }
 rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir/wdw_sim"
 touch "$dir/profile.done"
 EOF

@@ -88,7 +88,7 @@ measured it.
 | RSA-2048 CRT sign, doorbell to completion record | 246,706, with SEG_BUSY counting 246,456 cycles on all four segments, so the two halves run together | at most 300,000 | `make test`, top-level `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment, doorbell to completion record | 370,370 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.62 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
-| RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
+| RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run, measured before the MM engine released an MM's hazards with its last write (every other sign in this table became 1 to 2 percent faster with that change) | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
 | RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,035 / 1,114,358 / 3,058,158 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test`, top-level `measure_ecdh` |
