@@ -97,7 +97,7 @@ measured it.
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
-| wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,367 cycles (C2048 queue 56, seed 1); none of 188 returns over the bound | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
+| wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,396 cycles (C2048 queue 56, seed 1) against a bound of 2,266 for the classes run in between, 1 of 201 returns over the bound (misses) | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
 | `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches; both measured before the top-level models were compiled with a profile | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
 | `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it, and before the profile-guided compile | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
 | `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) before the profile-guided compile; about 2.3 hours (about 275 CPU minutes) expected with it and with the cached unit builds, not yet measured in a whole run | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run; the expected figure adds the savings of single runs measured side by side (`dv/harness/README.rst`) to it |
