@@ -320,12 +320,12 @@ WDW_TEST(top_rsa_sign_abort_pair) {
   expect(stops.size() > 1, "no abort stopped the sign before its output");
 
   // the span whose first abort waits longest, and its first cycle
-  size_t latest = 1;
-  for (size_t i = 2; i < stops.size(); i++)
+  size_t latest = 0;
+  for (size_t i = 1; i < stops.size(); i++)
     if (stops[i].record != stops[i - 1].record &&
-        stops[i].record - stops[i].abort > stops[latest].record - stops[latest].abort)
+        (!latest || stops[i].record - stops[i].abort > stops[latest].record - stops[latest].abort))
       latest = i;
-  expect(stops[latest].record != stops[latest - 1].record, "the stops show no span before the output");
+  expect(latest != 0, "the stops show no span before the output");
   uint64_t low = stops[latest - 1].abort, high = stops[latest].abort;
   while (high - low > 1) {
     const uint64_t middle = low + (high - low) / 2;
