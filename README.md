@@ -90,18 +90,18 @@ measured it.
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.62 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run, measured before the MM engine released an MM's hazards with its last write (every other sign in this table became 1 to 2 percent faster with that change) | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
 | P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,035 / 1,114,358 / 3,058,158 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,024 / 1,114,341 / 3,058,158 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
 | P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test`, top-level `measure_ecdh` |
 | P-384 ECDH, doorbell to completion record | 510,624 | none stated | `make test`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
-| fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1256 / 0.1096 / 0.2479 / 0.5169, seed 2: 0.1075 / 0.1270 / 0.2600 / 0.5055, seed 3: 0.1117 / 0.1232 / 0.2481 / 0.5170 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1175 / 0.1381 / 0.2493 / 0.4951 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
+| fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1286 / 0.1119 / 0.2409 / 0.5187, seed 2: 0.1103 / 0.1341 / 0.2441 / 0.5115, seed 3: 0.1110 / 0.1223 / 0.2449 / 0.5218 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1252 / 0.1257 / 0.2423 / 0.5067 (meets) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,396 cycles (C2048 queue 56, seed 1) against a bound of 2,266 for the classes run in between, 1 of 201 returns over the bound (misses) | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `make test`, whole run | 42 minutes on 8 cores, with a nice'd acceptance run and proof sharing the cores; 15,016 CPU s for the 109 top-level runs (87.6 million cycles), 1,876 for the unit testbenches; both measured before the top-level models were compiled with a profile | ten minutes on 8 cores | `make test` inside `.ci/run`, wall time and the `.time` files beside each log |
-| `.ci/run` on 8 cores | 55 minutes, 369 user CPU minutes for lint, elab, test and mutants, measured with lint and elab running beside `make test` rather than before it, and before the profile-guided compile | within 120 minutes on 2 cores | `.ci/run`, bash `time` |
-| `.ci/run` on 2 cores, estimated from CPU time | about 3.1 hours (369 CPU minutes over two cores) before the profile-guided compile; about 2.3 hours (about 275 CPU minutes) expected with it and with the cached unit builds, not yet measured in a whole run | within 120 minutes, aim 90 | the CPU time of the 8-core `.ci/run`, not a 2-core run; the expected figure adds the savings of single runs measured side by side (`dv/harness/README.rst`) to it |
-| top-level simulation speed | 5,830 cycles per CPU second over the whole top-level list, 6,040 for `rsa_sign_4096` (4.69 million cycles in 798 s), both before the profile-guided compile; with it, 10,130 for `top_rsa2048_sign_cycles` (806,053 cycles in 79.6 s) against 6,150 (131.1 s) for the same test without it, the two binaries run side by side | none stated | `make test`, the `cycles` line of every run's log and its `.time` file; the profile figures by `wdw_sim --test top_rsa2048_sign_cycles` on both binaries |
+| `make test`, whole run | lint, elab and `make test` together 47.5 minutes on 8 cores, with three acceptance runs at the lowest priority sharing the cores; 10,494 CPU s for the 112 top-level runs (100.0 million cycles), 1,727 for the unit testbenches | ten minutes on 8 cores | `.ci/run` (stopped by one failing test before `make mutants`), bash `time`, and the `.time` files beside each log |
+| `.ci/run` on 8 cores | about 59 minutes and 300 user CPU minutes: 47.5 minutes and 248 CPU minutes for lint, elab and test, then 11.3 minutes and 51.5 CPU minutes for `make mutants` run on its own in the same clone | within 120 minutes on 2 cores | `.ci/run` and `make mutants`, bash `time` |
+| `.ci/run` on 2 cores, estimated from CPU time | about 2.5 hours (300 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core run, not a 2-core run |
+| top-level simulation speed | 9,530 cycles per CPU second over the whole top-level list with the profile-guided compile, 8,640 for `rsa_sign_4096` (4.80 million cycles in 555 s), against 5,830 over the list before it | none stated | `make test`, the `cycles` line of every run's log and its `.time` file |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
@@ -187,16 +187,19 @@ X while the queue is empty, which AXI allows while WVALID is low.
 
 ## Acceptance
 
-`make acceptance` runs the customer's acceptance, one run per key, outside CI. Its last run, on
-commit 3d5a359 (the RTL of this tree) with four keys at a time, was stopped after the P-256 and
-P-384 kinds and eight RSA-2048 keys, so the RSA kinds are not complete. Every key that ran
-passed, and every key of a kind took the same number of cycles from issue to completion.
+`make acceptance` runs the customer's acceptance, one run per key, outside CI. Its last runs used
+the RTL of commit 3d5a359. The sequencer, scheduler and MM-engine changes made since then shorten
+every sign by 1 to 2 percent, so the cycle counts below are of that RTL, and the acceptance has not
+been run on the RTL of this tree. The P-256, P-384 and first eight RSA-2048 keys ran in one
+`make acceptance`. The other RSA keys ran afterwards with the same binary, three at a time, and
+RSA-4096 was stopped after 11 keys for machine time. Every key that ran passed, and every key of
+a kind took the same number of cycles from issue to completion.
 
 | kind | keys passed | cycles per key | commit |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign | 8 of 24 run, 8 passed (keys 00 to 07) | 249,649 | 3d5a359 |
-| RSA-3072 CRT sign | 0 of 24 run | not measured | 3d5a359 |
-| RSA-4096 CRT sign | 0 of 24 run | not measured | 3d5a359 |
+| RSA-2048 CRT sign | 24 of 24 passed | 249,649 | 3d5a359 |
+| RSA-3072 CRT sign | 24 of 24 passed | 557,767 | 3d5a359 |
+| RSA-4096 CRT sign | 11 of 24 run, 11 passed (keys 00 to 10) | 1,614,087 | 3d5a359 |
 | P-256 ECDSA sign | 24 of 24 passed | 373,446 | 3d5a359 |
 | P-384 ECDSA sign | 24 of 24 passed | 664,090 | 3d5a359 |
 
