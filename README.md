@@ -192,14 +192,14 @@ the RTL of commit 3d5a359. The sequencer, scheduler and MM-engine changes made s
 every sign by 1 to 2 percent, so the cycle counts below are of that RTL, and the acceptance has not
 been run on the RTL of this tree. The P-256, P-384 and first eight RSA-2048 keys ran in one
 `make acceptance`. The other RSA keys ran afterwards with the same binary, three at a time, and
-RSA-4096 was stopped after 11 keys for machine time. Every key that ran passed, and every key of
+RSA-4096 was stopped after 14 keys for machine time. Every key that ran passed, and every key of
 a kind took the same number of cycles from issue to completion.
 
 | kind | keys passed | cycles per key | commit |
 | --- | --- | --- | --- |
 | RSA-2048 CRT sign | 24 of 24 passed | 249,649 | 3d5a359 |
 | RSA-3072 CRT sign | 24 of 24 passed | 557,767 | 3d5a359 |
-| RSA-4096 CRT sign | 11 of 24 run, 11 passed (keys 00 to 10) | 1,614,087 | 3d5a359 |
+| RSA-4096 CRT sign | 14 of 24 run, 14 passed (keys 00 to 13) | 1,614,087 | 3d5a359 |
 | P-256 ECDSA sign | 24 of 24 passed | 373,446 | 3d5a359 |
 | P-384 ECDSA sign | 24 of 24 passed | 664,090 | 3d5a359 |
 
