@@ -299,6 +299,21 @@ void expect_equal(uint64_t first, uint64_t second, const std::string& what) {
     fail(what + " took " + std::to_string(first) + " and " + std::to_string(second) + " cycles");
 }
 
+// a random key and then the chosen key in slot 5 of queue 0, against one peer point
+void expect_slot_keys_same_time(World& world, int class_code, const BIGNUM* chosen, const std::string& what) {
+  Point peer = random_point(world.bench, class_code);
+  uint64_t cycles[2];
+  for (int i = 0; i < 2; i++) {
+    Bn d = i ? bn_copy(chosen) : random_scalar(world.bench, class_code);
+    setup_ec_key(world, 0, class_code, 5, d.get());
+    Descriptor desc = ecdh_job(world, class_code, nullptr, 5, peer.x.get(), peer.y.get());
+    cycles[i] = timed_job(world, 0, desc);
+    expect_shared(world, Done{{}, desc, 0, 0, 0}, class_code, d.get(), peer);
+    world.run(0, world.key_delete(5), ST_OK);
+  }
+  expect_equal(cycles[0], cycles[1], what);
+}
+
 }  // namespace
 
 // two P-256 keys in a slot with no slice expiry inside a job, so that only the data could change the time
@@ -311,17 +326,7 @@ WDW_TEST(ecdh_constant_time_no_slice) {
   // a new SLICE applies from the next expiry, which is at most one default slice away
   bench.write(reg::SLICE, 0xFFFFFF);
   bench.tick(4096 + 64);
-  Point peer = random_point(bench, C256);
-  uint64_t cycles[2];
-  for (int i = 0; i < 2; i++) {
-    Bn d = i ? bn_word(2) : random_scalar(bench, C256);
-    setup_ec_key(world, 0, C256, 5, d.get());
-    Descriptor desc = ecdh_job(world, C256, nullptr, 5, peer.x.get(), peer.y.get());
-    cycles[i] = timed_job(world, 0, desc);
-    expect_shared(world, Done{{}, desc, 0, 0, 0}, C256, d.get(), peer);
-    world.run(0, world.key_delete(5), ST_OK);
-  }
-  expect_equal(cycles[0], cycles[1], "P-256 ECDH with a random key and key 2 in a slot");
+  expect_slot_keys_same_time(world, C256, bn_word(2).get(), "P-256 ECDH with a random key and key 2 in a slot");
   world.finish_test();
 }
 
@@ -331,17 +336,8 @@ WDW_TEST(ecdh_constant_time_p384_slot) {
   world.start();
   fixed_timing(bench);
   world.queue(0, 1);
-  Point peer = random_point(bench, C384);
-  uint64_t cycles[2];
-  for (int i = 0; i < 2; i++) {
-    Bn d = i ? bn_minus(curve_for_class(C384).n.get(), 1) : random_scalar(bench, C384);
-    setup_ec_key(world, 0, C384, 5, d.get());
-    Descriptor desc = ecdh_job(world, C384, nullptr, 5, peer.x.get(), peer.y.get());
-    cycles[i] = timed_job(world, 0, desc);
-    expect_shared(world, Done{{}, desc, 0, 0, 0}, C384, d.get(), peer);
-    world.run(0, world.key_delete(5), ST_OK);
-  }
-  expect_equal(cycles[0], cycles[1], "P-384 ECDH with a random key and key n - 1 in a slot");
+  expect_slot_keys_same_time(world, C384, bn_minus(curve_for_class(C384).n.get(), 1).get(),
+                             "P-384 ECDH with a random key and key n - 1 in a slot");
   world.finish_test();
 }
 
