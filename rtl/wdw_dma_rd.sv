@@ -52,7 +52,6 @@ module wdw_dma_rd
   // request splitting
   logic        [  NUM_RD-1:0]              room;
   logic        [  NUM_RD-1:0]              grant;
-  logic        [CLIENT_W-1:0]              grant_index_unused;
   logic        [  NUM_RD-1:0][BURST_W-1:0] burst_beats;
   logic        [  NUM_RD-1:0][SPACE_W-1:0] space_r;
   logic        [ READS_W-1:0]              reads_r;
@@ -93,7 +92,10 @@ module wdw_dma_rd
       .i_room       (room),
       .i_issue_en   (reads_r < READS_W'(MAX_READS)),
       .o_grant      (grant),
-      .o_grant_index(grant_index_unused),
+      // reads are told apart by their AXI ID, so the grant index is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_grant_index(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_burst_beats(burst_beats),
       .o_axi_axvalid(o_axi_arvalid),
       .i_axi_axready(i_axi_arready),
