@@ -2,7 +2,7 @@ module wdw_mme_mm
   import wdw_pkg::*;
   import wdw_dp_pkg::*;
 #(
-    parameter int unsigned FIRST_STEP = 1,
+    parameter int unsigned FIRST_STEP = 2 * MAX_SLOTS + 2,
     parameter int unsigned TAIL       = 10
 ) (
     input  logic                     i_clk,
@@ -24,6 +24,12 @@ module wdw_mme_mm
 );
 
   localparam int unsigned STEP_W = 11;
+
+  // The operand reads and the first products, steps 0 to 2 * MAX_SLOTS, are issued by wdw_mme
+  // from its start timeline, so they are not repeated here.
+  if (FIRST_STEP <= 2 * MAX_SLOTS) begin : g_first_step
+    $error("wdw_mme_mm: FIRST_STEP %0d would drop operand steps", FIRST_STEP);
+  end
 
   // only some fields of the class plan are needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -214,17 +220,7 @@ module wdw_mme_mm
     if (run_r) begin
       for (int slot = 0; slot < MAX_SLOTS; slot++) begin
         if (slot < int'(plan.slots)) begin
-          // operands and the B1 half of the product
-          if (step_r == STEP_W'(2 * slot)) begin
-            o_uop = uop_read(o_uop, var_addr(src_a_r, slots, 2'(slot)), RL_X);
-          end
-          if (step_r == STEP_W'(2 * slot + 1)) begin
-            o_uop = uop_read(o_uop, var_addr(src_b_r, slots, 2'(slot)), RL_Y);
-            o_uop = uop_product(o_uop, OA_XLO, OB_RLO, 1'b0, 2'(slot));
-          end
-          if (step_r == STEP_W'(2 * slot + 2)) begin
-            o_uop = uop_product(o_uop, OA_XHI, OB_YHI, 1'b1, 2'(slot));
-          end
+          // B1 half of the product
           if (step_r == STEP_W'(2 * slot + 8)) begin
             o_uop = uop_read(o_uop, var_addr(VAR_MMK, slots, 2'(slot)), RL_NONE);
             o_uop = uop_product(o_uop, OA_RES, OB_RLO, 1'b0, 2'(slot));
