@@ -870,6 +870,152 @@ module wdw_top
   a_no_irq_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> o_irq == '0)
   else $error("wdw_top: interrupt raised out of reset");
+
+  // context last started on each bank
+  localparam int unsigned PEER_SLOT = 2 * NUM_BANKS;
+
+  logic [NUM_SEGS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] bank_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_slot_r <= '0;
+    end else if (job_start_valid) begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        if (job_start.seg_mask[seg]) bank_slot_r[seg][job_start.slot[0]] <= job_start.slot;
+      end
+    end
+  end
+
+  // The two halves of a split sign are started from one record, so a half may read the bank of
+  // its peer context, which holds the same tenant.
+  function automatic logic bank_of_context(logic [SEG_W-1:0] seg, logic bank,
+                                           logic [SLOT_W-1:0] slot, logic peer_allowed);
+    logic [SLOT_W-1:0] holder;
+    holder = bank_slot_r[seg][bank];
+    if (ctx_loaded_r[slot] && ctx_seg_mask_r[slot][seg] && holder == slot) return 1'b1;
+    return peer_allowed && holder == (slot ^ SLOT_W'(PEER_SLOT)) && ctx_loaded_r[holder]
+        && ctx_seg_mask_r[holder][seg] && ctx_tenant_r[holder] == ctx_tenant_r[slot];
+  endfunction
+
+  // micro-operations read the bank of the context that owns the engine
+  logic [NUM_SEGS-1:0][SEG_W-1:0] uop_core_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uop_core_r <= '0;
+    end else begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        for (int core = 0; core < NUM_SEGS; core++) begin
+          if (u_seq.active_mask[core][seg]) uop_core_r[seg] <= SEG_W'(core);
+        end
+      end
+    end
+  end
+
+  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_uop_bank
+    a_uop_own_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        seg_uop[seg].valid && seg_uop[seg].rd_en
+        |-> bank_of_context(
+        SEG_W'(seg), seg_uop[seg].bank, {uop_core_r[seg], seg_uop[seg].bank}, 1'b0
+    ))
+    else $error("wdw_top: micro-operation on segment %0d read a bank of another context", seg);
+  end
+
+  // transfer reads of the key store and the reverse converter
+  a_keys_xfer_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keys_xfer_valid && keys_xfer_ready && keys_xfer.op == XF_READ
+      |-> bank_of_context(
+      keys_xfer.seg, keys_xfer.bank, u_keys.u_seq.req_slot_r, 1'b1
+  ))
+  else
+    $error("wdw_top: key-store transfer of slot %0d read a foreign bank", u_keys.u_seq.req_slot_r);
+
+  a_rev_xfer_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rev_xfer_valid && rev_xfer_ready && rev_xfer.op == XF_READ
+      |-> bank_of_context(
+      rev_xfer.seg, rev_xfer.bank, u_rev.job_slot, 1'b1
+  ))
+  else $error("wdw_top: reverse transfer of slot %0d read a foreign bank", u_rev.job_slot);
+
+  // A context reads granules of its own tenant or of the system keys and writes those of its own
+  // tenant only.
+  function automatic logic granule_of_tenant(logic [KEY_ADDR_W-1:0] addr,
+                                             logic [TENANT_W-1:0] tenant, logic system_allowed);
+    logic [GRANULE_W-1:0] granule;
+    granule = GRANULE_W'(addr >> wdw_keys_pkg::GRANULE_SHIFT);
+    if (granule >= GRANULE_W'(NUM_GRANULES) || !u_keys.used_r[granule]) return 1'b0;
+    return u_keys.owner_r[granule] == tenant
+        || (system_allowed && u_keys.owner_r[granule] == SYSTEM_TAG);
+  endfunction
+
+  logic [TENANT_W-1:0] key_req_tenant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_req_tenant_r <= '0;
+    end else if (key_req_valid && key_req_ready) begin
+      key_req_tenant_r <= ctx_tenant_r[key_req.slot];
+    end
+  end
+
+  a_key_access_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_keys.seq_ram_grant
+      |-> granule_of_tenant(
+      u_keys.seq_ram_addr, key_req_tenant_r, !u_keys.seq_ram_we
+  ))
+  else
+    $error(
+        "wdw_top: slot %0d of tenant %0d accessed key word %0d of another tenant",
+        u_keys.u_seq.req_slot_r,
+        key_req_tenant_r,
+        u_keys.seq_ram_addr
+    );
+
+  // The binary read port answers the reverse converter in order, so the tenant of each read
+  // follows it through a copy of the port's queue, indexed by the queue's own pointers.
+  localparam int unsigned NUM_KEY_REQ = wdw_rev_pkg::NUM_KEY_REQ;
+
+  logic [NUM_KEY_REQ-1:0][SLOT_W-1:0] krd_slot;
+  logic [NUM_KEY_REQ-1:0][TENANT_W-1:0] krd_tenant_r;
+  logic [wdw_keys_pkg::KRD_DEPTH-1:0][TENANT_W-1:0] krd_queue_tenant_r;
+
+  always_comb begin
+    krd_slot = '0;
+    krd_slot[wdw_rev_pkg::KREQ_CHK] = fwd_word.slot;
+    krd_slot[wdw_rev_pkg::KREQ_JOB] = u_rev.job_slot;
+    krd_slot[wdw_rev_pkg::KREQ_SETUP] = u_rev.setup_slot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      krd_tenant_r       <= '0;
+      krd_queue_tenant_r <= '0;
+    end else begin
+      for (int req = 0; req < NUM_KEY_REQ; req++) begin
+        if (u_rev.kcmd_valid[req] && u_rev.kcmd_ready[req]) begin
+          krd_tenant_r[req] <= ctx_tenant_r[krd_slot[req]];
+        end
+      end
+      if (krd_valid) begin
+        krd_queue_tenant_r[u_keys.u_krd.wr_r] <= krd_tenant_r[u_rev.u_krd.last_pick_r];
+      end
+    end
+  end
+
+  a_key_port_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_keys.krd_ram_req |-> granule_of_tenant(
+      u_keys.krd_ram_addr, krd_queue_tenant_r[u_keys.u_krd.rd_r], 1'b1
+  ))
+  else
+    $error(
+        "wdw_top: binary key read of tenant %0d at word %0d of another tenant",
+        krd_queue_tenant_r[u_keys.u_krd.rd_r],
+        u_keys.krd_ram_addr
+    );
 `endif
 
 endmodule
