@@ -9,7 +9,7 @@ mkdir -p "$out"
 verilator --cc --exe --build -j 2 --threads 1 -Wall --assert \
   --x-assign unique --x-initial unique \
   --top-module wdw_csr -Mdir "$out" -o tb_csr \
-  "$rtl/lint/waivers.vlt" \
+  "$rtl/lint/waivers.vlt" "$here/tb_csr.vlt" \
   "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" "$rtl/mem/wdw_ram_1r1w.sv" -F "$rtl/f/csr.f" \
   "$here/tb_csr.cpp" -CFLAGS "-O2 -I$here -I$here/../../common" >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"

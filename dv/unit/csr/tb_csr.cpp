@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "Vwdw_csr.h"
+#include "Vwdw_csr___024root.h"
 #include "bits.h"
 #include "verilated.h"
 
@@ -917,6 +918,43 @@ class Bench {
     return low | (high << 32);
   }
 
+  // a counter read as LO then HI while it moves
+  void read_moving(uint32_t addr, const uint64_t& counter) {
+    uint64_t before = counter & kStatMask;
+    uint64_t got = read_counter(addr);
+    uint64_t after = counter & kStatMask;
+    if (got < before || got > after) {
+      char text[160];
+      snprintf(text, sizeof text, "moving counter %x read %llx outside %llx to %llx", addr,
+               (unsigned long long)got, (unsigned long long)before, (unsigned long long)after);
+      fail(text);
+    }
+  }
+
+  // presets through the public attributes of tb_csr.vlt, with the bus and the events idle
+  void preset_engine(int c, uint64_t value) {
+    set_bits(dut_->rootp->wdw_csr__DOT__u_stats__DOT__engine_r, c * 48, 48, value);
+    stats_.engine[c] = value;
+  }
+
+  void preset_queue(int q, int field, uint64_t value) {
+    Vwdw_csr___024root* root = dut_->rootp;
+    if (field == 0)
+      root->wdw_csr__DOT__u_stats__DOT__u_lanes__DOT__u_ram__DOT__mem[q] = value;
+    else
+      root->wdw_csr__DOT__u_stats__DOT__u_jobs__DOT__u_ram__DOT__mem[q * 2 + field - 1] = value;
+    stats_.queue[q][field] = value;
+  }
+
+  void pulse(const StatEvents& e) {
+    counting_ = true;
+    events_ = e;
+    tick();
+    events_ = StatEvents();
+    idle_cycles(4);
+    counting_ = false;
+  }
+
   void wait_clear(const char* where) {
     int polls = 0;
     while (read(S_CTRL) & 2) {
@@ -971,15 +1009,7 @@ class Bench {
     stat_queue_ = 7;
     counting_ = traffic_ = true;
     for (int i = 0; i < 60; i++) {
-      uint64_t before = stats_.queue[7][0] & kStatMask;
-      uint64_t got = read_counter(queue_stat_addr(7, 0));
-      uint64_t after = stats_.queue[7][0] & kStatMask;
-      if (got < before || got > after) {
-        char text[160];
-        snprintf(text, sizeof text, "moving counter read %llx outside %llx to %llx",
-                 (unsigned long long)got, (unsigned long long)before, (unsigned long long)after);
-        fail(text);
-      }
+      read_moving(queue_stat_addr(7, 0), stats_.queue[7][0]);
       uint64_t seg = read_counter(engine_stat_addr(i % kEngineStats));
       if (seg > (stats_.engine[i % kEngineStats] & kStatMask)) fail("engine counter ahead of its events");
     }
@@ -1019,6 +1049,84 @@ class Bench {
     stats_free_ = false;
   }
 
+  // one event across bit 32, between the LO and the HI read
+  void check_carry(uint32_t addr, const uint64_t& counter, const StatEvents& event, const char* name) {
+    const uint64_t top = uint64_t(1) << 32;
+    std::string where = std::string(name) + " at 2^32: ";
+    if (read_counter(addr) != top - 1) fail(where + "preset value not read back");
+    uint32_t low = read(addr);
+    pulse(event);
+    uint32_t high = read(addr + 4);
+    if (low != 0xffffffffu || high != 0) fail(where + "HI is not the snapshot of the LO read");
+    if (counter != top) fail(where + "model missed the event");
+    if (read_counter(addr) != top) fail(where + "no carry into HI");
+    if (read(engine_stat_addr(5) + 4) != 1 || read(queue_stat_addr(63, 2) + 4) != 1)
+      fail(where + "another HI word does not return the snapshot");
+  }
+
+  void test_stats_carry() {
+    const uint64_t top = uint64_t(1) << 32;
+    in_.scrubbing = false;
+    stats_free_ = true;
+    reset(8);
+    wait_clear("carry after reset");
+    stats_ = Stats();
+
+    // single carries of an engine counter and of each queue counter
+    int q = int(rng_() % 63);
+    StatEvents busy, charge, ok, error;
+    busy.seg_busy = 2;
+    charge.charge = true;
+    charge.charge_queue = q;
+    charge.amount = 1;
+    ok.record = error.record = true;
+    ok.record_queue = error.record_queue = q;
+    ok.record_ok = true;
+    preset_engine(1, top - 1);
+    check_carry(engine_stat_addr(1), stats_.engine[1], busy, "SEG_BUSY[1]");
+    preset_queue(q, 0, top - 1);
+    check_carry(queue_stat_addr(q, 0), stats_.queue[q][0], charge, "Q_LANE_CYCLES");
+    preset_queue(q, 1, top - 1);
+    check_carry(queue_stat_addr(q, 1), stats_.queue[q][1], ok, "Q_JOBS_OK");
+    preset_queue(q, 2, top - 1);
+    check_carry(queue_stat_addr(q, 2), stats_.queue[q][2], error, "Q_JOBS_ERROR");
+    check_counters("after the single carries");
+
+    // every engine counter and one queue's job counters carry under traffic
+    for (int c = 0; c < kEngineStats; c++) preset_engine(c, top - 1 - 40 * c);
+    preset_queue(q, 1, top - 25);
+    preset_queue(q, 2, top - 25);
+    stat_queue_ = q;
+    counting_ = traffic_ = true;
+    next_events();
+    for (int i = 0; i < 40; i++) {
+      read_moving(engine_stat_addr(i % kEngineStats), stats_.engine[i % kEngineStats]);
+      read_moving(queue_stat_addr(q, 1 + i % 2), stats_.queue[q][1 + i % 2]);
+    }
+    stop_events();
+    for (int c = 0; c < kEngineStats; c++)
+      if (stats_.engine[c] < top) fail("engine counter " + std::to_string(c) + " did not reach 2^32");
+    if (stats_.queue[q][1] < top || stats_.queue[q][2] < top) fail("job counters did not reach 2^32");
+    check_counters("counters past 2^32");
+
+    // the snapshot returns to 0 at reset and at a clear
+    read(engine_stat_addr(0));
+    if (read(queue_stat_addr(0, 0) + 4) != 1) fail("snapshot of SEG_BUSY[0] is not 1");
+    reset(8);
+    if (read(engine_stat_addr(0) + 4) != 0) fail("snapshot not 0 after reset");
+    wait_clear("carry second reset");
+    preset_engine(2, top);
+    read(engine_stat_addr(2));
+    write(S_CTRL, 1);
+    wait_clear("carry clear");
+    if (read(engine_stat_addr(2) + 4) != 0) fail("snapshot not 0 after a clear");
+    stats_ = Stats();
+    check_counters("after the clear");
+    in_.scrubbing = true;
+    drain("carry");
+    stats_free_ = false;
+  }
+
   void set_traffic(int wait, int bready, int rready) {
     wait_percent_ = wait;
     bready_percent_ = bready;
@@ -1034,6 +1142,7 @@ class Bench {
     test_idle_registers();
     test_status();
     test_stats();
+    test_stats_carry();
     set_traffic(0, 100, 100);
     test_random(3000, false);
     set_traffic(40, 30, 30);
