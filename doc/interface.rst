@@ -1209,10 +1209,16 @@ and jobs that need entropy at the same time take words in a free order.
 For each operation, class and flag setting, the number of cycles from
 admission to retirement of a job that runs alone, with a fixed memory latency
 and ``i_ent_valid`` held high, is the same for every key, scalar, nonce,
-message and operand. It depends only on public values: the MODEXP exponent
-length and the RSA public exponent e. A second draw of r or beta adds time
-that depends on the entropy alone, and it happens with a probability below
-2^-255.
+message and operand among the jobs that end with OK. It depends only on public
+values: the MODEXP exponent length and the RSA public exponent e. A second
+draw of r or beta adds time that depends on the entropy alone, and it happens
+with a probability below 2^-255.
+
+A job that ends with any other status is not covered, because its status
+already tells the host which check failed. This includes an ECDSA_VERIFY that
+ends with SIG_INVALID after its scalar multiplications, for example one whose
+sum is at infinity. Its inputs are public, and it may retire some cycles
+before or after a verify that ends with OK.
 
 Scheduling
 ----------

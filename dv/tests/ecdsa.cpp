@@ -130,14 +130,17 @@ void verify_special(CurveRun& run, const EcKey& key, const Bytes& r, const Bytes
   // with z = -r d the two ladder results cancel and the sum is at infinity
   Bn negative = bn_new();
   BN_mod_sub(negative.get(), n, z.get(), n, bn_ctx());
-  verify(bn_to_be(negative.get(), b), r, s, qx, qy, ST_SIG_INVALID);
+  const uint64_t cancelled = verify(bn_to_be(negative.get(), b), r, s, qx, qy, ST_SIG_INVALID);
 
   // digest 0 runs the generator ladder with scalar 0
   Signature zero_digest = ecdsa_sign(run.curve, key.d.get(), bn_word(0).get(), k.get());
   const uint64_t zero =
       verify(Bytes(b, 0), bn_to_be(zero_digest.r.get(), b), bn_to_be(zero_digest.s.get(), b), qx, qy, ST_OK);
 
-  // the run has a fixed memory timing, so the two good verifies must take the same time
+  // equal time holds for verifies that end with OK, so the failed one is only reported
+  std::printf("%s verify took %llu cycles with a doubling, %llu with digest 0 and %llu at infinity\n",
+              curve_label(run.class_code), static_cast<unsigned long long>(doubled),
+              static_cast<unsigned long long>(zero), static_cast<unsigned long long>(cancelled));
   if (doubled != zero)
     fail(std::string(curve_label(run.class_code)) + " verify took " + std::to_string(doubled) +
          " cycles with a doubling and " + std::to_string(zero) + " with digest 0");
