@@ -499,6 +499,20 @@ void top_up(World& world, Source& source, size_t depth) {
   }
 }
 
+// records checked and counted, then each backlog topped up to depth
+void serve_sources(World& world, std::vector<Source>& sources, size_t depth, std::map<int, int>* jobs = nullptr) {
+  for (Source& source : sources) {
+    Done done;
+    while (world.host.poll(source.queue, done)) {
+      world.check(done);
+      expect_status(done, ST_OK);
+      source.outstanding--;
+      if (jobs) (*jobs)[source.queue]++;
+    }
+    top_up(world, source, depth);
+  }
+}
+
 void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   World world(bench);
   world.start();
@@ -692,15 +706,7 @@ WDW_TEST(top_bounded_wait) {
       bench.tick();
       sample();
     }
-    for (Source& source : sources) {
-      Done done;
-      while (world.host.poll(source.queue, done)) {
-        world.check(done);
-        expect_status(done, ST_OK);
-        source.outstanding--;
-      }
-      if (!draining) top_up(world, source, 2);
-    }
+    serve_sources(world, sources, draining ? 0 : 2);
     sample();
     draining = bench.cycle() - run_start > run_cycles;
     size_t left = 0;
@@ -810,6 +816,145 @@ WDW_TEST(top_admission_large) {
     }
   world.finish_test();
   print_cycles(bench, "top_admission_large");
+}
+
+}  // namespace wdw
+
+namespace wdw {
+namespace {
+
+// lane-cycles and records of the running queues over one window, with their backlog kept up
+struct Throughput {
+  uint64_t lane_cycles = 0;
+  std::map<int, uint64_t> per_queue;
+  std::map<int, int> jobs;
+};
+
+Throughput measure_window(World& world, std::vector<Source>& sources, uint64_t cycles) {
+  Bench& bench = world.bench;
+  Throughput out;
+  std::map<int, uint64_t> start;
+  for (const Source& source : sources) start[source.queue] = read_counter(bench, stats::lane_cycles(source.queue));
+  const uint64_t window_start = bench.cycle();
+  while (bench.cycle() - window_start < cycles) {
+    bench.tick(128);
+    serve_sources(world, sources, 5, &out.jobs);
+  }
+  for (const Source& source : sources) {
+    const uint64_t received = read_counter(bench, stats::lane_cycles(source.queue)) - start[source.queue];
+    out.per_queue[source.queue] = received;
+    out.lane_cycles += received;
+  }
+  return out;
+}
+
+void print_window(const char* label, const Throughput& window) {
+  std::printf("top_stuck_queue %s: %llu lane-cycles", label, static_cast<unsigned long long>(window.lane_cycles));
+  for (const auto& entry : window.per_queue)
+    std::printf(", queue %d %llu in %d jobs", entry.first, static_cast<unsigned long long>(entry.second),
+                window.jobs.count(entry.first) ? window.jobs.at(entry.first) : 0);
+  std::printf("\n");
+}
+
+}  // namespace
+
+// Four queues of one tenant fill their completion rings and stop draining them beside four busy
+// tenants. Once the rings are full the stuck tenant has no job that can run, so the others must
+// keep their lane-cycles. The margin is 5 percent, the fair-share tolerance of the specification,
+// which also covers the jobs that the window edges cut.
+WDW_TEST(top_stuck_queue) {
+  World world(bench);
+  world.start();
+  constexpr uint64_t kWindow = 250000;
+  constexpr int kStuckQueues = 4;
+  constexpr int kStuckJobs = 16;
+  std::vector<Source> sources;
+  int next_handle = 0;
+  for (int i = 0; i < 4; i++) {
+    sources.push_back(make_source(40 + i, static_cast<uint8_t>(0x21 + i), 1, {C256}));
+    add_source(world, sources.back(), 4, next_handle);
+  }
+
+  // the stuck tenant owes up to 48 records, more than the completion buffer holds outside its reserve
+  std::vector<int> stuck;
+  for (int i = 0; i < kStuckQueues; i++) {
+    QueueConfig config;
+    config.index = 48 + i;
+    config.tenant = 0x30;
+    config.requester = static_cast<uint16_t>(0x3030 + i);
+    config.ring_log2 = 5;
+    config.cpl_log2 = 2;
+    config.quota = kStuckJobs;
+    world.host.configure(config);
+    config = world.host.config(config.index);
+    world.claim(config.ring_base, 64u << config.ring_log2, config.requester);
+    world.claim(config.cpl_base, 16u << config.cpl_log2, config.requester);
+    stuck.push_back(config.index);
+  }
+
+  // baseline without the stuck tenant, after a warm-up
+  measure_window(world, sources, 20000);
+  const Throughput baseline = measure_window(world, sources, kWindow);
+  print_window("alone", baseline);
+
+  // the stuck tenant fills its rings and is never polled, so CPL_HEAD stays at 0
+  for (int q : stuck)
+    for (int i = 0; i < kStuckJobs; i++) world.submit(q, source_job(world, sources[0]));
+  const uint64_t filling = bench.cycle();
+  auto rings_full = [&] {
+    for (int q : stuck)
+      if (bench.read(reg::queue(q, reg::Q_CPL_TAIL)) != (1u << 2)) return false;
+    return true;
+  };
+  while (!rings_full()) {
+    bench.tick(512);
+    serve_sources(world, sources, 5);
+    if (bench.cycle() - filling > 400000) fail("the stuck rings did not fill within 400,000 cycles");
+  }
+  std::printf("top_stuck_queue: the stuck rings were full %llu cycles after the doorbells\n",
+              static_cast<unsigned long long>(bench.cycle() - filling));
+  measure_window(world, sources, 20000);
+  const Throughput beside = measure_window(world, sources, kWindow);
+  print_window("beside the stuck tenant", beside);
+  for (int q : stuck)
+    std::printf("top_stuck_queue: stuck queue %d HEAD %u CPL_TAIL %u lane-cycles %llu\n", q,
+                bench.read(reg::queue(q, reg::Q_HEAD)), bench.read(reg::queue(q, reg::Q_CPL_TAIL)),
+                static_cast<unsigned long long>(read_counter(bench, stats::lane_cycles(q))));
+
+  // drain both, every record checked against the model
+  const uint64_t draining = bench.cycle();
+  size_t stuck_left = kStuckQueues * kStuckJobs;
+  while (true) {
+    serve_sources(world, sources, 0);
+    for (int q : stuck) {
+      Done done;
+      while (world.host.poll(q, done)) {
+        world.check(done);
+        expect_status(done, ST_OK);
+        stuck_left--;
+      }
+    }
+    size_t left = stuck_left;
+    for (const Source& source : sources) left += source.outstanding;
+    if (!left) break;
+    if (bench.cycle() - draining > 600000)
+      fail(std::to_string(left) + " jobs were not done 600,000 cycles after the stuck rings were drained");
+    bench.tick(256);
+  }
+  std::printf("top_stuck_queue: every job done %llu cycles after the drain began\n",
+              static_cast<unsigned long long>(bench.cycle() - draining));
+
+  const double ratio = static_cast<double>(beside.lane_cycles) / static_cast<double>(baseline.lane_cycles);
+  std::printf("top_stuck_queue: the other tenants kept %.4f of their lane-cycles\n", ratio);
+  if (ratio < 0.95)
+    fail("the other tenants received " + std::to_string(beside.lane_cycles) +
+         " lane-cycles beside the stuck tenant against " + std::to_string(baseline.lane_cycles) +
+         " alone, more than 5 percent less");
+  for (const auto& entry : beside.per_queue)
+    expect(beside.jobs.count(entry.first),
+           "queue " + std::to_string(entry.first) + " finished no job beside the stuck tenant");
+  world.finish_test();
+  print_cycles(bench, "top_stuck_queue");
 }
 
 }  // namespace wdw
