@@ -10,6 +10,8 @@ dir=$out/full
 mkdir -p "$dir"
 
 cd "$root"
+# Toggle coverage is left out of the top level because it makes the model 2.5 times larger
+# (186 MB of C++ against 74 MB) and slows its compile as much. The unit testbenches count toggles.
 # With coverage counters Verilator flags a loop through the MM engine's start check that the
 # normal build does not report. The warning is about simulation speed only.
 PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_OPTIONS=--coverage-user \
@@ -23,7 +25,9 @@ PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_OPTIONS=--coverage-user \
   dv/harness/*.cpp dv/coverage/save_off.cpp \
   dv/model/*.cpp dv/tests/*.cpp >"$out/full.log" 2>&1 ||
   { tail -n 30 "$out/full.log"; echo "FAIL coverage build full: verilator"; exit 1; }
-# the header forced in above would make the precompiled headers unusable, so they are not used
+# The header forced in above would make the precompiled headers unusable, so they are not used.
+# The save library is linked by hand because the testbench saves models and this build cannot.
 OBJCACHE=${OBJCACHE:-ccache} CCACHE_DIR=${CCACHE_DIR:-$out/ccache} \
-  make -s -j "$jobs" -C "$dir" -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST= VK_PCH_I_SLOW= >>"$out/full.log" 2>&1 ||
+  make -s -j "$jobs" -C "$dir" -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST= VK_PCH_I_SLOW= \
+  VM_GLOBAL_SLOW=verilated_save >>"$out/full.log" 2>&1 ||
   { tail -n 30 "$out/full.log"; echo "FAIL coverage build full: compile"; exit 1; }

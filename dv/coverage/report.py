@@ -203,13 +203,14 @@ def main():
         if bins[name]:
             continue
         group, point, bin_name = name.split(".", 2)
-        reason = "no test reaches it"
+        reason = "no test of the runs above reaches it"
+        values = bin_name.split("_x_")
         for parts in holes:
-            pattern = parts[0].split(":")
-            if len(pattern) == 2 and fnmatch.fnmatch(point, pattern[0]) and all(
-                    fnmatch.fnmatch(value, wanted)
-                    for value, wanted in zip(bin_name.split("_x_"), pattern[1].split(",")))\
-                    and len(pattern[1].split(",")) == len(bin_name.split("_x_")):
+            point_pattern, _, bin_pattern = parts[0].partition(":")
+            wanted = bin_pattern.split(",")
+            if fnmatch.fnmatch(point, point_pattern) and len(wanted) == len(values) and all(
+                    any(fnmatch.fnmatch(value, choice) for choice in alternatives.split("|"))
+                    for value, alternatives in zip(values, wanted)):
                 reason = f"{parts[1]}: {parts[2]}"
                 break
         print(f"{group}.{point}.{bin_name} {reason}")

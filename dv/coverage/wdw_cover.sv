@@ -23,6 +23,10 @@ module wdw_cover
     input status_e                         i_key_done_status,
     input logic       [  NUM_QUEUES-1:0]   i_queue_abort,
 
+    // fetch
+    input logic       [  NUM_QUEUES-1:0]   i_local_taken,
+    input status_e    [  NUM_QUEUES-1:0]   i_local_status,
+
     // contexts
     input logic                            i_job_start_valid,
     input job_t                            i_job_start,
@@ -179,8 +183,17 @@ module wdw_cover
     end
   end
 
-  // completions
+  // completions, of fetch first
   always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_local_taken[q]) begin
+          completion_cov.sample(i_head_info[q].op, i_head_info[q].cls, i_local_status[q]);
+          if (fault_kind(i_local_status[q]) != FK_OTHER)
+            fault_cov.sample(fault_kind(i_local_status[q]), JS_ADMISSION);
+        end
+      end
+    end
     if (i_rst_n && i_cpl_push) begin
       if (i_retire_valid)
         completion_cov.sample(i_slot_job[i_retire_slot].op, i_slot_job[i_retire_slot].cls,

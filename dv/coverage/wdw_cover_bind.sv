@@ -17,6 +17,8 @@ bind wdw_top wdw_cover u_cover (
     .i_key_done_slot  (u_sched.kc_slot_r),
     .i_key_done_status(u_sched.i_key_cmd_done_status),
     .i_queue_abort    (queue_abort),
+    .i_local_taken    (u_fetch.local_taken),
+    .i_local_status   (u_fetch.status_r),
     .i_job_start_valid(job_start_valid),
     .i_job_start      (job_start),
     .i_ctx_loaded     (ctx_loaded_r),
