@@ -1,0 +1,379 @@
+Wadowice-PKE verification coverage
+==================================
+
+Coverage is measured with Verilator on the testbenches that make test runs.
+The top-level testbench is built once more with line coverage and with
+functional covergroups bound to ``wdw_top``, and every unit testbench is built
+through a wrapper of ``verilator`` that adds line, branch and toggle coverage.
+Each simulation writes its own data file, ``verilator_coverage`` merges them,
+and ``dv/coverage/report.py`` groups the points by unit and compares them with
+the target.
+
+Running it
+----------
+
+``make coverage`` runs the top-level list ``dv/tests/list.txt`` and every
+unit testbench in ``dv/unit``, then writes the report to
+``$(BUILD)/coverage/report.txt`` and prints it. ``WDW_LIST`` names another
+top-level list, for example ``dv/coverage/short_list.txt``. The build uses
+``JOBS`` cores.
+
+The target fails when a unit testbench or a top-level run leaves no data file,
+when a unit has no coverage data, or when a unit covers less than 90% of its
+lines once its listed exclusions are taken out. A failing test still counts
+its coverage, and its verdict is printed in the report.
+
+Only the full build (``WDW_HAS_4096=1``, ``WDW_HAS_X25519=1``) is measured.
+Lines that only the reduced build elaborates have no coverage points in it.
+Runs listed for the reduced build alone are reported as not run.
+
+Note that the coverage build differs from the test build in three ways:
+
+* Verilator refuses ``--savable`` with coverage, so every test boots from
+  reset instead of from a boot snapshot, and a test that restores a saved model
+  (``top_rsa_sign_abort_pair``) fails in this build.
+* The top level has no toggle coverage, because it makes the generated model
+  2.5 times larger (186 MB of C++ against 74 MB) and slows its compile by as
+  much. Toggle figures come from the unit testbenches.
+* The model is compiled with ``-O1`` and without profile feedback.
+
+Units and lines
+---------------
+
+Each RTL file belongs to the unit whose file list in ``rtl/f`` names it, so
+``wdw_mme`` counts with ``wdw_lane``. ``wdw_top.sv``, the packages and the
+memory wrappers are reported as their own groups. A line is covered when any
+instance of its module executes it in any run. Verilator places branch points
+on ``if`` and ``?:``, but not on the arms of a ``case``, so an uncovered
+``default`` arm shows as an uncovered line.
+
+Every uncovered line is listed in ``dv/coverage/exclusions.txt`` with one of
+three kinds and its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Kind
+     - Counted
+     - Meaning
+   * - unreachable
+     - no
+     - no input sequence executes the line, for example the ``default`` arm of
+       a ``case`` that lists every state
+   * - other-build
+     - no
+     - the line runs only under the other value of a build parameter
+   * - missing-test
+     - yes
+     - the line is reachable and no run of the list executes it
+
+Covergroups
+-----------
+
+``dv/coverage/wdw_cover.sv`` is bound to ``wdw_top`` and
+``dv/coverage/wdw_cover_preempt.sv`` to every ``wdw_seq_ctx``. They read the
+scheduler, fetch and sequencer signals named in ``wdw_cover_bind.sv`` and are
+never part of the RTL file lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Covergroup
+     - Bins
+     - Sampled when
+   * - ``cg_completion``
+     - operation (10) x size class (8) x status (13)
+     - fetch completes a descriptor at its take, the scheduler fails one at
+       admission, or a job or a bankless job retires
+   * - ``cg_fault``
+     - fault kind (9) x job state (5)
+     - a DMA error of a job, a queue abort over each live job of the queue, a
+       failed range check of a load, a failed check of the reverse converter, a
+       context that ends on a key, range or point failure, and a failure at the
+       take or at admission
+   * - ``cg_preempt``
+     - the multiplication a preemption meets
+     - the run flag of an unfinished context falls while it is not stopped
+
+The job state is taken from the slot of the job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Condition
+   * - admission
+     - the job has no context yet (take checks, admission checks and bankless
+       jobs)
+   * - loading
+     - the context has started and has not yet run on its segments
+   * - running
+     - the context runs on its segments
+   * - standby
+     - the context has run before and waits in its bank
+   * - writing back
+     - the job has issued its first result store
+
+A preemption meets no multiplication when the context has issued none, the
+first when it has issued exactly one, and the last once the multiplication
+marked last in its program has issued. Only MM operations count.
+
+Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so the
+covergroups have no ignore bins. The report reads the bins from the data file
+and gives each hole the reason listed for it in ``dv/coverage/holes.txt``, or
+says that no run of the list reaches it.
+
+Results
+-------
+
+The figures below come from one coverage model of the full build and the
+steps of ``make coverage`` (``dv/coverage/run.sh``) run one at a time: the
+top-level runs listed under Runs, taken from ``dv/coverage/short_list.txt``,
+and the unit testbenches ``csr``, ``dma``, ``fetch``, ``fwd``, ``keys``,
+``rev`` and ``sched``. The rest of the short list, the whole
+``dv/tests/list.txt``, the unit testbenches ``chan``, ``sched_fairness`` and
+``seq`` and the reduced build were not run, so every figure is a lower bound
+and the target fails. Uncovered lines other than the few default arms in
+``dv/coverage/exclusions.txt`` have no listed reason yet.
+
+.. list-table:: Line, branch and toggle coverage per unit
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12
+
+   * - Unit
+     - Lines
+     - Excluded
+     - Line %
+     - Branch %
+     - Toggle %
+     - Source
+   * - wdw_csr
+     - 174
+     - 3
+     - 100.0
+     - 100.0
+     - 93.1
+     - unit testbench and top level
+   * - wdw_fetch
+     - 193
+     - 2
+     - 100.0
+     - 100.0
+     - 75.5
+     - unit testbench and top level
+   * - wdw_dma
+     - 126
+     - 0
+     - 100.0
+     - 100.0
+     - 84.1
+     - unit testbench and top level
+   * - wdw_sched
+     - 447
+     - 0
+     - 91.5
+     - 88.3
+     - 16.0
+     - unit testbench and top level
+   * - wdw_keys
+     - 497
+     - 0
+     - 80.1
+     - 80.5
+     - 66.0
+     - unit testbench and top level
+   * - wdw_fwd
+     - 300
+     - 2
+     - 96.0
+     - 99.0
+     - 86.0
+     - unit testbench and top level
+   * - wdw_lane
+     - 547
+     - 0
+     - 98.7
+     - 95.4
+     - not measured
+     - top level
+   * - wdw_ring
+     - 62
+     - 0
+     - 95.2
+     - 100.0
+     - not measured
+     - top level
+   * - wdw_seq
+     - 594
+     - 0
+     - 54.5
+     - 77.5
+     - not measured
+     - top level
+   * - wdw_rev
+     - 591
+     - 2
+     - 91.9
+     - 98.3
+     - 85.7
+     - unit testbench and top level
+   * - memories
+     - 3
+     - 0
+     - 100.0
+     - 100.0
+     - 100.0
+     - unit testbench and top level
+   * - packages
+     - 160
+     - 0
+     - 55.6
+     - 66.7
+     - not measured
+     - top level
+   * - wdw_top
+     - 34
+     - 0
+     - 100.0
+     - 100.0
+     - not measured
+     - top level
+
+Of the 1,134 covergroup bins, 119 are hit, 697 are holes with a
+reason in ``dv/coverage/holes.txt`` and 318 are holes that no run above
+reaches. The open holes of ``cg_fault`` and ``cg_preempt`` are listed below.
+The open holes of ``cg_completion`` are mostly operations and statuses of the
+tests that were not run, and ``$(BUILD)/coverage/report.txt`` lists each of
+them. No test has yet been written for a hole.
+
+* ``cg_fault.x_kind_state.abort_x_loading``
+* ``cg_fault.x_kind_state.abort_x_writing_back``
+* ``cg_fault.x_kind_state.dma_read_x_admission``
+* ``cg_fault.x_kind_state.dma_read_x_running``
+* ``cg_fault.x_kind_state.dma_read_x_standby``
+* ``cg_fault.x_kind_state.dma_read_x_writing_back``
+* ``cg_fault.x_kind_state.key_invalid_x_loading``
+* ``cg_fault.x_kind_state.key_invalid_x_running``
+* ``cg_fault.x_kind_state.key_invalid_x_standby``
+* ``cg_fault.x_kind_state.key_invalid_x_writing_back``
+* ``cg_fault.x_kind_state.point_invalid_x_loading``
+* ``cg_fault.x_kind_state.point_invalid_x_standby``
+* ``cg_fault.x_kind_state.point_invalid_x_writing_back``
+* ``cg_fault.x_kind_state.range_x_standby``
+* ``cg_fault.x_kind_state.range_x_writing_back``
+* ``cg_preempt.cp_position.last``
+
+Note that ``top_preempt_last_mm`` is among the runs, and in it no preemption
+met the last multiplication of a job.
+
+Runs
+~~~~
+
+.. list-table:: Top-level runs of the coverage model (seed 1)
+   :header-rows: 1
+   :widths: 40 15 20 20
+
+   * - Test
+     - Verdict
+     - Cycles
+     - CPU seconds
+   * - ``irq_enable_w1c``
+     - PASS
+     - 12,890
+     - 4
+   * - ``desc_unsupported``
+     - PASS
+     - 13,576
+     - 5
+   * - ``dma_fetch_error``
+     - PASS
+     - 15,177
+     - 7
+   * - ``desc_malformed``
+     - PASS
+     - 15,982
+     - 7
+   * - ``reg_readwrite``
+     - PASS
+     - 3,880
+     - 2
+   * - ``dma_completion_write_error``
+     - PASS
+     - 16,063
+     - 7
+   * - ``ecdh_range``
+     - PASS
+     - 139,871
+     - 57
+   * - ``ecdh_scalar_edges``
+     - PASS
+     - 138,736
+     - 51
+   * - ``completion_ring_full``
+     - PASS
+     - 18,849
+     - 5
+   * - ``axil_backpressure``
+     - PASS
+     - 7,628
+     - 3
+   * - ``quota_limits_outstanding``
+     - PASS
+     - 25,234
+     - 12
+   * - ``ecdsa_verify_p384``
+     - PASS
+     - 153,202
+     - 52
+   * - ``modexp_basic``
+     - PASS
+     - 165,577
+     - 47
+   * - ``reset_mid_traffic``
+     - PASS
+     - 42,949
+     - 10
+   * - ``x25519``
+     - PASS
+     - 294,964
+     - 88
+   * - ``boot_errors``
+     - PASS
+     - 221,597
+     - 63
+   * - ``stats_mixed``
+     - PASS
+     - 383,509
+     - 115
+   * - ``rsa_pub_2048``
+     - PASS
+     - 389,673
+     - 119
+   * - ``ecdh_key_owner``
+     - PASS
+     - 409,818
+     - 126
+   * - ``top_preempt_last_mm``
+     - PASS
+     - 666,895
+     - 189
+   * - ``top_abort_preempted``
+     - PASS
+     - 756,918
+     - 222
+
+``ecdh_dma_errors`` and ``top_abort_loading`` were started and stopped before
+their end, and their runs left no data.
+
+Cost
+~~~~
+
+The coverage model of the top level took 18 CPU minutes to build. It
+simulates about 3,260 cycles per CPU second, against about 9,530 for the
+profile-guided test build, because it counts lines and has no profile
+feedback. The
+whole top-level list (100 million cycles in 112 runs) would take about
+9 CPU hours, so ``make coverage`` is not part of CI.
