@@ -10,6 +10,7 @@ seeds=${WDW_SEEDS:-1}
 list=${WDW_LIST:-$root/dv/tests/list.txt}
 units=${WDW_UNITS:-}
 profile=${WDW_PROFILE:-1}
+profile_cycles=${WDW_PROFILE_CYCLES:-10000000}
 
 # one line per run: cycles build test seed snapshot
 parse_list() {
@@ -53,8 +54,9 @@ EOF
 
 # The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
 # branch and call counts then steer the second compile. The runs take 40 to 50 percent less CPU
-# time for about eight more CPU minutes per build. A training run that fails still leaves a
-# profile, and one that leaves none fails the build.
+# time for about eight more CPU minutes per build, so only a build whose runs add up to
+# profile_cycles is compiled this way. A training run that fails still leaves a profile, and
+# one that leaves none fails the build.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
@@ -116,7 +118,7 @@ else
 fi
 EOF
 
-# the schedule: builds first, then the longest runs and the unit testbenches
+# the schedule: builds first, then the unit testbenches and the longest runs
 rm -rf "$out/results"
 rm -f "$out"/unit/*.result
 mkdir -p "$out/results" "$out/unit"
@@ -130,7 +132,8 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "$out/$name/Vwdw_top.mk:"
     echo "	bash $out/verilate.sh $root $out $name"
     fast=-O1
-    if [ "$profile" = 1 ]; then
+    cycles=$(awk -v name="$name" '$2 == name { sum += $1 } END { print sum + 0 }' "$out/runs.txt")
+    if [ "$profile" = 1 ] && [ "$cycles" -ge "$profile_cycles" ]; then
       fast="'-O1 -fprofile-use -fprofile-partial-training -Wno-missing-profile'"
       echo "$out/$name/profile.done: $out/$name/Vwdw_top.mk"
       echo "	+bash $out/profile.sh $out $name"
@@ -144,15 +147,9 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "$out/$name/snapshots/$seed.done: $out/$name/wdw_sim"
     echo "	bash $out/boot.sh $out $name $seed && touch \$@"
   done
-  sort -k1,1nr -s "$out/runs.txt" | while read -r cycles name test seed snapshot; do
-    target="$out/results/$name.$test.$seed"
-    if [ "$snapshot" = 1 ]; then echo "$target: $out/$name/snapshots/$seed.done"
-    else echo "$target: $out/$name/wdw_sim"; fi
-    echo "	bash $out/run.sh $out $name $test $seed $snapshot"
-    echo "all: $target"
-  done
-  # make does not start its goals in the listed order, so the unit testbenches wait for the
-  # builds that every top-level run needs
+  # make starts the ready goals in the listed order, so the unit testbenches come before the
+  # top-level runs and none is left for the end. They wait for the builds, which would
+  # otherwise start behind them.
   if [ -n "$units" ]; then
     for dir in "$units"/*/; do
       name=$(basename "$dir")
@@ -165,6 +162,13 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
       echo "all: $out/unit/$name.result"
     done
   fi
+  sort -k1,1nr -s "$out/runs.txt" | while read -r cycles name test seed snapshot; do
+    target="$out/results/$name.$test.$seed"
+    if [ "$snapshot" = 1 ]; then echo "$target: $out/$name/snapshots/$seed.done"
+    else echo "$target: $out/$name/wdw_sim"; fi
+    echo "	bash $out/run.sh $out $name $test $seed $snapshot"
+    echo "all: $target"
+  done
 } >"$out/schedule.mk"
 make -s -k -j "$jobs" -f "$out/schedule.mk" all || true
 
