@@ -290,11 +290,19 @@ def builds(tree, unit, whole):
     return unit_lint(tree, unit)
 
 
+def settled(row):
+    return row["result"].startswith(("waived", "equivalent"))
+
+
 def run_one(args, tree, row):
     copy_tree(tree)
     try:
         if not apply(tree, row):
             return "line gone"
+        # a run cannot change the verdict of a waived or proved-equivalent fault, so only its
+        # line is checked
+        if settled(row):
+            return "settled"
         # a mutant that does not elaborate is no kill; a unit testbench builds its unit alone,
         # so the unit is the build that must pass
         if not builds(tree, row["unit"], args.whole and top_level(row["test"])):
@@ -393,8 +401,7 @@ def run(args):
         else:
             verdict = verdicts[row["id"]]
         # a survivor passes only when waived or proved equivalent
-        settled = row["result"].startswith(("waived", "equivalent"))
-        ok = verdict == "killed" or (verdict == "survived" and settled)
+        ok = verdict == "killed" or (verdict in ("survived", "settled") and settled(row))
         passed += ok
         failed += not ok
         print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
@@ -403,7 +410,7 @@ def run(args):
     if args.record:
         table = read_table()
         for row in table:
-            if row["id"] in verdicts and not row["result"].startswith(("waived", "equivalent")):
+            if row["id"] in verdicts and not settled(row):
                 row["result"] = verdicts[row["id"]]
         write_table(table)
     print(f"{passed} passed, {failed} failed")
