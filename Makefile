@@ -33,7 +33,15 @@ elab-%:
 test:
 	bash dv/run_suite.sh $(BUILD)/test $(JOBS)
 
-ci: lint elab test
+# Lint and elab run on one core each, so they share the cores with make test instead of
+# leaving one idle before it.
+ci:
+	@mkdir -p $(BUILD)
+	@$(MAKE) -s lint elab >$(BUILD)/checks.log 2>&1 & checks=$$!; \
+	  status=0; $(MAKE) test || status=$$?; \
+	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab"; status=1; }; \
+	  [ $$status -eq 0 ]
+	$(MAKE) mutants
 
 test-long:
 	WDW_LIST=dv/tests/list_long.txt bash dv/run_tests.sh $(BUILD)/test-long $(JOBS)
