@@ -20,7 +20,7 @@ build() {
     "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" "$rtl/wdw_dp_pkg.sv" \
     "$rtl/mem/wdw_ram_sp.sv" "$rtl/mem/wdw_ram_1r1w.sv" \
     -F "$rtl/f/lane.f" -F "$rtl/f/ring.f" "$here/tb_chan.sv" \
-    "$here/tb_chan.cpp" -CFLAGS "$opt -DRTL_DIR=\\\"$rtl\\\"" -LDFLAGS -lcrypto \
+    "$here/tb_chan.cpp" -CFLAGS "-DRTL_DIR=\\\"$rtl\\\"" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto \
     >"$out/$name/build.log" 2>&1 || {
     tail -30 "$out/$name/build.log"
     echo "FAIL chan: build $name"

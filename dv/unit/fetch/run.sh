@@ -9,7 +9,7 @@ for config in "full 1 1" "reduced 0 0"; do
   set -- $config
   verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique \
     --top-module tb_fetch -Mdir "$build/$1" -o fetch_tb \
-    -GWDW_HAS_4096=$2 -GWDW_HAS_X25519=$3 -CFLAGS "-DHAS_4096=$2 -DHAS_X25519=$3" \
+    -GWDW_HAS_4096=$2 -GWDW_HAS_X25519=$3 -CFLAGS "-DHAS_4096=$2 -DHAS_X25519=$3" -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     "$root/rtl/lint/waivers.vlt" \
     "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" "$root/rtl/mem/wdw_ram_sp.sv" \
     -F "$root/rtl/f/fetch.f" "$here/tb_fetch.sv" "$here/fetch_tb.cpp" >"$build/$1.log" 2>&1 ||
