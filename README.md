@@ -56,20 +56,24 @@ Software sees the block through `include/wdw_regs.h`.
 ## Building and testing
 
 The tools are Verilator 5, slang, Yosys with read_slang, g++ and OpenSSL's libcrypto
-(`libssl-dev`). The test command, which CI runs, is:
+(`libssl-dev`). CI runs `.ci/run`, which installs the packages and then calls:
 
 ```
-make lint elab test mutants
+make ci
 ```
+
+`make ci` runs `make lint` and `make elab` beside `make test`, because each of them keeps only
+one core busy, and then `make mutants`. It fails when any of the four fails.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt`, each on the builds and seeds that its line names (`dv/harness/README.rst`) |
-| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, which are too long for CI; the two C4096 runs passed on the current RTL (9.51 million cycles each, run one by one with the `make test` binary) |
+| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, which CI leaves out |
+| `make ci` | lint, elab, test and mutants, as CI runs them |
 | `make acceptance` | the customer's acceptance: 24 OpenSSL keys for each of RSA CRT sign at 2048, 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key, outside CI |
-| `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench, except that a waived or proved-equivalent fault is only checked to apply |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
 | `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC |
 | `make gate-dma` | the synthesized DMA unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards |
@@ -77,6 +81,21 @@ make lint elab test mutants
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
 report as known failures and do not fail the run.
+
+The top-level list of `make test` holds one run of every operation, size class, error and reset
+case, and every requirement target that is measured in cycles (`top_rsa2048_sign_cycles`,
+`top_p256_sign_cycles`, `top_p256_sign_x4`, `top_fairness` on seeds 1 to 3, `top_fairness_small`
+and `top_bounded_wait`). Repeats of these runs are kept for `make test-long` only:
+
+| runs of `make test-long` only | repeat of |
+| --- | --- |
+| `stats_mixed` on seeds 2 to 8 | `stats_mixed` on seed 1 |
+| `rsa_sign_edges_4096` and `rsa_constant_time_4096` in the full build (9.5 million cycles each) | the 2048 and 3072 runs of both tests, and `rsa_sign_4096` and `top_modexp_edges_c4096` for the 4096 class |
+| `rsa_constant_time_3072`, `ecdsa_constant_time_p384`, `ecdsa_constant_time_p384_buffer` and `ecdh_constant_time_p384_slot` | the shorter comparisons `rsa_constant_time_2048`, `ecdsa_constant_time_p256` (slot and buffer), `ecdh_constant_time_no_slice` (P-256 in a slot) and `measure_ecdh` (P-384 from the buffer) |
+| the reduced build of `x25519_rfc7748`, `x25519_u_edges`, `x25519_low_order`, `rsa_sign_3072`, `rsa_sign_edges_4096`, `rsa_constant_time_4096`, `top_modexp_c3072` and `top_isolation` | their full-build runs, with the outcomes of the reduced build shown by `x25519`, `rsa_sign_4096`, `top_modexp_edges_c4096`, `desc_unsupported` and `every_operation` |
+
+`make test-long` has not been run as a whole on the current RTL. Its two full-build C4096 runs
+passed, run one by one with the `make test` binary (9.51 million cycles each).
 
 ## Measured results
 
