@@ -65,6 +65,10 @@ make ci
 `make ci` runs `make lint` and `make elab` beside `make test`, because each of them keeps only
 one core busy, and then `make mutants`. It fails when any of the four fails.
 
+Measured on a clean clone pinned to two cores, `.ci/run` had not finished after 90 minutes,
+with `make test` nearly done and `make mutants` still to run, so it misses the 90-minute aim
+(`target:ci_time` in `dv/tests/known_issues.txt`).
+
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
@@ -117,10 +121,8 @@ measured it.
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1286 / 0.1119 / 0.2409 / 0.5187, seed 2: 0.1103 / 0.1341 / 0.2441 / 0.5115, seed 3: 0.1110 / 0.1223 / 0.2449 / 0.5218 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1252 / 0.1257 / 0.2423 / 0.5067 (meets) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,396 cycles (C2048 queue 56, seed 1) against a bound of 2,266 for the classes run in between, 1 of 201 returns over the bound (misses) | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `make test`, whole run | lint, elab and `make test` together 47.5 minutes on 8 cores, with three acceptance runs at the lowest priority sharing the cores; 10,494 CPU s for the 112 top-level runs (100.0 million cycles), 1,727 for the unit testbenches | ten minutes on 8 cores | `.ci/run` (stopped by one failing test before `make mutants`), bash `time`, and the `.time` files beside each log |
-| `.ci/run` on 8 cores | about 59 minutes and 300 user CPU minutes: 47.5 minutes and 248 CPU minutes for lint, elab and test, then 11.3 minutes and 51.5 CPU minutes for `make mutants` run on its own in the same clone | within 120 minutes on 2 cores | `.ci/run` and `make mutants`, bash `time` |
-| `.ci/run` on 2 cores, estimated from CPU time | about 2.5 hours (300 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core run, not a 2-core run |
-| top-level simulation speed | 9,530 cycles per CPU second over the whole top-level list with the profile-guided compile, 8,640 for `rsa_sign_4096` (4.80 million cycles in 555 s), against 5,830 over the list before it | none stated | `make test`, the `cycles` line of every run's log and its `.time` file |
+| `.ci/run` on two cores | not finished when this table was written: measured on a clean clone pinned to two cores (`taskset -c 0,1`, empty HOME, beside other work on the other six cores), both top-level builds were ready after 24 minutes with lint and elab beside them, nine unit testbenches had passed after 36 minutes (1,091 CPU s), and after 90 minutes 95 of the 102 top-level runs had ended (68.8 million cycles, 6,449 CPU s) while `rsa_sign_4096` and `sched_fairness` still ran and `make mutants` had not started | within 120 minutes on 2 cores, aim 90 | `.ci/run`, bash `time`, and the `.time` files beside each log |
+| top-level simulation speed | 11,120 cycles per CPU second over the 88 full-build runs of that run, which is compiled with profile feedback, and 5,440 for `every_operation` in the reduced build, which is not | none stated | `.ci/run` on two cores, the `cycles` line of every run's log and its `.time` file |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
