@@ -56,20 +56,28 @@ Software sees the block through `include/wdw_regs.h`.
 ## Building and testing
 
 The tools are Verilator 5, slang, Yosys with read_slang, g++ and OpenSSL's libcrypto
-(`libssl-dev`). The test command, which CI runs, is:
+(`libssl-dev`). CI runs `.ci/run`, which installs the packages and then calls:
 
 ```
-make lint elab test mutants
+make ci
 ```
+
+`make ci` runs `make lint` and `make elab` beside `make test`, because each of them keeps only
+one core busy, and then `make mutants`. It fails when any of the four fails.
+
+Measured on a clean clone pinned to two cores, `.ci/run` had not finished after 90 minutes,
+with `make test` nearly done and `make mutants` still to run, so it misses the 90-minute aim
+(`target:ci_time` in `dv/tests/known_issues.txt`).
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the build without the 4096 class and X25519 |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level tests of `dv/tests/list.txt`, each on the builds and seeds that its line names (`dv/harness/README.rst`) |
-| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, which are too long for CI; the two C4096 runs passed on the current RTL (9.51 million cycles each, run one by one with the `make test` binary) |
+| `make test-long` | the top-level runs of `dv/tests/list_long.txt`, which CI leaves out |
+| `make ci` | lint, elab, test and mutants, as CI runs them |
 | `make acceptance` | the customer's acceptance: 24 OpenSSL keys for each of RSA CRT sign at 2048, 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key, outside CI |
-| `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench, except that a waived or proved-equivalent fault is only checked to apply |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
 | `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC |
 | `make gate-dma` | the synthesized DMA unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards |
@@ -77,6 +85,21 @@ make lint elab test mutants
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
 report as known failures and do not fail the run.
+
+The top-level list of `make test` holds one run of every operation, size class, error and reset
+case, and every requirement target that is measured in cycles (`top_rsa2048_sign_cycles`,
+`top_p256_sign_cycles`, `top_p256_sign_x4`, `top_fairness` on seeds 1 to 3, `top_fairness_small`
+and `top_bounded_wait`). Repeats of these runs are kept for `make test-long` only:
+
+| runs of `make test-long` only | repeat of |
+| --- | --- |
+| `stats_mixed` on seeds 2 to 8 | `stats_mixed` on seed 1 |
+| `rsa_sign_edges_4096` and `rsa_constant_time_4096` in the full build (9.5 million cycles each) | the 2048 and 3072 runs of both tests, and `rsa_sign_4096` and `top_modexp_edges_c4096` for the 4096 class |
+| `rsa_constant_time_3072`, `ecdsa_constant_time_p384`, `ecdsa_constant_time_p384_buffer` and `ecdh_constant_time_p384_slot` | the shorter comparisons `rsa_constant_time_2048`, `ecdsa_constant_time_p256` (slot and buffer), `ecdh_constant_time_no_slice` (P-256 in a slot) and `measure_ecdh` (P-384 from the buffer) |
+| the reduced build of `x25519_rfc7748`, `x25519_u_edges`, `x25519_low_order`, `rsa_sign_3072`, `rsa_sign_edges_4096`, `rsa_constant_time_4096`, `top_modexp_c3072` and `top_isolation` | their full-build runs, with the outcomes of the reduced build shown by `x25519`, `rsa_sign_4096`, `top_modexp_edges_c4096`, `desc_unsupported` and `every_operation` |
+
+`make test-long` has not been run as a whole on the current RTL. Its two full-build C4096 runs
+passed, run one by one with the `make test` binary (9.51 million cycles each).
 
 ## Measured results
 
@@ -98,10 +121,8 @@ measured it.
 | fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
 | fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1286 / 0.1119 / 0.2409 / 0.5187, seed 2: 0.1103 / 0.1341 / 0.2441 / 0.5115, seed 3: 0.1110 / 0.1223 / 0.2449 / 0.5218 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1252 / 0.1257 / 0.2423 / 0.5067 (meets) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,396 cycles (C2048 queue 56, seed 1) against a bound of 2,266 for the classes run in between, 1 of 201 returns over the bound (misses) | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `make test`, whole run | lint, elab and `make test` together 47.5 minutes on 8 cores, with three acceptance runs at the lowest priority sharing the cores; 10,494 CPU s for the 112 top-level runs (100.0 million cycles), 1,727 for the unit testbenches | ten minutes on 8 cores | `.ci/run` (stopped by one failing test before `make mutants`), bash `time`, and the `.time` files beside each log |
-| `.ci/run` on 8 cores | about 59 minutes and 300 user CPU minutes: 47.5 minutes and 248 CPU minutes for lint, elab and test, then 11.3 minutes and 51.5 CPU minutes for `make mutants` run on its own in the same clone | within 120 minutes on 2 cores | `.ci/run` and `make mutants`, bash `time` |
-| `.ci/run` on 2 cores, estimated from CPU time | about 2.5 hours (300 CPU minutes over two cores) | within 120 minutes, aim 90 | the CPU time of the 8-core run, not a 2-core run |
-| top-level simulation speed | 9,530 cycles per CPU second over the whole top-level list with the profile-guided compile, 8,640 for `rsa_sign_4096` (4.80 million cycles in 555 s), against 5,830 over the list before it | none stated | `make test`, the `cycles` line of every run's log and its `.time` file |
+| `.ci/run` on two cores | not finished when this table was written: measured on a clean clone pinned to two cores (`taskset -c 0,1`, empty HOME, beside other work on the other six cores), both top-level builds were ready after 24 minutes with lint and elab beside them, nine unit testbenches had passed after 36 minutes (1,091 CPU s), and after 90 minutes 95 of the 102 top-level runs had ended (68.8 million cycles, 6,449 CPU s) while `rsa_sign_4096` and `sched_fairness` still ran and `make mutants` had not started | within 120 minutes on 2 cores, aim 90 | `.ci/run`, bash `time`, and the `.time` files beside each log |
+| top-level simulation speed | 11,120 cycles per CPU second over the 88 full-build runs of that run, which is compiled with profile feedback, and 5,440 for `every_operation` in the reduced build, which is not | none stated | `.ci/run` on two cores, the `cycles` line of every run's log and its `.time` file |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
