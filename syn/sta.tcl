@@ -44,18 +44,25 @@ puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area_um2 %.1f" $area]
 
-# worst slack per check and corner
+# worst and total negative slack per check and corner
 foreach check $slack_checks {
   lassign $check kind corner min_max
+  set name ${kind}_[string tolower $corner]
   set slack [worst_slack -$min_max -corner $corner]
   if {$slack eq "" || [string is double -strict $slack] == 0 || abs($slack) > 1e20} {
-    puts $out "${kind}_[string tolower $corner] unconstrained"
+    puts $out "$name unconstrained"
   } else {
-    puts $out [format "%s_%s %.1f" $kind [string tolower $corner] $slack]
+    puts $out [format "%s %.1f" $name $slack]
+  }
+  if {$stage eq "final"} {
+    puts $out [format "%s_tns %.1f" $name [total_negative_slack -$min_max -corner $corner]]
   }
 }
 
 if {$stage eq "final"} {
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  puts $out [format "utilization_pct %.1f" [expr {100.0 * $area / $core_area}]]
   puts $out "routed [design_is_routed]"
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {[file exists $drc_file]} {

@@ -11,17 +11,7 @@ syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/
 syn_report = $(SYN_BUILD)/reports/asap7/$(1)/base/wdw_$(2).rpt
 syn_netlist = $(SYN_BUILD)/results/asap7/$(1)/$(2)/1_2_yosys.v
 
-# every section must be present and every slack a number at or above zero
-define syn_check
-	@awk -v need="$(2)" ' \
-	  { seen[$$1] = 1 } \
-	  $$1 ~ /^(setup|hold)_/ && ($$2 !~ /^-?[0-9.]+$$/ || $$2 < 0) { print "failing: " $$0; bad = 1 } \
-	  $$1 == "routed" && $$2 != 1 { print "unrouted nets"; bad = 1 } \
-	  $$1 == "drc_violations" && $$2 != 0 { print "router DRC violations: " $$2; bad = 1 } \
-	  END { n = split(need, keys, " "); \
-	    for (i = 1; i <= n; i++) if (!(keys[i] in seen)) { print "missing: " keys[i]; bad = 1 }; \
-	    exit bad }' $(1)
-endef
+syn_check = python3 syn/report.py $(1) $(2)
 
 .PHONY: synth synth-top gate-dma pnr $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
 
@@ -41,21 +31,22 @@ synth-top: $(addprefix synth-,$(SYN_UNITS))
 	$(call syn_flow,top) WDW_UNITS="$(SYN_UNITS)" FLOW_VARIANT=shell $(call syn_netlist,top,shell)
 	$(call syn_sta,$(SYN_MODELS),model.tcl,wdw_model)
 	$(call syn_sta,$(SYN_UNITS),sta_top.tcl,wdw_synth)
-	$(call syn_check,$(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt,block cells macros area_um2 setup_wc top_setup_wc)
+	$(call syn_check,top,$(SYN_BUILD)/reports/asap7/top/shell/wdw_synth.rpt)
 
 $(addprefix synth-,$(SYN_BLOCKS)): synth-%:
 	rm -f $(call syn_report,$*,synth)
 	$(call syn_flow,$*) synth
 	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_synth WDW_STAGE=synth
-	$(call syn_check,$(call syn_report,$*,synth),block cells area_um2 setup_wc)
+	$(call syn_check,synth,$(call syn_report,$*,synth))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(call syn_check,final,$(foreach unit,$(PNR_UNITS),$(call syn_report,$(unit),final)))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	rm -f $(call syn_report,$*,final)
 	$(call syn_flow,$*) finish
 	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_final WDW_STAGE=final
-	$(call syn_check,$(call syn_report,$*,final),block cells area_um2 setup_wc setup_bc hold_wc hold_bc routed drc_violations)
+	$(call syn_check,final,$(call syn_report,$*,final))
 
 # the DMA unit's synthesized netlist from X in Icarus, or another netlist of it named by GATE_NETLIST
 GATE_NETLIST ?= $(call syn_netlist,dma,base)
