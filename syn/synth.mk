@@ -5,6 +5,7 @@ SYN_CORES ?= 3
 SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr
 PNR_UNITS := lane ring sched dma
 SYN_BLOCKS := $(SYN_UNITS) ram_sp ram_1r1w
+GATE_UNITS := $(patsubst dv/unit/%/gate/tb_gate.v,%,$(wildcard dv/unit/*/gate/tb_gate.v))
 
 syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(SYN_BUILD) WDW_BLOCK=$(1) NUM_CORES=$(SYN_CORES)
@@ -13,7 +14,7 @@ syn_netlist = $(SYN_BUILD)/results/asap7/$(1)/$(2)/1_2_yosys.v
 
 syn_check = python3 syn/report.py $(1) $(2)
 
-.PHONY: synth synth-top gate-dma pnr $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth synth-top pnr $(addprefix gate-,$(GATE_UNITS)) $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
 
 synth: synth-top
 
@@ -42,14 +43,14 @@ $(addprefix synth-,$(SYN_BLOCKS)): synth-%:
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(call syn_check,final,$(foreach unit,$(PNR_UNITS),$(call syn_report,$(unit),final)))
 
+# the routed netlist goes through the gate-level check of its unit
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	rm -f $(call syn_report,$*,final)
 	$(call syn_flow,$*) finish
 	$(call syn_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=wdw_final WDW_STAGE=final
 	$(call syn_check,final,$(call syn_report,$*,final))
+	sh syn/gate.sh $* $(SYN_BUILD)/results/asap7/$*/base/6_final.v $(abspath $(BUILD))
 
-# the DMA unit's synthesized netlist from X in Icarus, or another netlist of it named by GATE_NETLIST
-GATE_NETLIST ?= $(call syn_netlist,dma,base)
-
-gate-dma: synth-dma
-	sh dv/unit/dma/gate/run.sh $(abspath $(GATE_NETLIST)) $(abspath $(BUILD))
+# a unit's synthesized netlist from X in Icarus, or another netlist of it named by GATE_NETLIST
+$(addprefix gate-,$(GATE_UNITS)): gate-%: $(if $(GATE_NETLIST),,synth-%)
+	sh syn/gate.sh $* $(abspath $(or $(GATE_NETLIST),$(call syn_netlist,$*,base))) $(abspath $(BUILD))
