@@ -71,8 +71,8 @@ make lint elab test mutants
 | `make acceptance` | the customer's acceptance: 24 OpenSSL keys for each of RSA CRT sign at 2048, 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key, outside CI |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run against its unit testbench |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit (lane, ring, sched, dma, seq, rev, fwd, keys, fetch, csr); `FLOW_HOME` names the OpenROAD flow |
-| `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC |
-| `make gate-dma` | the synthesized DMA unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards |
+| `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC, with the gate-level check on each routed netlist |
+| `make gate-<unit>` | the synthesized netlist of a unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards (DMA unit only) |
 | `make mutant-proofs` | the eqy proofs that surviving mutants are equivalent, one `dv/mutants/mutant<id>.eqy` each |
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
@@ -169,18 +169,46 @@ glue. The clock is ideal, with 250 ps of estimated insertion delay at every flop
 input is not timed. The worst path starts and ends in wdw_fwd and passes through logic of
 wdw_rev and wdw_seq on the way.
 
-The layout (`make pnr`) is done unit by unit (lane, ring, scheduler, DMA unit) from one config
-and SDC, because the full design is far past 40,000 cells; the ring unit is `wdw_ring`, which
-holds all four segments. No layout has completed. The DMA unit's layout passed clock-tree
-synthesis and global routing with hold closed at both corners and no setup violation. Its
-detailed routing was resumed from global routing, because resynthesis of the RTL of that time
-gave the same netlist. It was stopped in its first pass, at 80 percent with 3,249 violations
-still to repair, because it could not finish in the time available. That layout is of the DMA
-unit before its read and write sides shared `wdw_dma_burst` (28,001 cells), so it does not
-match the current netlist.
+The layout (`make pnr`) runs the stock OpenROAD flow on the lane, the ring, the scheduler and the
+DMA unit one at a time, from the config and SDC of synthesis, because the full design is far past
+40,000 cells. The ring unit is `wdw_ring`, which holds all four segments. `make pnr-<unit>` places
+and routes one unit, times it at both corners with the parasitics extracted from its routing,
+reads the resulting report with `syn/report.py` and runs the gate-level check on the routed
+netlist. `syn/report.py` prints cells, macros, area, utilization, the worst and total negative
+setup and hold slack per corner, whether every net is routed and the number of DRC violations
+left by the router. It fails when a report or a line of one is missing or not a number, when a
+slack is negative, when a net is unrouted or when a DRC violation remains. `make pnr` ends by
+reading the reports of all four units in the same way.
 
-`make gate-dma` runs the synthesized DMA netlist in Icarus with the ASAP7 cell models, from X
-through 16 reset cycles with every input idle. It passes: no ready output is asserted after the
+No layout has completed. The DMA unit (27,791 cells and four fakeregfile_64x64 macros) is placed
+at 40 percent core utilization on a die of 111 by 111 um, with its 2,020 ports on M4 and M5 along
+the edges and the macros against the left and right edges with their pins facing the core. The
+figures after global routing are read from the flow's global-route metrics of `make pnr-dma`.
+
+| DMA unit after global routing | value |
+| --- | --- |
+| standard cells, with tap, tie and hold-buffer cells | 30,729 |
+| utilization | 42.6 % |
+| global-route overflow | none on any layer |
+| highest layer usage | M2 29.9 %, M3 26.2 %, M4 8.5 % |
+| worst setup slack | +1,106 ps |
+| worst hold slack | +0.05 ps |
+| total negative slack, setup and hold | 0 |
+
+Because no global-routing cell overflows and the placement density is even (0.55 to 0.59 in
+5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro), congestion does not
+explain the earlier stop of detailed routing at 80 percent of its first pass with 3,249
+violations, and the config was left as it is. Pin access takes about half an hour of a two-core
+run before global routing and again before detailed routing. The detailed routing of the DMA
+unit has not completed, so it has no routed timing, DRC count or gate-level result on its routed
+netlist. The lane and the ring have not been laid out, and the scheduler (99,064 cells) is not
+ready for layout.
+
+`make gate-<unit>` runs the synthesized netlist of a unit, or the netlist named by
+`GATE_NETLIST`, in Icarus with the ASAP7 cell models, from X through 16 reset cycles with every
+input idle. The testbench is `dv/unit/<unit>/gate/tb_gate.v`, with models of the unit's RAM
+macros beside it. Only the DMA unit has one, so `make pnr-lane` and `make pnr-ring` fail at that
+step. `make gate-dma` passes on the synthesized netlist: no ready output is asserted after the
 first clock of reset, and every valid, ready, busy and error output is known in each of the 64
 cycles after reset. WLAST is left out of that set, because it is the head of the W queue and is
 X while the queue is empty, which AXI allows while WVALID is low.
