@@ -195,9 +195,9 @@ figures after global routing are read from the flow's global-route metrics of `m
 | worst hold slack | +0.05 ps |
 | total negative slack, setup and hold | 0 |
 
-Because no global-routing cell overflows and the placement density is even (0.55 to 0.59 in
-5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro), congestion does not
-explain the earlier stop of detailed routing at 80 percent of its first pass with 3,249
+No global-routing cell overflows, and a query of the placed database found an even cell density
+(0.55 to 0.59 in 5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro). So
+congestion does not explain the earlier stop of detailed routing at 80 percent of its first pass with 3,249
 violations, and the config was left as it is. Pin access takes about half an hour of a two-core
 run before global routing and again before detailed routing. The detailed routing of the DMA
 unit has not completed, so it has no routed timing, DRC count or gate-level result on its routed
