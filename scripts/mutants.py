@@ -15,6 +15,7 @@ import threading
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note"]
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -290,6 +291,15 @@ def builds(tree, unit, whole):
     return unit_lint(tree, unit)
 
 
+# survivors listed as mutant:<id> in the known-issues list, with their reason
+def known_survivors():
+    try:
+        with open(KNOWN) as handle:
+            return {m.group(1) for m in (re.match(r"mutant:(\d+)\s", line) for line in handle) if m}
+    except OSError:
+        return set()
+
+
 def settled(row):
     return row["result"].startswith(("waived", "equivalent"))
 
@@ -392,7 +402,8 @@ def run(args):
         if not passed:
             print(f"FAIL baseline {command}: {'timed out' if passed is None else 'fails'}")
 
-    passed = failed = 0
+    passed = failed = known = 0
+    listed = known_survivors()
     for row in rows:
         if not row["test"]:
             verdict = "no test"
@@ -402,10 +413,13 @@ def run(args):
             verdict = verdicts[row["id"]]
         # a survivor passes only when waived or proved equivalent
         ok = verdict == "killed" or (verdict in ("survived", "settled") and settled(row))
+        # a listed survivor is reported as known and does not fail the run, like a listed test
+        listed_survivor = not ok and verdict == "survived" and row["id"] in listed
         passed += ok
-        failed += not ok
-        print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
-              f"{row['file']}:{row['line']} {verdict}")
+        known += listed_survivor
+        failed += not ok and not listed_survivor
+        label = "PASS" if ok else "KNOWN" if listed_survivor else "FAIL"
+        print(f"{label} mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
     # the table is read again so that notes written during a long run are kept
     if args.record:
         table = read_table()
@@ -413,6 +427,7 @@ def run(args):
             if row["id"] in verdicts and not settled(row):
                 row["result"] = verdicts[row["id"]]
         write_table(table)
+    print(f"known: {known}")
     print(f"{passed} passed, {failed} failed")
     return failed
 
