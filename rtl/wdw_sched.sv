@@ -4,11 +4,21 @@ module wdw_sched
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
 #(
-    parameter bit          WDW_HAS_4096       = 1'b1,
-    parameter bit          WDW_HAS_X25519     = 1'b1,
+    parameter  bit                        WDW_HAS_4096       = 1'b1,
+    parameter  bit                        WDW_HAS_X25519     = 1'b1,
     // smaller in the formal harness only
-    parameter int unsigned CPL_BUFFER_DEPTH   = CPL_DEPTH,
-    parameter int unsigned CPL_BUFFER_RESERVE = CPL_RESERVE
+    parameter  int unsigned               CPL_BUFFER_DEPTH   = CPL_DEPTH,
+    parameter  int unsigned               CPL_BUFFER_RESERVE = CPL_RESERVE,
+    parameter  int unsigned               QUEUES             = NUM_QUEUES,
+    parameter  int unsigned               SEGS               = NUM_SEGS,
+    parameter  int unsigned               DEFICIT_BITS       = DEFICIT_W,
+    parameter  int unsigned               SLICE_BITS         = SLICE_W,
+    parameter  logic        [SLICE_W-1:0] SLICE_FLOOR        = MIN_SLICE,
+    parameter  logic        [SLICE_W-1:0] SLICE_START        = DEFAULT_SLICE,
+    localparam int unsigned               QUEUE_BITS         = $clog2(QUEUES),
+    localparam int unsigned               SLOTS              = 2 * SEGS,
+    localparam int unsigned               CELLS              = SLOTS,
+    localparam int unsigned               SLOT_BITS          = $clog2(SLOTS)
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input logic i_clk,
@@ -16,26 +26,26 @@ module wdw_sched
 
     // the boot fields and global enable belong to fetch and fwd
     /* verilator lint_off UNUSEDSIGNAL */
-    input global_cfg_t                  i_global_cfg,
+    input global_cfg_t              i_global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input queue_cfg_t  [NUM_QUEUES-1:0] i_queue_cfg,
+    input queue_cfg_t  [QUEUES-1:0] i_queue_cfg,
     // wdw_csr also pulses a queue's abort once when a completion write of the queue fails, and
     // the pulse is handled like a write of CTRL.ABORT
-    input logic        [NUM_QUEUES-1:0] i_queue_abort,
-    input logic                         i_engine_ready,
+    input logic        [QUEUES-1:0] i_queue_abort,
+    input logic                     i_engine_ready,
 
     // fetch
-    input  logic       [NUM_QUEUES-1:0] i_head_valid,
-    input  head_info_t [NUM_QUEUES-1:0] i_head_info,
+    input  logic       [    QUEUES-1:0] i_head_valid,
+    input  head_info_t [    QUEUES-1:0] i_head_info,
     output logic                        o_admit_valid,
-    output logic       [   QUEUE_W-1:0] o_admit_queue,
+    output logic       [QUEUE_BITS-1:0] o_admit_queue,
     input  logic                        i_desc_valid,
     // fetch has checked the reserved and length fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t                       i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [          15:0] i_desc_index,
-    input  logic       [NUM_QUEUES-1:0] i_cpl_space,
+    input  logic       [    QUEUES-1:0] i_cpl_space,
     output logic                        o_cpl_valid,
     input  logic                        i_cpl_ready,
     output cpl_req_t                    o_cpl,
@@ -60,77 +70,79 @@ module wdw_sched
     output logic                         o_sys_done_ok,
 
     // sequencers
-    output logic                      o_job_start_valid,
-    output job_t                      o_job_start,
-    output logic      [NUM_SLOTS-1:0] o_ctx_run,
-    output logic      [NUM_SLOTS-1:0] o_ctx_stop,
-    output logic      [NUM_SLOTS-1:0] o_ctx_retire,
-    input  logic      [NUM_SLOTS-1:0] i_ctx_done,
-    input  status_e   [NUM_SLOTS-1:0] i_ctx_status,
-    input  logic      [NUM_SLOTS-1:0] i_ctx_drained,
-    input  logic      [NUM_SLOTS-1:0] i_ctx_ready,
-    input  logic      [NUM_SLOTS-1:0] i_ctx_last,
-    input  logic      [NUM_SLOTS-1:0] i_ctx_free,
-    output ring_cfg_t                 o_ring_cfg,
+    output logic                  o_job_start_valid,
+    output job_t                  o_job_start,
+    output logic      [SLOTS-1:0] o_ctx_run,
+    output logic      [SLOTS-1:0] o_ctx_stop,
+    output logic      [SLOTS-1:0] o_ctx_retire,
+    input  logic      [SLOTS-1:0] i_ctx_done,
+    input  status_e   [SLOTS-1:0] i_ctx_status,
+    input  logic      [SLOTS-1:0] i_ctx_drained,
+    input  logic      [SLOTS-1:0] i_ctx_ready,
+    input  logic      [SLOTS-1:0] i_ctx_last,
+    input  logic      [SLOTS-1:0] i_ctx_free,
+    output ring_cfg_t             o_ring_cfg,
 
     // dma
-    output logic     [NUM_SLOTS-1:0][GEN_W-1:0] o_slot_gen,
-    input  logic     [NUM_SLOTS-1:0]            i_slot_busy,
+    output logic     [    SLOTS-1:0][GEN_W-1:0] o_slot_gen,
+    input  logic     [    SLOTS-1:0]            i_slot_busy,
     input  logic                                i_dma_err_valid,
     input  dma_err_t                            i_dma_err,
     output logic                                o_flush_valid,
-    output logic     [   SLOT_W-1:0]            o_flush_slot,
+    output logic     [SLOT_BITS-1:0]            o_flush_slot,
 
     // statistics events
-    output logic [ NUM_SEGS-1:0] o_stat_seg_busy,
-    output logic [NUM_SLOTS-1:0] o_stat_swapped,
-    output logic                 o_stat_charge_valid,
-    output logic [  QUEUE_W-1:0] o_stat_charge_queue,
-    output logic [ CHARGE_W-1:0] o_stat_charge_amount,
+    output logic [      SEGS-1:0] o_stat_seg_busy,
+    output logic [     SLOTS-1:0] o_stat_swapped,
+    output logic                  o_stat_charge_valid,
+    output logic [QUEUE_BITS-1:0] o_stat_charge_queue,
+    output logic [  CHARGE_W-1:0] o_stat_charge_amount,
 
     // running tenant job of each segment, for observation only
-    output logic [NUM_SEGS-1:0]              o_dbg_seg_valid,
-    output logic [NUM_SEGS-1:0][QUEUE_W-1:0] o_dbg_seg_queue,
+    output logic [SEGS-1:0]                 o_dbg_seg_valid,
+    output logic [SEGS-1:0][QUEUE_BITS-1:0] o_dbg_seg_queue,
 
     // a blinding pair being written back from a slot's bank holds the slot like a transfer
-    input logic              i_pair_busy,
-    input logic [SLOT_W-1:0] i_pair_slot
+    input logic                 i_pair_busy,
+    input logic [SLOT_BITS-1:0] i_pair_slot
 );
 
 
 
+  localparam logic [SLOT_BITS-1:0] PEER_SLOT_BIT = SLOT_BITS'(SLOTS / 2);
+
   // slot records
-  slot_state_e                             slot_state_r      [NUM_SLOTS];
-  job_t                                    slot_job_r        [NUM_SLOTS];
-  logic        [          15:0]            slot_index_r      [NUM_SLOTS];
-  logic        [          63:0]            slot_cookie_r     [NUM_SLOTS];
-  key_type_e                               slot_key_type_r   [NUM_SLOTS];
-  logic        [ NUM_SLOTS-1:0]            slot_uses_key_r;
-  logic        [ NUM_SLOTS-1:0]            slot_lock_r;
-  logic        [ NUM_SLOTS-1:0]            slot_setup_r;
-  logic        [ NUM_SLOTS-1:0]            slot_started_r;
-  logic        [ NUM_SLOTS-1:0]            slot_start_pend_r;
-  logic        [ NUM_SLOTS-1:0]            slot_stop_r;
-  logic        [ NUM_SLOTS-1:0]            slot_fixed_r;
-  status_e                                 slot_status_r     [NUM_SLOTS];
-  logic        [ NUM_SLOTS-1:0]            slot_cmd_pend_r;
-  logic        [ NUM_SLOTS-1:0]            slot_end_ok_r;
-  logic        [ NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
-  logic        [           1:0]            slot_wait_r       [NUM_SLOTS];
-  logic        [ NUM_SLOTS-1:0]            slot_split_r;
+  slot_state_e                             slot_state_r      [SLOTS];
+  job_t                                    slot_job_r        [SLOTS];
+  logic        [          15:0]            slot_index_r      [SLOTS];
+  logic        [          63:0]            slot_cookie_r     [SLOTS];
+  key_type_e                               slot_key_type_r   [SLOTS];
+  logic        [     SLOTS-1:0]            slot_uses_key_r;
+  logic        [     SLOTS-1:0]            slot_lock_r;
+  logic        [     SLOTS-1:0]            slot_setup_r;
+  logic        [     SLOTS-1:0]            slot_started_r;
+  logic        [     SLOTS-1:0]            slot_start_pend_r;
+  logic        [     SLOTS-1:0]            slot_stop_r;
+  logic        [     SLOTS-1:0]            slot_fixed_r;
+  status_e                                 slot_status_r     [SLOTS];
+  logic        [     SLOTS-1:0]            slot_cmd_pend_r;
+  logic        [     SLOTS-1:0]            slot_end_ok_r;
+  logic        [     SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic        [           1:0]            slot_wait_r       [SLOTS];
+  logic        [     SLOTS-1:0]            slot_split_r;
 
 
   // admission
   adm_state_e                              adm_state_r;
   adm_kind_e                               adm_kind_r;
-  logic        [   QUEUE_W-1:0]            adm_queue_r;
+  logic        [QUEUE_BITS-1:0]            adm_queue_r;
   logic                                    adm_first_r;
-  logic        [    SLOT_W-1:0]            adm_slot_r;
-  logic        [  NUM_SEGS-1:0]            adm_mask_r;
+  logic        [ SLOT_BITS-1:0]            adm_slot_r;
+  logic        [      SEGS-1:0]            adm_mask_r;
   logic                                    adm_bankless_r;
   logic                                    adm_fail_r;
-  logic        [NUM_QUEUES-1:0]            took_r;
-  logic        [NUM_QUEUES-1:0]            held_r;
+  logic        [    QUEUES-1:0]            took_r;
+  logic        [    QUEUES-1:0]            held_r;
   cpl_req_t                                adm_cpl;
 
   // bankless jobs
@@ -143,7 +155,7 @@ module wdw_sched
   // key command port
   logic                                    kc_busy_r;
   logic                                    kc_bankless_r;
-  logic        [    SLOT_W-1:0]            kc_slot_r;
+  logic        [ SLOT_BITS-1:0]            kc_slot_r;
   logic                                    kc_valid_r;
   key_cmd_t                                kc_cmd_r;
 
@@ -155,26 +167,26 @@ module wdw_sched
 
   // drr
   logic                                    expiry;
-  logic        [NUM_QUEUES-1:0]            positive;
+  logic        [    QUEUES-1:0]            positive;
   logic                                    cand_valid;
-  logic        [   QUEUE_W-1:0]            cand_queue;
+  logic        [QUEUE_BITS-1:0]            cand_queue;
   logic                                    cand_first;
-  logic        [    SLOT_W-1:0]            cand_slot;
-  logic        [  NUM_SEGS-1:0]            cand_mask;
-  logic        [ NUM_CELLS-1:0]            res_cells;
+  logic        [ SLOT_BITS-1:0]            cand_slot;
+  logic        [      SEGS-1:0]            cand_mask;
+  logic        [     CELLS-1:0]            res_cells;
   logic                                    refilling;
   logic                                    charge_valid;
   logic                                    charge_ready;
-  logic        [    SLOT_W-1:0]            charge_slot;
+  logic        [ SLOT_BITS-1:0]            charge_slot;
 
   // head summaries
-  need_e       [NUM_QUEUES-1:0]            need;
-  logic        [NUM_QUEUES-1:0]            waiting;
-  logic        [NUM_QUEUES-1:0]            resident;
-  logic        [NUM_QUEUES-1:0][      7:0] weight;
-  logic        [NUM_QUEUES-1:0]            enable;
+  need_e       [    QUEUES-1:0]            need;
+  logic        [    QUEUES-1:0]            waiting;
+  logic        [    QUEUES-1:0]            resident;
+  logic        [    QUEUES-1:0][      7:0] weight;
+  logic        [    QUEUES-1:0]            enable;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+  for (genvar q = 0; q < QUEUES; q++) begin : g_head
     assign need[q] = head_need(i_head_info[q].op, i_head_info[q].cls, i_head_info[q].key_type);
     assign waiting[q] = i_head_valid[q] && !held_r[q] && !took_r[q];
     assign weight[q] = i_queue_cfg[q].weight;
@@ -182,11 +194,12 @@ module wdw_sched
   end
 
   // bank cells
-  logic [NUM_CELLS-1:0] cell_busy;
-  logic [NUM_CELLS-1:0][RANK_W-1:0] cell_rank;
-  logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
-  logic [NUM_SLOTS-1:0][RANK_W-1:0] slot_rank_r;
-  logic [NUM_SLOTS-1:0][NUM_CELLS-1:0] slot_cells;
+  logic [CELLS-1:0] cell_busy;
+  logic [CELLS-1:0][RANK_W-1:0] cell_rank;
+  logic [QUEUES-1:0][RANK_W-1:0] rank;
+  logic [SLOTS-1:0][RANK_W-1:0] slot_rank_r;
+  logic [SLOTS-1:0][CELLS-1:0] slot_cells;
+  logic [SLOTS-1:0][QUEUE_BITS-1:0] slot_queue;
 
   // A finished job no longer makes its queue backlogged, so the queue earns no credit while the
   // record waits. The next job of the queue then meets the same deficit rules whatever the slice
@@ -195,40 +208,41 @@ module wdw_sched
     cell_busy = '0;
     cell_rank = '0;
     resident  = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_cells[s] = mask_cells(slot_job_r[s].seg_mask, s[0]);
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_cells[s] = CELLS'(mask_cells(slot_job_r[s].seg_mask, s[0]));
+      slot_queue[s] = QUEUE_BITS'(slot_job_r[s].queue);
       if (slot_state_r[s] != SLOT_FREE) begin
         cell_busy |= slot_cells[s];
-        for (int c = 0; c < NUM_CELLS; c++) begin
+        for (int c = 0; c < CELLS; c++) begin
           if (slot_cells[s][c]) cell_rank[c] = slot_rank_r[s];
         end
         if (!slot_job_r[s].sys && slot_state_r[s] != SLOT_FINISH && slot_state_r[s] != SLOT_RETIRE)
-          resident[slot_job_r[s].queue] = 1'b1;
+          resident[slot_queue[s]] = 1'b1;
       end
     end
   end
 
   // A split sign answers for its lead slot with both of its contexts. Its q half only ever runs
   // beside the lead, so the peer slot stays free in the slot records.
-  logic    [NUM_SLOTS-1:0] ctx_done;
-  logic    [NUM_SLOTS-1:0] ctx_drained;
-  logic    [NUM_SLOTS-1:0] ctx_ready;
-  logic    [NUM_SLOTS-1:0] ctx_last;
-  logic    [NUM_SLOTS-1:0] ctx_free;
-  logic    [NUM_SLOTS-1:0] slot_busy;
-  status_e [NUM_SLOTS-1:0] ctx_status;
-  logic    [NUM_SLOTS-1:0] swap_run;
+  logic    [SLOTS-1:0] ctx_done;
+  logic    [SLOTS-1:0] ctx_drained;
+  logic    [SLOTS-1:0] ctx_ready;
+  logic    [SLOTS-1:0] ctx_last;
+  logic    [SLOTS-1:0] ctx_free;
+  logic    [SLOTS-1:0] slot_busy;
+  status_e [SLOTS-1:0] ctx_status;
+  logic    [SLOTS-1:0] swap_run;
 
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      logic [SLOT_W-1:0] peer;
-      peer           = SLOT_W'(s) ^ PEER_SLOT_BIT;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOT_BITS-1:0] peer;
+      peer           = SLOT_BITS'(s) ^ PEER_SLOT_BIT;
       ctx_done[s]    = i_ctx_done[s];
       ctx_drained[s] = i_ctx_drained[s];
       ctx_ready[s]   = i_ctx_ready[s];
       ctx_last[s]    = i_ctx_last[s];
       ctx_free[s]    = i_ctx_free[s];
-      slot_busy[s]   = i_slot_busy[s] || (i_pair_busy && i_pair_slot == SLOT_W'(s));
+      slot_busy[s]   = i_slot_busy[s] || (i_pair_busy && i_pair_slot == SLOT_BITS'(s));
       ctx_status[s]  = i_ctx_status[s];
       if (slot_split_r[s]) begin
         ctx_done[s] = i_ctx_done[s] && i_ctx_done[peer];
@@ -237,7 +251,7 @@ module wdw_sched
         ctx_last[s] = (i_ctx_last[s] || i_ctx_done[s]) && (i_ctx_last[peer] || i_ctx_done[peer]);
         ctx_free[s] = i_ctx_free[s] && i_ctx_free[peer];
         slot_busy[s]   = i_slot_busy[s] || i_slot_busy[peer]
-            || (i_pair_busy && (i_pair_slot == SLOT_W'(s) || i_pair_slot == peer));
+            || (i_pair_busy && (i_pair_slot == SLOT_BITS'(s) || i_pair_slot == peer));
         // a half stopped for the other's failure reports that failure
         if (i_ctx_status[s] == ST_OK || (i_ctx_status[s] == ST_ABORTED && i_ctx_status[peer] != ST_OK))
           ctx_status[s] = i_ctx_status[peer];
@@ -246,22 +260,26 @@ module wdw_sched
   end
 
   // slot summaries for the hand-over
-  logic [NUM_SLOTS-1:0] live;
-  logic [NUM_SLOTS-1:0] resident_slot;
-  logic [NUM_SLOTS-1:0] slot_positive;
-  logic [NUM_SLOTS-1:0] slot_sys;
-  logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] slot_masks;
-  logic [NUM_SLOTS-1:0] holding;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] resident_slot;
+  logic [SLOTS-1:0] slot_positive;
+  logic [SLOTS-1:0] slot_sys;
+  logic [SLOTS-1:0][SEGS-1:0] slot_masks;
+  logic [SLOTS-1:0] holding;
   logic [CHARGE_W-1:0] charge_amount;
-  logic [NUM_SLOTS-1:0] charge_pend;
-  logic [NUM_SLOTS-1:0] drain;
+  logic [SLOTS-1:0] charge_pend;
+  logic [SLOTS-1:0] drain;
   logic charge_idle;
-  logic [NUM_SLOTS-1:0] swapped;
+  logic [SLOTS-1:0] swapped;
   logic charged_valid;
-  logic [QUEUE_W-1:0] charged_queue;
+  logic [QUEUE_BITS-1:0] charged_queue;
   logic [CHARGE_W-1:0] charged_amount;
 
-  wdw_sched_drr u_drr (
+  wdw_sched_drr #(
+      .QUEUES      (QUEUES),
+      .SEGS        (SEGS),
+      .DEFICIT_BITS(DEFICIT_BITS)
+  ) u_drr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_weight       (weight),
@@ -276,7 +294,7 @@ module wdw_sched
       .i_charge_valid (charge_valid),
       .o_charge_ready (charge_ready),
       .o_charge_idle  (charge_idle),
-      .i_charge_queue (slot_job_r[charge_slot].queue),
+      .i_charge_queue (QUEUE_BITS'(slot_job_r[charge_slot].queue)),
       .i_charge_amount(charge_amount),
       .i_hold         (adm_state_r != ADM_IDLE || expiry),
       .i_admit_valid  (o_admit_valid && adm_kind_r == KIND_ADMIT),
@@ -298,13 +316,13 @@ module wdw_sched
 
   // slices, hand-over and lane-cycle accounts
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       resident_slot[s] = slot_state_r[s] == SLOT_RUN;
       live[s] = resident_slot[s] && slot_started_r[s] && !ctx_done[s];
       slot_sys[s] = slot_job_r[s].sys;
-      slot_positive[s] = slot_job_r[s].sys || positive[slot_job_r[s].queue]
+      slot_positive[s] = slot_job_r[s].sys || positive[slot_queue[s]]
           || (slot_cells[s] & res_cells) != '0;
-      slot_masks[s] = slot_job_r[s].seg_mask;
+      slot_masks[s] = SEGS'(slot_job_r[s].seg_mask);
     end
   end
 
@@ -313,11 +331,16 @@ module wdw_sched
     if (!i_rst_n) begin
       slot_rank_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) slot_rank_r[s] <= rank[slot_job_r[s].queue];
+      for (int s = 0; s < SLOTS; s++) slot_rank_r[s] <= rank[slot_queue[s]];
     end
   end
 
-  wdw_sched_swap u_swap (
+  wdw_sched_swap #(
+      .SEGS       (SEGS),
+      .SLICE_FLOOR(SLICE_FLOOR),
+      .SLICE_START(SLICE_START),
+      .SLICE_BITS (SLICE_BITS)
+  ) u_swap (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_slice        (i_global_cfg.slice),
@@ -348,7 +371,7 @@ module wdw_sched
   // ring joins follow the jobs that hold their segments
   always_comb begin
     o_ring_cfg = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (swap_run[s] || drain[s]) begin
         case (slot_job_r[s].seg_mask)
           4'b0011: o_ring_cfg.join_low = 1'b1;
@@ -371,41 +394,41 @@ module wdw_sched
   always_comb begin
     o_ctx_run  = swap_run;
     o_ctx_stop = slot_stop_r;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (slot_split_r[s]) begin
-        o_ctx_run[SLOT_W'(s)^PEER_SLOT_BIT]  = swap_run[s];
-        o_ctx_stop[SLOT_W'(s)^PEER_SLOT_BIT] = slot_stop_r[s];
+        o_ctx_run[SLOT_BITS'(s)^PEER_SLOT_BIT]  = swap_run[s];
+        o_ctx_stop[SLOT_BITS'(s)^PEER_SLOT_BIT] = slot_stop_r[s];
       end
     end
   end
 
   // job starts, one a cycle
   logic start_valid;
-  logic [SLOT_W-1:0] start_slot;
+  logic [SLOT_BITS-1:0] start_slot;
 
   always_comb begin
     start_valid = 1'b0;
     start_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_start_pend_r[s]) begin
         start_valid = 1'b1;
-        start_slot  = SLOT_W'(s);
+        start_slot  = SLOT_BITS'(s);
       end
     end
   end
 
   // an RSA_CRT context works in the half class, and each half of a split job on its own pair
   job_t start_job;
-  logic [SLOT_W-1:0] start_lead;
+  logic [SLOT_BITS-1:0] start_lead;
 
   always_comb begin
     start_lead = start_slot & ~PEER_SLOT_BIT;
     start_job  = slot_job_r[start_slot];
     if (slot_split_r[start_lead]) begin
       start_job          = slot_job_r[start_lead];
-      start_job.slot     = start_slot;
+      start_job.slot     = SLOT_W'(start_slot);
       start_job.gen      = slot_gen_r[start_slot];
-      start_job.seg_mask = start_slot[2] ? 4'b1100 : 4'b0011;
+      start_job.seg_mask = start_slot[SLOT_BITS-1] ? 4'b1100 : 4'b0011;
     end
     if (crt_job(start_job.op, slot_key_type_r[start_lead]))
       start_job.cls = sign_half_cls(start_job.cls);
@@ -424,7 +447,8 @@ module wdw_sched
   // completion queue
   wdw_sched_cpl #(
       .DEPTH  (CPL_BUFFER_DEPTH),
-      .RESERVE(CPL_BUFFER_RESERVE)
+      .RESERVE(CPL_BUFFER_RESERVE),
+      .QUEUES (QUEUES)
   ) u_cpl (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -440,32 +464,31 @@ module wdw_sched
 
   // retirement, one slot a cycle
   logic retire_valid;
-  logic [SLOT_W-1:0] retire_slot;
+  logic [SLOT_BITS-1:0] retire_slot;
   logic acquire_now;
   logic retire_key_free;
   // the q half of a split sign is flushed in the cycle after its lead
   logic flush_peer_r;
-  logic [SLOT_W-1:0] flush_peer_slot_r;
+  logic [SLOT_BITS-1:0] flush_peer_slot_r;
 
   // a job whose ring cannot take its record now stays in its slot once the buffer is down to
   // its reserve
-  logic [NUM_SLOTS-1:0] retire_room;
+  logic [SLOTS-1:0] retire_room;
 
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      retire_room[s] = slot_job_r[s].sys ||
-          (cpl_space && (cpl_open || i_cpl_space[slot_job_r[s].queue]));
+    for (int s = 0; s < SLOTS; s++) begin
+      retire_room[s] = slot_job_r[s].sys || (cpl_space && (cpl_open || i_cpl_space[slot_queue[s]]));
     end
   end
 
   always_comb begin
     retire_valid = 1'b0;
     retire_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_state_r[s] == SLOT_FINISH && !slot_busy[s] && retire_room[s]
           && (!slot_uses_key_r[s] || retire_key_free) && !flush_peer_r) begin
         retire_valid = 1'b1;
-        retire_slot  = SLOT_W'(s);
+        retire_slot  = SLOT_BITS'(s);
       end
     end
   end
@@ -546,17 +569,17 @@ module wdw_sched
   // key commands, one in flight
   logic kc_pick_valid;
   logic kc_pick_bankless;
-  logic [SLOT_W-1:0] kc_pick_slot;
+  logic [SLOT_BITS-1:0] kc_pick_slot;
   key_cmd_t kc_pick;
 
   always_comb begin
     kc_pick_valid    = 1'b0;
     kc_pick_bankless = 1'b0;
     kc_pick_slot     = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_cmd_pend_r[s]) begin
         kc_pick_valid = 1'b1;
-        kc_pick_slot  = SLOT_W'(s);
+        kc_pick_slot  = SLOT_BITS'(s);
       end
     end
     if (!kc_pick_valid && bl_cmd_pend) begin
@@ -573,7 +596,7 @@ module wdw_sched
       kc_pick.cls = slot_job_r[kc_pick_slot].cls;
       kc_pick.handle = slot_job_r[kc_pick_slot].key_handle;
       kc_pick.tenant = slot_job_r[kc_pick_slot].tenant;
-      kc_pick.slot = kc_pick_slot;
+      kc_pick.slot = SLOT_W'(kc_pick_slot);
       kc_pick.gen = slot_gen_r[kc_pick_slot];
       kc_pick.rid = slot_job_r[kc_pick_slot].rid;
       kc_pick.blob_addr = slot_job_r[kc_pick_slot].in_addr;
@@ -612,7 +635,9 @@ module wdw_sched
   assign kc_done_slot     = i_key_cmd_done_valid && kc_busy_r && !kc_bankless_r;
   assign kc_done_bankless = i_key_cmd_done_valid && kc_busy_r && kc_bankless_r;
 
-  wdw_sched_bankless u_bankless (
+  wdw_sched_bankless #(
+      .QUEUES(QUEUES)
+  ) u_bankless (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (o_admit_valid && adm_kind_r == KIND_PROBE && adm_bankless_r && !adm_fail_r),
@@ -641,13 +666,16 @@ module wdw_sched
 
   // admission
   logic unmark_pending;
-  logic [NUM_QUEUES-1:0][TENANT_W-1:0] tenant;
+  logic [QUEUES-1:0][TENANT_W-1:0] tenant;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) tenant[q] = i_queue_cfg[q].tenant;
+    for (int q = 0; q < QUEUES; q++) tenant[q] = i_queue_cfg[q].tenant;
   end
 
-  wdw_sched_admit u_admit (
+  wdw_sched_admit #(
+      .QUEUES(QUEUES),
+      .SEGS  (SEGS)
+  ) u_admit (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_engine_ready  (i_engine_ready),
@@ -693,7 +721,7 @@ module wdw_sched
   );
 
   // slot records
-  logic [SLOT_W-1:0] sys_slot;
+  logic [SLOT_BITS-1:0] sys_slot;
   logic adm_split;
 
   assign adm_split = crt_split(
@@ -728,12 +756,12 @@ module wdw_sched
         slot_state_r[adm_slot_r]          <= SLOT_DESC;
         slot_gen_r[adm_slot_r]            <= slot_gen_r[adm_slot_r] + GEN_W'(1);
         slot_job_r[adm_slot_r]            <= '0;
-        slot_job_r[adm_slot_r].slot       <= adm_slot_r;
+        slot_job_r[adm_slot_r].slot       <= SLOT_W'(adm_slot_r);
         slot_job_r[adm_slot_r].gen        <= slot_gen_r[adm_slot_r] + GEN_W'(1);
-        slot_job_r[adm_slot_r].seg_mask   <= adm_mask_r;
+        slot_job_r[adm_slot_r].seg_mask   <= NUM_SEGS'(adm_mask_r);
         slot_job_r[adm_slot_r].cls        <= i_head_info[adm_queue_r].cls;
         slot_job_r[adm_slot_r].op         <= i_head_info[adm_queue_r].op;
-        slot_job_r[adm_slot_r].queue      <= adm_queue_r;
+        slot_job_r[adm_slot_r].queue      <= QUEUE_W'(adm_queue_r);
         slot_job_r[adm_slot_r].tenant     <= i_queue_cfg[adm_queue_r].tenant;
         slot_job_r[adm_slot_r].rid        <= i_queue_cfg[adm_queue_r].rid;
         slot_job_r[adm_slot_r].key_handle <= i_head_info[adm_queue_r].key_handle;
@@ -760,9 +788,9 @@ module wdw_sched
         slot_cmd_pend_r[sys_slot]       <= 1'b1;
         slot_gen_r[sys_slot]            <= slot_gen_r[sys_slot] + GEN_W'(1);
         slot_job_r[sys_slot]            <= '0;
-        slot_job_r[sys_slot].slot       <= sys_slot;
+        slot_job_r[sys_slot].slot       <= SLOT_W'(sys_slot);
         slot_job_r[sys_slot].gen        <= slot_gen_r[sys_slot] + GEN_W'(1);
-        slot_job_r[sys_slot].seg_mask   <= adm_mask_r;
+        slot_job_r[sys_slot].seg_mask   <= NUM_SEGS'(adm_mask_r);
         slot_job_r[sys_slot].cls        <= i_sys_req_cls;
         slot_job_r[sys_slot].op         <= OP_SYS_SETUP;
         slot_job_r[sys_slot].tenant     <= SYSTEM_TAG;
@@ -800,15 +828,16 @@ module wdw_sched
         end
       end
 
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         // key command results
-        if (kc_take && !kc_pick_bankless && kc_pick_slot == SLOT_W'(s)) slot_cmd_pend_r[s] <= 1'b0;
-        if (kc_done_slot && kc_slot_r == SLOT_W'(s)) begin
+        if (kc_take && !kc_pick_bankless && kc_pick_slot == SLOT_BITS'(s))
+          slot_cmd_pend_r[s] <= 1'b0;
+        if (kc_done_slot && kc_slot_r == SLOT_BITS'(s)) begin
           if (slot_state_r[s] == SLOT_BEGIN) begin
             if (i_key_cmd_done_status == ST_OK && !slot_stop_r[s]) begin
               slot_state_r[s]      <= SLOT_RUN;
               slot_start_pend_r[s] <= 1'b1;
-              if (slot_split_r[s]) slot_start_pend_r[SLOT_W'(s)^PEER_SLOT_BIT] <= 1'b1;
+              if (slot_split_r[s]) slot_start_pend_r[SLOT_BITS'(s)^PEER_SLOT_BIT] <= 1'b1;
             end else begin
               slot_state_r[s]    <= SLOT_END;
               slot_end_ok_r[s]   <= 1'b0;
@@ -825,7 +854,7 @@ module wdw_sched
         end
 
         // context start
-        if (start_valid && start_slot == SLOT_W'(s)) begin
+        if (start_valid && start_slot == SLOT_BITS'(s)) begin
           slot_start_pend_r[s] <= 1'b0;
           slot_started_r[s]    <= 1'b1;
         end
@@ -853,7 +882,7 @@ module wdw_sched
         end
 
         // retirement
-        if (retire_valid && retire_slot == SLOT_W'(s)) begin
+        if (retire_valid && retire_slot == SLOT_BITS'(s)) begin
           slot_state_r[s] <= SLOT_RETIRE;
           slot_wait_r[s]  <= '0;
         end
@@ -866,13 +895,13 @@ module wdw_sched
             slot_started_r[s] <= 1'b0;
             slot_stop_r[s]    <= 1'b0;
             slot_split_r[s]   <= 1'b0;
-            if (slot_split_r[s]) slot_started_r[SLOT_W'(s)^PEER_SLOT_BIT] <= 1'b0;
+            if (slot_split_r[s]) slot_started_r[SLOT_BITS'(s)^PEER_SLOT_BIT] <= 1'b0;
           end
         end
 
         // a half that fails stops the other, so no output is written
         if (slot_state_r[s] == SLOT_RUN && slot_split_r[s] && ((i_ctx_done[s] && i_ctx_status[s] != ST_OK)
-            || (i_ctx_done[SLOT_W'(s)^PEER_SLOT_BIT] && i_ctx_status[SLOT_W'(s)^PEER_SLOT_BIT] != ST_OK))) begin
+            || (i_ctx_done[SLOT_BITS'(s)^PEER_SLOT_BIT] && i_ctx_status[SLOT_BITS'(s)^PEER_SLOT_BIT] != ST_OK))) begin
           slot_stop_r[s] <= 1'b1;
         end
 
@@ -880,15 +909,15 @@ module wdw_sched
         if (slot_state_r[s] != SLOT_FREE && slot_state_r[s] != SLOT_RETIRE) begin
           if (i_dma_err_valid && i_dma_err.tag.is_job && ((i_dma_err.tag.slot == SLOT_W'(s)
               && i_dma_err.tag.gen == slot_gen_r[s]) || (slot_split_r[s]
-              && i_dma_err.tag.slot == (SLOT_W'(s) ^ PEER_SLOT_BIT)
-              && i_dma_err.tag.gen == slot_gen_r[SLOT_W'(s)^PEER_SLOT_BIT]))) begin
+              && i_dma_err.tag.slot == SLOT_W'(SLOT_BITS'(s) ^ PEER_SLOT_BIT)
+              && i_dma_err.tag.gen == slot_gen_r[SLOT_BITS'(s)^PEER_SLOT_BIT]))) begin
             slot_stop_r[s] <= 1'b1;
             if (!slot_fixed_r[s]) begin
               slot_fixed_r[s]  <= 1'b1;
               slot_status_r[s] <= i_dma_err.write ? ST_DMA_WRITE : ST_DMA_READ;
             end
           end
-          if (!slot_job_r[s].sys && i_queue_abort[slot_job_r[s].queue]
+          if (!slot_job_r[s].sys && i_queue_abort[slot_queue[s]]
               && slot_state_r[s] != SLOT_FINISH) begin
             slot_stop_r[s] <= 1'b1;
             if (!slot_started_r[s] && !slot_fixed_r[s]) begin
@@ -904,12 +933,12 @@ module wdw_sched
   assign o_slot_gen = slot_gen_r;
 
   // statistics events, a cycle late
-  logic [NUM_SEGS-1:0] seg_busy;
+  logic [SEGS-1:0] seg_busy;
 
   always_comb begin
     seg_busy = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (o_ctx_run[s] || drain[s]) seg_busy |= slot_job_r[s].seg_mask;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (o_ctx_run[s] || drain[s]) seg_busy |= slot_masks[s];
     end
   end
 
@@ -931,17 +960,17 @@ module wdw_sched
   end
 
   // running queue of each segment
-  logic [NUM_SEGS-1:0] dbg_valid;
-  logic [NUM_SEGS-1:0][QUEUE_W-1:0] dbg_queue;
+  logic [SEGS-1:0] dbg_valid;
+  logic [SEGS-1:0][QUEUE_BITS-1:0] dbg_queue;
 
   always_comb begin
     dbg_valid = '0;
     dbg_queue = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         if (swap_run[s] && !slot_job_r[s].sys && slot_job_r[s].seg_mask[seg]) begin
           dbg_valid[seg] = 1'b1;
-          dbg_queue[seg] = slot_job_r[s].queue;
+          dbg_queue[seg] = QUEUE_BITS'(slot_job_r[s].queue);
         end
       end
     end
@@ -959,13 +988,13 @@ module wdw_sched
 
 `ifndef SYNTHESIS
   // exclusive bank ownership
-  logic [NUM_CELLS-1:0] cells_seen;
+  logic [CELLS-1:0] cells_seen;
   logic cells_overlap;
 
   always_comb begin
     cells_seen    = '0;
     cells_overlap = 1'b0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (slot_state_r[s] != SLOT_FREE) begin
         if ((cells_seen & slot_cells[s]) != '0) cells_overlap = 1'b1;
         cells_seen |= slot_cells[s];
@@ -977,7 +1006,7 @@ module wdw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cells_overlap)
   else $error("wdw_sched: two resident jobs share a bank");
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_checks
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_retire_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_retire[s] |-> !$past(
         i_slot_busy[s]
@@ -988,7 +1017,7 @@ module wdw_sched
 
     a_slot_lead_aligned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_state_r[s] != SLOT_FREE |-> (slot_job_r[s].seg_mask & ((NUM_SEGS'(1) << (s >> 1)) - 1)) == '0)
+      slot_state_r[s] != SLOT_FREE |-> (slot_masks[s] & ((SEGS'(1) << (s >> 1)) - 1)) == '0)
     else $error("wdw_sched: bank set below its lead segment");
   end
 

@@ -1,26 +1,32 @@
 module wdw_sched_admit
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned SEGS = NUM_SEGS,
+    localparam int unsigned QUEUE_BITS = $clog2(QUEUES),
+    localparam int unsigned CELLS = 2 * SEGS,
+    localparam int unsigned SLOT_BITS = $clog2(CELLS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                      i_engine_ready,
-    input logic       [NUM_QUEUES-1:0][TENANT_W-1:0] i_tenant,
-    input logic       [NUM_QUEUES-1:0]               i_head_valid,
-    input head_info_t [NUM_QUEUES-1:0]               i_head_info,
+    input logic                                  i_engine_ready,
+    input logic       [QUEUES-1:0][TENANT_W-1:0] i_tenant,
+    input logic       [QUEUES-1:0]               i_head_valid,
+    input head_info_t [QUEUES-1:0]               i_head_info,
 
     // candidates and bank state
-    input logic                 i_cand_valid,
-    input logic [  QUEUE_W-1:0] i_cand_queue,
-    input logic                 i_cand_first,
-    input logic [   SLOT_W-1:0] i_cand_slot,
-    input logic [ NUM_SEGS-1:0] i_cand_mask,
-    input logic                 i_refilling,
-    input logic [NUM_CELLS-1:0] i_cell_busy,
-    input logic [NUM_CELLS-1:0] i_res_cells,
-    input logic                 i_bankless_idle,
-    input logic                 i_cpl_space,
+    input logic                  i_cand_valid,
+    input logic [QUEUE_BITS-1:0] i_cand_queue,
+    input logic                  i_cand_first,
+    input logic [ SLOT_BITS-1:0] i_cand_slot,
+    input logic [      SEGS-1:0] i_cand_mask,
+    input logic                  i_refilling,
+    input logic [     CELLS-1:0] i_cell_busy,
+    input logic [     CELLS-1:0] i_res_cells,
+    input logic                  i_bankless_idle,
+    input logic                  i_cpl_space,
 
     // start-up key setups
     input  logic i_sys_req_valid,
@@ -35,47 +41,47 @@ module wdw_sched_admit
     input  logic         i_key_event,
 
     // fetch
-    output logic               o_admit_valid,
-    output logic [QUEUE_W-1:0] o_admit_queue,
-    input  logic               i_desc_valid,
-    input  logic [       63:0] i_desc_cookie,
-    input  logic [       15:0] i_desc_index,
+    output logic                  o_admit_valid,
+    output logic [QUEUE_BITS-1:0] o_admit_queue,
+    input  logic                  i_desc_valid,
+    input  logic [          63:0] i_desc_cookie,
+    input  logic [          15:0] i_desc_index,
 
     // the admission in progress
     output adm_state_e                  o_state,
     output adm_kind_e                   o_kind,
-    output logic       [   QUEUE_W-1:0] o_queue,
+    output logic       [QUEUE_BITS-1:0] o_queue,
     output logic                        o_first,
-    output logic       [    SLOT_W-1:0] o_slot,
-    output logic       [  NUM_SEGS-1:0] o_mask,
+    output logic       [ SLOT_BITS-1:0] o_slot,
+    output logic       [      SEGS-1:0] o_mask,
     output logic                        o_bankless,
     output logic                        o_fail,
     output cpl_req_t                    o_fail_cpl,
     input  logic                        i_fail_taken,
-    output logic       [NUM_QUEUES-1:0] o_took,
-    output logic       [NUM_QUEUES-1:0] o_held,
+    output logic       [    QUEUES-1:0] o_took,
+    output logic       [    QUEUES-1:0] o_held,
     output logic                        o_unmark_pending
 );
 
   // per-queue head flags
-  logic       [NUM_QUEUES-1:0] head_valid_r;
-  logic       [NUM_QUEUES-1:0] took_r;
-  logic       [NUM_QUEUES-1:0] held_r;
-  logic       [NUM_QUEUES-1:0] probed_r;
-  logic       [NUM_QUEUES-1:0] committed_r;
-  logic       [NUM_QUEUES-1:0] marked_r;
-  logic       [NUM_QUEUES-1:0] unmark_r;
-  logic       [ GRANULE_W-1:0] mark_handle_r    [NUM_QUEUES];
-  logic       [   QUEUE_W-1:0] probe_pointer_r;
-  logic       [   QUEUE_W-1:0] unmark_pointer_r;
+  logic       [    QUEUES-1:0] head_valid_r;
+  logic       [    QUEUES-1:0] took_r;
+  logic       [    QUEUES-1:0] held_r;
+  logic       [    QUEUES-1:0] probed_r;
+  logic       [    QUEUES-1:0] committed_r;
+  logic       [    QUEUES-1:0] marked_r;
+  logic       [    QUEUES-1:0] unmark_r;
+  logic       [ GRANULE_W-1:0] mark_handle_r    [QUEUES];
+  logic       [QUEUE_BITS-1:0] probe_pointer_r;
+  logic       [QUEUE_BITS-1:0] unmark_pointer_r;
 
   // admission
   adm_state_e                  adm_state_r;
   adm_kind_e                   adm_kind_r;
-  logic       [   QUEUE_W-1:0] adm_queue_r;
+  logic       [QUEUE_BITS-1:0] adm_queue_r;
   logic                        adm_first_r;
-  logic       [    SLOT_W-1:0] adm_slot_r;
-  logic       [  NUM_SEGS-1:0] adm_mask_r;
+  logic       [ SLOT_BITS-1:0] adm_slot_r;
+  logic       [      SEGS-1:0] adm_mask_r;
   logic                        adm_bankless_r;
   logic                        adm_fail_r;
   status_e                     adm_status_r;
@@ -91,7 +97,7 @@ module wdw_sched_admit
   assign o_mask            = adm_mask_r;
   assign o_bankless        = adm_bankless_r;
   assign o_fail            = adm_fail_r;
-  assign o_fail_cpl.queue  = adm_queue_r;
+  assign o_fail_cpl.queue  = QUEUE_W'(adm_queue_r);
   assign o_fail_cpl.index  = adm_index_r;
   assign o_fail_cpl.cookie = adm_cookie_r;
   assign o_fail_cpl.status = adm_status_r;
@@ -101,23 +107,29 @@ module wdw_sched_admit
 
   // admission decisions
   logic adm_probe_valid;
-  logic [QUEUE_W-1:0] adm_probe_queue;
-  logic [NUM_QUEUES-1:0] probe_vector;
+  logic [QUEUE_BITS-1:0] adm_probe_queue;
+  logic [QUEUES-1:0] probe_vector;
   logic sys_open;
   logic [SLOT_W+NUM_SEGS-1:0] sys_set;
+  logic [QUEUE_BITS-1:0] unmark_queue;
+  logic [CELLS-1:0] sys_avail;
   need_e sys_need;
   logic cand_ok;
   logic check_answered;
 
   assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
-                      & {NUM_QUEUES{i_bankless_idle}};
+                      & {QUEUES{i_bankless_idle}};
   assign adm_probe_valid = probe_vector != '0;
-  assign adm_probe_queue = rotate_pick(probe_vector, probe_pointer_r);
+  assign adm_probe_queue = QUEUE_BITS'(rotate_pick(
+      NUM_QUEUES'(probe_vector), QUEUE_W'(probe_pointer_r)
+  ));
+  assign unmark_queue = QUEUE_BITS'(rotate_pick(NUM_QUEUES'(unmark_r), QUEUE_W'(unmark_pointer_r)));
   assign sys_need = (i_sys_req_cls == CLS_384) ? NEED_ONE : head_need(
       OP_SYS_SETUP, i_sys_req_cls, KT_MOD
   );
-  assign sys_open = set_open(sys_need, ~i_cell_busy & ~i_res_cells);
-  assign sys_set = set_pick(sys_need, ~i_cell_busy & ~i_res_cells);
+  assign sys_avail = ~i_cell_busy & ~i_res_cells;
+  assign sys_open = set_open(sys_need, NUM_CELLS'(sys_avail), SEGS);
+  assign sys_set = set_pick(sys_need, NUM_CELLS'(sys_avail), SEGS);
   assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && !took_r[i_cand_queue] && !held_r[i_cand_queue]
                 && !i_refilling && i_engine_ready;
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
@@ -153,18 +165,18 @@ module wdw_sched_admit
             // a dropped head releases the mark its check left on the key, with a check of
             // OP_NONE that the key store takes as the release and never answers
             adm_kind_r       <= KIND_UNMARK;
-            adm_queue_r      <= rotate_pick(unmark_r, unmark_pointer_r);
-            unmark_pointer_r <= rotate_pick(unmark_r, unmark_pointer_r) + QUEUE_W'(1);
+            adm_queue_r      <= unmark_queue;
+            unmark_pointer_r <= unmark_queue + QUEUE_BITS'(1);
             o_key_chk_valid  <= 1'b1;
             o_key_chk        <= '0;
             o_key_chk.op     <= OP_NONE;
-            o_key_chk.handle <= mark_handle_r[rotate_pick(unmark_r, unmark_pointer_r)];
-            o_key_chk.tenant <= i_tenant[rotate_pick(unmark_r, unmark_pointer_r)];
+            o_key_chk.handle <= mark_handle_r[unmark_queue];
+            o_key_chk.tenant <= i_tenant[unmark_queue];
             adm_state_r      <= ADM_SETTLE;
           end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
             o_sys_req_ready <= 1'b1;
-            adm_slot_r      <= sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS];
-            adm_mask_r      <= sys_set[NUM_SEGS-1:0];
+            adm_slot_r      <= SLOT_BITS'(sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS]);
+            adm_mask_r      <= SEGS'(sys_set[NUM_SEGS-1:0]);
             adm_state_r     <= ADM_SETTLE;
           end else if (cand_ok && i_cpl_space && adm_settle_r == '0) begin
             adm_kind_r              <= KIND_ADMIT;
@@ -187,7 +199,7 @@ module wdw_sched_admit
             adm_bankless_r <= is_bankless(
                 i_head_info[adm_probe_queue].op, i_head_info[adm_probe_queue].key_type
             );
-            probe_pointer_r <= adm_probe_queue + QUEUE_W'(1);
+            probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
             o_key_chk_valid <= 1'b1;
             o_key_chk.op <= i_head_info[adm_probe_queue].op;
             o_key_chk.cls <= i_head_info[adm_probe_queue].cls;
@@ -247,9 +259,9 @@ module wdw_sched_admit
   end
 
   // per-queue head flags
-  logic [NUM_QUEUES-1:0] head_dropped;
-  logic                  key_event_seen_r;
-  logic                  wait_stale;
+  logic [QUEUES-1:0] head_dropped;
+  logic              key_event_seen_r;
+  logic              wait_stale;
 
   assign head_dropped = head_valid_r & ~i_head_valid & ~took_r;
 
@@ -280,7 +292,7 @@ module wdw_sched_admit
     end else begin
       head_valid_r <= i_head_valid;
       if (i_key_event) held_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         if (!i_head_valid[q]) begin
           took_r[q]      <= 1'b0;
           held_r[q]      <= 1'b0;
@@ -291,7 +303,7 @@ module wdw_sched_admit
         if (head_dropped[q] && marked_r[q]) unmark_r[q] <= 1'b1;
       end
       if (adm_state_r == ADM_IDLE && unmark_r != '0) begin
-        unmark_r[rotate_pick(unmark_r, unmark_pointer_r)] <= 1'b0;
+        unmark_r[unmark_queue] <= 1'b0;
       end
       if (o_admit_valid) begin
         took_r[o_admit_queue]      <= 1'b1;

@@ -1,13 +1,16 @@
 module wdw_sched_bankless
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned QUEUE_BITS = $clog2(QUEUES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // a head taken by the admission unit
     input  logic                       i_start,
-    input  logic      [   QUEUE_W-1:0] i_queue,
+    input  logic      [QUEUE_BITS-1:0] i_queue,
     input  op_e                        i_op,
     input  key_type_e                  i_key_type,
     input  cls_e                       i_cls,
@@ -18,7 +21,7 @@ module wdw_sched_bankless
     input  logic      [    ADDR_W-1:0] i_desc_addr,
     input  logic      [          15:0] i_desc_index,
     input  logic      [          63:0] i_desc_cookie,
-    input  logic      [NUM_QUEUES-1:0] i_queue_abort,
+    input  logic      [    QUEUES-1:0] i_queue_abort,
     output logic                       o_idle,
 
     // key commands
@@ -42,24 +45,28 @@ module wdw_sched_bankless
     BL_CPL
   } bl_state_e;
 
-  bl_state_e                 state_r;
-  logic      [  QUEUE_W-1:0] queue_r;
-  op_e                       op_r;
-  key_type_e                 key_type_r;
-  cls_e                      cls_r;
-  logic      [GRANULE_W-1:0] handle_r;
-  logic      [ TENANT_W-1:0] tenant_r;
-  logic      [    RID_W-1:0] rid_r;
-  logic      [   ADDR_W-1:0] addr_r;
-  logic      [         15:0] index_r;
-  logic      [         63:0] cookie_r;
-  status_e                   status_r;
-  logic                      abort_r;
-  logic                      cmd_pend_r;
+  bl_state_e                  state_r;
+  logic      [QUEUE_BITS-1:0] queue_r;
+  op_e                        op_r;
+  key_type_e                  key_type_r;
+  cls_e                       cls_r;
+  logic      [ GRANULE_W-1:0] handle_r;
+  logic      [  TENANT_W-1:0] tenant_r;
+  logic      [     RID_W-1:0] rid_r;
+  logic      [    ADDR_W-1:0] addr_r;
+  logic      [          15:0] index_r;
+  logic      [          63:0] cookie_r;
+  status_e                    status_r;
+  logic                       abort_r;
+  logic                       cmd_pend_r;
 
   assign o_idle = state_r == BL_IDLE;
 
   // the blob read of a bankless setup carries the queue in place of a slot
+  logic [QUEUE_W-1:0] queue_tag;
+
+  assign queue_tag = QUEUE_W'(queue_r);
+
   always_comb begin
     o_cmd = '0;
     o_cmd.cmd = (op_r == OP_KEY_DELETE) ? KCMD_DELETE
@@ -69,8 +76,8 @@ module wdw_sched_bankless
     o_cmd.cls = cls_r;
     o_cmd.handle = handle_r;
     o_cmd.tenant = tenant_r;
-    o_cmd.slot = {1'b0, queue_r[5:4]};
-    o_cmd.gen = queue_r[3:0];
+    o_cmd.slot = {1'b0, queue_tag[5:4]};
+    o_cmd.gen = queue_tag[3:0];
     o_cmd.rid = rid_r;
     o_cmd.blob_addr = addr_r;
   end
@@ -78,7 +85,7 @@ module wdw_sched_bankless
   assign o_cmd_pend   = cmd_pend_r;
 
   assign o_cpl_valid  = state_r == BL_CPL;
-  assign o_cpl.queue  = queue_r;
+  assign o_cpl.queue  = queue_tag;
   assign o_cpl.index  = index_r;
   assign o_cpl.cookie = cookie_r;
   assign o_cpl.status = status_r;

@@ -1,8 +1,10 @@
 module wdw_sched_cpl
   import wdw_pkg::*;
 #(
-    parameter int unsigned DEPTH   = wdw_sched_pkg::CPL_DEPTH,
-    parameter int unsigned RESERVE = wdw_sched_pkg::CPL_RESERVE
+    parameter int unsigned DEPTH = wdw_sched_pkg::CPL_DEPTH,
+    parameter int unsigned RESERVE = wdw_sched_pkg::CPL_RESERVE,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned QUEUE_BITS = $clog2(QUEUES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,10 +14,10 @@ module wdw_sched_cpl
     output logic     o_space,
     output logic     o_open,
 
-    input  logic     [NUM_QUEUES-1:0] i_queue_space,
-    output logic                      o_valid,
-    input  logic                      i_ready,
-    output cpl_req_t                  o_data
+    input  logic     [QUEUES-1:0] i_queue_space,
+    output logic                  o_valid,
+    input  logic                  i_ready,
+    output cpl_req_t              o_data
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -26,20 +28,20 @@ module wdw_sched_cpl
   // The order of the records is kept oldest first and closes up behind the one that leaves.
   // Only the queue and a store index move, and the rest of a record stays in a register file.
   typedef struct packed {
-    logic [QUEUE_W-1:0] queue_id;
+    logic [QUEUE_BITS-1:0] queue_id;
     logic [STORE_W-1:0] store;
   } order_t;
 
-  order_t [  DEPTH-1:0] entry_r;
-  logic   [    PTR_W:0] count_r;
-  logic   [  DEPTH-1:0] ready_entry;
-  logic                 pick_valid;
-  logic   [  PTR_W-1:0] pick_index;
-  logic   [  DEPTH-1:0] older_than_pick;
-  logic                 pop;
-  logic   [    PTR_W:0] count_after_pop;
-  logic                 out_valid_r;
-  logic   [QUEUE_W-1:0] out_queue_r;
+  order_t [     DEPTH-1:0] entry_r;
+  logic   [       PTR_W:0] count_r;
+  logic   [     DEPTH-1:0] ready_entry;
+  logic                    pick_valid;
+  logic   [     PTR_W-1:0] pick_index;
+  logic   [     DEPTH-1:0] older_than_pick;
+  logic                    pop;
+  logic   [       PTR_W:0] count_after_pop;
+  logic                    out_valid_r;
+  logic   [QUEUE_BITS-1:0] out_queue_r;
 
   assign o_space = count_r < (PTR_W + 1)'(DEPTH);
   assign o_open  = count_r < (PTR_W + 1)'(DEPTH - RESERVE);
@@ -47,10 +49,10 @@ module wdw_sched_cpl
   // The oldest record whose queue has space is chosen a cycle ahead, and it leaves only if its
   // queue still shows space. Records are appended behind it and no pop moves it in between, so
   // the index stays valid, and a queue that gains space meanwhile waits one cycle.
-  logic               next_valid_r;
-  logic [QUEUE_W-1:0] next_queue_r;
-  logic [STORE_W-1:0] next_store_r;
-  logic [  DEPTH-1:0] next_older_r;
+  logic                  next_valid_r;
+  logic [QUEUE_BITS-1:0] next_queue_r;
+  logic [   STORE_W-1:0] next_store_r;
+  logic [     DEPTH-1:0] next_older_r;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -166,7 +168,7 @@ module wdw_sched_cpl
 
     always_ff @(posedge i_clk) begin
       if (i_push && (PTR_W + 1)'(i) == count_after_pop)
-        entry_r[i] <= '{i_push_data.queue, free_index};
+        entry_r[i] <= '{QUEUE_BITS'(i_push_data.queue), free_index};
       else if (pop && !older_than_pick[i]) entry_r[i] <= behind;
     end
   end
@@ -183,7 +185,7 @@ module wdw_sched_cpl
   end
 
   assign o_valid = out_valid_r;
-  assign o_data  = {out_queue_r, out_payload_r};
+  assign o_data  = {QUEUE_W'(out_queue_r), out_payload_r};
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -197,14 +199,14 @@ module wdw_sched_cpl
   ))
   else $error("wdw_sched_cpl: completion request changed before it was taken");
 
-  logic [NUM_QUEUES-1:0] queue_space_r;
+  logic [QUEUES-1:0] queue_space_r;
 
   always_ff @(posedge i_clk) queue_space_r <= i_queue_space;
 
   a_request_had_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !$past(
       o_valid
-  ) |-> queue_space_r[o_data.queue])
+  ) |-> queue_space_r[out_queue_r])
   else $error("wdw_sched_cpl: completion presented for a queue without space");
 
   // a record passes no older record of its own queue

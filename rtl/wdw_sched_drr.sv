@@ -1,67 +1,101 @@
 module wdw_sched_drr
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned SEGS = NUM_SEGS,
+    parameter int unsigned DEFICIT_BITS = DEFICIT_W,
+    localparam int unsigned QUEUE_BITS = $clog2(QUEUES),
+    localparam int unsigned CELLS = 2 * SEGS,
+    localparam int unsigned SLOT_BITS = $clog2(CELLS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_QUEUES-1:0][7:0] i_weight,
-    input logic [NUM_QUEUES-1:0]      i_enable,
-    input logic [          23:0]      i_quantum,
+    input logic [QUEUES-1:0][7:0] i_weight,
+    input logic [QUEUES-1:0]      i_enable,
+    input logic [      23:0]      i_quantum,
 
     // heads and residents
-    input logic  [NUM_QUEUES-1:0] i_waiting,
-    input need_e [NUM_QUEUES-1:0] i_need,
-    input logic  [NUM_QUEUES-1:0] i_resident,
+    input logic  [QUEUES-1:0] i_waiting,
+    input need_e [QUEUES-1:0] i_need,
+    input logic  [QUEUES-1:0] i_resident,
 
     // bank cells {segment, bank}
-    input logic [NUM_CELLS-1:0]             i_cell_free,
-    input logic [NUM_CELLS-1:0]             i_cell_busy,
-    input logic [NUM_CELLS-1:0][RANK_W-1:0] i_cell_rank,
+    input logic [CELLS-1:0]             i_cell_free,
+    input logic [CELLS-1:0]             i_cell_busy,
+    input logic [CELLS-1:0][RANK_W-1:0] i_cell_rank,
 
     // charges
-    input  logic                i_charge_valid,
-    output logic                o_charge_ready,
-    output logic                o_charge_idle,
-    input  logic [ QUEUE_W-1:0] i_charge_queue,
-    input  logic [CHARGE_W-1:0] i_charge_amount,
+    input  logic                  i_charge_valid,
+    output logic                  o_charge_ready,
+    output logic                  o_charge_idle,
+    input  logic [QUEUE_BITS-1:0] i_charge_queue,
+    input  logic [  CHARGE_W-1:0] i_charge_amount,
 
     input logic i_hold,
 
     // admission
     input  logic                              i_admit_valid,
-    input  logic [   QUEUE_W-1:0]             i_admit_queue,
+    input  logic [QUEUE_BITS-1:0]             i_admit_queue,
     input  logic                              i_admit_first,
     output logic                              o_cand_valid,
-    output logic [   QUEUE_W-1:0]             o_cand_queue,
+    output logic [QUEUE_BITS-1:0]             o_cand_queue,
     output logic                              o_cand_first,
-    output logic [    SLOT_W-1:0]             o_cand_slot,
-    output logic [  NUM_SEGS-1:0]             o_cand_mask,
-    output logic [ NUM_CELLS-1:0]             o_res_cells,
-    output logic [NUM_QUEUES-1:0]             o_positive,
-    output logic [NUM_QUEUES-1:0][RANK_W-1:0] o_rank,
+    output logic [ SLOT_BITS-1:0]             o_cand_slot,
+    output logic [      SEGS-1:0]             o_cand_mask,
+    output logic [     CELLS-1:0]             o_res_cells,
+    output logic [    QUEUES-1:0]             o_positive,
+    output logic [    QUEUES-1:0][RANK_W-1:0] o_rank,
     output logic                              o_refilling,
 
     // charges as they reach the deficits
-    output logic                o_paid_valid,
-    output logic [ QUEUE_W-1:0] o_paid_queue,
-    output logic [CHARGE_W-1:0] o_paid_amount
+    output logic                  o_paid_valid,
+    output logic [QUEUE_BITS-1:0] o_paid_queue,
+    output logic [  CHARGE_W-1:0] o_paid_amount
 );
 
-  logic signed [DEFICIT_W-1:0] deficit_r[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] positive;
-  logic [NUM_QUEUES-1:0] backlogged;
-  logic [NUM_QUEUES-1:0] enable_r;
+  localparam int unsigned REFILL_GROUPS = (QUEUES < 8) ? QUEUES : 8;
+  localparam int unsigned REFILL_GROUP_W = $clog2(REFILL_GROUPS);
+  localparam int unsigned QUEUES_PER_GROUP = QUEUES / REFILL_GROUPS;
+  localparam logic signed [DEFICIT_BITS-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_BITS - 1) {1'b1}}};
+  localparam logic signed [DEFICIT_BITS-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_BITS - 1) {1'b0}}};
 
-  logic [NUM_QUEUES-1:0] elig_r;
-  need_e [NUM_QUEUES-1:0] need_r;
-  logic [NUM_QUEUES-1:0] waiting_r;
-  logic [NUM_CELLS-1:0] cell_free_r;
+  // sums are wide enough for a deficit and a 32-bit amount at any deficit width
+  localparam int unsigned SUM_BITS = (DEFICIT_BITS > CHARGE_W ? DEFICIT_BITS : CHARGE_W) + 1;
 
-  logic [QUEUE_W-1:0] pointer_r;
+  function automatic logic signed [DEFICIT_BITS-1:0] saturate(logic signed [SUM_BITS-1:0] value);
+    if (value > SUM_BITS'(DEFICIT_MAX)) return DEFICIT_MAX;
+    if (value < SUM_BITS'(DEFICIT_MIN)) return DEFICIT_MIN;
+    return value[DEFICIT_BITS-1:0];
+  endfunction
+
+  // coarse deficit for ordering jobs that are not eligible
+  function automatic logic signed [RANK_W-1:0] deficit_rank(
+      logic signed [DEFICIT_BITS-1:0] deficit);
+    logic signed [DEFICIT_BITS-1:0] scaled;
+    scaled = deficit >>> RANK_SHIFT;
+    if (scaled > DEFICIT_BITS'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
+      return {1'b0, {(RANK_W - 1) {1'b1}}};
+    if (scaled < -DEFICIT_BITS'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
+      return {1'b1, {(RANK_W - 1) {1'b0}}};
+    return scaled[RANK_W-1:0];
+  endfunction
+
+  logic signed [DEFICIT_BITS-1:0] deficit_r[QUEUES];
+  logic [QUEUES-1:0] positive;
+  logic [QUEUES-1:0] backlogged;
+  logic [QUEUES-1:0] enable_r;
+
+  logic [QUEUES-1:0] elig_r;
+  need_e [QUEUES-1:0] need_r;
+  logic [QUEUES-1:0] waiting_r;
+  logic [CELLS-1:0] cell_free_r;
+
+  logic [QUEUE_BITS-1:0] pointer_r;
   logic res_valid_r;
-  logic [QUEUE_W-1:0] res_queue_r;
-  logic [NUM_CELLS-1:0] res_cells_r;
+  logic [QUEUE_BITS-1:0] res_queue_r;
+  logic [CELLS-1:0] res_cells_r;
 
   logic sweep_r;
   logic [REFILL_GROUP_W-1:0] sweep_group_r;
@@ -70,20 +104,20 @@ module wdw_sched_drr
   logic [QUEUES_PER_GROUP-1:0][31:0] product_r;
   logic refill_start;
   logic charge_stage_r;
-  logic [QUEUE_W-1:0] charge_queue_r;
+  logic [QUEUE_BITS-1:0] charge_queue_r;
   logic [CHARGE_W-1:0] charge_amount_r;
-  logic signed [DEFICIT_W-1:0] charged;
+  logic signed [DEFICIT_BITS-1:0] charged;
 
   // deficit sign
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
-    assign positive[q] = !deficit_r[q][DEFICIT_W-1] && (deficit_r[q] != '0);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_positive
+    assign positive[q] = !deficit_r[q][DEFICIT_BITS-1] && (deficit_r[q] != '0);
     assign backlogged[q] = i_enable[q] && ((i_waiting[q] && i_need[q] != NEED_NONE) || i_resident[q]);
   end
 
   assign o_positive = positive;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) o_rank[q] = deficit_rank(deficit_r[q]);
+    for (int q = 0; q < QUEUES; q++) o_rank[q] = deficit_rank(deficit_r[q]);
   end
 
   // eligibility in flops
@@ -94,7 +128,7 @@ module wdw_sched_drr
       waiting_r   <= '0;
       cell_free_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         elig_r[q] <= i_waiting[q] && positive[q] && (i_need[q] != NEED_NONE);
       end
       need_r      <= i_need;
@@ -104,27 +138,27 @@ module wdw_sched_drr
   end
 
   // candidate selection
-  logic [NUM_CELLS-1:0] avail_open;
-  logic [NUM_QUEUES-1:0] fit_open;
-  logic [QUEUE_W-1:0] first_queue;
+  logic [CELLS-1:0] avail_open;
+  logic [QUEUES-1:0] fit_open;
+  logic [QUEUE_BITS-1:0] first_queue;
   logic first_fits;
-  logic [QUEUE_W-1:0] other_queue;
+  logic [QUEUE_BITS-1:0] other_queue;
   logic [SLOT_W+NUM_SEGS-1:0] first_set;
   logic [SLOT_W+NUM_SEGS-1:0] other_set;
 
   assign avail_open = cell_free_r & ~res_cells_r;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      fit_open[q] = elig_r[q] && set_open(need_r[q], avail_open);
+    for (int q = 0; q < QUEUES; q++) begin
+      fit_open[q] = elig_r[q] && set_open(need_r[q], NUM_CELLS'(avail_open), SEGS);
     end
   end
 
-  assign first_queue = rotate_pick(elig_r, pointer_r);
-  assign first_fits  = set_open(need_r[first_queue], cell_free_r);
-  assign first_set   = set_place(need_r[first_queue], cell_free_r);
-  assign other_queue = rotate_pick(fit_open, pointer_r);
-  assign other_set   = set_place(need_r[other_queue], avail_open);
+  assign first_queue = QUEUE_BITS'(rotate_pick(NUM_QUEUES'(elig_r), QUEUE_W'(pointer_r)));
+  assign first_fits  = set_open(need_r[first_queue], NUM_CELLS'(cell_free_r), SEGS);
+  assign first_set   = set_place(need_r[first_queue], NUM_CELLS'(cell_free_r), SEGS);
+  assign other_queue = QUEUE_BITS'(rotate_pick(NUM_QUEUES'(fit_open), QUEUE_W'(pointer_r)));
+  assign other_set   = set_place(need_r[other_queue], NUM_CELLS'(avail_open), SEGS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,28 +171,32 @@ module wdw_sched_drr
       o_cand_valid <= 1'b1;
       o_cand_queue <= first_queue;
       o_cand_first <= 1'b1;
-      {o_cand_slot, o_cand_mask} <= first_set;
+      o_cand_slot  <= SLOT_BITS'(first_set[SLOT_W+NUM_SEGS-1:NUM_SEGS]);
+      o_cand_mask  <= SEGS'(first_set[NUM_SEGS-1:0]);
     end else begin
       o_cand_valid <= fit_open != '0 && res_valid_r;
       o_cand_queue <= other_queue;
       o_cand_first <= 1'b0;
-      {o_cand_slot, o_cand_mask} <= other_set;
+      o_cand_slot  <= SLOT_BITS'(other_set[SLOT_W+NUM_SEGS-1:NUM_SEGS]);
+      o_cand_mask  <= SEGS'(other_set[NUM_SEGS-1:0]);
     end
   end
 
   // least overdrawn bank set for a reservation, compared on coarse deficits
   logic signed [RANK_W:0] cell_score_r[NUM_CELLS];
-  logic [NUM_CELLS-1:0] res_one_r;
-  logic [NUM_CELLS-1:0] res_pair_r;
-  logic [NUM_CELLS-1:0] res_all_r;
+  logic [CELLS-1:0] res_one_r;
+  logic [CELLS-1:0] res_pair_r;
+  logic [CELLS-1:0] res_all_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cell_score_r <= '{default: '0};
     end else begin
+      // cells a smaller build lacks score lowest, so they never win a set
       for (int c = 0; c < NUM_CELLS; c++) begin
-        cell_score_r[c] <= i_cell_busy[c] ? (RANK_W + 1)'(signed'(i_cell_rank[c]))
-                                          : {2'b01, {(RANK_W - 1) {1'b0}}};
+        if (c >= CELLS) cell_score_r[c] <= {1'b1, {RANK_W{1'b0}}};
+        else if (i_cell_busy[c]) cell_score_r[c] <= (RANK_W + 1)'(signed'(i_cell_rank[c]));
+        else cell_score_r[c] <= {2'b01, {(RANK_W - 1) {1'b0}}};
       end
     end
   end
@@ -221,9 +259,11 @@ module wdw_sched_drr
         pair_b_r[i] <= higher(pair_a_r[2*i], pair_a_r[2*i+1]);
         all_b_r[i]  <= lower_of(all_a_r[i], all_a_r[i+2]);
       end
-      res_one_r  <= higher(one_b_r[0], one_b_r[1]).cells;
-      res_pair_r <= higher(pair_b_r[0], pair_b_r[1]).cells;
-      res_all_r  <= higher(all_b_r[0], all_b_r[1]).cells;
+      res_one_r  <= CELLS'(higher(one_b_r[0], one_b_r[1]).cells);
+      res_pair_r <= CELLS'(higher(pair_b_r[0], pair_b_r[1]).cells);
+      // with two segments every set of all is a pair
+      if (SEGS == NUM_SEGS) res_all_r <= CELLS'(higher(all_b_r[0], all_b_r[1]).cells);
+      else res_all_r <= CELLS'(higher(pair_b_r[0], pair_b_r[1]).cells);
     end
   end
 
@@ -236,7 +276,7 @@ module wdw_sched_drr
       res_cells_r <= '0;
     end else begin
       if (i_admit_valid && i_admit_first) begin
-        pointer_r   <= i_admit_queue + QUEUE_W'(1);
+        pointer_r   <= i_admit_queue + QUEUE_BITS'(1);
         res_valid_r <= 1'b0;
         res_cells_r <= '0;
       end else if (res_valid_r && !elig_r[res_queue_r]) begin
@@ -258,12 +298,12 @@ module wdw_sched_drr
   assign o_res_cells = res_cells_r;
 
   // refill test
-  logic [NUM_QUEUES-1:0] waiting_open;
+  logic [QUEUES-1:0] waiting_open;
   logic resident_positive;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      waiting_open[q] = waiting_r[q] && set_open(need_r[q], avail_open);
+    for (int q = 0; q < QUEUES; q++) begin
+      waiting_open[q] = waiting_r[q] && set_open(need_r[q], NUM_CELLS'(avail_open), SEGS);
     end
   end
 
@@ -318,16 +358,16 @@ module wdw_sched_drr
   assign o_paid_amount = charge_amount_r;
 
   assign charged = saturate(
-      (DEFICIT_W + 1)'(deficit_r[charge_queue_r]) - (DEFICIT_W + 1)'({1'b0, charge_amount_r})
+      SUM_BITS'(deficit_r[charge_queue_r]) - SUM_BITS'({1'b0, charge_amount_r})
   );
 
   // one adder per queue of a group, shared by the groups of the sweep
-  logic signed [QUEUES_PER_GROUP-1:0][DEFICIT_W-1:0] refilled;
+  logic signed [QUEUES_PER_GROUP-1:0][DEFICIT_BITS-1:0] refilled;
 
   always_comb begin
     for (int i = 0; i < QUEUES_PER_GROUP; i++) begin
-      refilled[i] = saturate((DEFICIT_W + 1)'(deficit_r[product_group_r*QUEUES_PER_GROUP+i])
-                           + (DEFICIT_W + 1)'({1'b0, product_r[i]}));
+      refilled[i] = saturate(SUM_BITS'(deficit_r[product_group_r*QUEUES_PER_GROUP+i]) +
+                             SUM_BITS'({1'b0, product_r[i]}));
     end
   end
 
@@ -337,7 +377,7 @@ module wdw_sched_drr
       enable_r  <= '0;
     end else begin
       enable_r <= i_enable;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         if (i_enable[q] && !enable_r[q]) begin
           deficit_r[q] <= '0;
         end else if (product_valid_r && (q / QUEUES_PER_GROUP) == int'(product_group_r)) begin
@@ -346,7 +386,7 @@ module wdw_sched_drr
           end else if (positive[q]) begin
             deficit_r[q] <= '0;
           end
-        end else if (charge_stage_r && charge_queue_r == QUEUE_W'(q)) begin
+        end else if (charge_stage_r && charge_queue_r == QUEUE_BITS'(q)) begin
           deficit_r[q] <= charged;
         end else if (!backlogged[q] && positive[q]) begin
           deficit_r[q] <= '0;

@@ -11,15 +11,9 @@ package wdw_sched_pkg;
   localparam int unsigned CPL_RESERVE = NUM_CELLS;
   localparam int unsigned DRAIN_GUARD = 2;
   localparam int unsigned SETTLE_CYCLES = 3;
-  localparam int unsigned REFILL_GROUPS = 8;
-  localparam int unsigned REFILL_GROUP_W = 3;
-  localparam int unsigned QUEUES_PER_GROUP = NUM_QUEUES / REFILL_GROUPS;
 
   localparam int unsigned RANK_W = 12;
   localparam int unsigned RANK_SHIFT = 12;
-
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
   // life of a slot
   typedef enum logic [2:0] {
@@ -77,7 +71,6 @@ package wdw_sched_pkg;
   // in one bank, the p half in the lead slot on segments 0 and 1 and the q half in the slot of
   // segment 2. A C4096 one runs both halves in one context. Either way its contexts work in the
   // half class.
-  localparam logic [SLOT_W-1:0] PEER_SLOT_BIT = 3'd4;
 
   function automatic logic crt_job(op_e op, key_type_e key_type);
     return op == OP_RSA_SIGN || (op == OP_KEY_SETUP && key_type == KT_RSA_CRT);
@@ -105,12 +98,25 @@ package wdw_sched_pkg;
     endcase
   endfunction
 
-  function automatic logic [NUM_SEGS-1:0] need_mask(need_e need, logic [SEG_W-1:0] lead);
+  // The set functions work on vectors of the product's size. A build with fewer segments
+  // passes its own count and leaves the upper cells clear.
+  function automatic logic [NUM_SEGS-1:0] need_mask(need_e need, logic [SEG_W-1:0] lead,
+                                                    int unsigned segs);
     case (need)
       NEED_ONE:  return NUM_SEGS'(1) << lead;
-      NEED_PAIR: return lead[1] ? 4'b1100 : 4'b0011;
-      NEED_ALL:  return 4'b1111;
+      NEED_PAIR: return NUM_SEGS'(2'b11) << {lead[SEG_W-1:1], 1'b0};
+      NEED_ALL:  return NUM_SEGS'((1 << segs) - 1);
       default:   return '0;
+    endcase
+  endfunction
+
+  // a set of two segments starts on an even one, and a set of all on segment 0
+  function automatic logic lead_fits(need_e need, logic [SEG_W-1:0] lead);
+    case (need)
+      NEED_ONE:  return 1'b1;
+      NEED_PAIR: return !lead[0];
+      NEED_ALL:  return lead == '0;
+      default:   return 1'b0;
     endcase
   endfunction
 
@@ -122,23 +128,6 @@ package wdw_sched_pkg;
       cells[2*seg+1] = seg_mask[seg] && bank;
     end
     return cells;
-  endfunction
-
-  function automatic logic signed [DEFICIT_W-1:0] saturate(logic signed [DEFICIT_W:0] value);
-    if (value > (DEFICIT_W + 1)'(DEFICIT_MAX)) return DEFICIT_MAX;
-    if (value < (DEFICIT_W + 1)'(DEFICIT_MIN)) return DEFICIT_MIN;
-    return value[DEFICIT_W-1:0];
-  endfunction
-
-  // coarse deficit for ordering jobs that are not eligible
-  function automatic logic signed [RANK_W-1:0] deficit_rank(logic signed [DEFICIT_W-1:0] deficit);
-    logic signed [DEFICIT_W-1:0] scaled;
-    scaled = deficit >>> RANK_SHIFT;
-    if (scaled > DEFICIT_W'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
-      return {1'b0, {(RANK_W - 1) {1'b1}}};
-    if (scaled < -DEFICIT_W'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
-      return {1'b1, {(RANK_W - 1) {1'b0}}};
-    return scaled[RANK_W-1:0];
   endfunction
 
   // lowest set bit as a binary tree, six levels deep
@@ -164,45 +153,37 @@ package wdw_sched_pkg;
     return (upper != '0) ? lowest_set(upper) : lowest_set(vector);
   endfunction
 
+  // bank set of a need led by cell c, or none where it cannot start there
+  function automatic logic [NUM_SEGS-1:0] lead_set(need_e need, int c, logic [NUM_CELLS-1:0] avail,
+                                                   int unsigned segs);
+    logic [SEG_W-1:0] lead;
+    logic [NUM_SEGS-1:0] candidate;
+    lead = SEG_W'(c >> 1);
+    candidate = need_mask(need, lead, segs);
+    if (c >= 2 * segs || !lead_fits(need, lead)) return '0;
+    if ((mask_cells(candidate, c[0]) & ~avail) != '0) return '0;
+    return candidate;
+  endfunction
+
   // bank sets open to a need
-  function automatic logic set_open(need_e need, logic [NUM_CELLS-1:0] avail);
+  function automatic logic set_open(need_e need, logic [NUM_CELLS-1:0] avail, int unsigned segs);
     logic open;
     open = 1'b0;
-    case (need)
-      NEED_ONE: open = |avail;
-      NEED_PAIR:
-      for (int bank = 0; bank < 2; bank++) begin
-        open |= (avail[bank] && avail[2+bank]) || (avail[4+bank] && avail[6+bank]);
-      end
-      NEED_ALL:
-      for (int bank = 0; bank < 2; bank++) begin
-        open |= avail[bank] && avail[2+bank] && avail[4+bank] && avail[6+bank];
-      end
-      default:  open = 1'b0;
-    endcase
+    for (int c = 0; c < NUM_CELLS; c++) open |= lead_set(need, c, avail, segs) != '0;
     return open;
   endfunction
 
   // lowest free bank set of a need, as {slot, segment mask}
-  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_pick(need_e need, logic [NUM_CELLS-1:0] avail);
-    logic [SLOT_W-1:0] slot;
+  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_pick(need_e need, logic [NUM_CELLS-1:0] avail,
+                                                          int unsigned segs);
+    logic [  SLOT_W-1:0] slot;
     logic [NUM_SEGS-1:0] mask;
-    logic found;
-    slot  = '0;
-    mask  = '0;
-    found = 1'b0;
-    for (int c = 0; c < NUM_CELLS; c++) begin
-      logic [NUM_SEGS-1:0] candidate;
-      logic bank;
-      bank = c[0];
-      candidate = need_mask(need, SEG_W'(c >> 1));
-      if (!found && need != NEED_NONE && (mask_cells(
-              candidate, bank
-          ) & ~avail) == '0 && (need == NEED_ONE || (need == NEED_PAIR && c[1] == 1'b0) ||
-                                (need == NEED_ALL && c[2:1] == 2'b00))) begin
-        slot  = SLOT_W'(c);
-        mask  = candidate;
-        found = 1'b1;
+    slot = '0;
+    mask = '0;
+    for (int c = NUM_CELLS - 1; c >= 0; c--) begin
+      if (lead_set(need, c, avail, segs) != '0) begin
+        slot = SLOT_W'(c);
+        mask = lead_set(need, c, avail, segs);
       end
     end
     return {slot, mask};
@@ -210,14 +191,14 @@ package wdw_sched_pkg;
 
   // free bank set for a new job, on segments with no job if it fits there so that jobs do not
   // share lanes while other segments stand idle
-  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_place(need_e need,
-                                                           logic [NUM_CELLS-1:0] avail);
+  function automatic logic [SLOT_W+NUM_SEGS-1:0] set_place(need_e need, logic [NUM_CELLS-1:0] avail,
+                                                           int unsigned segs);
     logic [NUM_CELLS-1:0] idle;
     for (int seg = 0; seg < NUM_SEGS; seg++) begin
       idle[2*seg]   = avail[2*seg] && avail[2*seg+1];
       idle[2*seg+1] = avail[2*seg] && avail[2*seg+1];
     end
-    return set_open(need, idle) ? set_pick(need, idle) : set_pick(need, avail);
+    return set_open(need, idle, segs) ? set_pick(need, idle, segs) : set_pick(need, avail, segs);
   endfunction
 
   // status reported by a key-setup program, mapped to the host's view

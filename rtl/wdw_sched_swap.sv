@@ -5,6 +5,7 @@ module wdw_sched_swap
     parameter int unsigned SEGS = NUM_SEGS,
     parameter logic [SLICE_W-1:0] SLICE_FLOOR = MIN_SLICE,
     parameter logic [SLICE_W-1:0] SLICE_START = DEFAULT_SLICE,
+    parameter int unsigned SLICE_BITS = SLICE_W,
     localparam int unsigned SLOTS = 2 * SEGS,
     localparam int unsigned INDEX_W = $clog2(SLOTS)
 ) (
@@ -51,7 +52,7 @@ module wdw_sched_swap
   logic [CHARGE_W-1:0] charge_r[SLOTS];
   logic [SLOTS-1:0] charge_pend_r;
   logic [SLOTS-1:0] expiry_pend_r;
-  logic [SLICE_W-1:0] slice_count_r;
+  logic [SLICE_BITS-1:0] slice_count_r;
   logic expiry_r;
   logic expiry_now;
   logic [INDEX_W-1:0] turn_r;
@@ -62,17 +63,17 @@ module wdw_sched_swap
   logic tick;
 
   // slice timer
-  assign expiry_now = slice_count_r <= SLICE_W'(1);
+  assign expiry_now = slice_count_r <= SLICE_BITS'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slice_count_r <= SLICE_START;
+      slice_count_r <= SLICE_BITS'(SLICE_START);
       expiry_r      <= 1'b0;
       turn_r        <= '0;
     end else begin
       if (swap_now) turn_r <= turn_r + INDEX_W'(1);
-      if (expiry_now) slice_count_r <= (i_slice < SLICE_FLOOR) ? SLICE_FLOOR : i_slice;
-      else slice_count_r <= slice_count_r - SLICE_W'(1);
+      if (expiry_now) slice_count_r <= SLICE_BITS'((i_slice < SLICE_FLOOR) ? SLICE_FLOOR : i_slice);
+      else slice_count_r <= slice_count_r - SLICE_BITS'(1);
       if (expiry_now) expiry_r <= 1'b1;
       else if (swap_now) expiry_r <= 1'b0;
     end
