@@ -322,6 +322,23 @@ the jobs resident in a reserved set keep running with a non-positive deficit
 when nothing eligible wants their segments, so the reservation always
 drains.
 
+Every slot carries a concurrent assertion (``a_bounded_wait``) that counts
+the cycles a job stays eligible or claimed before it becomes active. It fails
+when the count passes SLICE + L_MM + 40, with L_MM taken from the MM plan of
+the largest class active on the job's segments in between. The assertion is
+compiled into every simulation with assertions on, the top-level tests
+included. The swap allowance is the parameter ``WAIT_SWAP_CYCLES``, 40 by
+default. The scheduler testbench sets it to 800, which with the C256 latency
+matches its own check of SLICE + 828 + 56, because its sequencer model drains
+up to 20 cycles past the MM latency. The assertion finds waits over the
+bound both in the testbench and at the top level (see the known issues).
+
+wdw_sched and its submodules take the queue count (``QUEUES``) and the
+segment count (``SEGS``) as parameters, 64 and 4 in the product. With
+``DEFICIT_BITS``, ``SLICE_BITS``, ``SLICE_FLOOR`` and ``SLICE_START`` a formal
+harness builds the same RTL at two segments and four queues with narrow
+counters.
+
 Every DMA request carries its job's slot and 4-bit generation. A job retires
 only when wdw_dma counts none of its transfers outstanding, and read beats of
 an older generation are dropped. Retirement zeroizes the bank through the
@@ -452,7 +469,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - four concurrent P-256 signs, each at most 5% slower
      - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw none of 188 returns of preempted jobs over the bound, the longest 2,367 cycles against 2,394 for C2048
+     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw none of 188 returns of preempted jobs over the bound, the longest 2,367 cycles against 2,394 for C2048. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it (see the known issues)
    * - fair share within 5% over 2 million cycles
      - dv/unit/sched runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 3, and with one weight-1 queue sending 256-bit jobs only on seeds 4 and 5, and checks each share to 5%. Seed 2 misses (see the known issues). A 2048-bit job holds one bank of all four segments and cannot leave it before it ends, so when both banks hold such jobs of overdrawn queues one of them runs to its end on credit it does not have, about 1.9 million lane-cycles or 12% of a weight-1 share over the window. The 5% target is not yet measured at the top level
    * - 320 MHz in ASAP7 at the slow corner

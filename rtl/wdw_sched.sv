@@ -15,6 +15,8 @@ module wdw_sched
     parameter  int unsigned               SLICE_BITS         = SLICE_W,
     parameter  logic        [SLICE_W-1:0] SLICE_FLOOR        = MIN_SLICE,
     parameter  logic        [SLICE_W-1:0] SLICE_START        = DEFAULT_SLICE,
+    // swap allowance of the bounded-wait check, larger for a testbench with a slower sequencer model
+    parameter  int unsigned               WAIT_SWAP_CYCLES   = 40,
     localparam int unsigned               QUEUE_BITS         = $clog2(QUEUES),
     localparam int unsigned               SLOTS              = 2 * SEGS,
     localparam int unsigned               CELLS              = SLOTS,
@@ -271,6 +273,7 @@ module wdw_sched
   logic [SLOTS-1:0] drain;
   logic charge_idle;
   logic [SLOTS-1:0] swapped;
+  logic [SLOTS-1:0] eligible;
   logic charged_valid;
   logic [QUEUE_BITS-1:0] charged_queue;
   logic [CHARGE_W-1:0] charged_amount;
@@ -365,7 +368,8 @@ module wdw_sched
       .o_charge_slot  (charge_slot),
       .o_charge_amount(charge_amount),
       .o_charge_pend  (charge_pend),
-      .o_swapped      (swapped)
+      .o_swapped      (swapped),
+      .o_eligible     (eligible)
   );
 
   // ring joins follow the jobs that hold their segments
@@ -1036,6 +1040,81 @@ module wdw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stall_count_r < 8'd64 || !i_engine_ready || !cpl_space || unmark_pending || i_sys_req_valid)
   else $error("wdw_sched: admission stalled with an open bank set");
+
+  // Bounded wait of every eligible slot. The wait runs while the job is eligible or claimed and
+  // ends when it becomes active. Its bound is the slice plus the MM latency of the largest class
+  // active on its segments in between plus the swap.
+  logic [SLOTS-1:0] bw_waiting_r;
+  logic [31:0] bw_count_r[SLOTS];
+  logic [31:0] bw_latency_r[SLOTS];
+  logic [31:0] bw_slice_r[SLOTS];
+  logic [31:0] bw_latency_now[SLOTS];
+  logic [31:0] bw_slice_now;
+  logic bw_first_slice_r;
+  logic [31:0] bw_claimed_at_r[SLOTS];
+
+  function automatic logic [31:0] mm_latency(cls_e cls);
+    return 32'(wdw_dp_pkg::mm_plan(cls).latency) + 32'd1;
+  endfunction
+
+  always_comb begin
+    bw_slice_now = (i_global_cfg.slice < SLICE_FLOOR) ? 32'(SLICE_FLOOR) : 32'(i_global_cfg.slice);
+    if (bw_first_slice_r && 32'(SLICE_START) > bw_slice_now) bw_slice_now = 32'(SLICE_START);
+    for (int s = 0; s < SLOTS; s++) begin
+      bw_latency_now[s] = '0;
+      for (int o = 0; o < SLOTS; o++) begin
+        cls_e context_cls;
+        context_cls = crt_job(slot_job_r[o].op, slot_key_type_r[o]) ?
+            sign_half_cls(slot_job_r[o].cls) : slot_job_r[o].cls;
+        if ((swap_run[o] || drain[o]) && (slot_masks[o] & slot_masks[s]) != '0 && mm_latency(
+                context_cls
+            ) > bw_latency_now[s])
+          bw_latency_now[s] = mm_latency(context_cls);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bw_waiting_r     <= '0;
+      bw_count_r       <= '{default: '0};
+      bw_latency_r     <= '{default: '0};
+      bw_slice_r       <= '{default: '0};
+      bw_first_slice_r <= 1'b1;
+      bw_claimed_at_r  <= '{default: '0};
+    end else begin
+      if (expiry) bw_first_slice_r <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (swap_run[s] || !(eligible[s] || (bw_waiting_r[s] && holding[s]))) begin
+          bw_waiting_r[s] <= 1'b0;
+          bw_count_r[s]   <= '0;
+        end else begin
+          bw_waiting_r[s] <= 1'b1;
+          bw_count_r[s]   <= bw_count_r[s] + 32'd1;
+          if (!holding[s]) bw_claimed_at_r[s] <= bw_count_r[s] + 32'd1;
+          if (!bw_waiting_r[s] || bw_latency_now[s] > bw_latency_r[s])
+            bw_latency_r[s] <= bw_latency_now[s];
+          if (!bw_waiting_r[s] || bw_slice_now > bw_slice_r[s]) bw_slice_r[s] <= bw_slice_now;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_bounded_wait
+    a_bounded_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !bw_waiting_r[s] || bw_count_r[s] <= bw_slice_r[s] + bw_latency_r[s] + WAIT_SWAP_CYCLES)
+    else
+      $error(
+          "wdw_sched: slot %0d of queue %0d waited %0d cycles against %0d (claimed %0d after %0d)",
+          s,
+          slot_job_r[s].queue,
+          bw_count_r[s],
+          bw_slice_r[s] + bw_latency_r[s] + WAIT_SWAP_CYCLES,
+          holding[s],
+          bw_claimed_at_r[s]
+      );
+  end
 
 `endif
 

@@ -42,7 +42,8 @@ module wdw_sched_swap
     output logic [CHARGE_W-1:0] o_charge_amount,
     output logic [   SLOTS-1:0] o_charge_pend,
 
-    output logic [SLOTS-1:0] o_swapped
+    output logic [SLOTS-1:0] o_swapped,
+    output logic [SLOTS-1:0] o_eligible
 );
 
   logic [SLOTS-1:0] run_r;
@@ -141,9 +142,10 @@ module wdw_sched_swap
     end
   end
 
-  assign o_holding = holding;
-  assign o_run     = run_r;
-  assign o_drain   = drain_r;
+  assign o_holding  = holding;
+  assign o_eligible = eligible;
+  assign o_run      = run_r;
+  assign o_drain    = drain_r;
 
   // segment hand-over
   logic [SLOTS-1:0] run_nxt;
