@@ -471,9 +471,27 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - bounded wait
      - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw none of 188 returns of preempted jobs over the bound, the longest 2,367 cycles against 2,394 for C2048. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it (see the known issues)
    * - fair share within 5% over 2 million cycles
-     - dv/unit/sched runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 3, and with one weight-1 queue sending 256-bit jobs only on seeds 4 and 5, and checks each share to 5%. Seed 2 misses (see the known issues). A 2048-bit job holds one bank of all four segments and cannot leave it before it ends, so when both banks hold such jobs of overdrawn queues one of them runs to its end on credit it does not have, about 1.9 million lane-cycles or 12% of a weight-1 share over the window. The 5% target is not yet measured at the top level
+     - missed, see the fair-share bound below. dv/unit/sched_fairness runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 8, seeds 4 and 5 with one weight-1 queue sending 256-bit jobs only, and checks each share to 5%. Seeds 2 and 3 miss, and seeds 6 to 8 have not been run. ``top_fairness`` misses on seeds 1 to 3 and ``top_fairness_small`` passes (see the known issues)
    * - 320 MHz in ASAP7 at the slow corner
      - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment. The timing runs in syn/ are not reported in this document
+
+The error of a queue's share over a window is the change of its deficit
+against the others', so it is bounded by the range its deficit can take. A
+queue's deficit rises above 0 only at a refill and by at most WEIGHT * QUANTUM.
+It falls below 0 by the charges of at most one slice of the whole ring,
+64 (SLICE + L_MM + 40) lane-cycles, plus the work of a job that runs on in a
+reserved bank set whatever its deficit, at most the lane-cycles J of the
+largest job. The largest deviation of a queue from its share is therefore
+
+   WEIGHT * QUANTUM + 64 (SLICE + L_MM + 40) + J
+
+lane-cycles. For the 1:1:2:4 mix with QUANTUM 65,536, SLICE 4,096, the C2048
+L_MM of 306 cycles and a C2048 job of about 30,000 active cycles (J = 1.92
+million), a weight-1 queue may deviate by 2.27 million lane-cycles, against
+the 5% margin of 0.8 million over 2 million cycles (its share is 16 million
+of 128 million). The J term is the one that misses. Without it the bound is
+0.35 million, so a design in which no overdrawn job keeps segments that a
+job with credit could use meets the margin.
 
 Build options
 -------------

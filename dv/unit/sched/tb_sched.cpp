@@ -811,11 +811,14 @@ bool fairness_case(unsigned seed, int small_queue) {
 }
 
 bool test_fairness() {
-  if (std::getenv("SCHED_SEED"))
-    return fairness_case(unsigned(std::atoi(std::getenv("SCHED_SEED"))), std::getenv("SCHED_SMALL") ? 0 : -1);
+  // seeds 4 and 5 give one weight-1 queue 256-bit jobs only
+  auto small = [](unsigned seed) { return seed == 4 || seed == 5 || std::getenv("SCHED_SMALL") ? 0 : -1; };
+  if (std::getenv("SCHED_SEED")) {
+    unsigned seed = unsigned(std::atoi(std::getenv("SCHED_SEED")));
+    return fairness_case(seed, small(seed));
+  }
   bool ok = true;
-  for (unsigned seed : {1u, 2u, 3u}) ok = fairness_case(seed, -1) && ok;
-  for (unsigned seed : {4u, 5u}) ok = fairness_case(seed, 0) && ok;
+  for (unsigned seed = 1; seed <= 8; seed++) ok = fairness_case(seed, small(seed)) && ok;
   return ok;
 }
 
