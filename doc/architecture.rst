@@ -469,9 +469,9 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - four concurrent P-256 signs, each at most 5% slower
      - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw none of 188 returns of preempted jobs over the bound, the longest 2,367 cycles against 2,394 for C2048. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it (see the known issues)
+     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,418 cycles at the default slice. At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It fails ``rsa_sign_preempted`` (make test, seed 1), where a claimed job becomes active 280 cycles after its claim with L_MM 88, and did not fire in ``top_bounded_wait``, whose return over its bound therefore includes time in which the job was not eligible (see the known issues)
    * - fair share within 5% over 2 million cycles
-     - missed, see the fair-share bound below. dv/unit/sched_fairness runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 8, seeds 4 and 5 with one weight-1 queue sending 256-bit jobs only, and checks each share to 5%. Seeds 2 and 3 miss, and seeds 6 to 8 have not been run. ``top_fairness`` misses on seeds 1 to 3 and ``top_fairness_small`` passes (see the known issues)
+     - missed, see the fair-share bound below. dv/unit/sched_fairness runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 8, seeds 4 and 5 with one weight-1 queue sending 256-bit jobs only, and checks each share to 5%. Seeds 2, 3 and 8 miss. ``top_fairness`` misses on seeds 1 to 3 and ``top_fairness_small`` passes (see the known issues)
    * - 320 MHz in ASAP7 at the slow corner
      - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment. The timing runs in syn/ are not reported in this document
 

@@ -61,7 +61,7 @@ is not written yet.
      - with overlapped MMs a P-256 ladder uses about 27 cycles per MM and a 2048-bit exponentiation about 309, so a fixed per-MM charge overcharges ECDSA 3.4 times and a weight-1 queue of 256-bit jobs gets 11.6% instead of 12.5%
      - medium
      - the charge is lanes times the cycles the job is active
-     - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` on seeds 1 to 3 and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs). Seeds 2 and 3 of dv/unit/sched_fairness and seeds 1 to 3 of ``top_fairness`` miss, because an overdrawn job of a reserved set runs to its end (see the known issues). ``top_fairness_small`` passes
+     - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` on seeds 1 to 3 and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs). Seeds 2, 3 and 8 of dv/unit/sched_fairness and seeds 1 to 3 of ``top_fairness`` miss, because an overdrawn job of a reserved set runs to its end (see the known issues). ``top_fairness_small`` passes
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
