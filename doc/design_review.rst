@@ -26,7 +26,7 @@ is not written yet.
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
-     - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), and the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it (see the known issues). An all-or-none property in formal/ and as SVA (planned)
+     - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), and the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it, where a claim waits for a displaced job's MO_CHINV (see the known issues). An all-or-none property in formal/ and as SVA (planned)
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
