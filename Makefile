@@ -13,6 +13,7 @@ params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
 .PHONY: all lint elab test test-long ci clean mutants acceptance
 
 include syn/synth.mk
+include formal/formal.mk
 
 all: lint elab test
 

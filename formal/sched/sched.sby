@@ -1,0 +1,39 @@
+[tasks]
+banks proof abstract banksonly
+wait proof
+segments proof abstract
+admit proof
+bmc
+
+[options]
+proof: mode prove
+bmc: mode bmc
+bmc: depth 30
+
+[engines]
+proof: abc pdr
+bmc: smtbmc yices
+
+[script]
+banks: read_slang -D FORMAL -D CHECK_BANKS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+wait: read_slang -D FORMAL -D CHECK_WAIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+segments: read_slang -D FORMAL -D CHECK_SEGMENTS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+admit: read_slang -D FORMAL -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+bmc: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_WAIT -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+prep -top wdw_sched_formal
+abstract: cutpoint w:dut.u_drr.positive w:dut.u_drr.o_rank
+banksonly: cutpoint w:dut.swap_run w:dut.drain w:dut.holding w:dut.expiry w:dut.charge_valid w:dut.charge_slot w:dut.charge_pend w:dut.cpl_space w:dut.cpl_open
+
+[files]
+../../rtl/wdw_primes_pkg.sv
+../../rtl/wdw_pkg.sv
+../../rtl/mem/wdw_ram_1r1w.sv
+../../rtl/wdw_sched_pkg.sv
+../../rtl/wdw_sched_drr.sv
+../../rtl/wdw_sched_swap.sv
+../../rtl/wdw_sched_admit.sv
+../../rtl/wdw_sched_bankless.sv
+../../rtl/wdw_sched_cpl.sv
+../../rtl/wdw_sched.sv
+../wdw_sched_props.sv
+wdw_sched_formal.sv

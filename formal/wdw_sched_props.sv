@@ -1,0 +1,277 @@
+module wdw_sched_props
+  import wdw_pkg::*;
+  import wdw_sched_pkg::*;
+#(
+    parameter int unsigned SEGS = NUM_SEGS,
+    parameter int unsigned QUEUE_BITS = QUEUE_W,
+    // largest L_MM of the interface table, and the bank swap allowance
+    parameter int unsigned MM_LATENCY_MAX = 828,
+    parameter int unsigned SWAP_CYCLES = 40,
+    parameter int unsigned WAIT_BITS = 16,
+    parameter int unsigned ADMIT_BOUND = 512,
+    localparam int unsigned SLOTS = 2 * SEGS,
+    localparam int unsigned CELLS = SLOTS,
+    localparam int unsigned SLOT_BITS = $clog2(SLOTS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [SLICE_W-1:0] i_slice_count,
+
+    // slot records
+    input slot_state_e                        i_slot_state[SLOTS],
+    input logic        [SLOTS-1:0][CELLS-1:0] i_slot_cells,
+    input logic        [SLOTS-1:0][ SEGS-1:0] i_slot_masks,
+    input logic        [SLOTS-1:0]            i_slot_split,
+
+    // contexts
+    input logic                     i_job_start_valid,
+    input logic      [  SLOT_W-1:0] i_start_slot,
+    input logic      [NUM_SEGS-1:0] i_start_mask,
+    input logic      [   SLOTS-1:0] i_ctx_retire,
+    input logic      [   SLOTS-1:0] i_swap_run,
+    input logic      [   SLOTS-1:0] i_drain,
+    input logic      [   SLOTS-1:0] i_claim,
+    input logic      [   SLOTS-1:0] i_eligible,
+    input ring_cfg_t                i_ring_cfg,
+
+    // admission
+    input logic                       i_admit_valid,
+    input logic      [QUEUE_BITS-1:0] i_admit_queue,
+    input adm_kind_e                  i_adm_kind,
+    input logic                       i_adm_fail,
+    input logic                       i_adm_bankless,
+    input logic                       i_adm_bank,
+    input logic      [      SEGS-1:0] i_adm_mask,
+    input logic                       i_res_valid,
+    input logic      [QUEUE_BITS-1:0] i_res_queue,
+    input logic      [     CELLS-1:0] i_res_cells,
+    input logic      [     CELLS-1:0] i_cell_busy,
+    input logic                       i_res_eligible,
+    input logic                       i_cpl_space,
+    input logic                       i_engine_ready,
+    input logic                       i_sys_req_valid,
+    input logic                       i_unmark_pending
+);
+
+  // exclusive bank ownership
+  logic [SLOTS-1:0][CELLS-1:0] ctx_cells_r;
+  logic [CELLS-1:0] slot_seen;
+  logic [CELLS-1:0] ctx_held;
+  logic [CELLS-1:0] start_cells;
+  logic [SLOT_BITS-1:0] start_slot;
+  logic slot_overlap;
+  logic ctx_overlap;
+  logic start_clash;
+
+  assign start_slot  = SLOT_BITS'(i_start_slot);
+  assign start_cells = CELLS'(mask_cells(i_start_mask, start_slot[0]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_cells_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_ctx_retire[s]) ctx_cells_r[s] <= '0;
+      end
+      if (i_job_start_valid) ctx_cells_r[start_slot] <= start_cells;
+    end
+  end
+
+  always_comb begin
+    slot_seen    = '0;
+    slot_overlap = 1'b0;
+    ctx_held     = '0;
+    ctx_overlap  = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (i_slot_state[s] != SLOT_FREE) begin
+        if ((slot_seen & i_slot_cells[s]) != '0) slot_overlap = 1'b1;
+        slot_seen |= i_slot_cells[s];
+      end
+      if ((ctx_held & ctx_cells_r[s]) != '0) ctx_overlap = 1'b1;
+      ctx_held |= ctx_cells_r[s];
+    end
+    start_clash = i_job_start_valid && ((ctx_held & start_cells) != '0 || ctx_cells_r[start_slot] != '0);
+  end
+
+  // all-or-none segment use
+  function automatic logic joined(logic [SEGS-1:0] mask, logic split);
+    case ($countones(
+        mask
+    ))
+      1: return 1'b1;
+      2: return mask[0] ? i_ring_cfg.join_low : i_ring_cfg.join_high;
+      default: return split ? i_ring_cfg.join_low && i_ring_cfg.join_high : i_ring_cfg.join_all;
+    endcase
+  endfunction
+
+  logic [SLOTS-1:0] partial;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SEGS-1:0] others;
+      others = '0;
+      for (int o = 0; o < SLOTS; o++) begin
+        if (o != s && (i_swap_run[o] || i_drain[o])) others |= i_slot_masks[o];
+      end
+      partial[s] = i_swap_run[s] &&
+          ((others & i_slot_masks[s]) != '0 || !joined(i_slot_masks[s], i_slot_split[s]));
+    end
+  end
+
+  // bounded wait, counted from the first eligible cycle to the run
+  logic [SLOTS-1:0][WAIT_BITS-1:0] wait_r;
+  logic [WAIT_BITS-1:0] wait_bound;
+
+  // The slice that bounds a wait is the one loaded at the last expiry or the one before, because
+  // a new SLICE value only takes effect at an expiry and the first slice after reset is the
+  // timer's start value.
+  logic [WAIT_BITS-1:0] period_r;
+  logic [WAIT_BITS-1:0] period_prev_r;
+  logic load_r;
+
+  always_ff @(posedge i_clk) begin
+    load_r <= !i_rst_n || i_slice_count <= SLICE_W'(1);
+    if (load_r && i_rst_n) begin
+      period_r      <= WAIT_BITS'(i_slice_count);
+      period_prev_r <= period_r;
+    end
+    if (!i_rst_n) begin
+      period_r      <= '0;
+      period_prev_r <= '0;
+    end
+  end
+
+  assign wait_bound = (period_r > period_prev_r ? period_r : period_prev_r)
+      + WAIT_BITS'(MM_LATENCY_MAX + SWAP_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!i_rst_n || i_swap_run[s] || !(i_eligible[s] || (i_claim[s] && wait_r[s] != '0))) begin
+        wait_r[s] <= '0;
+      end else if (wait_r[s] != '1) begin
+        wait_r[s] <= wait_r[s] + WAIT_BITS'(1);
+      end
+    end
+  end
+
+  // admission of the reserving head
+  logic [CELLS-1:0] adm_cells;
+  logic reserved_taken;
+  logic [9:0] admit_wait_r;
+  logic admit_blocked;
+
+  assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_bank));
+  assign reserved_taken = i_admit_valid && i_adm_kind == KIND_ADMIT && !i_adm_fail && !i_adm_bankless
+      && i_res_valid && (adm_cells & i_res_cells) != '0 && i_admit_queue != i_res_queue;
+  assign admit_blocked = !i_cpl_space || !i_engine_ready || i_sys_req_valid || i_unmark_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_res_valid || !i_res_eligible || (i_res_cells & i_cell_busy) != '0
+        || i_admit_valid || admit_blocked) begin
+      admit_wait_r <= '0;
+    end else if (admit_wait_r != '1) begin
+      admit_wait_r <= admit_wait_r + 10'd1;
+    end
+  end
+
+`ifdef FORMAL
+  logic reset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) reset_seen_r <= reset_seen_r || !i_rst_n;
+
+  always_comb begin
+    if (reset_seen_r && i_rst_n) begin
+`ifdef CHECK_BANKS
+      assert (!slot_overlap);
+      assert (!ctx_overlap);
+      assert (!start_clash);
+`endif
+`ifdef CHECK_SEGMENTS
+      assert (partial == '0);
+`endif
+`ifdef CHECK_WAIT
+      for (int s = 0; s < SLOTS; s++) assert (wait_r[s] <= wait_bound);
+`endif
+`ifdef CHECK_ADMIT
+      assert (!reserved_taken);
+      assert (admit_wait_r < 10'(ADMIT_BOUND));
+`endif
+    end
+  end
+`else
+  a_banks_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_overlap && !ctx_overlap)
+  else $error("wdw_sched_props: two jobs hold one bank");
+
+  a_start_free_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
+  else $error("wdw_sched_props: context loaded onto a held bank");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_all_or_none :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_run[s] |-> !partial[s])
+    else $error("wdw_sched_props: slot %0d runs without all of its segments", s);
+
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[s] <= wait_bound)
+    else $error("wdw_sched_props: slot %0d waited %0d cycles", s, wait_r[s]);
+  end
+
+  a_reservation_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserved_taken)
+  else $error("wdw_sched_props: admission into a set reserved by another queue");
+
+  a_reserved_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_BOUND))
+  else $error("wdw_sched_props: reserved set free and its head not admitted");
+`endif
+
+endmodule
+
+`ifndef WDW_PROPS_MM_LATENCY
+`define WDW_PROPS_MM_LATENCY 828
+`endif
+`ifndef WDW_PROPS_WAIT_BITS
+`define WDW_PROPS_WAIT_BITS 16
+`endif
+
+bind wdw_sched wdw_sched_props #(
+    .SEGS          (SEGS),
+    .QUEUE_BITS    (QUEUE_BITS),
+    .MM_LATENCY_MAX(`WDW_PROPS_MM_LATENCY),
+    .WAIT_BITS     (`WDW_PROPS_WAIT_BITS)
+) u_props (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_slice_count    (SLICE_W'(u_swap.slice_count_r)),
+    .i_slot_state     (slot_state_r),
+    .i_slot_cells     (slot_cells),
+    .i_slot_masks     (slot_masks),
+    .i_slot_split     (slot_split_r),
+    .i_job_start_valid(o_job_start_valid),
+    .i_start_slot     (o_job_start.slot),
+    .i_start_mask     (o_job_start.seg_mask),
+    .i_ctx_retire     (o_ctx_retire),
+    .i_swap_run       (swap_run),
+    .i_drain          (drain),
+    .i_claim          (u_swap.claim_r),
+    .i_eligible       (u_swap.eligible),
+    .i_ring_cfg       (o_ring_cfg),
+    .i_admit_valid    (o_admit_valid),
+    .i_admit_queue    (o_admit_queue),
+    .i_adm_kind       (adm_kind_r),
+    .i_adm_fail       (adm_fail_r),
+    .i_adm_bankless   (adm_bankless_r),
+    .i_adm_bank       (adm_slot_r[0]),
+    .i_adm_mask       (adm_mask_r),
+    .i_res_valid      (u_drr.res_valid_r),
+    .i_res_queue      (u_drr.res_queue_r),
+    .i_res_cells      (res_cells),
+    .i_cell_busy      (cell_busy),
+    .i_res_eligible   (u_drr.elig_r[u_drr.res_queue_r]),
+    .i_cpl_space      (cpl_space),
+    .i_engine_ready   (i_engine_ready),
+    .i_sys_req_valid  (i_sys_req_valid),
+    .i_unmark_pending (unmark_pending)
+);
