@@ -19,10 +19,16 @@ module wdw_sched_props
     input logic [SLICE_W-1:0] i_slice_count,
 
     // slot records
-    input slot_state_e                        i_slot_state[SLOTS],
-    input logic        [SLOTS-1:0][CELLS-1:0] i_slot_cells,
-    input logic        [SLOTS-1:0][ SEGS-1:0] i_slot_masks,
-    input logic        [SLOTS-1:0]            i_slot_split,
+    input logic                                   i_kc_busy,
+    input logic                                   i_kc_bankless,
+    input logic        [SLOT_BITS-1:0]            i_kc_slot,
+    input logic        [    SLOTS-1:0]            i_cmd_pend,
+    input logic        [          1:0]            i_slot_wait  [SLOTS],
+    input job_t                                   i_slot_job   [SLOTS],
+    input slot_state_e                            i_slot_state [SLOTS],
+    input logic        [    SLOTS-1:0][CELLS-1:0] i_slot_cells,
+    input logic        [    SLOTS-1:0][ SEGS-1:0] i_slot_masks,
+    input logic        [    SLOTS-1:0]            i_slot_split,
 
     // contexts
     input logic                     i_job_start_valid,
@@ -36,22 +42,31 @@ module wdw_sched_props
     input ring_cfg_t                i_ring_cfg,
 
     // admission
-    input logic                       i_admit_valid,
-    input logic      [QUEUE_BITS-1:0] i_admit_queue,
-    input adm_kind_e                  i_adm_kind,
-    input logic                       i_adm_fail,
-    input logic                       i_adm_bankless,
-    input logic                       i_adm_bank,
-    input logic      [      SEGS-1:0] i_adm_mask,
-    input logic                       i_res_valid,
-    input logic      [QUEUE_BITS-1:0] i_res_queue,
-    input logic      [     CELLS-1:0] i_res_cells,
-    input logic      [     CELLS-1:0] i_cell_busy,
-    input logic                       i_res_eligible,
-    input logic                       i_cpl_space,
-    input logic                       i_engine_ready,
-    input logic                       i_sys_req_valid,
-    input logic                       i_unmark_pending
+    input adm_state_e                  i_adm_state,
+    input logic       [           1:0] i_adm_settle,
+    input logic                        i_sys_ready,
+    input logic       [     CELLS-1:0] i_cell_free_r,
+    input logic                        i_cand_valid,
+    input logic       [ SLOT_BITS-1:0] i_cand_slot,
+    input logic       [      SEGS-1:0] i_cand_mask,
+    input logic       [     SLOTS-1:0] i_slot_started,
+    input logic       [     SLOTS-1:0] i_start_pend,
+    input logic                        i_admit_valid,
+    input logic       [QUEUE_BITS-1:0] i_admit_queue,
+    input adm_kind_e                   i_adm_kind,
+    input logic                        i_adm_fail,
+    input logic                        i_adm_bankless,
+    input logic       [ SLOT_BITS-1:0] i_adm_slot,
+    input logic       [      SEGS-1:0] i_adm_mask,
+    input logic                        i_res_valid,
+    input logic       [QUEUE_BITS-1:0] i_res_queue,
+    input logic       [     CELLS-1:0] i_res_cells,
+    input logic       [     CELLS-1:0] i_cell_busy,
+    input logic                        i_res_eligible,
+    input logic                        i_cpl_space,
+    input logic                        i_engine_ready,
+    input logic                        i_sys_req_valid,
+    input logic                        i_unmark_pending
 );
 
   // exclusive bank ownership
@@ -92,6 +107,68 @@ module wdw_sched_props
       ctx_held |= ctx_cells_r[s];
     end
     start_clash = i_job_start_valid && ((ctx_held & start_cells) != '0 || ctx_cells_r[start_slot] != '0);
+  end
+
+  // Lemmas that make exclusive ownership inductive. A set taken by an admission or a start-up
+  // setup is free and led by a free slot, the candidate and the registered free cells are current
+  // once the admission has settled, and a loaded context covers the cells of its slot record.
+  localparam logic [SLOT_BITS-1:0] PEER = SLOT_BITS'(SLOTS / 2);
+
+  logic [CELLS-1:0] cand_cells;
+  logic [CELLS-1:0] adm_cells;
+  logic [SLOTS-1:0] lead_cell;
+  logic [SLOTS-1:0] ctx_record;
+  logic [CELLS-1:0] start_record;
+  logic adm_taking;
+  logic adm_set_free;
+  logic desc_slot;
+  logic key_cmd_slot;
+  logic [SLOTS-1:0] cmd_slots;
+  logic free_cells_current;
+  logic cand_current;
+  logic start_in_record;
+  logic [SLOTS-1:0] split_lead;
+  logic [SLOTS-1:0] peer_of;
+  logic [SLOTS-1:0] own_slot;
+  logic [SLOTS-1:0] retired;
+  logic [SLOTS-1:0] start_flags;
+
+  assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_slot[0]));
+  assign cand_cells = CELLS'(mask_cells(NUM_SEGS'(i_cand_mask), i_cand_slot[0]));
+  assign adm_taking = ((i_adm_state == ADM_CHECK || i_admit_valid) && i_adm_kind == KIND_ADMIT
+      && !i_adm_fail && !i_adm_bankless) || i_sys_ready;
+  assign adm_set_free = (adm_cells & i_cell_busy) == '0 && adm_cells[i_adm_slot]
+      && i_slot_state[i_adm_slot] == SLOT_FREE;
+  assign desc_slot = i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
+      || i_adm_bankless || i_admit_valid || i_slot_state[i_adm_slot] == SLOT_DESC;
+  assign key_cmd_slot = (!i_kc_busy || i_kc_bankless || i_slot_state[i_kc_slot] == SLOT_END
+      || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1;
+  assign free_cells_current = (i_cell_free_r & i_cell_busy) == '0;
+  assign cand_current = !i_cand_valid || ((cand_cells & i_cell_busy) == '0 && cand_cells[i_cand_slot]);
+  assign start_record = i_slot_cells[start_slot] | (start_slot >= PEER && i_slot_split[start_slot^PEER] ? i_slot_cells[start_slot^PEER] : '0);
+  assign start_in_record = (start_cells & ~start_record) == '0 && {1'b0, i_start_slot} < (SLOT_W + 1)'(SLOTS);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      retired[s] = i_slot_state[s] != SLOT_RETIRE || (i_slot_wait[s] == '0
+          ? i_ctx_retire[s] == i_slot_started[s] : ctx_cells_r[s] == '0);
+      cmd_slots[s] = !i_cmd_pend[s] || i_slot_state[s] == SLOT_END
+          || (i_slot_state[s] == SLOT_BEGIN && !i_slot_started[s]);
+      own_slot[s] = (i_slot_state[s] == SLOT_FREE && !i_start_pend[s])
+          || i_slot_job[s].slot == SLOT_W'(s);
+      split_lead[s] = !i_slot_split[s] || (s < SLOTS / 2 && i_slot_state[s] != SLOT_FREE
+          && i_slot_masks[s] == '1);
+      peer_of[s] = s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER];
+      start_flags[s] = !(i_start_pend[s] && i_slot_started[s])
+          && (!i_start_pend[s] || i_slot_state[s] == SLOT_RUN
+              || (peer_of[s] && i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_RUN))
+          && (!i_slot_started[s] || i_slot_state[s] != SLOT_FREE || peer_of[s]);
+      lead_cell[s] = i_slot_state[s] == SLOT_FREE || i_slot_cells[s][s];
+      ctx_record[s] = ctx_cells_r[s] == '0 || (i_slot_started[s]
+          && (((ctx_cells_r[s] & ~i_slot_cells[s]) == '0 && i_slot_state[s] != SLOT_FREE)
+          || (s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER]
+          && (ctx_cells_r[s] & ~i_slot_cells[SLOT_BITS'(s)^PEER]) == '0)));
+    end
   end
 
   // all-or-none segment use
@@ -145,6 +222,12 @@ module wdw_sched_props
   assign wait_bound = (period_r > period_prev_r ? period_r : period_prev_r)
       + WAIT_BITS'(MM_LATENCY_MAX + SWAP_CYCLES);
 
+  logic [SLOTS-1:0] waited;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) waited[s] = wait_r[s] > wait_bound;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (!i_rst_n || i_swap_run[s] || !(i_eligible[s] || (i_claim[s] && wait_r[s] != '0))) begin
@@ -156,12 +239,10 @@ module wdw_sched_props
   end
 
   // admission of the reserving head
-  logic [CELLS-1:0] adm_cells;
   logic reserved_taken;
   logic [9:0] admit_wait_r;
   logic admit_blocked;
 
-  assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_bank));
   assign reserved_taken = i_admit_valid && i_adm_kind == KIND_ADMIT && !i_adm_fail && !i_adm_bankless
       && i_res_valid && (adm_cells & i_res_cells) != '0 && i_admit_queue != i_res_queue;
   assign admit_blocked = !i_cpl_space || !i_engine_ready || i_sys_req_valid || i_unmark_pending;
@@ -183,19 +264,21 @@ module wdw_sched_props
   always_comb begin
     if (reset_seen_r && i_rst_n) begin
 `ifdef CHECK_BANKS
-      assert (!slot_overlap);
-      assert (!ctx_overlap);
-      assert (!start_clash);
+      assert (!slot_overlap && !ctx_overlap && !start_clash);
+      assert ((!adm_taking || adm_set_free) && desc_slot && key_cmd_slot);
+      assert (i_adm_state != ADM_IDLE || i_adm_settle == 2'd3 || free_cells_current);
+      assert (i_adm_state != ADM_IDLE || i_adm_settle >= 2'd2 || cand_current);
+      assert (lead_cell == '1 && ctx_record == '1 && split_lead == '1 && start_flags == '1 && own_slot == '1 && retired == '1);
+      assert (!i_job_start_valid || start_in_record);
 `endif
 `ifdef CHECK_SEGMENTS
       assert (partial == '0);
 `endif
 `ifdef CHECK_WAIT
-      for (int s = 0; s < SLOTS; s++) assert (wait_r[s] <= wait_bound);
+      assert (waited == '0);
 `endif
 `ifdef CHECK_ADMIT
-      assert (!reserved_taken);
-      assert (admit_wait_r < 10'(ADMIT_BOUND));
+      assert (!reserved_taken && admit_wait_r < 10'(ADMIT_BOUND));
 `endif
     end
   end
@@ -203,6 +286,21 @@ module wdw_sched_props
   a_banks_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_overlap && !ctx_overlap)
   else $error("wdw_sched_props: two jobs hold one bank");
+
+  a_admission_set_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!adm_taking || adm_set_free) && desc_slot && key_cmd_slot)
+  else $error("wdw_sched_props: admission into a held bank set");
+
+  a_admission_view_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_state == ADM_IDLE |->
+      (i_adm_settle == 2'd3 || free_cells_current) && (i_adm_settle >= 2'd2 || cand_current))
+  else $error("wdw_sched_props: settled admission sees a stale bank state");
+
+  a_context_in_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lead_cell == '1 && ctx_record == '1 && split_lead == '1 && start_flags == '1 && own_slot == '1 && retired == '1
+      && (!i_job_start_valid || start_in_record))
+  else $error("wdw_sched_props: loaded context outside its slot record");
 
   a_start_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
@@ -214,7 +312,7 @@ module wdw_sched_props
     else $error("wdw_sched_props: slot %0d runs without all of its segments", s);
 
     a_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[s] <= wait_bound)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !waited[s])
     else $error("wdw_sched_props: slot %0d waited %0d cycles", s, wait_r[s]);
   end
 
@@ -245,6 +343,12 @@ bind wdw_sched wdw_sched_props #(
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_slice_count    (SLICE_W'(u_swap.slice_count_r)),
+    .i_slot_wait      (slot_wait_r),
+    .i_slot_job       (slot_job_r),
+    .i_kc_busy        (kc_busy_r),
+    .i_kc_bankless    (kc_bankless_r),
+    .i_kc_slot        (kc_slot_r),
+    .i_cmd_pend       (slot_cmd_pend_r),
     .i_slot_state     (slot_state_r),
     .i_slot_cells     (slot_cells),
     .i_slot_masks     (slot_masks),
@@ -258,12 +362,21 @@ bind wdw_sched wdw_sched_props #(
     .i_claim          (u_swap.claim_r),
     .i_eligible       (u_swap.eligible),
     .i_ring_cfg       (o_ring_cfg),
+    .i_adm_state      (adm_state_r),
+    .i_adm_settle     (u_admit.adm_settle_r),
+    .i_sys_ready      (o_sys_req_ready),
+    .i_cell_free_r    (CELLS'(u_drr.cell_free_r)),
+    .i_cand_valid     (cand_valid),
+    .i_cand_slot      (cand_slot),
+    .i_cand_mask      (cand_mask),
+    .i_slot_started   (slot_started_r),
+    .i_start_pend     (slot_start_pend_r),
     .i_admit_valid    (o_admit_valid),
     .i_admit_queue    (o_admit_queue),
     .i_adm_kind       (adm_kind_r),
     .i_adm_fail       (adm_fail_r),
     .i_adm_bankless   (adm_bankless_r),
-    .i_adm_bank       (adm_slot_r[0]),
+    .i_adm_slot       (adm_slot_r),
     .i_adm_mask       (adm_mask_r),
     .i_res_valid      (u_drr.res_valid_r),
     .i_res_queue      (u_drr.res_queue_r),
