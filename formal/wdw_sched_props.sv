@@ -150,15 +150,15 @@ module wdw_sched_props
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
+      peer_of[s] = s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER];
       retired[s] = i_slot_state[s] != SLOT_RETIRE || (i_slot_wait[s] == '0
           ? i_ctx_retire[s] == i_slot_started[s] : ctx_cells_r[s] == '0);
       cmd_slots[s] = !i_cmd_pend[s] || i_slot_state[s] == SLOT_END
           || (i_slot_state[s] == SLOT_BEGIN && !i_slot_started[s]);
-      own_slot[s] = (i_slot_state[s] == SLOT_FREE && !i_start_pend[s])
+      own_slot[s] = (i_slot_state[s] == SLOT_FREE && (!i_start_pend[s] || peer_of[s]))
           || i_slot_job[s].slot == SLOT_W'(s);
       split_lead[s] = !i_slot_split[s] || (s < SLOTS / 2 && i_slot_state[s] != SLOT_FREE
           && i_slot_masks[s] == '1);
-      peer_of[s] = s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER];
       start_flags[s] = !(i_start_pend[s] && i_slot_started[s])
           && (!i_start_pend[s] || i_slot_state[s] == SLOT_RUN
               || (peer_of[s] && i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_RUN))
@@ -297,10 +297,18 @@ module wdw_sched_props
   else $error("wdw_sched_props: settled admission sees a stale bank state");
 
   a_context_in_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lead_cell == '1 && ctx_record == '1 && split_lead == '1 && start_flags == '1 && own_slot == '1 && retired == '1
-      && (!i_job_start_valid || start_in_record))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_record == '1 && retired == '1)
   else $error("wdw_sched_props: loaded context outside its slot record");
+
+  a_slot_record_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lead_cell == '1 && split_lead == '1 && own_slot == '1)
+  else $error("wdw_sched_props: slot record without its lead cell or slot number");
+
+  a_start_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_flags == '1 && (!i_job_start_valid || start_in_record))
+  else $error("wdw_sched_props: context start outside its slot record");
 
   a_start_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)

@@ -16,11 +16,11 @@ proof: abc pdr
 bmc: smtbmc yices
 
 [script]
-banks: read_slang -D FORMAL -D CHECK_BANKS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-wait: read_slang -D FORMAL -D CHECK_WAIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-segments: read_slang -D FORMAL -D CHECK_SEGMENTS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-admit: read_slang -D FORMAL -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-bmc: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_WAIT -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+banks: read_slang -D FORMAL -D CHECK_BANKS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+wait: read_slang -D FORMAL -D CHECK_WAIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+segments: read_slang -D FORMAL -D CHECK_SEGMENTS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+admit: read_slang -D FORMAL -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+bmc: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_WAIT -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
 prep -top wdw_sched_formal
 cutpoint w:dut.u_drr.positive w:dut.u_drr.o_rank w:dut.slot_rank_r w:dut.u_swap.ahead_r
 fixedres: cutpoint w:dut.u_drr.res_one_r w:dut.u_drr.res_pair_r w:dut.u_drr.res_all_r
@@ -29,6 +29,7 @@ banksonly: cutpoint w:dut.swap_run w:dut.drain w:dut.holding w:dut.expiry w:dut.
 [files]
 ../../rtl/wdw_primes_pkg.sv
 ../../rtl/wdw_pkg.sv
+../../rtl/wdw_dp_pkg.sv
 ../../rtl/mem/wdw_ram_1r1w.sv
 ../../rtl/wdw_sched_pkg.sv
 ../../rtl/wdw_sched_drr.sv
