@@ -14,6 +14,7 @@ params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
 
 include syn/synth.mk
 include dv/coverage/coverage.mk
+include formal/formal.mk
 
 all: lint elab test
 
