@@ -21,12 +21,12 @@ is not written yet.
      - P-256 signs keep every bank busy while an RSA-2048 sign and a 2048-bit exponentiation wait. Each freed bank is refilled at once, so four banks are never free together and the large jobs starve. If the waiting head blocks the refill instead, the residents run out of deficit, never free a bank, and the engine deadlocks
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
-     - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell) and the assertion ``a_admission_progress`` of wdw_sched in every simulation. ``top_fairness`` (see DR-9). An admission progress proof at two segments and four queues (planned), for which wdw_sched takes ``QUEUES`` and ``SEGS`` as parameters
+     - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy, done 86,842 cycles after its doorbell) and the assertion ``a_admission_progress`` of wdw_sched in every simulation. ``top_fairness`` (see DR-9). The admission proof ``admit`` of ``make formal`` at two segments and four queues (wdw_sched takes ``QUEUES`` and ``SEGS`` as parameters), also as SVA, is not decided (see the known issues)
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
-     - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), and the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it, where a claim waits for a displaced job's MO_CHINV (see the known issues). An all-or-none property in formal/ and as SVA (planned)
+     - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), and the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test and finds waits over it, where a claim waits for a displaced job's MO_CHINV (see the known issues). The all-or-none property ``segments`` of ``make formal`` at two segments and four queues, also as SVA in ``formal/wdw_sched_props.sv``, is not decided (see the known issues)
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
@@ -66,7 +66,7 @@ is not written yet.
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_bounded_wait`` passes. ``top_fairness`` prints its figures and fails (see the known issues)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4`` print their figures beside the targets and pass. ``top_bounded_wait`` prints its worst return and fails on one return over its bound, and ``top_fairness`` prints its figures and fails (see the known issues)
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low

@@ -780,6 +780,6 @@ on the four segments at once each took at most 0.63 percent longer than one
 alone (test ``top_p256_sign_x4``), because the shared units serve a sign only
 at its start and end. With a memory latency of 20 cycles a P-256 sign takes
 373,446 cycles, the same for every key, digest and nonce tried (test
-``ecdsa_constant_time_p256``). A P-384 sign took 663,828 cycles in the same
-way with the earlier 64-bit beta (test ``ecdsa_constant_time_p384``). Top-level tests that still fail are listed with their reasons in
+``ecdsa_constant_time_p256`` of ``make test-long``). A P-384 sign took 663,828 cycles in the same
+way with the earlier 64-bit beta (test ``ecdsa_constant_time_p384`` of ``make test-long``). Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.

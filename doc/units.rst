@@ -444,16 +444,13 @@ after their arrival.
 
 The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
 head with an open bank set is taken within 64 cycles) and
-``a_one_context_per_segment`` run in every simulation. Two SymbiYosys
-proofs are run outside ``make``. ``formal/sched_swap`` checks for the swap
-unit on two segments with four slots and a slice of 8 cycles that no segment
-has two contexts, that only a resident job runs, and
-that an eligible job that has not issued its last MM runs within SLICE + 18
-cycles when drains, and jobs past their last MM, end within 3 cycles. Its
-task ``bmc`` passes at a depth of 40 cycles, and its task ``prove`` was not
-decided after 50 minutes. ``formal/sched_banks`` checks exclusive bank
-ownership of the whole scheduler at four queues by bounded model checking,
-and its task ``quick`` passes at a depth of 24 cycles.
+``a_one_context_per_segment`` run in every simulation, and ``a_bounded_wait``
+counts the wait of every eligible or claimed slot against SLICE + L_MM + 40.
+``make formal`` proves properties of the whole scheduler at two segments and
+four queues with SymbiYosys: exclusive bank ownership, the bounded wait, a
+job on all of its segments or on none, and the admission of the reserving
+head. ``formal/README.rst`` describes the harness and its environment rules,
+and the known-issues list gives the state of each proof.
 
 A C2048 or C3072 job on an RSA_CRT key (RSA_SIGN, or KEY_SETUP of an
 RSA_CRT key) holds one bank of all four segments in its lead slot b, and
