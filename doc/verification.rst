@@ -59,14 +59,32 @@ three kinds and its reason:
      - Meaning
    * - unreachable
      - no
-     - no input sequence executes the line, for example the ``default`` arm of
-       a ``case`` that lists every state
+     - no input sequence executes the line in simulation, and the reason names
+       the condition (a ``default`` arm of a ``case`` that lists every state, a
+       function with no caller, or a function called only to build a
+       ``localparam``)
    * - other-build
      - no
      - the line runs only under the other value of a build parameter
    * - missing-test
      - yes
-     - the line is reachable and no run of the list executes it
+     - the line is reachable and no run of the list executes it, and the reason
+       names the test that is missing
+
+Note that Verilator records no hit on a ``case`` item whose statement is a
+``return``, although the function runs. All 191 such items in the RTL read 0,
+including those of ``channel_position`` in ``wdw_lane_pkg``, which runs more
+than a billion times in the runs. Some other functions with runtime callers
+(``cls_bytes``, ``cls_channels``, ``decode_opcode``) also record no hit in
+their bodies. These lines stay counted as missing-test, and their reason
+begins with "no test is missing" and gives the number of calls where it is
+known. A ``case`` item that assigns a result variable is counted normally.
+The ``set_open`` arms for two and four segments read 0 although
+``rsa_pub_2048`` places jobs that need all four segments. The cause is not
+known, so they stay counted as well.
+
+No line is listed as other-build. Only the full build is measured, and the
+lines that only the reduced build elaborates have no coverage points in it.
 
 Covergroups
 -----------
@@ -133,11 +151,15 @@ The figures below come from one coverage model of the full build and the
 steps of ``make coverage`` (``dv/coverage/run.sh``) run one at a time: the
 top-level runs listed under Runs, taken from ``dv/coverage/short_list.txt``,
 and the unit testbenches ``csr``, ``dma``, ``fetch``, ``fwd``, ``keys``,
-``rev`` and ``sched``. The rest of the short list, the whole
-``dv/tests/list.txt``, the unit testbenches ``chan``, ``sched_fairness`` and
-``seq`` and the reduced build were not run, so every figure is a lower bound
-and the target fails. Uncovered lines other than the few default arms in
-``dv/coverage/exclusions.txt`` have no listed reason yet.
+``rev`` and ``sched``. Their data files were merged with
+``verilator_coverage --write``, and the table was produced by
+``dv/coverage/report.py`` on that merged file with the exclusions as
+committed. ``make coverage`` itself was not run to its end. The rest of the
+short list, the whole ``dv/tests/list.txt``, the unit testbenches ``chan``,
+``sched_fairness`` and ``seq`` and the reduced build were not run, so every
+figure is a lower bound. The target fails in ``wdw_keys``, ``wdw_seq`` and the
+packages. Lines is the number of counted lines, and Excluded the number of
+uncovered lines listed as unreachable.
 
 .. list-table:: Line, branch and toggle coverage per unit
    :header-rows: 1
@@ -179,23 +201,23 @@ and the target fails. Uncovered lines other than the few default arms in
      - 16.0
      - unit testbench and top level
    * - wdw_keys
-     - 497
-     - 0
-     - 80.1
+     - 491
+     - 6
+     - 81.1
      - 80.5
      - 66.0
      - unit testbench and top level
    * - wdw_fwd
-     - 300
-     - 2
-     - 96.0
+     - 296
+     - 6
+     - 97.3
      - 99.0
      - 86.0
      - unit testbench and top level
    * - wdw_lane
-     - 547
-     - 0
-     - 98.7
+     - 546
+     - 1
+     - 98.9
      - 95.4
      - not measured
      - top level
@@ -207,16 +229,16 @@ and the target fails. Uncovered lines other than the few default arms in
      - not measured
      - top level
    * - wdw_seq
-     - 594
-     - 0
-     - 54.5
+     - 367
+     - 227
+     - 88.3
      - 77.5
      - not measured
      - top level
    * - wdw_rev
-     - 591
-     - 2
-     - 91.9
+     - 586
+     - 7
+     - 92.7
      - 98.3
      - 85.7
      - unit testbench and top level
@@ -228,9 +250,9 @@ and the target fails. Uncovered lines other than the few default arms in
      - 100.0
      - unit testbench and top level
    * - packages
-     - 160
-     - 0
-     - 55.6
+     - 141
+     - 19
+     - 63.1
      - 66.7
      - not measured
      - top level
@@ -241,6 +263,62 @@ and the target fails. Uncovered lines other than the few default arms in
      - 100.0
      - not measured
      - top level
+
+Every uncovered line has a listed reason. The counted uncovered lines split as
+follows:
+
+.. list-table:: Counted uncovered lines per unit
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit
+     - Test missing
+     - Not recorded
+     - Missing tests
+   * - wdw_sched
+     - 18
+     - 20
+     - queue abort of a key-setup head holding a key mark, key setup or delete
+       of a key in use, RSA_SIGN
+   * - wdw_keys
+     - 15
+     - 78
+     - key-setup handle above granule 95, key setup over a key still busy,
+       DMA error on a key blob, bad key blobs (``key_setup_rsa_crt_bad``)
+   * - wdw_fwd
+     - 0
+     - 8
+     -
+   * - wdw_lane
+     - 0
+     - 6
+     -
+   * - wdw_ring
+     - 0
+     - 3
+     -
+   * - wdw_seq
+     - 35
+     - 8
+     - RSA_SIGN (``rsa_sign_2048``), RSA_CRT key setup with a q half and at
+       C4096 (``key_setup_rsa_crt``)
+   * - wdw_rev
+     - 11
+     - 32
+     - key setup and job finishing together, abort during a forward-port
+       stream, a stream that ends mid-beat
+   * - packages
+     - 0
+     - 52
+     -
+
+Not recorded means a line of a function whose callers run, which reads 0 in
+this Verilator build as described under Units and lines. The missing tests of ``wdw_seq`` are all on
+the RSA_SIGN and RSA_CRT paths. The ``seq`` unit testbench, read but not run,
+has no RSA_SIGN job and runs its RSA_CRT key-setup halves at C1024 in the p
+context of segment 0 only, so it reaches none of these lines. Of the 227
+excluded lines of ``wdw_seq``, 224 are the instruction builders of
+``wdw_prog_pkg``, which only build the program ROM at elaboration.
 
 Of the 1,134 covergroup bins, 119 are hit, 697 are holes with a
 reason in ``dv/coverage/holes.txt`` and 318 are holes that no run above
