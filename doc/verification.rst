@@ -72,7 +72,7 @@ three kinds and its reason:
        names the test that is missing
 
 Note that Verilator records no hit on a ``case`` item whose statement is a
-``return``, although the function runs. All 191 such items in the RTL read 0,
+``return``, although the function runs. All 181 such items in the RTL read 0,
 including those of ``channel_position`` in ``wdw_lane_pkg``, which runs more
 than a billion times in the runs. Some other functions with runtime callers
 (``cls_bytes``, ``cls_channels``, ``decode_opcode``) also record no hit in
