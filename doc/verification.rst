@@ -157,9 +157,11 @@ and the unit testbenches ``csr``, ``dma``, ``fetch``, ``fwd``, ``keys``,
 committed. ``make coverage`` itself was not run to its end. The rest of the
 short list, the whole ``dv/tests/list.txt``, the unit testbenches ``chan``,
 ``sched_fairness`` and ``seq`` and the reduced build were not run, so every
-figure is a lower bound. The target fails in ``wdw_keys``, ``wdw_seq`` and the
-packages. Lines is the number of counted lines, and Excluded the number of
-uncovered lines listed as unreachable.
+figure is a lower bound. The target fails in ``wdw_keys`` and ``wdw_seq``. The
+packages are marked under target in the report but are not held to it. Lines
+is the number of counted lines, and Excluded the number of uncovered lines
+listed as unreachable. The reasons were found by reading the sources that
+``verilator_coverage --annotate`` writes from the same merged file.
 
 .. list-table:: Line, branch and toggle coverage per unit
    :header-rows: 1
