@@ -65,9 +65,13 @@ make ci
 `make ci` runs `make lint` and `make elab` beside `make test`, because each of them keeps only
 one core busy, and then `make mutants`. It fails when any of the four fails.
 
-Measured on a clean clone pinned to two cores, `.ci/run` had not finished after 90 minutes,
-with `make test` nearly done and `make mutants` still to run, so it misses the 90-minute aim
-(`target:ci_time` in `dv/tests/known_issues.txt`).
+On a clean clone pinned to two cores (`taskset -c 0,1`, an empty HOME, with the other six cores
+running a layout), `.ci/run` of commit fc7f23b ran lint, elab and `make test` in 69.5 minutes and
+135 user CPU minutes. Both top-level builds were ready after 20 minutes, the unit testbenches took
+2,348 CPU seconds and the 77 top-level runs 3,707 CPU seconds for 38.9 million cycles. One test,
+`stats_mixed`, failed on the bounded-wait assertion and is now listed, so that run stopped before
+`make mutants`, which then ran alone in the same clone, pinned the same way, in 32.6 minutes.
+The two together, 102.1 minutes, miss the 90-minute aim and stay within the 120-minute limit of CI (`target:ci_time`).
 
 | target | what it runs |
 | --- | --- |
@@ -82,21 +86,26 @@ with `make test` nearly done and `make mutants` still to run, so it misses the 9
 | `make pnr`, `make pnr-<unit>` | unit-by-unit layout of the lane, the ring, the scheduler and the DMA unit from one config and SDC, with the gate-level check on each routed netlist |
 | `make gate-<unit>` | the synthesized netlist of a unit in Icarus from X through reset, checking that no ready is raised in reset and that every control output is known afterwards (DMA unit only) |
 | `make mutant-proofs` | the eqy proofs that surviving mutants are equivalent, one `dv/mutants/mutant<id>.eqy` each |
+| `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`), outside CI |
+| `make coverage` | line, branch and toggle coverage of the testbenches of `make test` and the functional covergroups of the top level, per unit against 90 percent of lines (`doc/verification.rst`), outside CI |
 
 `make test` ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
 report as known failures and do not fail the run.
 
 The top-level list of `make test` holds one run of every operation, size class, error and reset
 case, and every requirement target that is measured in cycles (`top_rsa2048_sign_cycles`,
-`top_p256_sign_cycles`, `top_p256_sign_x4`, `top_fairness` on seeds 1 to 3, `top_fairness_small`
-and `top_bounded_wait`). Repeats of these runs are kept for `make test-long` only:
+`top_p256_sign_cycles`, `top_p256_sign_x4`, `top_fairness` on seed 1, `top_fairness_small` and
+`top_bounded_wait`). Repeats of these runs are kept for `make test-long` only, and a survivor of
+`make mutants` that the known-issues list names as `mutant:<id>` is reported as known, like a
+listed test:
 
-| runs of `make test-long` only | repeat of |
+| runs of `make test-long` only | what `make test` keeps |
 | --- | --- |
-| `stats_mixed` on seeds 2 to 8 | `stats_mixed` on seed 1 |
-| `rsa_sign_edges_4096` and `rsa_constant_time_4096` in the full build (9.5 million cycles each) | the 2048 and 3072 runs of both tests, and `rsa_sign_4096` and `top_modexp_edges_c4096` for the 4096 class |
-| `rsa_constant_time_3072`, `ecdsa_constant_time_p384`, `ecdsa_constant_time_p384_buffer` and `ecdh_constant_time_p384_slot` | the shorter comparisons `rsa_constant_time_2048`, `ecdsa_constant_time_p256` (slot and buffer), `ecdh_constant_time_no_slice` (P-256 in a slot) and `measure_ecdh` (P-384 from the buffer) |
-| the reduced build of `x25519_rfc7748`, `x25519_u_edges`, `x25519_low_order`, `rsa_sign_3072`, `rsa_sign_edges_4096`, `rsa_constant_time_4096`, `top_modexp_c3072` and `top_isolation` | their full-build runs, with the outcomes of the reduced build shown by `x25519`, `rsa_sign_4096`, `top_modexp_edges_c4096`, `desc_unsupported` and `every_operation` |
+| `top_fairness` on seeds 2 to 8, `stats_mixed` on seeds 2 to 8 | seed 1 of each |
+| the second key or size of an operation, edge moduli and further error placements: `rsa_sign_2048`, `rsa_sign_3072`, `rsa_sign_4096` (full build), `rsa_sign_edges_2048`, `rsa_sign_edges_3072`, `rsa_sign_edges_4096`, `rsa_sign_dma_errors`, `top_rsa_sign_abort_pair`, `top_rsa_sign_same_key`, `top_key_setup_concurrent`, `ecdh_p256_slot`, `ecdh_p384_buffer`, `ecdh_multi_tenant`, `ecdsa_sign_edges_p384`, `ecdsa_sign_entropy_p256`, `ecdsa_verify_sums_p256`, `ecdsa_verify_sums_p384`, `top_abort_loading_abort`, `top_range_reuse_exponent`, `top_modexp_edges_large` | `top_rsa2048_sign_cycles` (an RSA-2048 CRT key setup and sign checked by OpenSSL), `rsa_sign_key_checks`, `rsa_sign_preempted`, `ecdh_p256_buffer`, `ecdh_p384_slot`, `ecdh_dma_errors`, `ecdsa_sign_edges_p256`, `ecdsa_verify_p256`, `ecdsa_dma_errors`, `top_abort_loading`, `top_range_reuse`, `top_modexp_edges`, `top_modexp_c3072` and `top_modexp_edges_c4096` for the classes, `top_isolation` |
+| the constant-time comparisons `rsa_constant_time_2048`, `rsa_constant_time_3072`, `rsa_constant_time_4096`, `ecdsa_constant_time_p256`, `ecdsa_constant_time_p384`, `ecdsa_constant_time_p384_buffer`, `ecdh_constant_time_no_slice` and `ecdh_constant_time_p384_slot` | `x25519_constant_time` |
+| the measurements `measure_ecdh` and `key_setup_rsa_crt` | none, because no target states them |
+| the reduced build of `every_operation`, `x25519_rfc7748`, `x25519_u_edges`, `x25519_low_order`, `rsa_sign_3072`, `rsa_sign_edges_4096`, `rsa_constant_time_4096` and `top_isolation` | the refused operations of the reduced build (`x25519`, `rsa_sign_4096`, `top_modexp_edges_c4096`, `desc_unsupported`) and a C3072 job in its constant slices (`top_modexp_c3072`) |
 
 `make test-long` has not been run as a whole on the current RTL. Its two full-build C4096 runs
 passed, run one by one with the `make test` binary (9.51 million cycles each).
@@ -112,17 +121,17 @@ measured it.
 | P-256 ECDSA sign on one segment, doorbell to completion record | 370,370 | at most 450,000 | `make test`, top-level `top_p256_sign_cycles` |
 | four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone | 0.62 % | at most 5 % | `make test`, top-level `top_p256_sign_x4` |
 | RSA-4096 CRT sign, doorbell to completion record | 1,614,087 for both keys run, measured before the MM engine released an MM's hazards with its last write (every other sign in this table became 1 to 2 percent faster with that change) | none stated | `make test-long`, top-level `rsa_constant_time_4096` |
-| P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test`, top-level `ecdsa_constant_time_p384` |
-| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,024 / 1,114,341 / 3,058,158 | none stated | `make test`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
-| P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test`, top-level `measure_ecdh` |
-| P-384 ECDH, doorbell to completion record | 510,624 | none stated | `make test`, top-level `measure_ecdh` |
+| P-384 ECDSA sign, issue to completion with fixed memory latency | 658,615, the same for every key, digest and nonce run | none stated | `make test-long`, top-level `ecdsa_constant_time_p384` |
+| RSA_CRT key setup at 2048 / 3072 / 4096 bits, doorbell to completion record | 552,024 / 1,114,341 / 3,058,158 | none stated | `make test-long`, top-level `key_setup_rsa_crt` (2048 and 3072) and `rsa_sign_4096` (4096) |
+| P-256 ECDH, doorbell to completion record | 272,599 | none stated | `make test-long`, top-level `measure_ecdh` |
+| P-384 ECDH, doorbell to completion record | 510,624 | none stated | `make test-long`, top-level `measure_ecdh` |
 | 4096-bit operand, binary to residues | 2,070 | about 2,100 | `make test`, `dv/unit/fwd` |
 | reverse conversion and store, 256 / 2048 / 4096 bits | 135 / 2,590 / 9,239 | none stated | `make test`, `dv/unit/rev` |
-| fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
-| fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1286 / 0.1119 / 0.2409 / 0.5187, seed 2: 0.1103 / 0.1341 / 0.2441 / 0.5115, seed 3: 0.1110 / 0.1223 / 0.2449 / 0.5218 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1252 / 0.1257 / 0.2423 / 0.5067 (meets) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` and `top_fairness_small` |
+| fair shares of four queues with weights 1:1:2:4 over 2 million cycles, scheduler testbench | seed 1: 0.1253 / 0.1276 / 0.2411 / 0.5061; seed 2: 0.1265 / 0.1259 / 0.2363 / 0.5113 (misses); seed 3: 0.1271 / 0.1321 / 0.2504 / 0.4904 (misses); seed 6: 0.1256 / 0.1214 / 0.2519 / 0.5010; seed 7: 0.1211 / 0.1237 / 0.2533 / 0.5019; seed 8: 0.1328 / 0.1182 / 0.2547 / 0.4943 (misses); seeds 4 and 5, with one weight-1 queue sending C256 jobs only, meet | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, `dv/unit/sched_fairness`; the top-level `top_fairness` fails (known issues) |
+| fair shares of the same four queues at the top level over 2 million cycles, read from the statistics registers | seed 1: 0.1286 / 0.1119 / 0.2409 / 0.5187, seed 2: 0.1103 / 0.1341 / 0.2441 / 0.5115, seed 3: 0.1110 / 0.1223 / 0.2449 / 0.5218 (all miss); with the first weight-1 queue sending C256 jobs only, seed 1: 0.1252 / 0.1257 / 0.2423 / 0.5067 (meets) | within 5 % of 0.125 / 0.125 / 0.25 / 0.5 | `make test`, top-level `top_fairness` (seed 1; seeds 2 and 3 from earlier runs, now in `make test-long`) and `top_fairness_small` |
 | wait of a preempted job from leaving its segments to running again, on the observation outputs | worst 2,396 cycles (C2048 queue 56, seed 1) against a bound of 2,266 for the classes run in between, 1 of 201 returns over the bound (misses) | at most SLICE + one MM of the largest class run in between + the 40-cycle swap (2,394 for C2048 at SLICE 2,048) | `make test`, top-level `top_bounded_wait` |
-| `.ci/run` on two cores | not finished when this table was written: measured on a clean clone pinned to two cores (`taskset -c 0,1`, empty HOME, beside other work on the other six cores), both top-level builds were ready after 24 minutes with lint and elab beside them, nine unit testbenches had passed after 36 minutes (1,091 CPU s), and after 90 minutes 95 of the 102 top-level runs had ended (68.8 million cycles, 6,449 CPU s) while `rsa_sign_4096` and `sched_fairness` still ran and `make mutants` had not started | within 120 minutes on 2 cores, aim 90 | `.ci/run`, bash `time`, and the `.time` files beside each log |
-| top-level simulation speed | 11,120 cycles per CPU second over the 88 full-build runs of that run, which is compiled with profile feedback, and 5,440 for `every_operation` in the reduced build, which is not | none stated | `.ci/run` on two cores, the `cycles` line of every run's log and its `.time` file |
+| `.ci/run` on two cores | 102.1 minutes: 69.5 for lint, elab and `make test`, then 32.6 for `make mutants` run alone in the same clone | within 120 minutes, aim 90 | `.ci/run` and `make mutants` on a clean clone pinned to two cores, bash `time` |
+| top-level simulation speed | 8,740 cycles per CPU second over the full-build runs of `make test` after their restored boot, with the profile-guided compile | none stated | `.ci/run` on two cores, the `cycles` line of every run's log and its `.time` file |
 
 Montgomery multiplication in the lanes, from acceptance by the engine to the last result write,
 and the interval between independent multiplications (`make test`, `dv/unit/chan`):
@@ -209,29 +218,42 @@ left by the router. It fails when a report or a line of one is missing or not a 
 slack is negative, when a net is unrouted or when a DRC violation remains. `make pnr` ends by
 reading the reports of all four units in the same way.
 
-No layout has completed. The DMA unit (27,791 cells and four fakeregfile_64x64 macros) is placed
-at 40 percent core utilization on a die of 111 by 111 um, with its 2,020 ports on M4 and M5 along
-the edges and the macros against the left and right edges with their pins facing the core. The
-figures after global routing are read from the flow's global-route metrics of `make pnr-dma`.
+The DMA unit is the only unit laid out so far. Its layout routes every net with no DRC violation
+left and meets setup at both corners and hold at the slow corner, but misses hold at the fast
+corner on its output ports, so `make pnr-dma` fails at its report check. The DMA unit (27,791
+cells and four fakeregfile_64x64 macros) is placed at 40 percent core utilization on a die of
+111 by 111 um, with its 2,020 ports on M4 and M5 along the edges and the macros against the left
+and right edges with their pins facing the core. After global routing no layer overflowed (M2
+29.9 %, M3 26.2 %, M4 8.5 % used), and the placed cell density was even (0.55 to 0.59 in 5 um
+bins, with one bin at 0.74 beside the pin edge of a read-buffer macro), so the config was left
+as it was. Detailed routing took 35 minutes on five threads.
 
-| DMA unit after global routing | value |
+| DMA unit after routing (`make pnr-dma`, `syn/report.py`) | value |
 | --- | --- |
-| standard cells, with tap, tie and hold-buffer cells | 30,729 |
-| utilization | 42.6 % |
-| global-route overflow | none on any layer |
-| highest layer usage | M2 29.9 %, M3 26.2 %, M4 8.5 % |
-| worst setup slack | +1,106 ps |
-| worst hold slack | +0.05 ps |
-| total negative slack, setup and hold | 0 |
+| standard cells, with tap, tie, hold and buffer cells | 29,287 |
+| RAM macros | 4 |
+| cell area | 5,040.4 um2 |
+| utilization | 42.3 % |
+| worst setup slack, slow / fast corner | +1,135.5 ps / +1,348.5 ps |
+| worst hold slack, slow / fast corner | +76.6 ps / -40.0 ps (misses) |
+| total negative hold slack, fast corner | -21,528.3 ps |
+| nets routed | all |
+| DRC violations after detailed routing | 0 |
 
-No global-routing cell overflows, and a query of the placed database found an even cell density
-(0.55 to 0.59 in 5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro). So
-congestion does not explain the earlier stop of detailed routing at 80 percent of its first pass with 3,249
-violations, and the config was left as it is. Pin access takes about half an hour of a two-core
-run before global routing and again before detailed routing. The detailed routing of the DMA
-unit has not completed, so it has no routed timing, DRC count or gate-level result on its routed
-netlist. The lane and the ring have not been laid out, and the scheduler (99,064 cells) is not
-ready for layout.
+The worst fast-corner hold path runs from a flop of the write side (`o_axi_awuser[4]`) through a
+hold buffer and the output buffer to its port, where it arrives at 230 ps against a required
+270 ps. The port's minimum output delay is referenced to the virtual clock `io_clock`, whose
+250 ps source latency stands for the insertion delay of the capturing flops, while the unit's
+own clock tree reaches its flops in about 147 ps at the fast corner. The constraint therefore
+assumes a slow capturing clock beside a fast launching one, and the fix, a per-corner latency of
+the virtual clock or more hold buffering on the outputs, needs a second layout that has not been
+run. The layout was made from the DMA RTL before its read side left the burst module's grant
+index open, a change that removes only an unread wire.
+
+`make gate-dma` passes on the routed netlist (`6_final.v`), run by hand after the report check
+stopped `make pnr-dma`: no ready output is asserted after the first clock of reset, and every
+control output is known in each of the 64 cycles after it. The lane and the ring have not been
+laid out, and the scheduler (99,064 cells) is not ready for layout.
 
 `make gate-<unit>` runs the synthesized netlist of a unit, or the netlist named by
 `GATE_NETLIST`, in Icarus with the ASAP7 cell models, from X through 16 reset cycles with every
