@@ -472,6 +472,20 @@ module wdw_mme
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &mm_apart)
   else $error("wdw_mme %0d: overlapped multiplications collide", SEGMENT);
 
+  // a program operation leaves the engine no later than an MM accepted in the same cycle, so a
+  // drain never waits longer for one
+  logic [10:0] prog_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || prog_start) prog_cycles_r <= '0;
+    else if (prog_busy) prog_cycles_r <= prog_cycles_r + 1'b1;
+  end
+
+  a_prog_within_mm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prog_busy |-> prog_cycles_r < 11'(plan.latency) + 11'd2)
+  else $error("wdw_mme %0d: program operation holds the engine longer than an MM", SEGMENT);
+
   a_prog_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_uop.valid |-> (mm_run == '0))
   else $error("wdw_mme %0d: program runs beside a multiplication", SEGMENT);

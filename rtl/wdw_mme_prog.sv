@@ -15,27 +15,36 @@ module wdw_mme_prog
 
   localparam int unsigned STEP_W = 11;
   localparam int unsigned CHAIN_PERIOD = 14;
-  localparam int unsigned EXP_STEPS = 31;
+  localparam int unsigned EXP_STEPS = 4;
+  localparam int unsigned CHINV_STEP_W = 3;
   localparam int unsigned TABLE_SIZE = 32;
   localparam int unsigned TABLE_STRIDE = TABLE_SIZE + 2;
   localparam logic [7:0] CONST_ONE = 8'd5;
 
-  mac_op_t              op_r;
-  logic                 run_r;
-  logic                 busy_r;
-  logic    [STEP_W-1:0] step_r;
-  logic    [STEP_W-1:0] length;
-  logic    [       3:0] phase_r;
-  logic    [       4:0] iter_r;
-  logic    [       1:0] slots;
-  logic    [STEP_W-1:0] chain_start;
-  logic    [STEP_W-1:0] chain_end;
-  logic                 in_chain;
+  mac_op_t                 op_r;
+  logic                    run_r;
+  logic                    busy_r;
+  logic    [   STEP_W-1:0] step_r;
+  logic    [   STEP_W-1:0] length;
+  logic    [          3:0] phase_r;
+  logic    [          4:0] iter_r;
+  logic    [          1:0] slots;
+  logic    [   STEP_W-1:0] chain_start;
+  logic    [   STEP_W-1:0] chain_end;
+  logic                    in_chain;
+  logic    [BIT_IDX_W-1:0] iteration;
+  logic    [BIT_IDX_W-1:0] end_bit;
 
   assign slots = 2'(cls_slots(i_cls));
-  assign chain_start = STEP_W'(2 * slots + 2);
+  assign chain_start = STEP_W'(4 * slots + 2);
   assign chain_end = chain_start + STEP_W'(CHAIN_PERIOD * EXP_STEPS);
   assign in_chain = (step_r >= chain_start) && (step_r < chain_end);
+
+  // CHINV arrives as eight steps (imm[2:0]) of four iterations over the 32 bits of m - 2, starting
+  // from an accumulator of one. A step leaves in dst the accumulator that its next bit selects, so a
+  // drain waits for one step, which is shorter than an MM.
+  assign iteration = BIT_IDX_W'(EXP_STEPS * op_r.imm[CHINV_STEP_W-1:0]) + BIT_IDX_W'(iter_r);
+  assign end_bit = BIT_IDX_W'(32 - EXP_STEPS) - BIT_IDX_W'(EXP_STEPS * op_r.imm[CHINV_STEP_W-1:0]);
 
   // table entry of the step: the step counts 0 to 33 within each slot of a table read
   logic [4:0] table_entry;
@@ -191,13 +200,21 @@ module wdw_mme_prog
         MO_CHINV: begin
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (slot < int'(slots)) begin
-              if (step_r == STEP_W'(2 * slot)) begin
+              if (step_r == STEP_W'(4 * slot)) begin
                 o_uop = uop_read(o_uop, var_addr(op_r.src_a, slots, 2'(slot)), RL_X);
               end
-              if (step_r == STEP_W'(2 * slot + 2) || step_r == STEP_W'(2 * slot + 3)) begin
+              if (step_r == STEP_W'(4 * slot + 2)) begin
+                o_uop = uop_read(o_uop, var_addr(op_r.dst, slots, 2'(slot)), RL_X);
+              end
+              if (step_r == STEP_W'(4 * slot + 2) || step_r == STEP_W'(4 * slot + 3)) begin
                 o_uop.hw_en  = 1'b1;
-                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(2 * slot + 3));
-                o_uop.hw_src = (step_r == STEP_W'(2 * slot + 3)) ? HS_XHI : HS_XLO;
+                o_uop.hw_idx = HOLD_W'(2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 3));
+                o_uop.hw_src = (step_r == STEP_W'(4 * slot + 3)) ? HS_XHI : HS_XLO;
+              end
+              if (step_r == STEP_W'(4 * slot + 4) || step_r == STEP_W'(4 * slot + 5)) begin
+                o_uop.hw_en  = 1'b1;
+                o_uop.hw_idx = HOLD_W'(8 + 2 * slot) + HOLD_W'(step_r == STEP_W'(4 * slot + 5));
+                o_uop.hw_src = (step_r == STEP_W'(4 * slot + 5)) ? HS_XHI : HS_XLO;
               end
               if (step_r == chain_end + STEP_W'(1 + 2 * slots + slot)) begin
                 o_uop = uop_pair_write(o_uop, var_addr(op_r.dst, slots, 2'(slot)), 2'(slot));
@@ -207,10 +224,15 @@ module wdw_mme_prog
           for (int chain = 0; chain < 2 * MAX_SLOTS; chain++) begin
             if (chain < 2 * int'(slots)) begin
               if (in_chain && (phase_r == 4'(chain))) begin
-                o_uop = uop_product(o_uop, (iter_r == '0) ? OA_HOLD : OA_EXPSEL, OB_OPA, chain[0],
-                                    2'(chain / 2));
-                o_uop.mul_hold_a = (iter_r == '0) ? HOLD_W'(chain) : HOLD_W'(8 + chain);
-                o_uop.mul_bit = BIT_IDX_W'(31 - iter_r);
+                if (iter_r != '0) begin
+                  o_uop = uop_product(o_uop, OA_EXPSEL, OB_OPA, chain[0], 2'(chain / 2));
+                end else if (op_r.imm[CHINV_STEP_W-1:0] == '0) begin
+                  o_uop = uop_product(o_uop, OA_ONE, OB_OPA, chain[0], 2'(chain / 2));
+                end else begin
+                  o_uop = uop_product(o_uop, OA_HOLD, OB_OPA, chain[0], 2'(chain / 2));
+                end
+                o_uop.mul_hold_a = HOLD_W'(8 + chain);
+                o_uop.mul_bit = BIT_IDX_W'(0) - iteration;
               end
               if (in_chain && (phase_r == 4'(chain + 7))) begin
                 o_uop = uop_product(o_uop, OA_RES, OB_HOLD, chain[0], 2'(chain / 2));
@@ -224,7 +246,7 @@ module wdw_mme_prog
                 o_uop.hw_idx2  = HOLD_W'(8 + chain);
                 o_uop.hw_basis = chain[0];
                 o_uop.hw_slot  = 2'(chain / 2);
-                o_uop.hw_bit   = '0;
+                o_uop.hw_bit   = end_bit;
               end
             end
           end

@@ -62,6 +62,10 @@ package wdw_prog_pkg;
   localparam int unsigned WINDOW_RECIPROCAL = 52429;
   localparam int unsigned WINDOW_SHIFT = 18;
 
+  // the sequencer numbers the engine steps of a CHINV in imm[2:0]
+  localparam int unsigned CHINV_STEPS = 8;
+  localparam int unsigned CHINV_STEP_W = 3;
+
   // where a bit fetch takes its bits
   typedef enum logic [3:0] {
     BSRC_BUFFER = 4'd0,

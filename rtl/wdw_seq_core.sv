@@ -96,6 +96,7 @@ module wdw_seq_core
   logic                                    restore;
   logic                                    pick;
   logic                                    pick_bank;
+  logic                                    chinv_more;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ctx
     wdw_seq_ctx #(
@@ -178,10 +179,15 @@ module wdw_seq_core
   assign engine_empty = !mac_valid_r && !accepted_r && mme_idle;
 
   // macro-instruction register
-  assign mac_take = (state_r == ENG_RUN) && (!mac_valid_r || mme_ready);
+  assign mac_take = (state_r == ENG_RUN) && (!mac_valid_r || (mme_ready && !chinv_more));
 
-  // A displaced job takes back the macro-instruction that the engine has not accepted and issues
-  // it first when it runs again, so a drain waits only for the multiplications in flight.
+  // CHINV goes to the engine one step at a time, and a drain parks the steps not yet accepted
+  assign chinv_more = (mac_op_r.op == MO_CHINV) &&
+      (mac_op_r.imm[CHINV_STEP_W-1:0] != CHINV_STEP_W'(CHINV_STEPS - 1));
+
+  // A displaced job takes back the macro-instruction that the engine has not accepted, or the CHINV
+  // steps left, and issues it first when it runs again. A drain then waits only for work that is
+  // no longer than an MM.
   assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r];
 
   assign pick = (state_r == ENG_IDLE) && (wants_run != '0);
@@ -201,6 +207,8 @@ module wdw_seq_core
       end else if (mac_take && mac_valid[owner_r]) begin
         mac_valid_r <= 1'b1;
         mac_op_r    <= mac_op[owner_r];
+      end else if (mme_ready && chinv_more) begin
+        mac_op_r.imm <= mac_op_r.imm + 1'b1;
       end else if (mme_ready || park) begin
         mac_valid_r <= 1'b0;
       end

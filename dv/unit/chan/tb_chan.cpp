@@ -816,6 +816,20 @@ void run_op(Sim& sim, const Job& job, int code, int dst, int a, int bvar, int im
   sim.ops[job.engine].push_back(op);
 }
 
+// zeroize of the lane temporaries, as at a swap
+void zero_temps(Sim& sim, const Job& job) {
+  sim.top->i_zero = 1 << job.engine;
+  sim.tick();
+  sim.top->i_zero = 0;
+  int waited = 0;
+  while (!((sim.top->o_zero_done >> job.engine) & 1) && waited < 100) {
+    if (verbose) std::printf("zero wait %d idle %x done %x\n", waited, sim.top->o_idle, sim.top->o_zero_done);
+    sim.tick();
+    waited++;
+  }
+  if (waited >= 100) fail("zeroize did not finish");
+}
+
 void test_other_ops(Sim& sim, Job& job) {
   const Basis& b = *job.basis;
   Residues x = random_residues(b), y = random_residues(b);
@@ -833,7 +847,14 @@ void test_other_ops(Sim& sim, Job& job) {
   run_op(sim, job, MO_ZERO, 19, 0, 0, 0, 0);
   run_op(sim, job, MO_LDC, 20, 0, 0, (4 << 8) | 0, 0);
   run_op(sim, job, MO_LDC, 21, 0, 0, (5 << 8) | 9, 0);
-  run_op(sim, job, MO_CHINV, 22, 10, 0, 0, 0);
+  // CHINV in its eight steps, with the temporaries zeroized halfway as a swap would
+  for (int step = 0; step < 4; step++) run_op(sim, job, MO_CHINV, 22, 10, 0, step, 0);
+  sim.settle(1 << job.engine);
+  zero_temps(sim, job);
+  check_vector("chinv-half", job, read_var(sim, job, 22), per_channel(b, [&](int e, uint32_t m, bool hi) {
+                 return powmod(hi ? x.r2[e] : x.r1[e], (m - 2) >> 16, m);
+               }));
+  for (int step = 4; step < 8; step++) run_op(sim, job, MO_CHINV, 22, 10, 0, step, 0);
   run_op(sim, job, MO_MOV, 23, 10, 0, 0, 0);
   run_op(sim, job, MO_MOV, 23, 11, 0, 1, 0);
   run_op(sim, job, MO_MOV, 24, 10, 0, 3, 0);
@@ -1225,16 +1246,7 @@ int main(int argc, char** argv) {
     for (int s = 0; s < kSegs; s++) sim.route(s, 0, false);
     Job job{0, 1, 0, 1, bases[0].get(), Bn()};
     set_route(sim, job);
-    sim.top->i_zero = 1 << job.engine;
-    sim.tick();
-    sim.top->i_zero = 0;
-    int waited = 0;
-    while (!((sim.top->o_zero_done >> job.engine) & 1) && waited < 100) {
-      if (verbose) std::printf("zero wait %d idle %x done %x\n", waited, sim.top->o_idle, sim.top->o_zero_done);
-      sim.tick();
-      waited++;
-    }
-    if (waited >= 100) fail("zeroize did not finish");
+    zero_temps(sim, job);
     load_modulus(sim, job, random_modulus(256));
     sim.settle(1 << job.engine);
     run_mm_batch(sim, job, mm_cases(job, 2, false), true);

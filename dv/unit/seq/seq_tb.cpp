@@ -197,6 +197,7 @@ struct SlotState {
   uint64_t start_cycle = 0;
   int mm_count = 0;
   int op_count = 0;
+  bool sign = false;
 };
 
 SlotState g_slots[8];
@@ -283,6 +284,17 @@ void check_mmk(int slot) {
     }
   }
   state.mmk_checked = true;
+}
+
+// One of the eight CHINV steps, four iterations of square and multiply over m - 2 from an
+// accumulator of one. After the last step the accumulator is x^(m-2), the inverse of x.
+uint32_t chinv_step(uint32_t x, uint32_t accumulator, uint32_t m, int step) {
+  uint64_t exponent = m - 2, value = step == 0 ? 1 : accumulator;
+  for (int iteration = 4 * step; iteration < 4 * step + 4; iteration++) {
+    uint64_t square = value * value % m;
+    value = (exponent >> (31 - iteration)) & 1 ? square * x % m : square;
+  }
+  return uint32_t(value);
 }
 
 enum MacOp { MO_MM, MO_ADD, MO_SUB, MO_MULC, MO_CSWAP, MO_CSEL, MO_MOV, MO_ZERO, MO_CHINV,
@@ -398,8 +410,8 @@ void exec(int slot, int op, int dst, int a, int b, int imm, int bit) {
       std::vector<uint32_t> r1(h), r2(h);
       for (int e = 0; e < h; e++) {
         if (op == MO_CHINV) {
-          r1[e] = va.r1[e] ? inverse_word(va.r1[e], basis.m1[e]) : 0;
-          r2[e] = va.r2[e] ? inverse_word(va.r2[e], basis.m2[e]) : 0;
+          r1[e] = chinv_step(va.r1[e], target.r1[e], basis.m1[e], imm & 7);
+          r2[e] = chinv_step(va.r2[e], target.r2[e], basis.m2[e], imm & 7);
         } else if (op == MO_PMUL) {
           r1[e] = uint32_t((uint64_t)va.r1[e] * vb.r1[e] % basis.m1[e]);
           r2[e] = uint32_t((uint64_t)va.r2[e] * vb.r2[e] % basis.m2[e]);
@@ -444,6 +456,24 @@ extern "C" void mme_exec(int segment, int cls, int bank, int op, int dst, int sr
   exec(slot, op, dst, src_a, src_b, imm, bit_value);
 }
 
+// A held macro-instruction waits for the engine from the first cycle it is offered
+struct EngineHold {
+  int op = -1, dst = -1;
+  long long length = 0, start = -1;
+  uint64_t bench_start = 0;
+};
+
+EngineHold g_hold[4];
+
+extern "C" int mme_hold(int segment, int valid, int op, int dst, long long cycle) {
+  EngineHold& hold = g_hold[segment];
+  if (valid && hold.start < 0 && op == hold.op && dst == hold.dst) {
+    hold.start = cycle;
+    hold.bench_start = g_cycle;
+  }
+  return hold.start >= 0 && cycle < hold.start + hold.length;
+}
+
 extern "C" int mme_port_free(int segment, long long cycle) {
   (void)segment;
   (void)cycle;
@@ -486,9 +516,9 @@ enum { K_OP, K_SLOT, K_GEN, K_CLS, K_MASK, K_HANDLE, K_HALF, K_VEC, K_COMP, K_VA
 const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
-enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
+enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_RSA_SIGN = 3, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
 enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
-enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_QINV = 6, KC_D = 7 };
+enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_DQ = 5, KC_QINV = 6, KC_D = 7 };
 enum Vec { KV_QINV = 4, KV_BLIND_A = 5, KV_BLIND_B = 6 };
 const int KT_RSA_CRT = 3;
 enum RevOp { RV_STORE, RV_TO_FWD, RV_ZERO_TEST, RV_COMPARE, RV_M1_MOD_N, RV_KEY_TO_FWD,
@@ -629,6 +659,8 @@ struct Job {
   int exp_bits = 0;
   uint64_t stop_after = 0;  // assert stop this many cycles after the start
   bool hold = false;        // never given the segment
+  uint64_t drain_after_hold = 0;  // run flag falls this many cycles into an engine hold
+  uint64_t drain_cycle = 0;
   uint64_t in_addr = 0, out_addr = 0;
   int expect_status = ST_OK;
   Bn expect_out;
@@ -737,6 +769,7 @@ void Bench::tick() {
     slot_state = SlotState();
     slot_state.cls = job->cls;
     slot_state.start_cycle = g_cycle + 1;
+    slot_state.sign = job->op == OP_RSA_SIGN;
     for (int var = 0; var < 128; var++) var_of(job->slot, var);
     break;
   }
@@ -758,7 +791,10 @@ void Bench::tick() {
       bool expire = preempt && kClasses[job->cls].segments == 1 &&
                     g_cycle - slice_start[lead] > slice && other_ready &&
                     !((top->o_ctx_last >> job->slot) & 1);
-      if (done || expire) run &= ~(1u << job->slot);
+      bool held = job->drain_after_hold && g_hold[lead].start >= 0 &&
+                  g_cycle >= g_hold[lead].bench_start + job->drain_after_hold;
+      if (held && !job->drain_cycle) job->drain_cycle = g_cycle;
+      if (done || expire || held) run &= ~(1u << job->slot);
       if (!((run >> job->slot) & 1) && ((top->o_ctx_drained >> job->slot) & 1))
         for (int seg = 0; seg < 4; seg++)
           if ((mask >> seg) & 1) running[seg] = -1;
@@ -984,7 +1020,9 @@ void Bench::tick() {
       BN_clear_bit(value.get(), 255);
     } else if (src == 0) {
       value = read_be(kLd.get(request, L_ADDR), int(kLd.get(request, L_NBYTES)));
-      if (int(kLd.get(request, L_NBYTES)) != kClasses[cls].bytes) error("load length");
+      // the message of a sign half is read in the whole class
+      int nbytes = int(kLd.get(request, L_NBYTES)), bytes = kClasses[cls].bytes;
+      if (nbytes != bytes && !(g_slots[slot].sign && nbytes == 2 * bytes)) error("load length");
     } else if (src == 2) {
       value = std::move(g_fwd.rev_words[slot].front());
       g_fwd.rev_words[slot].pop_front();
@@ -1674,6 +1712,73 @@ int main(int argc, char** argv) {
     print_cycles(*redraw, redraw->name);
   }
   report("RSA_CRT key setup", before);
+
+  // The q half of a split sign executes finish while its last PMUL waits for the engine, and its
+  // run flag falls in that wait, so the drain must still issue the PMUL. The model's key store
+  // keeps one set of vectors per handle, so the q context uses the vectors of the p half set up
+  // above, with dp given as dq, and m is drawn below p.
+  before = g_errors.size();
+  {
+    const int handle = 60, v_cw = 6, v_sign_half = 68;
+    const BIGNUM* p = g_keys.comp(handle, KC_P);
+    Bn e = bn_word(65537), p_minus_1 = bn(p), dp = bn(), m = bn(), q = bn(), n = bn();
+    BN_sub_word(p_minus_1.get(), 1);
+    BN_mod_inverse(dp.get(), e.get(), p_minus_1.get(), ctx());
+    BN_generate_prime_ex(q.get(), 1024, 0, nullptr, nullptr, nullptr);
+    BN_mul(n.get(), p, q.get(), ctx());
+    BN_rand_range(m.get(), p);
+    g_keys.comps[handle][KC_N] = bn(n.get());
+    g_keys.comps[handle][KC_DQ] = bn(dp.get());
+    Job* job = new Job();
+    job->name = "RSA_CRT sign q half, finish before its last PMUL";
+    job->op = OP_RSA_SIGN;
+    job->cls = 2;
+    job->handle = handle;
+    job->slot = 4;
+    job->in_addr = g_next_buffer;
+    job->out_addr = g_next_buffer + 0x800;
+    g_next_buffer += 0x1000;
+    write_be(job->in_addr, m.get(), 2 * kClasses[job->cls].bytes);
+    job->drain_after_hold = 16;
+    g_hold[2] = EngineHold();
+    g_hold[2].op = MO_PMUL;
+    g_hold[2].dst = v_sign_half;
+    g_hold[2].length = 48;
+    Bn expect = bn();
+    BN_mod_exp(expect.get(), m.get(), dp.get(), p, ctx());
+    job->check = [expect = std::shared_ptr<BIGNUM>(BN_dup(expect.get()), BN_free),
+                  modulus = std::shared_ptr<BIGNUM>(BN_dup(p), BN_free), v_cw,
+                  v_sign_half](Job& self) {
+      const EngineHold& hold = g_hold[2];
+      if (hold.start < 0 || self.drain_cycle < hold.bench_start ||
+          self.drain_cycle >= hold.bench_start + uint64_t(hold.length))
+        error(self.name + ": run flag did not fall while the PMUL waited");
+      bool issued = false;
+      for (auto& [cycle, op, dst, a, b, imm] : self.trace)
+        if (op == MO_PMUL && dst == v_sign_half && a == v_sign_half && b == v_cw) issued = true;
+      if (!issued) error(self.name + ": last PMUL never issued");
+      // the half result is left as CRT weights, whose weighted sum is the value
+      const Basis& basis = g_basis[self.cls];
+      Var& var = var_of(self.slot, v_sign_half);
+      Bn sum = bn_word(0);
+      for (int index = 0; index < basis.h; index++) {
+        Bn hat = bn(basis.M1.get());
+        BN_div_word(hat.get(), basis.m1[index]);
+        BN_mul_word(hat.get(), var.r1[index]);
+        BN_add(sum.get(), sum.get(), hat.get());
+      }
+      BN_mod(sum.get(), sum.get(), basis.M1.get(), ctx());
+      BN_mod(sum.get(), sum.get(), modulus.get(), ctx());
+      if (BN_cmp(sum.get(), expect.get()) != 0)
+        error(self.name + ": s_q " + hex(sum.get()) + ", expected " + hex(expect.get()));
+    };
+    bench.jobs = {job};
+    bench.run(3000000);
+    check_job(*job);
+    print_cycles(*job, job->name);
+    g_hold[2] = EngineHold();
+  }
+  report("RSA_CRT sign q half", before);
 
   // modular exponentiation and RSA public operations with the keys set up above
   before = g_errors.size();

@@ -35,6 +35,13 @@ module wdw_mme
     input int segment,
     input longint cycle
   );
+  import "DPI-C" function int mme_hold(
+    input int segment,
+    input int valid,
+    input int op,
+    input int dst,
+    input longint cycle
+  );
   import "DPI-C" function void mme_zero(
     input int segment,
     input longint cycle
@@ -53,6 +60,7 @@ module wdw_mme
   longint operands_at;
   longint interval;
   longint latency;
+  logic   held;
 
   always_comb begin
     operands_at = ready_at_r[i_op.src_a];
@@ -69,7 +77,10 @@ module wdw_mme
     endcase
   end
 
-  assign o_op_ready = i_op_valid && zero_count_r == 0 && cycle_r >= operands_at
+  // the testbench can keep one macro-instruction waiting for the engine
+  assign held = mme_hold(SEGMENT, int'(i_op_valid), int'(i_op.op), int'(i_op.dst), cycle_r) != 0;
+
+  assign o_op_ready = i_op_valid && !held && zero_count_r == 0 && cycle_r >= operands_at
       && (i_op.op != MO_MM || cycle_r >= last_mm_r + interval);
 
   always_ff @(posedge i_clk) begin
