@@ -117,8 +117,8 @@ value modulo N and below a small multiple of N, and only MM reduces it.
      - beside MMs
    * - 8
      - ``MO_CHINV``
-     - dst = a^(m-2) mod m in each channel modulus m, the inverse of a nonzero residue
-     - alone, 5F + 446 cycles
+     - dst = a^(m-2) mod m in each channel modulus m, the inverse of a nonzero residue. Issued by the sequencer as eight steps, imm[2:0] = 0 to 7
+     - alone, 7F + 68 cycles per step
    * - 9
      - ``MO_TSEL``
      - dst = variable a + imm[4:0]. All 32 entries are read and a masked select keeps one
@@ -150,6 +150,18 @@ destinations. Further rules apply per kind:
 * PMUL, LDC, CHINV and TSEL start only on an empty engine and hold it for the
   cycle counts in the table. These counts are the schedule lengths of
   ``wdw_mme_prog``.
+
+A program names CHINV once, and the sequencer core hands it to the engine as
+eight steps with the step number in imm[2:0]. Each step runs four
+square-and-multiply iterations over the 32 bits of m - 2, reading a and the
+accumulator from the bank, and writes the accumulator that its next bit
+selects back to dst. Step 0 starts from one and step 7 leaves the inverse. A
+step therefore needs no lane temporaries from the step before, and the steps
+of a displaced job are taken up again when it runs. No program operation
+holds the engine longer than an MM of its class (the assertion
+``a_prog_within_mm`` in ``wdw_mme``), so the drain at a swap never waits
+longer than one MM latency. The step count is fixed, so the cycles of an
+operation do not depend on a key or scalar.
 
 The sequencer adds two waits of its own. A macro-instruction waits until no
 load or key-store load into one of its variables (or ``VAR_N`` and
@@ -435,12 +447,12 @@ which is the only call made from inside a subroutine.
 Programs
 --------
 
-The figures below are macro-instruction and MM counts, and cycles from job
-start to done with the job alone, measured by the sequencer testbench
-(dv/unit/seq, make test) against its engine model. The model starts
+The figures below are macro-instruction counts (each CHINV step counted),
+MM counts, and cycles from job start to done with the job alone, measured by
+the sequencer testbench (dv/unit/seq, make test) against its engine model. The model starts
 independent MMs 28, 36 or 172 cycles apart with latencies of 92, 100 or 185
-cycles (C256, C384, larger classes), and gives CHINV 70 cycles and every
-other macro-instruction 8. For C384 and for C1536 and above these are
+cycles (C256, C384, larger classes), and gives each CHINV step 70 cycles and
+every other macro-instruction 8. For C384 and for C1536 and above these are
 shorter than the engine measured by dv/unit/chan, so those cycle figures are
 lower bounds. The testbench does not time the P-384 sign, and its MM count
 is taken from the program text. The RSA_CRT row is one p half with r drawn
@@ -455,45 +467,45 @@ once. A second draw, forced by an entropy value equal to p, added 305 cycles.
      - MMs
      - Cycles
    * - key setup C256 / C384
-     - 795 / 1,187
+     - 802 / 1,194
      - 17 / 25
-     - 6,369 / 9,758
+     - 6,796 / 10,179
    * - key setup C1024 / C1536 / C2048
-     - 3,147 / 4,715 / 6,283
+     - 3,154 / 4,722 / 6,290
      - 65 / 97 / 129
-     - 29,951 / 44,797 / 59,407
+     - 30,433 / 45,271 / 59,904
    * - key setup C3072 / C4096
-     - 9,419 / 12,555
+     - 9,426 / 12,562
      - 193 / 257
-     - 88,931 / 118,428
+     - 89,408 / 118,906
    * - RSA_CRT key setup, one C1024 half
-     - 6,424
+     - 6,431
      - 2,244
-     - 427,921
+     - 428,411
    * - ECDH P-256 / P-384
-     - 20,892 / 31,450
+     - 20,899 / 31,457
      - 7,307 / 11,081
-     - 250,429 / 475,333
+     - 250,919 / 475,823
    * - ECDSA sign P-256 / P-384
-     - 26,445 / not timed
+     - 26,452 / not timed
      - 9,467 / 13,488
-     - 343,740 / not timed
+     - 344,230 / not timed
    * - ECDSA verify P-256 / P-384
-     - 41,915 / 62,960
+     - 41,922 / 62,967
      - 14,679 / 22,156
-     - 507,255 / 950,148
+     - 508,179 / 951,222
    * - MODEXP, 64-bit exponent, C256 / C1024
-     - 123
+     - 130
      - 105
-     - 9,112 / 20,291
+     - 9,602 / 20,780
    * - RSA public C2048
-     - 123
+     - 130
      - 105
-     - 19,692
+     - 20,180
    * - X25519
-     - 5,624
+     - 5,631
      - 3,063
-     - 152,347
+     - 152,845
 
 Key setup
 ~~~~~~~~~
@@ -551,7 +563,8 @@ TAIL write to the completion record with the job alone: RSA-2048 key setup
 555,501 cycles, RSA-3072 1,119,419 cycles and RSA-4096 3,071,652 cycles.
 These figures were taken before ``MODULUS_MMK``, ``SQUARE_M1`` and
 ``BLIND_STEP`` became subroutines, a change that added 2 cycles to a C1024
-half in dv/unit/seq (427,919 to 427,921).
+half in dv/unit/seq (427,919 to 427,921), and before CHINV was issued in
+steps, which added 490 more (428,411).
 
 For C4096 the single context runs both halves from the same two tables: the
 p half, a macro that waits until the p half's stores have read their

@@ -880,10 +880,19 @@ outstanding and is drained.
 A macro-instruction that waits in the core's register when the drain begins
 is not handed to the engine while its context is unfinished. It is parked in
 a register of the context's bank and issued first when that context runs
-again, so a drain lasts at most the rest of the MMs already accepted. While
-an instruction is parked, the context sends no request that needs a quiet
-engine and does not end. A parked instruction of a context that is stopped or
-fails is dropped at retirement.
+again. A CHINV stays in the register for its eight engine steps, with the
+step number in imm[2:0], so the steps not yet accepted are parked in the same
+way. No operation that the engine accepts holds it longer than an MM of the
+class (programs document, macro-instructions), so a drain lasts at most one
+MM latency. While an instruction is parked, the context sends no request that
+needs a quiet engine and does not end. A parked instruction of a context that
+is stopped or fails is dropped at retirement.
+
+A context that has executed its finish instruction is no longer unfinished,
+so an instruction that still waits in the register is issued during the
+drain. This happens to the last PMUL of the q half of a split RSA_CRT sign,
+which is followed directly by finish. Parking it would lose it, because an
+ended context never runs again.
 
 The two contexts of a split RSA_CRT job sit in the same bank of cores 0 and
 2 (slots s and s XOR 4), and each sees the other's done flag, counted only
@@ -962,8 +971,9 @@ every bank of every segment is zeroized (``o_scrubbing``).
 A bit stream must fill whole buffer entries, so every stream is an even
 number of 32-bit words. Measured by dv/unit/seq (make test) with its own
 engine model in place of wdw_mme: every program against the C++ model, jobs
-on several contexts at once, stops and swaps, and the scrub of all eight
-banks, which takes 513 cycles.
+on several contexts at once, stops and swaps, the q half of a C2048 RSA_CRT
+sign whose run flag falls while its last PMUL waits for the engine after
+finish, and the scrub of all eight banks, which takes 513 cycles.
 
 wdw_mme
 -------
@@ -1008,7 +1018,9 @@ sigma, the B2-to-B1 extension, and the B1 result with its alpha correction.
 Schedules started a whole number of initiation intervals apart never use the
 same multiplier, bank port, constant port, hold register, adder, ring
 injection or alpha cycle, and an assertion (``a_mm_no_collision``) checks
-this in simulation. A new MM places its operand reads straight into the
+this in simulation. Another (``a_prog_within_mm``) checks that PMUL, LDC,
+TSEL and every CHINV step leave the engine no later than an MM of the class
+accepted in the same cycle. A new MM places its operand reads straight into the
 outgoing timeline, so it starts in the cycle it is accepted. An instruction
 that reads or writes a variable of an MM can be accepted in the cycle that
 the last write of that MM leaves the engine, because every bank access of the
