@@ -883,8 +883,8 @@ a register of the context's bank and issued first when that context runs
 again. A CHINV stays in the register for its eight engine steps, with the
 step number in imm[2:0], so the steps not yet accepted are parked in the same
 way. No operation that the engine accepts holds it longer than an MM of the
-class (programs document, macro-instructions), so a drain lasts at most one
-MM latency. While an instruction is parked, the context sends no request that
+class (see Macro-instructions in the programs document), so a drain lasts at
+most one MM latency. While an instruction is parked, the context sends no request that
 needs a quiet engine and does not end. A parked instruction of a context that
 is stopped or fails is dropped at retirement.
 
@@ -1020,8 +1020,8 @@ same multiplier, bank port, constant port, hold register, adder, ring
 injection or alpha cycle, and an assertion (``a_mm_no_collision``) checks
 this in simulation. Another (``a_prog_within_mm``) checks that PMUL, LDC,
 TSEL and every CHINV step leave the engine no later than an MM of the class
-accepted in the same cycle. A new MM places its operand reads straight into the
-outgoing timeline, so it starts in the cycle it is accepted. An instruction
+accepted in the same cycle. A new MM places its operand reads straight into
+the outgoing timeline, so it starts in the cycle it is accepted. An instruction
 that reads or writes a variable of an MM can be accepted in the cycle that
 the last write of that MM leaves the engine, because every bank access of the
 MM has left by then and the instruction's own accesses leave later through
