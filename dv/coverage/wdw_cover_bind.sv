@@ -44,5 +44,6 @@ bind wdw_seq_ctx wdw_cover_preempt u_cover_preempt (
     .i_stop      (i_stop),
     .i_unfinished(o_unfinished),
     .i_mm_issue  (o_mac_valid && i_mac_take && o_mac_op.op == MO_MM && !pred_skip),
-    .i_mm_last   (ir_r.last)
+    .i_mm_last   (ir_r.last),
+    .i_last      (o_last)
 );

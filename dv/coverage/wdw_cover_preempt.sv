@@ -6,7 +6,8 @@ module wdw_cover_preempt (
     input logic i_stop,
     input logic i_unfinished,
     input logic i_mm_issue,
-    input logic i_mm_last
+    input logic i_mm_last,
+    input logic i_last
 );
 
   typedef enum logic [1:0] {
@@ -34,7 +35,7 @@ module wdw_cover_preempt (
   mm_position_e position;
 
   always_comb begin
-    if (last_r) position = MM_LAST;
+    if (last_r || i_last) position = MM_LAST;
     else if (issued_r == 2'd0) position = MM_NONE;
     else if (issued_r == 2'd1) position = MM_FIRST;
     else position = MM_MIDDLE;

@@ -1,0 +1,166 @@
+// kinds of event, as in dv/tests/watch.h
+package wdw_watch_pkg;
+  localparam int EV_START = 0;
+  localparam int EV_RUN_RISE = 1;
+  localparam int EV_RUN_FALL = 2;
+  localparam int EV_CHINV_TAKE = 3;
+  localparam int EV_CHINV_END = 4;
+  localparam int EV_RETIRE = 5;
+  localparam int EV_EXPIRY = 6;
+  localparam int EV_DMA_ERROR = 7;
+  localparam int EV_ADMIT = 8;
+  localparam int EV_UNFINISHED_FALL = 9;
+  localparam int EV_LAST_RISE = 10;
+  localparam int EV_DONE_RISE = 11;
+  localparam int EV_ALIVE = 12;
+
+  import "DPI-C" function void wdw_watch_event(input int kind, input int slot, input int value);
+endpackage
+
+module wdw_cover_watch_ctx
+  import wdw_pkg::*;
+  import wdw_watch_pkg::*;
+#(
+    parameter logic [SLOT_W-1:0] SLOT = '0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input job_t i_job,
+    input logic i_run,
+    input logic i_stop,
+    input logic i_retire,
+    input logic i_done,
+    input logic i_last,
+    input logic i_unfinished,
+    input logic i_chinv_issue,
+    input logic i_mac_take
+);
+
+  logic run_r;
+  logic done_r;
+  logic last_r;
+  logic unfinished_r;
+  logic chinv_r;
+  logic [15:0] chinv_age_r;
+
+  // run fall flags: unfinished, stop, done, last multiplication accepted, MO_CHINV in flight
+  function automatic int fall_flags();
+    return int'({chinv_r, i_last, i_done, i_stop, i_unfinished});
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r        <= 1'b0;
+      done_r       <= 1'b0;
+      last_r       <= 1'b0;
+      unfinished_r <= 1'b0;
+      chinv_r      <= 1'b0;
+      chinv_age_r  <= '0;
+    end else begin
+      run_r        <= i_run;
+      done_r       <= i_done;
+      last_r       <= i_last;
+      unfinished_r <= i_unfinished;
+
+      if (i_start)
+        wdw_watch_event(EV_START, int'(SLOT),
+                        int'({i_job.sys, 4'(i_job.op), 4'(i_job.cls), 8'(i_job.queue)}));
+      if (i_run && !run_r) wdw_watch_event(EV_RUN_RISE, int'(SLOT), 0);
+      if (!i_run && run_r) wdw_watch_event(EV_RUN_FALL, int'(SLOT), fall_flags());
+      if (i_retire) wdw_watch_event(EV_RETIRE, int'(SLOT), 0);
+      if (!i_unfinished && unfinished_r) wdw_watch_event(EV_UNFINISHED_FALL, int'(SLOT), 0);
+      if (i_last && !last_r) wdw_watch_event(EV_LAST_RISE, int'(SLOT), 0);
+      if (i_done && !done_r) wdw_watch_event(EV_DONE_RISE, int'(SLOT), 0);
+
+      // an MO_CHINV counts as in flight until the next macro-instruction of the context is taken
+      if (i_chinv_issue) begin
+        chinv_r     <= 1'b1;
+        chinv_age_r <= '0;
+        wdw_watch_event(EV_CHINV_TAKE, int'(SLOT), 0);
+      end else if (chinv_r) begin
+        chinv_age_r <= chinv_age_r + 1'b1;
+        if (i_mac_take) begin
+          chinv_r <= 1'b0;
+          wdw_watch_event(EV_CHINV_END, int'(SLOT), int'(chinv_age_r));
+        end
+      end
+    end
+  end
+
+endmodule
+
+module wdw_cover_watch_sched
+  import wdw_pkg::*;
+  import wdw_watch_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_dma_err_valid,
+    input dma_err_t           i_dma_err,
+    input logic               i_admit_valid,
+    input logic [QUEUE_W-1:0] i_admit_queue
+);
+
+  logic alive_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alive_r <= 1'b0;
+    end else begin
+      alive_r <= 1'b1;
+      if (!alive_r) wdw_watch_event(EV_ALIVE, -1, 0);
+      if (i_dma_err_valid)
+        wdw_watch_event(EV_DMA_ERROR, int'(i_dma_err.tag.slot),
+                        int'({i_dma_err.tag.is_job, i_dma_err.tag.gen, i_dma_err.write}));
+      if (i_admit_valid) wdw_watch_event(EV_ADMIT, -1, int'(i_admit_queue));
+    end
+  end
+
+endmodule
+
+module wdw_cover_watch_swap
+  import wdw_watch_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_expiry
+);
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_expiry) wdw_watch_event(EV_EXPIRY, -1, 0);
+  end
+
+endmodule
+
+bind wdw_seq_ctx wdw_cover_watch_ctx #(
+    .SLOT(SLOT)
+) u_cover_watch (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_start       (i_start),
+    .i_job         (i_job),
+    .i_run         (i_run),
+    .i_stop        (i_stop),
+    .i_retire      (i_retire),
+    .i_done        (o_done),
+    .i_last        (o_last),
+    .i_unfinished  (o_unfinished),
+    .i_chinv_issue (o_mac_valid && i_mac_take && o_mac_op.op == MO_CHINV && !pred_skip),
+    .i_mac_take    (o_mac_valid && i_mac_take)
+);
+
+bind wdw_sched wdw_cover_watch_sched u_cover_watch (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dma_err_valid(i_dma_err_valid),
+    .i_dma_err      (i_dma_err),
+    .i_admit_valid  (o_admit_valid),
+    .i_admit_queue  (o_admit_queue)
+);
+
+bind wdw_sched_swap wdw_cover_watch_swap u_cover_watch (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_expiry(o_expiry)
+);

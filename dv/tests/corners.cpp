@@ -1,0 +1,534 @@
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+
+#include "support.h"
+#include "traffic.h"
+#include "watch.h"
+
+namespace wdw {
+namespace {
+
+constexpr int kExponentBits = 64;
+
+struct Tenant {
+  int queue;
+  uint8_t id;
+  int handle;
+  int class_code;
+  Bn modulus;
+};
+
+Tenant add_tenant(World& world, int queue, uint8_t id, int handle, int class_code, int quota = 4) {
+  world.queue(queue, id, quota);
+  Tenant tenant{queue, id, handle, class_code, modulus_of_bits(world.bench, class_info(class_code).bits)};
+  world.submit(queue, world.key_setup(KEY_MOD, class_code, handle,
+                                      bn_to_be(tenant.modulus.get(), class_info(class_code).bytes)));
+  return tenant;
+}
+
+Descriptor tenant_job(World& world, const Tenant& tenant) {
+  Bn base = bn_random_below(world.bench.rng, tenant.modulus.get());
+  Bn exponent = bn_word(world.bench.rng.next() | (1ull << 63));
+  return modexp_job(world, tenant.class_code, tenant.handle, base.get(), exponent.get(), kExponentBits);
+}
+
+// short C2048 MODEXP, for rounds that must stay short
+Descriptor short_job(World& world, const Tenant& tenant) {
+  Bn base = bn_random_below(world.bench.rng, tenant.modulus.get());
+  Bn exponent = bn_word(0xB5);
+  return modexp_job(world, tenant.class_code, tenant.handle, base.get(), exponent.get(), 8);
+}
+
+using Match = std::function<bool(const WatchEvent&)>;
+
+// index of the first event from index from on that matches, or the log size when there is none
+size_t find_event(const Watch& watch, size_t from, const Match& match) {
+  const std::vector<WatchEvent>& events = watch.events();
+  for (size_t i = from; i < events.size(); i++)
+    if (match(events[i])) return i;
+  return events.size();
+}
+
+size_t wait_event(Bench& bench, const Watch& watch, size_t from, const Match& match, uint64_t limit,
+                  const std::string& what) {
+  size_t found = find_event(watch, from, match);
+  const uint64_t end = bench.cycle() + limit;
+  while (found == watch.size()) {
+    if (bench.cycle() >= end) fail("timeout waiting for " + what);
+    const size_t seen = watch.size();
+    bench.tick(1);
+    found = find_event(watch, seen, match);
+  }
+  return found;
+}
+
+Match started_for(int queue, int op) {
+  return [queue, op](const WatchEvent& event) {
+    return event.kind == EV_START && watch_job(event).queue == queue && watch_job(event).op == op &&
+           !watch_job(event).sys;
+  };
+}
+
+Match of_slot(int kind, int slot) {
+  return [kind, slot](const WatchEvent& event) { return event.kind == kind && event.slot == slot; };
+}
+
+}  // namespace
+
+// A C2048 job runs alone until an expiry placed inside its last multiplication, when a job of
+// another tenant waits ready in the other bank. The expiry grid is moved with SLICE, which takes
+// effect at the expiry after the write, and the job's timing comes from a first run of the same
+// job alone under fixed memory timing.
+WDW_TEST(top_preempt_last_mm_aimed) {
+  World world(bench);
+  world.start();
+  fixed_timing(bench);
+  Watch watch;
+  watch.begin();
+  Tenant first = add_tenant(world, 24, 0x44, 0, C2048);
+  Tenant second = add_tenant(world, 25, 0x45, 7, C2048);
+  for (const Tenant* tenant : {&first, &second}) expect_status(world.finish(tenant->queue), ST_OK);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  watch.expect_present();
+
+  // the job alone: start, last multiplication accepted, and its end
+  size_t mark = watch.size();
+  world.submit(first.queue, tenant_job(world, first));
+  const size_t start = wait_event(bench, watch, mark, started_for(first.queue, kJobModexp), 200000, "the first start");
+  const int slot = watch.events()[start].slot;
+  const size_t last = wait_event(bench, watch, start, of_slot(EV_LAST_RISE, slot), 400000, "the last multiplication");
+  const size_t landed = wait_event(bench, watch, last, of_slot(EV_UNFINISHED_FALL, slot), 20000, "its completion");
+  const uint64_t start_cycle = watch.events()[start].cycle;
+  const uint64_t to_last = watch.events()[last].cycle - start_cycle;
+  const uint64_t flight = watch.events()[landed].cycle - watch.events()[last].cycle;
+  std::printf("top_preempt_last_mm_aimed: alone, the last multiplication of slot %d is accepted %llu cycles after "
+              "its start and completes %llu cycles later\n",
+              slot, static_cast<unsigned long long>(to_last), static_cast<unsigned long long>(flight));
+  Done alone = world.finish(first.queue);
+  expect_status(alone, ST_OK);
+  if (std::getenv("WDW_WATCH_DUMP"))
+    for (size_t i = mark; i < watch.size(); i++)
+      if (watch.events()[i].kind == EV_EXPIRY) std::printf("  %s\n", watch.describe(watch.events()[i]).c_str());
+
+  // the aimed run, with the expiry in the middle of the last multiplication
+  const uint64_t aim = flight / 2;
+  const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
+  mark = watch.size();
+  Descriptor aimed = tenant_job(world, first);
+  world.submit(first.queue, aimed);
+  const size_t again = wait_event(bench, watch, mark, started_for(first.queue, kJobModexp), 200000, "the aimed start");
+  const int aimed_slot = watch.events()[again].slot;
+  const uint64_t target = watch.events()[again].cycle + to_last + aim;
+
+  // Two expiries give the period of the timer for the current SLICE. The expiry before the one
+  // that takes the new SLICE must leave at least 20,000 cycles for the second job to load.
+  auto is_expiry = [](const WatchEvent& event) { return event.kind == EV_EXPIRY; };
+  size_t expiry = wait_event(bench, watch, again, is_expiry, 20000, "an expiry");
+  size_t following = wait_event(bench, watch, expiry + 1, is_expiry, 20000, "the next expiry");
+  const uint64_t period = watch.events()[following].cycle - watch.events()[expiry].cycle;
+  const int64_t extra = static_cast<int64_t>(period) - 4096;
+  expiry = following;
+  uint64_t slice = 0;
+  while (true) {
+    const uint64_t next = watch.events()[expiry].cycle + period;
+    if (target < next + 20000) fail("the aimed expiry cannot be placed, the job is too short");
+    if (target < next + period + 20000) {
+      slice = target - next - static_cast<uint64_t>(extra);
+      bench.write(reg::SLICE, static_cast<uint32_t>(slice));
+      expiry = wait_event(bench, watch, expiry + 1, is_expiry, period + 100, "the expiry that takes the slice");
+      expect(watch.events()[expiry].cycle == next, "the expiry before the aimed one came at cycle " +
+                                                       std::to_string(watch.events()[expiry].cycle) + ", not " +
+                                                       std::to_string(next));
+      break;
+    }
+    expiry = wait_event(bench, watch, expiry + 1, is_expiry, period + 100, "the next expiry");
+  }
+
+  // the other tenant's job loads into the other bank and waits ready for the expiry
+  Descriptor waiting = tenant_job(world, second);
+  world.submit(second.queue, waiting);
+  bench.write(reg::SLICE, 0xFFFFFF);
+  const size_t hit = wait_event(bench, watch, expiry + 1, is_expiry, slice + 1000, "the aimed expiry");
+  expect(watch.events()[hit].cycle == target, "the aimed expiry came at cycle " +
+                                                  std::to_string(watch.events()[hit].cycle) + ", not " +
+                                                  std::to_string(target));
+  for (const Done& done : world.host.wait_all({first.queue, second.queue}, 2, 600000)) {
+    world.check(done);
+    expect_status(done, ST_OK);
+  }
+
+  // the aimed job left its segments with its last multiplication in flight and never ran again
+  const std::vector<WatchEvent>& events = watch.events();
+  const size_t accepted = find_event(watch, again, of_slot(EV_LAST_RISE, aimed_slot));
+  expect(accepted < events.size(), "the aimed job reported no last multiplication");
+  const size_t fall = find_event(watch, accepted, of_slot(EV_RUN_FALL, aimed_slot));
+  const size_t retire = find_event(watch, accepted, of_slot(EV_RETIRE, aimed_slot));
+  expect(fall < retire, "the aimed job did not stop running before it retired");
+  const uint32_t flags = events[fall].value;
+  std::printf("top_preempt_last_mm_aimed: last multiplication accepted at cycle %llu, expiry at %llu, run fell at "
+              "%llu with flags %s\n",
+              static_cast<unsigned long long>(events[accepted].cycle), static_cast<unsigned long long>(target),
+              static_cast<unsigned long long>(events[fall].cycle), hex(flags).c_str());
+  expect(events[accepted].cycle < target && events[fall].cycle > target,
+         "the aimed expiry did not fall between the last multiplication and the departure");
+  expect((flags & kFallLast) && (flags & kFallUnfinished),
+         "the aimed job did not leave with its last multiplication in flight");
+  expect(!(flags & kFallDone) && !(flags & kFallStop), "the aimed job had ended or was stopped when it left");
+  expect(find_event(watch, fall, of_slot(EV_RUN_RISE, aimed_slot)) > retire, "the aimed job ran again");
+  const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
+  expect(swaps == 0, "SWAPS counted " + std::to_string(swaps) + " departures after the last multiplication");
+  world.finish_test();
+  print_cycles(bench, "top_preempt_last_mm_aimed");
+}
+
+}  // namespace wdw
+
+namespace wdw {
+
+// A job of one tenant is preempted while some of its operand bursts are still in flight, and one
+// of them is answered with SLVERR or DECERR. Only that job fails, with DMA_READ, and a job of the
+// other tenant then runs in the same bank. The rounds vary the failing burst, the response and the
+// read latency until the monitors show the error meeting the victim in standby twice.
+WDW_TEST(top_dma_error_preempted) {
+  World world(bench);
+  world.start();
+  Watch watch;
+  watch.begin();
+  Tenant victim = add_tenant(world, 26, 0x46, 0, C2048);
+  Tenant other = add_tenant(world, 27, 0x47, 7, C2048);
+  for (const Tenant* tenant : {&victim, &other}) expect_status(world.finish(tenant->queue), ST_OK);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  bench.write(reg::SLICE, 256);
+  watch.expect_present();
+
+  int standby_hits = 0;
+  int round = 0;
+  for (; round < 8 && standby_hits < 2; round++) {
+    // the other tenant's job runs first, so the victim loads into the other bank
+    size_t mark = watch.size();
+    world.submit(other.queue, tenant_job(world, other));
+    wait_event(bench, watch, mark, started_for(other.queue, kJobModexp), 200000, "the other tenant's start");
+
+    // slow and spread read responses keep some of the victim's bursts in flight after it first runs
+    bench.axi.timing.min_latency = 200;
+    bench.axi.timing.max_latency = 2500 + 500 * static_cast<uint32_t>(round);
+    Descriptor failing = tenant_job(world, victim);
+    const uint64_t offset = failing.in_len - 16 * (1 + bench.rng.below(4));
+    const uint8_t resp = round % 2 ? kRespDecerr : kRespSlverr;
+    bench.axi.faults.push_back(FaultRange{failing.in_addr + offset, failing.in_addr + offset + 16, resp, true, false});
+    mark = watch.size();
+    world.submit(victim.queue, failing);
+    const size_t start = wait_event(bench, watch, mark, started_for(victim.queue, kJobModexp), 200000, "the victim's start");
+    const int slot = watch.events()[start].slot;
+    Done failed = world.host.wait(victim.queue, 600000);
+    world.check(failed);
+    expect_status(failed, ST_DMA_READ);
+    bench.axi.faults.clear();
+    bench.axi.timing = MemoryTiming();
+
+    // the victim's state when its error reached the scheduler
+    const size_t error = find_event(watch, start, [slot](const WatchEvent& event) {
+      return event.kind == EV_DMA_ERROR && event.slot == slot && !(event.value & 1) && (event.value >> 5 & 1);
+    });
+    expect(error < watch.size(), "no read error of the victim's slot reached the scheduler");
+    const SlotView state = watch.replay(error)[slot];
+    const char* label = !state.ran ? "loading" : state.running ? "running" : "standby";
+    if (state.ran && !state.running) standby_hits++;
+    std::printf("top_dma_error_preempted: round %d, %s on input bytes %llu to %llu, slot %d %s at cycle %llu\n",
+                round, resp == kRespSlverr ? "SLVERR" : "DECERR", static_cast<unsigned long long>(offset),
+                static_cast<unsigned long long>(offset + 15), slot, label,
+                static_cast<unsigned long long>(watch.events()[error].cycle));
+
+    // a short job of the other tenant takes the victim's bank while its first job holds the other
+    mark = watch.size();
+    world.submit(other.queue, short_job(world, other));
+    const size_t reuse = wait_event(bench, watch, mark, started_for(other.queue, kJobModexp), 200000, "the reuse");
+    expect(watch.events()[reuse].slot == slot, "the other tenant's second job went to slot " +
+                                                   std::to_string(watch.events()[reuse].slot) + ", not the victim's " +
+                                                   std::to_string(slot));
+    for (const Done& done : world.host.wait_all({other.queue}, 2, 800000)) {
+      world.check(done);
+      expect_status(done, ST_OK);
+    }
+  }
+  std::printf("top_dma_error_preempted: %d of %d errors met the victim in standby\n", standby_hits, round);
+  expect(standby_hits > 0, "no read error met a preempted job");
+  world.finish_test();
+  print_cycles(bench, "top_dma_error_preempted");
+}
+
+}  // namespace wdw
+
+namespace wdw {
+namespace {
+
+// a job of a curve queue or a key-setup queue, kept with what its check needs
+struct Pending {
+  Bn scalar;
+  Point peer;
+  bool ecdh = false;
+};
+
+}  // namespace
+
+// P-256 ECDH jobs of two tenants, C1024 key setups and deletes of a third and C256 MODEXP jobs
+// of a fourth share the ring with the shortest slice, until an expiry lands while an ECDH job
+// and a key setup each have an MO_CHINV in flight. Every displaced job must then run again
+// within the bounded wait, which a_bounded_wait checks in the design.
+WDW_TEST(top_expiry_chinv) {
+  World world(bench);
+  world.start();
+  Watch watch;
+  watch.begin();
+  const int curve_queues[2] = {32, 33};
+  const int setup_queue = 34;
+  const int modexp_queue = 35;
+  world.queue(curve_queues[0], 0x61, 4);
+  world.queue(curve_queues[1], 0x62, 4);
+  world.queue(setup_queue, 0x63, 1);
+  world.queue(modexp_queue, 0x64, 4);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  bench.write(reg::SLICE, 256);
+
+  std::map<int, std::deque<Pending>> pending;
+  std::map<int, size_t> outstanding;
+  const Curve& p256 = curve_for_class(C256);
+  int setups = 0;
+  auto top_up = [&](int q) {
+    while (outstanding[q] < 2) {
+      Pending entry;
+      if (q == setup_queue) {
+        // a setup and its delete, one at a time so the delete never meets the key under change
+        if (setups % 2 == 0) {
+          Bn modulus = modulus_of_bits(bench, 1024);
+          world.submit(q, world.key_setup(KEY_MOD, C1024, 0, bn_to_be(modulus.get(), 128)));
+        } else {
+          world.submit(q, world.key_delete(0));
+        }
+        setups++;
+      } else if (q == modexp_queue) {
+        Bn base = bn_random_below(bench.rng, p256.p.get());
+        Bn exponent = bn_word(bench.rng.next() | (1ull << 63));
+        world.submit(q, modexp_job(world, C256, 89, base.get(), exponent.get(), kExponentBits));
+      } else {
+        entry.ecdh = true;
+        entry.scalar = random_scalar(bench, C256);
+        entry.peer = random_point(bench, C256);
+        world.submit(q, ecdh_job(world, C256, entry.scalar.get(), 0, entry.peer.x.get(), entry.peer.y.get()));
+      }
+      pending[q].push_back(std::move(entry));
+      outstanding[q]++;
+    }
+  };
+  auto serve = [&](bool refill) {
+    for (int q : {curve_queues[0], curve_queues[1], setup_queue, modexp_queue}) {
+      Done done;
+      while (world.host.poll(q, done)) {
+        world.check(done);
+        expect_status(done, ST_OK);
+        const Pending entry = std::move(pending[q].front());
+        pending[q].pop_front();
+        if (entry.ecdh) expect_shared(world, done, C256, entry.scalar.get(), entry.peer);
+        outstanding[q]--;
+      }
+      if (refill) top_up(q);
+    }
+  };
+
+  // the slot states follow the events, and every expiry is tested against them
+  std::vector<SlotView> slots(8);
+  size_t applied = watch.first();
+  int hits = 0, curve_chinv = 0, setup_chinv = 0;
+  uint64_t longest_chinv = 0;
+  const uint64_t begin = bench.cycle();
+  auto follow = [&]() {
+    const std::vector<WatchEvent>& events = watch.events();
+    for (; applied < events.size(); applied++) {
+      const WatchEvent& event = events[applied];
+      if (event.kind == EV_CHINV_TAKE) {
+        const int op = slots[event.slot].job.op;
+        curve_chinv += op == kJobEcdh;
+        setup_chinv += op == kJobKeySetup;
+      }
+      if (event.kind == EV_CHINV_END) longest_chinv = std::max<uint64_t>(longest_chinv, event.value);
+      if (event.kind == EV_EXPIRY) {
+        bool curve = false, setup = false;
+        for (const SlotView& slot : slots) {
+          if (!slot.resident || !slot.running || !slot.chinv) continue;
+          curve |= slot.job.op == kJobEcdh;
+          setup |= slot.job.op == kJobKeySetup;
+        }
+        if (curve && setup && !hits++)
+          std::printf("top_expiry_chinv: the expiry at cycle %llu met an ECDH and a key setup with MO_CHINV in flight\n",
+                      static_cast<unsigned long long>(event.cycle));
+      }
+      apply_event(slots, event);
+    }
+  };
+
+  while (!hits || bench.cycle() - begin < 20000) {
+    serve(true);
+    bench.tick(64);
+    follow();
+    if (bench.cycle() - begin > 1500000) break;
+  }
+  while (true) {
+    serve(false);
+    size_t left = 0;
+    for (const auto& entry : outstanding) left += entry.second;
+    if (!left) break;
+    if (bench.cycle() - begin > 2500000) fail("the traffic did not drain");
+    bench.tick(256);
+    follow();
+  }
+  std::printf("top_expiry_chinv: %d aimed expiries, MO_CHINV taken %d times by ECDH and %d times by key setups, "
+              "longest %llu cycles\n",
+              hits, curve_chinv, setup_chinv, static_cast<unsigned long long>(longest_chinv));
+  watch.expect_present();
+  expect(hits > 0, "no expiry met an ECDH and a key setup that both had MO_CHINV in flight");
+  world.finish_test();
+  print_cycles(bench, "top_expiry_chinv");
+}
+
+}  // namespace wdw
+
+namespace wdw {
+namespace {
+
+
+// Two other tenants hold both banks of the ring with C2048 jobs while a queue's C2048 head waits
+// for a reserved bank set. The queue is then disabled, or halted by a failed completion write,
+// near the cycle the head is admitted. A first round without the fault measures the admission
+// from the retirement of the first blocker, and the later rounds move the fault by bisection
+// between an early cycle, where the head is dropped, and a late one, where it is taken, so the
+// last rounds land on the admission itself.
+void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
+  World world(bench);
+  world.start();
+  fixed_timing(bench);
+  Watch watch;
+  watch.begin();
+  Tenant blockers[2] = {add_tenant(world, 36, 0x71, 0, C2048), add_tenant(world, 37, 0x72, 7, C2048)};
+  Tenant large = add_tenant(world, 38, 0x73, 14, C2048);
+  for (const Tenant* tenant : {&blockers[0], &blockers[1], &large}) expect_status(world.finish(tenant->queue), ST_OK);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  watch.expect_present();
+  const Curve& p256 = curve_for_class(C256);
+
+  constexpr int kRounds = 10;
+  int64_t admission = 0, early = -300, late = 60;
+  int taken_rounds = 0, dropped_rounds = 0;
+  for (int round = 0; round < kRounds; round++) {
+    const int q = 40 + round;
+    const QueueConfig config = world.queue(q, large.id, 16, 2);
+
+    // for a halt, four short jobs fill the completion ring and a fifth waits with its record
+    if (halt) {
+      for (int i = 0; i < 5; i++) {
+        Bn base = bn_random_below(bench.rng, p256.p.get());
+        world.submit(q, modexp_job(world, C256, 89, base.get(), bn_word(3).get(), 2));
+      }
+      world.host.release_records = false;
+      std::vector<Done> filled = world.host.wait_all({q}, 4, 200000);
+      world.host.release_records = true;
+      for (const Done& done : filled) world.check(done);
+      bench.tick(20000);
+      expect(bench.read(reg::queue(q, reg::Q_CPL_TAIL)) == 4, "the fifth short job wrote its record into a full ring");
+      if (round > 0) bench.axi.faults.push_back(FaultRange{config.cpl_base, config.cpl_base + 16, kRespSlverr, false, true});
+      else world.host.release(q);
+    }
+
+    size_t mark = watch.size();
+    int blocker_slots[2];
+    for (int i = 0; i < 2; i++) {
+      world.submit(blockers[i].queue, short_job(world, blockers[i]));
+      blocker_slots[i] = watch.events()[wait_event(bench, watch, mark, started_for(blockers[i].queue, kJobModexp),
+                                                   200000, "a blocker's start")]
+                             .slot;
+    }
+    Descriptor head = short_job(world, large);
+    const uint16_t index = world.submit(q, head);
+    const uint16_t head_before = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_HEAD)));
+    const size_t retire = wait_event(
+        bench, watch, mark,
+        [&](const WatchEvent& event) {
+          return event.kind == EV_RETIRE && (event.slot == blocker_slots[0] || event.slot == blocker_slots[1]);
+        },
+        400000, "a blocker to retire");
+    const uint64_t retired = watch.events()[retire].cycle;
+
+    // the fault, placed relative to the retirement
+    const int64_t offset = round == 0 ? 0 : (early + late) / 2;
+    if (round > 0) {
+      const int64_t when = static_cast<int64_t>(retired) + admission + offset;
+      if (when > static_cast<int64_t>(bench.cycle())) bench.tick(static_cast<uint64_t>(when - static_cast<int64_t>(bench.cycle())));
+      if (halt) bench.write(reg::queue(q, reg::Q_CPL_HEAD), 1);
+      else bench.write(reg::queue(q, reg::Q_CTRL), 0);
+    }
+    const uint64_t written = bench.cycle();
+
+    // the blockers finish whatever happened to the head
+    for (const Done& done : world.host.wait_all({blockers[0].queue, blockers[1].queue}, 2, 400000)) {
+      world.check(done);
+      expect_status(done, ST_OK);
+    }
+    const size_t admit = find_event(watch, retire, [q](const WatchEvent& event) {
+      return event.kind == EV_ADMIT && static_cast<int>(event.value) == q;
+    });
+    const bool taken = admit < watch.size();
+    if (round == 0) {
+      expect(taken, "the head was not admitted after the blocker retired");
+      admission = static_cast<int64_t>(watch.events()[admit].cycle - retired);
+      for (const Done& done : world.host.wait_all({q}, halt ? 2 : 1, 400000)) {
+        world.check(done);
+        expect_status(done, ST_OK);
+      }
+      std::printf("%s: the head is admitted %lld cycles after the first blocker retires\n", name.c_str(),
+                  static_cast<long long>(admission));
+      continue;
+    }
+    std::printf("%s: round %d, %s written %lld cycles from the expected admission, head %s\n", name.c_str(), round,
+                halt ? "CPL_HEAD" : "CTRL", static_cast<long long>(written) - static_cast<long long>(retired + admission),
+                taken ? "taken" : "dropped");
+    (taken ? late : early) = offset;
+    taken ? taken_rounds++ : dropped_rounds++;
+
+    // the outcome the specification gives the queue's jobs
+    bench.tick(60000);
+    const uint16_t head_after = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_HEAD)));
+    const Bytes records = bench.memory.read(config.cpl_base, 16u << config.cpl_log2);
+    if (halt) {
+      expect(bench.read(reg::queue(q, reg::Q_ERROR)) & reg::QERR_CPL_WRITE, "the failed record write set no CPL_WRITE_FAIL");
+      expect(bench.read(reg::queue(q, reg::Q_CPL_TAIL)) == 4, "a halted queue advanced CPL_TAIL");
+      expect(world.output_of(head) == world.guard[head.out_addr], "the head of a halted queue wrote its output");
+    } else if (head_after != head_before) {
+      expect(taken && head_after == static_cast<uint16_t>(index + 1), "HEAD moved without an admission");
+      Done done = world.finish(q, 400000);
+      expect_status(done, ST_OK);
+    } else {
+      expect(!taken, "the head was admitted but HEAD did not advance");
+      expect(world.output_of(head) == world.guard[head.out_addr], "a dropped head wrote its output");
+      expect(bench.memory.read(config.cpl_base, 16u << config.cpl_log2) == records, "a dropped head wrote a record");
+      size_t reads = 0;
+      for (const Transfer& transfer : bench.axi.log)
+        reads += !transfer.write && transfer.address < head.in_addr + head.in_len &&
+                 head.in_addr < transfer.address + 16ull * transfer.beats;
+      expect(reads == 0, "a dropped head read its input");
+    }
+    bench.axi.faults.clear();
+  }
+  std::printf("%s: head taken in %d rounds and dropped in %d, boundary between %lld and %lld cycles\n", name.c_str(),
+              taken_rounds, dropped_rounds, static_cast<long long>(early), static_cast<long long>(late));
+  expect(taken_rounds > 0 && dropped_rounds > 0, "the fault never crossed the admission");
+  world.finish_test();
+  print_cycles(bench, name);
+}
+
+}  // namespace
+
+WDW_TEST(top_disable_admission) { admission_drop_case(bench, false, "top_disable_admission"); }
+
+WDW_TEST(top_halt_admission) { admission_drop_case(bench, true, "top_halt_admission"); }
+
+}  // namespace wdw

@@ -1,0 +1,82 @@
+#include "watch.h"
+
+#include "verilated.h"
+
+namespace wdw {
+namespace {
+
+std::vector<WatchEvent>& event_log() {
+  static std::vector<WatchEvent> events;
+  return events;
+}
+
+const char* kind_name(int kind) {
+  static const char* const names[] = {"start",  "run rise",        "run fall",  "MO_CHINV",  "MO_CHINV end",
+                                      "retire", "expiry",          "DMA error", "admit",     "unfinished fall",
+                                      "last rise", "done rise",    "alive"};
+  return kind >= 0 && kind <= EV_ALIVE ? names[kind] : "unknown";
+}
+
+}  // namespace
+
+void Watch::begin() { first_ = event_log().size(); }
+
+const std::vector<WatchEvent>& Watch::events() const { return event_log(); }
+
+size_t Watch::size() const { return event_log().size(); }
+
+void Watch::expect_present() const {
+  if (event_log().size() == first_)
+    fail("the monitors of dv/coverage/wdw_cover_watch.sv reported no event, so they are not in this build");
+}
+
+void apply_event(std::vector<SlotView>& slots, const WatchEvent& event) {
+  if (event.slot < 0 || event.slot >= static_cast<int>(slots.size())) return;
+  SlotView& slot = slots[event.slot];
+  switch (event.kind) {
+    case EV_START:
+      slot = SlotView();
+      slot.job = watch_job(event);
+      slot.resident = true;
+      break;
+    case EV_RUN_RISE:
+      slot.running = true;
+      slot.ran = true;
+      break;
+    case EV_RUN_FALL:
+      slot.running = false;
+      break;
+    case EV_CHINV_TAKE:
+      slot.chinv = true;
+      slot.chinv_cycle = event.cycle;
+      break;
+    case EV_CHINV_END:
+      slot.chinv = false;
+      break;
+    case EV_RETIRE:
+      slot.resident = false;
+      slot.running = false;
+      slot.chinv = false;
+      break;
+    default:
+      break;
+  }
+}
+
+std::vector<SlotView> Watch::replay(size_t upto) const {
+  std::vector<SlotView> slots(8);
+  for (size_t i = 0; i < upto && i < event_log().size(); i++) apply_event(slots, event_log()[i]);
+  return slots;
+}
+
+std::string Watch::describe(const WatchEvent& event) const {
+  return std::string(kind_name(event.kind)) + " of slot " + std::to_string(event.slot) + " at cycle " +
+         std::to_string(event.cycle) + " value " + hex(event.value);
+}
+
+}  // namespace wdw
+
+extern "C" void wdw_watch_event(int kind, int slot, int value) {
+  const uint64_t cycle = Verilated::threadContextp() ? Verilated::threadContextp()->time() : 0;
+  wdw::event_log().push_back(wdw::WatchEvent{cycle, kind, slot, static_cast<uint32_t>(value)});
+}

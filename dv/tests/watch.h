@@ -1,0 +1,95 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace wdw {
+
+// events of the monitors in dv/coverage/wdw_cover_watch.sv, with the cycle they were sampled in
+enum WatchKind {
+  EV_START = 0,
+  EV_RUN_RISE = 1,
+  EV_RUN_FALL = 2,
+  EV_CHINV_TAKE = 3,
+  EV_CHINV_END = 4,
+  EV_RETIRE = 5,
+  EV_EXPIRY = 6,
+  EV_DMA_ERROR = 7,
+  EV_ADMIT = 8,
+  EV_UNFINISHED_FALL = 9,
+  EV_LAST_RISE = 10,
+  EV_DONE_RISE = 11,
+  EV_ALIVE = 12,
+};
+
+// flags of EV_RUN_FALL
+constexpr uint32_t kFallUnfinished = 1u << 0;
+constexpr uint32_t kFallStop = 1u << 1;
+constexpr uint32_t kFallDone = 1u << 2;
+constexpr uint32_t kFallLast = 1u << 3;
+constexpr uint32_t kFallChinv = 1u << 4;
+
+// internal operation codes of EV_START
+constexpr int kJobModexp = 1;
+constexpr int kJobEcdsaSign = 4;
+constexpr int kJobEcdsaVerify = 5;
+constexpr int kJobEcdh = 6;
+constexpr int kJobX25519 = 7;
+constexpr int kJobKeySetup = 8;
+
+struct WatchEvent {
+  uint64_t cycle;
+  int kind;
+  int slot;
+  uint32_t value;
+};
+
+// job of one slot as its EV_START gave it
+struct WatchJob {
+  int queue = -1;
+  int op = 0;
+  int class_code = 0;
+  bool sys = false;
+};
+
+inline WatchJob watch_job(const WatchEvent& start) {
+  return WatchJob{static_cast<int>(start.value & 0xFF), static_cast<int>(start.value >> 12 & 0xF),
+                  static_cast<int>(start.value >> 8 & 0xF), (start.value >> 16 & 1) != 0};
+}
+
+// slot state replayed from the events, one entry per slot
+struct SlotView {
+  WatchJob job;
+  bool resident = false;
+  bool running = false;
+  bool ran = false;
+  bool chinv = false;
+  uint64_t chinv_cycle = 0;
+};
+
+// one event applied to the slot states
+void apply_event(std::vector<SlotView>& slots, const WatchEvent& event);
+
+class Watch {
+ public:
+  // events from here on; the log holds every event since the process began
+  void begin();
+  const std::vector<WatchEvent>& events() const;
+  size_t first() const { return first_; }
+  size_t size() const;
+
+  // fails when the monitors have reported nothing since begin, so a build without them cannot pass
+  void expect_present() const;
+
+  // replay events [0, upto) into per-slot state
+  std::vector<SlotView> replay(size_t upto) const;
+  std::string describe(const WatchEvent& event) const;
+
+ private:
+  size_t first_ = 0;
+};
+
+}  // namespace wdw
