@@ -136,13 +136,76 @@ The job state is taken from the slot of the job:
      - the job has issued its first result store
 
 A preemption meets no multiplication when the context has issued none, the
-first when it has issued exactly one, and the last once the multiplication
-marked last in its program has issued. Only MM operations count.
+first when it has issued exactly one, and the last once the context reports
+its last multiplication accepted by the MM engine (``o_last``). Only MM
+operations count.
 
 Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so the
 covergroups have no ignore bins. The report reads the bins from the data file
 and gives each hole the reason listed for it in ``dv/coverage/holes.txt``, or
 says that no run of the list reaches it.
+
+Corner cases
+------------
+
+Each corner case that the requirements name is reached by the tests below.
+The monitors of ``dv/coverage/wdw_cover_watch.sv`` are bound into every build
+of the top-level testbench and report the events of the scheduler, the slice
+timer and each sequencer context to the test through a DPI call, so a test can
+check that it reached a state that no port shows. A test fails when the
+monitors report nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Corner case
+     - Tests
+     - Shown by
+   * - Moduli at the bottom and top of each size class
+     - ``top_modexp_edges`` (C256 to C1536), ``top_modexp_edges_large``
+       (C2048, C3072), ``top_modexp_edges_c4096``, ``rsa_sign_edges_2048``,
+       ``rsa_sign_edges_3072``, ``rsa_sign_edges_4096``
+     - the moduli are built at the lowest and the highest bit length of the
+       class. MODEXP of N - 1 and of a random base is checked against
+       ``BN_mod_exp`` and base N against RANGE, and the RSA_SIGN results of
+       both keys against OpenSSL
+   * - Scalar 0 and n - 1
+     - ``ecdh_scalar_edges``, ``ecdh_p256_buffer``,
+       ``ecdsa_sign_edges_p256``, ``ecdsa_sign_edges_p384``,
+       ``ecdsa_verify_sums_p256``, ``ecdsa_verify_sums_p384``
+     - scalars 0 and n end with RANGE from the buffer and at key setup, n - 1
+       agrees with the EVP derive, d = n - 1 signs a digest that reduces to
+       0, and digest 0 runs the generator ladder of a verify with scalar 0
+   * - Additions that double or reach infinity through the complete formulas
+     - ``ecdsa_verify_sums_p256``, ``ecdsa_verify_sums_p384``
+     - with z = r d the two ladder results of a verify are equal and their
+       sum doubles (OK, accepted by OpenSSL), and with z = -r d they cancel
+       and the sum is at infinity (SIG_INVALID, as the model says)
+   * - X25519 u-coordinates at or above 2^255 - 19 or with the top bit set
+     - ``x25519_u_edges``, ``x25519_low_order``
+     - u = p + 2, a random u with bit 255 set and all-ones u agree with the EVP
+       derive. u = p + 1 is a point of order 1 and gives RESULT_ZERO
+   * - Preemption on a job's last multiplication
+     - ``top_preempt_last_mm_aimed``
+     - the expiry is placed inside the last multiplication of a C2048 job
+       while a job of another tenant waits ready in the other bank. The run
+       flag of the job falls after that expiry with ``o_last`` and
+       ``o_unfinished`` set, the job never runs again, SWAPS does not count
+       it, and both results match the model. Bin
+       ``cg_preempt.cp_position.last``
+   * - DMA error on a preempted job's operand fetch
+     - ``top_dma_error_preempted``
+     - the read error of the victim's slot reaches the scheduler while the
+       monitor events place the victim in standby, it ends with DMA_READ, and
+       a job of the other tenant then starts in the victim's slot and is
+       correct. Bin ``cg_fault.x_kind_state.dma_read_x_standby``
+   * - Reset while both banks of a segment are live
+     - ``top_reset_both_banks``
+     - two C2048 jobs have read their operands into both banks of every
+       segment when reset comes. No record or output is written, every
+       counter reads 0 from the first cycle after reset, and a job of a third
+       tenant in the scrubbed banks is correct
 
 Results
 -------

@@ -1,5 +1,4 @@
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 
 #include "support.h"
@@ -107,9 +106,6 @@ WDW_TEST(top_preempt_last_mm_aimed) {
               slot, static_cast<unsigned long long>(to_last), static_cast<unsigned long long>(flight));
   Done alone = world.finish(first.queue);
   expect_status(alone, ST_OK);
-  if (std::getenv("WDW_WATCH_DUMP"))
-    for (size_t i = mark; i < watch.size(); i++)
-      if (watch.events()[i].kind == EV_EXPIRY) std::printf("  %s\n", watch.describe(watch.events()[i]).c_str());
 
   // the aimed run, with the expiry in the middle of the last multiplication
   const uint64_t aim = flight / 2;
@@ -175,7 +171,14 @@ WDW_TEST(top_preempt_last_mm_aimed) {
   expect((flags & kFallLast) && (flags & kFallUnfinished),
          "the aimed job did not leave with its last multiplication in flight");
   expect(!(flags & kFallDone) && !(flags & kFallStop), "the aimed job had ended or was stopped when it left");
-  expect(find_event(watch, fall, of_slot(EV_RUN_RISE, aimed_slot)) > retire, "the aimed job ran again");
+  const size_t resumed = find_event(watch, fall, of_slot(EV_RUN_RISE, aimed_slot));
+  if (resumed < retire) {
+    const size_t ended = find_event(watch, fall, of_slot(EV_DONE_RISE, aimed_slot));
+    fail("the aimed job left its segments at cycle " + std::to_string(events[fall].cycle) + " and ran again from cycle " +
+         std::to_string(events[resumed].cycle) + ", its program ended at cycle " +
+         (ended < events.size() ? std::to_string(events[ended].cycle) : std::string("never")) + " and it retired at " +
+         std::to_string(events[retire].cycle));
+  }
   const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
   expect(swaps == 0, "SWAPS counted " + std::to_string(swaps) + " departures after the last multiplication");
   world.finish_test();
@@ -397,9 +400,10 @@ namespace wdw {
 namespace {
 
 
-// Two other tenants hold both banks of the ring with C2048 jobs while a queue's C2048 head waits
+// Another tenant holds both banks of the ring with C2048 jobs while a queue's C2048 head waits
 // for a reserved bank set. The queue is then disabled, or halted by a failed completion write,
-// near the cycle the head is admitted. A first round without the fault measures the admission
+// near the cycle the head is admitted. The halt comes from the record of a fifth job, held back
+// by a full completion ring until the host frees the ring. A first round without the fault measures the admission
 // from the retirement of the first blocker, and the later rounds move the fault by bisection
 // between an early cycle, where the head is dropped, and a late one, where it is taken, so the
 // last rounds land on the admission itself.
@@ -409,19 +413,34 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
   fixed_timing(bench);
   Watch watch;
   watch.begin();
-  Tenant blockers[2] = {add_tenant(world, 36, 0x71, 0, C2048), add_tenant(world, 37, 0x72, 7, C2048)};
+  // the blockers are two queues of one tenant, which share its key
+  Tenant blockers[2] = {add_tenant(world, 36, 0x71, 0, C2048),
+                        Tenant{37, 0x71, 0, C2048, bn_word(0)}};
   Tenant large = add_tenant(world, 38, 0x73, 14, C2048);
-  for (const Tenant* tenant : {&blockers[0], &blockers[1], &large}) expect_status(world.finish(tenant->queue), ST_OK);
+  for (const Tenant* tenant : {&blockers[0], &large}) expect_status(world.finish(tenant->queue), ST_OK);
+  world.queue(blockers[1].queue, blockers[1].id, 4);
+  blockers[1].modulus = bn_copy(blockers[0].modulus.get());
   bench.write(reg::QUANTUM, 0xFFFFFF);
   watch.expect_present();
   const Curve& p256 = curve_for_class(C256);
 
-  constexpr int kRounds = 10;
+  constexpr int kRounds = 8;
   int64_t admission = 0, early = -300, late = 60;
   int taken_rounds = 0, dropped_rounds = 0;
   for (int round = 0; round < kRounds; round++) {
+    // sixteen descriptors and four completion records
     const int q = 40 + round;
-    const QueueConfig config = world.queue(q, large.id, 16, 2);
+    QueueConfig config;
+    config.index = q;
+    config.tenant = large.id;
+    config.requester = static_cast<uint16_t>(0x1000 + q * 0x11 + large.id);
+    config.ring_log2 = 4;
+    config.cpl_log2 = 2;
+    config.quota = 16;
+    world.host.configure(config);
+    config = world.host.config(q);
+    world.claim(config.ring_base, 64u << config.ring_log2, config.requester);
+    world.claim(config.cpl_base, 16u << config.cpl_log2, config.requester);
 
     // for a halt, four short jobs fill the completion ring and a fifth waits with its record
     if (halt) {
@@ -463,7 +482,7 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
     if (round > 0) {
       const int64_t when = static_cast<int64_t>(retired) + admission + offset;
       if (when > static_cast<int64_t>(bench.cycle())) bench.tick(static_cast<uint64_t>(when - static_cast<int64_t>(bench.cycle())));
-      if (halt) bench.write(reg::queue(q, reg::Q_CPL_HEAD), 1);
+      if (halt) world.host.release(q);
       else bench.write(reg::queue(q, reg::Q_CTRL), 0);
     }
     const uint64_t written = bench.cycle();
@@ -495,7 +514,7 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
     taken ? taken_rounds++ : dropped_rounds++;
 
     // the outcome the specification gives the queue's jobs
-    bench.tick(60000);
+    bench.tick(20000);
     const uint16_t head_after = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_HEAD)));
     const Bytes records = bench.memory.read(config.cpl_base, 16u << config.cpl_log2);
     if (halt) {

@@ -2,6 +2,8 @@
 
 #include <cstdio>
 
+#include "watch.h"
+
 #include "Vwdw_top.h"
 
 namespace wdw {
@@ -859,12 +861,14 @@ void print_window(const char* label, const Throughput& window) {
 }  // namespace
 
 // Four queues of one tenant fill their completion rings and stop draining them beside four busy
-// tenants. Once the rings are full the stuck tenant has no job that can run, so the others must
-// keep their lane-cycles. The margin is 5 percent, the fair-share tolerance of the specification,
-// which also covers the jobs that the window edges cut.
+// tenants. Once the rings are full none of the stuck tenant's jobs may hold a bank, which the
+// monitors show, and the others must keep their lane-cycles. The margin is 5 percent, the
+// fair-share tolerance of the specification, which also covers the jobs that the window edges cut.
 WDW_TEST(top_stuck_queue) {
   World world(bench);
   world.start();
+  Watch watch;
+  watch.begin();
   constexpr uint64_t kWindow = 250000;
   constexpr int kStuckQueues = 4;
   constexpr int kStuckJobs = 16;
@@ -913,6 +917,8 @@ WDW_TEST(top_stuck_queue) {
   }
   std::printf("top_stuck_queue: the stuck rings were full %llu cycles after the doorbells\n",
               static_cast<unsigned long long>(bench.cycle() - filling));
+  const uint64_t full_cycle = bench.cycle();
+  const size_t full_index = watch.size();
   measure_window(world, sources, 20000);
   const Throughput beside = measure_window(world, sources, kWindow);
   print_window("beside the stuck tenant", beside);
@@ -920,6 +926,23 @@ WDW_TEST(top_stuck_queue) {
     std::printf("top_stuck_queue: stuck queue %d HEAD %u CPL_TAIL %u lane-cycles %llu\n", q,
                 bench.read(reg::queue(q, reg::Q_HEAD)), bench.read(reg::queue(q, reg::Q_CPL_TAIL)),
                 static_cast<unsigned long long>(read_counter(bench, stats::lane_cycles(q))));
+
+  // no bank held by a stuck job from the cycle the rings were seen full to the end of the window
+  watch.expect_present();
+  std::vector<SlotView> slots = watch.replay(full_index);
+  std::string held;
+  auto check_slots = [&](uint64_t cycle) {
+    for (size_t s = 0; s < slots.size() && held.empty(); s++)
+      if (slots[s].resident && std::count(stuck.begin(), stuck.end(), slots[s].job.queue))
+        held = "a job of stuck queue " + std::to_string(slots[s].job.queue) + " held slot " + std::to_string(s) +
+               " at cycle " + std::to_string(cycle) + ", after the rings were full at cycle " +
+               std::to_string(full_cycle);
+  };
+  check_slots(full_cycle);
+  for (size_t i = full_index; i < watch.size() && held.empty(); i++) {
+    apply_event(slots, watch.events()[i]);
+    check_slots(watch.events()[i].cycle);
+  }
 
   // drain both, every record checked against the model
   const uint64_t draining = bench.cycle();
@@ -946,10 +969,13 @@ WDW_TEST(top_stuck_queue) {
 
   const double ratio = static_cast<double>(beside.lane_cycles) / static_cast<double>(baseline.lane_cycles);
   std::printf("top_stuck_queue: the other tenants kept %.4f of their lane-cycles\n", ratio);
+  // both checks are reported when both fail
+  std::string problems = held;
   if (ratio < 0.95)
-    fail("the other tenants received " + std::to_string(beside.lane_cycles) +
-         " lane-cycles beside the stuck tenant against " + std::to_string(baseline.lane_cycles) +
-         " alone, more than 5 percent less");
+    problems += std::string(problems.empty() ? "" : "; ") + "the other tenants received " +
+                std::to_string(beside.lane_cycles) + " lane-cycles beside the stuck tenant against " +
+                std::to_string(baseline.lane_cycles) + " alone, more than 5 percent less";
+  if (!problems.empty()) fail(problems);
   for (const auto& entry : beside.per_queue)
     expect(beside.jobs.count(entry.first),
            "queue " + std::to_string(entry.first) + " finished no job beside the stuck tenant");
