@@ -127,8 +127,16 @@ module wdw_cover_watch_swap
     input logic i_expiry
 );
 
+  // the expiry output stays high while the charges of the expiry are taken
+  logic expiry_r;
+
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && i_expiry) wdw_watch_event(EV_EXPIRY, -1, 0);
+    if (!i_rst_n) begin
+      expiry_r <= 1'b0;
+    end else begin
+      expiry_r <= i_expiry;
+      if (i_expiry && !expiry_r) wdw_watch_event(EV_EXPIRY, -1, 0);
+    end
   end
 
 endmodule
