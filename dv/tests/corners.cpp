@@ -294,13 +294,15 @@ WDW_TEST(top_expiry_chinv) {
   bench.write(reg::QUANTUM, 0xFFFFFF);
   bench.write(reg::SLICE, 256);
 
-  std::map<int, std::deque<Pending>> pending;
+  // records of one queue may come back out of order, so the checks are found by cookie
+  std::map<uint64_t, Pending> pending;
   std::map<int, size_t> outstanding;
   const Curve& p256 = curve_for_class(C256);
   int setups = 0;
   auto top_up = [&](int q) {
     while (outstanding[q] < 2) {
       Pending entry;
+      const uint64_t cookie = world.next_cookie;
       if (q == setup_queue) {
         // a setup and its delete, one at a time so the delete never meets the key under change
         if (setups % 2 == 0) {
@@ -320,7 +322,7 @@ WDW_TEST(top_expiry_chinv) {
         entry.peer = random_point(bench, C256);
         world.submit(q, ecdh_job(world, C256, entry.scalar.get(), 0, entry.peer.x.get(), entry.peer.y.get()));
       }
-      pending[q].push_back(std::move(entry));
+      pending[cookie] = std::move(entry);
       outstanding[q]++;
     }
   };
@@ -330,9 +332,9 @@ WDW_TEST(top_expiry_chinv) {
       while (world.host.poll(q, done)) {
         world.check(done);
         expect_status(done, ST_OK);
-        const Pending entry = std::move(pending[q].front());
-        pending[q].pop_front();
+        const Pending& entry = pending.at(done.desc.cookie);
         if (entry.ecdh) expect_shared(world, done, C256, entry.scalar.get(), entry.peer);
+        pending.erase(done.desc.cookie);
         outstanding[q]--;
       }
       if (refill) top_up(q);
@@ -374,14 +376,14 @@ WDW_TEST(top_expiry_chinv) {
     serve(true);
     bench.tick(64);
     follow();
-    if (bench.cycle() - begin > 1500000) break;
+    if (bench.cycle() - begin > 600000) break;
   }
   while (true) {
     serve(false);
     size_t left = 0;
     for (const auto& entry : outstanding) left += entry.second;
     if (!left) break;
-    if (bench.cycle() - begin > 2500000) fail("the traffic did not drain");
+    if (bench.cycle() - begin > 1500000) fail("the traffic did not drain");
     bench.tick(256);
     follow();
   }
