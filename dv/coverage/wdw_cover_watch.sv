@@ -44,7 +44,7 @@ module wdw_cover_watch_ctx
   logic chinv_r;
   logic [15:0] chinv_age_r;
 
-  // run fall flags: unfinished, stop, done, last multiplication accepted, MO_CHINV in flight
+  // run fall flags: unfinished, stop, done, last multiplication accepted, MO_CHINV the latest taken
   function automatic int fall_flags();
     return int'({chinv_r, i_last, i_done, i_stop, i_unfinished});
   endfunction
@@ -73,7 +73,7 @@ module wdw_cover_watch_ctx
       if (i_last && !last_r) wdw_watch_event(EV_LAST_RISE, int'(SLOT), 0);
       if (i_done && !done_r) wdw_watch_event(EV_DONE_RISE, int'(SLOT), 0);
 
-      // an MO_CHINV counts as in flight until the next macro-instruction of the context is taken
+      // age of an MO_CHINV when the next macro-instruction of the context is taken
       if (i_chinv_issue) begin
         chinv_r     <= 1'b1;
         chinv_age_r <= '0;

@@ -266,6 +266,11 @@ WDW_TEST(top_dma_error_preempted) {
 namespace wdw {
 namespace {
 
+// The MM engine takes the next macro-instruction of a context in the cycle after an MO_CHINV, so
+// no port or context signal shows how long the MO_CHINV runs. It is taken as in flight for the
+// 447 cycles that it was measured to take at C1024 (442 at C256).
+constexpr uint64_t kChinvCycles = 447;
+
 // a job of a curve queue or a key-setup queue, kept with what its check needs
 struct Pending {
   Bn scalar;
@@ -275,8 +280,8 @@ struct Pending {
 
 }  // namespace
 
-// P-256 ECDH jobs of two tenants, C1024 key setups and deletes of a third and C256 MODEXP jobs
-// of a fourth share the ring with the shortest slice, until an expiry lands while an ECDH job
+// P-256 ECDH jobs of three tenants, C1024 key setups and deletes of two more and C256 MODEXP jobs
+// of a sixth share the ring with the shortest slice, until an expiry lands while an ECDH job
 // and a key setup each have an MO_CHINV in flight. Every displaced job must then run again
 // within the bounded wait, which a_bounded_wait checks in the design.
 WDW_TEST(top_expiry_chinv) {
@@ -284,12 +289,13 @@ WDW_TEST(top_expiry_chinv) {
   world.start();
   Watch watch;
   watch.begin();
-  const int curve_queues[2] = {32, 33};
-  const int setup_queue = 34;
+  const std::map<int, int> setup_handles = {{34, 0}, {36, 10}};
   const int modexp_queue = 35;
-  world.queue(curve_queues[0], 0x61, 4);
-  world.queue(curve_queues[1], 0x62, 4);
-  world.queue(setup_queue, 0x63, 1);
+  world.queue(32, 0x61, 4);
+  world.queue(33, 0x62, 4);
+  world.queue(37, 0x66, 4);
+  world.queue(34, 0x63, 1);
+  world.queue(36, 0x65, 1);
   world.queue(modexp_queue, 0x64, 4);
   bench.write(reg::QUANTUM, 0xFFFFFF);
   bench.write(reg::SLICE, 256);
@@ -298,20 +304,19 @@ WDW_TEST(top_expiry_chinv) {
   std::map<uint64_t, Pending> pending;
   std::map<int, size_t> outstanding;
   const Curve& p256 = curve_for_class(C256);
-  int setups = 0;
+  std::map<int, int> setups;
   auto top_up = [&](int q) {
     while (outstanding[q] < 2) {
       Pending entry;
       const uint64_t cookie = world.next_cookie;
-      if (q == setup_queue) {
+      if (setup_handles.count(q)) {
         // a setup and its delete, one at a time so the delete never meets the key under change
-        if (setups % 2 == 0) {
+        if (setups[q]++ % 2 == 0) {
           Bn modulus = modulus_of_bits(bench, 1024);
-          world.submit(q, world.key_setup(KEY_MOD, C1024, 0, bn_to_be(modulus.get(), 128)));
+          world.submit(q, world.key_setup(KEY_MOD, C1024, setup_handles.at(q), bn_to_be(modulus.get(), 128)));
         } else {
-          world.submit(q, world.key_delete(0));
+          world.submit(q, world.key_delete(setup_handles.at(q)));
         }
-        setups++;
       } else if (q == modexp_queue) {
         Bn base = bn_random_below(bench.rng, p256.p.get());
         Bn exponent = bn_word(bench.rng.next() | (1ull << 63));
@@ -327,7 +332,7 @@ WDW_TEST(top_expiry_chinv) {
     }
   };
   auto serve = [&](bool refill) {
-    for (int q : {curve_queues[0], curve_queues[1], setup_queue, modexp_queue}) {
+    for (int q : {32, 33, 37, 34, 36, modexp_queue}) {
       Done done;
       while (world.host.poll(q, done)) {
         world.check(done);
@@ -360,7 +365,8 @@ WDW_TEST(top_expiry_chinv) {
       if (event.kind == EV_EXPIRY) {
         bool curve = false, setup = false;
         for (const SlotView& slot : slots) {
-          if (!slot.resident || !slot.running || !slot.chinv) continue;
+          if (!slot.resident || !slot.running || !slot.chinv_taken || event.cycle - slot.chinv_cycle >= kChinvCycles)
+            continue;
           curve |= slot.job.op == kJobEcdh;
           setup |= slot.job.op == kJobKeySetup;
         }
@@ -388,7 +394,7 @@ WDW_TEST(top_expiry_chinv) {
     follow();
   }
   std::printf("top_expiry_chinv: %d aimed expiries, MO_CHINV taken %d times by ECDH and %d times by key setups, "
-              "longest %llu cycles\n",
+              "the next macro-instruction taken at most %llu cycles later\n",
               hits, curve_chinv, setup_chinv, static_cast<unsigned long long>(longest_chinv));
   watch.expect_present();
   expect(hits > 0, "no expiry met an ECDH and a key setup that both had MO_CHINV in flight");

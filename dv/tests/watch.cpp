@@ -48,6 +48,7 @@ void apply_event(std::vector<SlotView>& slots, const WatchEvent& event) {
       break;
     case EV_CHINV_TAKE:
       slot.chinv = true;
+      slot.chinv_taken = true;
       slot.chinv_cycle = event.cycle;
       break;
     case EV_CHINV_END:

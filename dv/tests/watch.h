@@ -30,7 +30,7 @@ constexpr uint32_t kFallUnfinished = 1u << 0;
 constexpr uint32_t kFallStop = 1u << 1;
 constexpr uint32_t kFallDone = 1u << 2;
 constexpr uint32_t kFallLast = 1u << 3;
-constexpr uint32_t kFallChinv = 1u << 4;
+constexpr uint32_t kFallChinv = 1u << 4;  // the latest macro-instruction taken is an MO_CHINV
 
 // internal operation codes of EV_START
 constexpr int kJobModexp = 1;
@@ -66,7 +66,8 @@ struct SlotView {
   bool resident = false;
   bool running = false;
   bool ran = false;
-  bool chinv = false;
+  bool chinv = false;  // no macro-instruction taken since the latest MO_CHINV
+  bool chinv_taken = false;
   uint64_t chinv_cycle = 0;
 };
 
