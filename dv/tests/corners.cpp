@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 
 #include "support.h"
@@ -271,133 +272,170 @@ namespace {
 // 447 cycles that it was measured to take at C1024 (442 at C256).
 constexpr uint64_t kChinvCycles = 447;
 
-// a job of a curve queue or a key-setup queue, kept with what its check needs
-struct Pending {
-  Bn scalar;
-  Point peer;
-  bool ecdh = false;
-};
+// first MO_CHINV of the job of queue q at or after event index from, or the log size
+size_t first_chinv(const Watch& watch, size_t from, int q) {
+  std::vector<SlotView> slots = watch.replay(from);
+  for (size_t i = from; i < watch.size(); i++) {
+    const WatchEvent& event = watch.events()[i];
+    if (event.kind == EV_CHINV_TAKE && slots[event.slot].job.queue == q) return i;
+    apply_event(slots, event);
+  }
+  return watch.size();
+}
+
+// rings the two queues gap cycles apart, the one with the larger offset first
+void ring_pair(World& world, int first, int second, uint64_t gap) {
+  Bench& bench = world.bench;
+  const uint64_t bell = bench.cycle();
+  world.host.doorbell(first);
+  if (bell + gap > bench.cycle()) bench.tick(bell + gap - bench.cycle());
+  world.host.doorbell(second);
+}
+
+void abort_queue(World& world, int q, const Descriptor& desc) {
+  world.bench.write(reg::queue(q, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+  Done done = world.host.wait(q, 400000);
+  expect_status(done, ST_ABORTED);
+  if (desc.out_len) expect(world.output_of(desc) == world.guard[desc.out_addr], "an aborted job wrote its output");
+}
 
 }  // namespace
 
-// P-256 ECDH jobs of three tenants, C1024 key setups and deletes of two more and C256 MODEXP jobs
-// of a sixth share the ring with the shortest slice, until an expiry lands while an ECDH job
-// and a key setup each have an MO_CHINV in flight. Every displaced job must then run again
-// within the bounded wait, which a_bounded_wait checks in the design.
+// A P-256 ECDH job and a C1024 key setup of two tenants are started so that their first MO_CHINV
+// are taken together, and five C256 MODEXP jobs of a third tenant then fill every other bank, so
+// that an expiry placed 150 to 230 cycles after the later MO_CHINV swaps both out while each
+// MO_CHINV is in flight. The doorbell gap and the time to the MO_CHINV come from runs of the pair alone, each
+// aborted after its MO_CHINV, and the expiry grid is found from the monitor. Every displaced job must run again within the bounded
+// wait, which a_bounded_wait checks in the design, and every result is checked.
 WDW_TEST(top_expiry_chinv) {
   World world(bench);
   world.start();
+  fixed_timing(bench);
   Watch watch;
   watch.begin();
-  const std::map<int, int> setup_handles = {{34, 0}, {36, 10}};
-  const int modexp_queue = 35;
-  world.queue(32, 0x61, 4);
-  world.queue(33, 0x62, 4);
-  world.queue(37, 0x66, 4);
-  world.queue(34, 0x63, 1);
-  world.queue(36, 0x65, 1);
-  world.queue(modexp_queue, 0x64, 4);
+  const int curve_queue = 32, setup_queue = 34;
+  const int contenders[5] = {35, 38, 39, 40, 41};
+  world.queue(curve_queue, 0x61, 4);
+  world.queue(setup_queue, 0x63, 1);
+  for (int q : contenders) world.queue(q, 0x64, 2);
   bench.write(reg::QUANTUM, 0xFFFFFF);
   bench.write(reg::SLICE, 256);
-
-  // records of one queue may come back out of order, so the checks are found by cookie
-  std::map<uint64_t, Pending> pending;
-  std::map<int, size_t> outstanding;
   const Curve& p256 = curve_for_class(C256);
-  std::map<int, int> setups;
-  auto top_up = [&](int q) {
-    while (outstanding[q] < 2) {
-      Pending entry;
-      const uint64_t cookie = world.next_cookie;
-      if (setup_handles.count(q)) {
-        // a setup and its delete, one at a time so the delete never meets the key under change
-        if (setups[q]++ % 2 == 0) {
-          Bn modulus = modulus_of_bits(bench, 1024);
-          world.submit(q, world.key_setup(KEY_MOD, C1024, setup_handles.at(q), bn_to_be(modulus.get(), 128)));
-        } else {
-          world.submit(q, world.key_delete(setup_handles.at(q)));
-        }
-      } else if (q == modexp_queue) {
-        Bn base = bn_random_below(bench.rng, p256.p.get());
-        Bn exponent = bn_word(bench.rng.next() | (1ull << 63));
-        world.submit(q, modexp_job(world, C256, 89, base.get(), exponent.get(), kExponentBits));
-      } else {
-        entry.ecdh = true;
-        entry.scalar = random_scalar(bench, C256);
-        entry.peer = random_point(bench, C256);
-        world.submit(q, ecdh_job(world, C256, entry.scalar.get(), 0, entry.peer.x.get(), entry.peer.y.get()));
-      }
-      pending[cookie] = std::move(entry);
-      outstanding[q]++;
-    }
-  };
-  auto serve = [&](bool refill) {
-    for (int q : {32, 33, 37, 34, 36, modexp_queue}) {
-      Done done;
-      while (world.host.poll(q, done)) {
-        world.check(done);
-        expect_status(done, ST_OK);
-        const Pending& entry = pending.at(done.desc.cookie);
-        if (entry.ecdh) expect_shared(world, done, C256, entry.scalar.get(), entry.peer);
-        pending.erase(done.desc.cookie);
-        outstanding[q]--;
-      }
-      if (refill) top_up(q);
-    }
-  };
 
-  // the slot states follow the events, and every expiry is tested against them
-  std::vector<SlotView> slots(8);
-  size_t applied = watch.first();
-  int hits = 0, curve_chinv = 0, setup_chinv = 0;
-  uint64_t longest_chinv = 0;
-  const uint64_t begin = bench.cycle();
-  auto follow = [&]() {
-    const std::vector<WatchEvent>& events = watch.events();
-    for (; applied < events.size(); applied++) {
-      const WatchEvent& event = events[applied];
-      if (event.kind == EV_CHINV_TAKE) {
-        const int op = slots[event.slot].job.op;
-        curve_chinv += op == kJobEcdh;
-        setup_chinv += op == kJobKeySetup;
-      }
-      if (event.kind == EV_CHINV_END) longest_chinv = std::max<uint64_t>(longest_chinv, event.value);
+  Bn scalar = random_scalar(bench, C256);
+  Point peer = random_point(bench, C256);
+  auto curve_job = [&]() { return ecdh_job(world, C256, scalar.get(), 0, peer.x.get(), peer.y.get()); };
+  auto setup_job = [&]() {
+    Bn modulus = modulus_of_bits(bench, 1024);
+    return world.key_setup(KEY_MOD, C1024, 0, bn_to_be(modulus.get(), 128));
+  };
+  // The pair alone, the key setup rung first and the ECDH job at once, then with the gap that this
+  // first run shows between their MO_CHINV. The run with the closer MO_CHINV gives the gap and the
+  // time to the later MO_CHINV. Both jobs of each run are aborted after their MO_CHINV.
+  int64_t gap = 0, best_gap = 0, best_apart = 0;
+  uint64_t latest = 0;
+  for (int trial = 0; trial < 2; trial++) {
+    Descriptor curve = curve_job();
+    Descriptor setup = setup_job();
+    world.submit(curve_queue, curve, false);
+    world.submit(setup_queue, setup, false);
+    const size_t mark = watch.size();
+    const uint64_t bell = bench.cycle();
+    if (gap >= 0) ring_pair(world, setup_queue, curve_queue, static_cast<uint64_t>(gap));
+    else ring_pair(world, curve_queue, setup_queue, static_cast<uint64_t>(-gap));
+    size_t curve_take = watch.size(), setup_take = watch.size();
+    bench.wait_until([&] {
+      curve_take = first_chinv(watch, mark, curve_queue);
+      setup_take = first_chinv(watch, mark, setup_queue);
+      return curve_take < watch.size() && setup_take < watch.size();
+    }, 50000, "the first MO_CHINV of the pair");
+    abort_queue(world, curve_queue, curve);
+    abort_queue(world, setup_queue, setup);
+    const int64_t apart = static_cast<int64_t>(watch.events()[curve_take].cycle) -
+                          static_cast<int64_t>(watch.events()[setup_take].cycle);
+    std::printf("top_expiry_chinv: ECDH rung %lld cycles after the key setup, MO_CHINV %lld cycles apart\n",
+                static_cast<long long>(gap), static_cast<long long>(apart));
+    if (trial == 0 || std::llabs(apart) < std::llabs(best_apart)) {
+      best_gap = gap;
+      best_apart = apart;
+      latest = std::max(watch.events()[curve_take].cycle, watch.events()[setup_take].cycle) - bell;
+    }
+    if (std::llabs(apart) < 100) break;
+    gap -= apart;
+  }
+  gap = best_gap;
+
+  auto is_expiry = [](const WatchEvent& event) { return event.kind == EV_EXPIRY; };
+  int hits = 0;
+  std::vector<int> queues = {curve_queue, setup_queue};
+  queues.insert(queues.end(), contenders, contenders + 5);
+  for (int shot = 0; shot < 3 && !hits; shot++) {
+    Descriptor curve = curve_job();
+    Descriptor setup = setup_job();
+    world.submit(curve_queue, curve, false);
+    world.submit(setup_queue, setup, false);
+    for (int q : contenders) {
+      Bn base = bn_random_below(bench.rng, p256.p.get());
+      Bn exponent = bn_word(bench.rng.next() | (1ull << 63));
+      world.submit(q, modexp_job(world, C256, 89, base.get(), exponent.get(), kExponentBits), false);
+    }
+
+    // The period of the expiry grid, then doorbells placed so that an expiry follows the later
+    // MO_CHINV by 150 to 230 cycles. The contenders are rung once both MO_CHINV are taken, so that
+    // no swap comes before them.
+    size_t expiry = wait_event(bench, watch, watch.size(), is_expiry, 2000, "an expiry");
+    const size_t following = wait_event(bench, watch, expiry + 1, is_expiry, 2000, "the next expiry");
+    const uint64_t period = watch.events()[following].cycle - watch.events()[expiry].cycle;
+    const uint64_t lead = latest + 150 + 40 * static_cast<uint64_t>(shot);
+    const uint64_t grid = watch.events()[following].cycle;
+    const uint64_t aimed = grid + period * ((lead + 64) / period + 1);
+    const uint64_t meet = aimed - 150 - 40 * static_cast<uint64_t>(shot);
+    bench.tick(meet - latest - bench.cycle());
+    const size_t mark = watch.size();
+    if (gap >= 0) ring_pair(world, setup_queue, curve_queue, static_cast<uint64_t>(gap));
+    else ring_pair(world, curve_queue, setup_queue, static_cast<uint64_t>(-gap));
+    bench.wait_until([&] {
+      return first_chinv(watch, mark, curve_queue) < watch.size() && first_chinv(watch, mark, setup_queue) < watch.size();
+    }, 5000, "the first MO_CHINV of the aimed pair");
+    for (int q : contenders) world.host.doorbell(q);
+
+    // the expiry nearest the aim, tested against the slot states
+    bench.tick(aimed + 200 - bench.cycle());
+    std::vector<SlotView> slots = watch.replay(mark);
+    for (size_t i = mark; i < watch.size(); i++) {
+      const WatchEvent& event = watch.events()[i];
       if (event.kind == EV_EXPIRY) {
-        bool curve = false, setup = false;
+        bool curve_busy = false, setup_busy = false;
         for (const SlotView& slot : slots) {
           if (!slot.resident || !slot.running || !slot.chinv_taken || event.cycle - slot.chinv_cycle >= kChinvCycles)
             continue;
-          curve |= slot.job.op == kJobEcdh;
-          setup |= slot.job.op == kJobKeySetup;
+          curve_busy |= slot.job.op == kJobEcdh;
+          setup_busy |= slot.job.op == kJobKeySetup;
         }
-        if (curve && setup && !hits++)
-          std::printf("top_expiry_chinv: the expiry at cycle %llu met an ECDH and a key setup with MO_CHINV in flight\n",
-                      static_cast<unsigned long long>(event.cycle));
+        if (curve_busy && setup_busy && !hits++)
+          std::printf("top_expiry_chinv: shot %d, the expiry at cycle %llu met the ECDH job and the key setup with "
+                      "MO_CHINV in flight\n",
+                      shot, static_cast<unsigned long long>(event.cycle));
       }
       apply_event(slots, event);
     }
-  };
+    if (!hits) {
+      for (size_t i = mark; i < watch.size(); i++)
+        if (watch.events()[i].kind == EV_CHINV_TAKE || watch.events()[i].kind == EV_EXPIRY ||
+            watch.events()[i].kind == EV_START)
+          std::printf("  %s\n", watch.describe(watch.events()[i]).c_str());
+    }
 
-  while (!hits || bench.cycle() - begin < 20000) {
-    serve(true);
-    bench.tick(64);
-    follow();
-    if (bench.cycle() - begin > 600000) break;
+    // every job of the shot ends with the model's result, the ECDH also with OpenSSL's
+    for (const Done& done : world.host.wait_all(queues, 7, 2000000)) {
+      world.check(done);
+      expect_status(done, ST_OK);
+      if (done.queue == curve_queue) expect_shared(world, done, C256, scalar.get(), peer);
+    }
+    world.run(setup_queue, world.key_delete(0), ST_OK);
   }
-  while (true) {
-    serve(false);
-    size_t left = 0;
-    for (const auto& entry : outstanding) left += entry.second;
-    if (!left) break;
-    if (bench.cycle() - begin > 1500000) fail("the traffic did not drain");
-    bench.tick(256);
-    follow();
-  }
-  std::printf("top_expiry_chinv: %d aimed expiries, MO_CHINV taken %d times by ECDH and %d times by key setups, "
-              "the next macro-instruction taken at most %llu cycles later\n",
-              hits, curve_chinv, setup_chinv, static_cast<unsigned long long>(longest_chinv));
   watch.expect_present();
-  expect(hits > 0, "no expiry met an ECDH and a key setup that both had MO_CHINV in flight");
+  expect(hits > 0, "no expiry met an ECDH job and a key setup that both had MO_CHINV in flight");
   world.finish_test();
   print_cycles(bench, "top_expiry_chinv");
 }
