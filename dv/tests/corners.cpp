@@ -302,11 +302,12 @@ void abort_queue(World& world, int q, const Descriptor& desc) {
 }  // namespace
 
 // A P-256 ECDH job and a C1024 key setup of two tenants are started so that their first MO_CHINV
-// are taken together, and five C256 MODEXP jobs of a third tenant then fill every other bank, so
-// that an expiry placed 150 to 230 cycles after the later MO_CHINV swaps both out while each
-// MO_CHINV is in flight. The doorbell gap and the time to the MO_CHINV come from runs of the pair alone, each
-// aborted after its MO_CHINV, and the expiry grid is found from the monitor. Every displaced job must run again within the bounded
-// wait, which a_bounded_wait checks in the design, and every result is checked.
+// are taken close together, and five C256 MODEXP jobs of a third tenant then fill every other
+// bank, so that an expiry placed 150 to 230 cycles after the later MO_CHINV swaps both out while
+// each MO_CHINV is in flight. The doorbell gap and the time to the MO_CHINV come from runs of the
+// pair alone, each aborted after its MO_CHINV, and the expiry grid is found from the monitor.
+// Every displaced job must run again within the bounded wait, which a_bounded_wait checks in the
+// design, and every result is checked.
 WDW_TEST(top_expiry_chinv) {
   World world(bench);
   world.start();
@@ -329,6 +330,7 @@ WDW_TEST(top_expiry_chinv) {
     Bn modulus = modulus_of_bits(bench, 1024);
     return world.key_setup(KEY_MOD, C1024, 0, bn_to_be(modulus.get(), 128));
   };
+
   // The pair alone, the key setup rung first and the ECDH job at once, then with the gap that this
   // first run shows between their MO_CHINV. The run with the closer MO_CHINV gives the gap and the
   // time to the later MO_CHINV. Both jobs of each run are aborted after their MO_CHINV.
@@ -395,11 +397,12 @@ WDW_TEST(top_expiry_chinv) {
     if (gap >= 0) ring_pair(world, setup_queue, curve_queue, static_cast<uint64_t>(gap));
     else ring_pair(world, curve_queue, setup_queue, static_cast<uint64_t>(-gap));
     bench.wait_until([&] {
-      return first_chinv(watch, mark, curve_queue) < watch.size() && first_chinv(watch, mark, setup_queue) < watch.size();
+      return first_chinv(watch, mark, curve_queue) < watch.size() &&
+             first_chinv(watch, mark, setup_queue) < watch.size();
     }, 5000, "the first MO_CHINV of the aimed pair");
     for (int q : contenders) world.host.doorbell(q);
 
-    // the expiry nearest the aim, tested against the slot states
+    // each expiry of the shot, tested against the slot states
     bench.tick(aimed + 200 - bench.cycle());
     std::vector<SlotView> slots = watch.replay(mark);
     for (size_t i = mark; i < watch.size(); i++) {
