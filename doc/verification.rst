@@ -150,10 +150,10 @@ Corner cases
 
 Each corner case that the requirements name is reached by the tests below.
 The monitors of ``dv/coverage/wdw_cover_watch.sv`` are bound into the test
-and coverage builds of the top-level testbench and report the events of the scheduler, the slice
-timer and each sequencer context to the test through a DPI call, so a test can
-check that it reached a state that no port shows. A test fails when the
-monitors report nothing.
+and coverage builds of the top-level testbench. They report the events of the
+scheduler, the slice timer and each sequencer context to the test through a
+DPI call, so a test can check that it reached a state that no port shows. A
+test that relies on them fails when they report nothing.
 
 .. list-table::
    :header-rows: 1
