@@ -198,8 +198,7 @@ module wdw_sched
   // bank cells
   logic [CELLS-1:0] cell_busy;
   logic [CELLS-1:0][RANK_W-1:0] cell_rank;
-  logic [QUEUES-1:0][RANK_W-1:0] rank;
-  logic [SLOTS-1:0][RANK_W-1:0] slot_rank_r;
+  logic [SLOTS-1:0][RANK_W-1:0] slot_rank;
   logic [SLOTS-1:0][CELLS-1:0] slot_cells;
   logic [SLOTS-1:0][QUEUE_BITS-1:0] slot_queue;
 
@@ -216,7 +215,7 @@ module wdw_sched
       if (slot_state_r[s] != SLOT_FREE) begin
         cell_busy |= slot_cells[s];
         for (int c = 0; c < CELLS; c++) begin
-          if (slot_cells[s][c]) cell_rank[c] = slot_rank_r[s];
+          if (slot_cells[s][c]) cell_rank[c] = slot_rank[s];
         end
         if (!slot_job_r[s].sys && slot_state_r[s] != SLOT_FINISH && slot_state_r[s] != SLOT_RETIRE)
           resident[slot_queue[s]] = 1'b1;
@@ -310,7 +309,8 @@ module wdw_sched
       .o_cand_mask    (cand_mask),
       .o_res_cells    (res_cells),
       .o_positive     (positive),
-      .o_rank         (rank),
+      .i_slot_queue   (slot_queue),
+      .o_rank         (slot_rank),
       .o_refilling    (refilling),
       .o_paid_valid   (charged_valid),
       .o_paid_queue   (charged_queue),
@@ -329,15 +329,6 @@ module wdw_sched
     end
   end
 
-  // ranks are a cycle old, which only affects the order of jobs that are not eligible
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_rank_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) slot_rank_r[s] <= rank[slot_queue[s]];
-    end
-  end
-
   wdw_sched_swap #(
       .SEGS       (SEGS),
       .SLICE_FLOOR(SLICE_FLOOR),
@@ -352,7 +343,7 @@ module wdw_sched
       .i_stop         (slot_stop_r),
       .i_sys          (slot_sys),
       .i_positive     (slot_positive),
-      .i_rank         (slot_rank_r),
+      .i_rank         (slot_rank),
       .i_seg_mask     (slot_masks),
       .i_ctx_done     (ctx_done),
       .i_ctx_drained  (ctx_drained),

@@ -36,18 +36,22 @@ module wdw_sched_drr
     input logic i_hold,
 
     // admission
-    input  logic                              i_admit_valid,
-    input  logic [QUEUE_BITS-1:0]             i_admit_queue,
-    input  logic                              i_admit_first,
-    output logic                              o_cand_valid,
-    output logic [QUEUE_BITS-1:0]             o_cand_queue,
-    output logic                              o_cand_first,
-    output logic [ SLOT_BITS-1:0]             o_cand_slot,
-    output logic [      SEGS-1:0]             o_cand_mask,
-    output logic [     CELLS-1:0]             o_res_cells,
-    output logic [    QUEUES-1:0]             o_positive,
-    output logic [    QUEUES-1:0][RANK_W-1:0] o_rank,
-    output logic                              o_refilling,
+    input  logic                  i_admit_valid,
+    input  logic [QUEUE_BITS-1:0] i_admit_queue,
+    input  logic                  i_admit_first,
+    output logic                  o_cand_valid,
+    output logic [QUEUE_BITS-1:0] o_cand_queue,
+    output logic                  o_cand_first,
+    output logic [ SLOT_BITS-1:0] o_cand_slot,
+    output logic [      SEGS-1:0] o_cand_mask,
+    output logic [     CELLS-1:0] o_res_cells,
+    output logic [    QUEUES-1:0] o_positive,
+
+    // coarse deficit of the queue of each slot
+    input  logic [CELLS-1:0][QUEUE_BITS-1:0] i_slot_queue,
+    output logic [CELLS-1:0][    RANK_W-1:0] o_rank,
+
+    output logic o_refilling,
 
     // charges as they reach the deficits
     output logic                  o_paid_valid,
@@ -82,7 +86,6 @@ module wdw_sched_drr
     return scaled[RANK_W-1:0];
   endfunction
 
-  logic signed [DEFICIT_BITS-1:0] deficit_r[QUEUES];
   logic [QUEUES-1:0] positive;
   logic [QUEUES-1:0] backlogged;
   logic [QUEUES-1:0] enable_r;
@@ -106,19 +109,12 @@ module wdw_sched_drr
   logic charge_stage_r;
   logic [QUEUE_BITS-1:0] charge_queue_r;
   logic [CHARGE_W-1:0] charge_amount_r;
-  logic signed [DEFICIT_BITS-1:0] charged;
 
-  // deficit sign
-  for (genvar q = 0; q < QUEUES; q++) begin : g_positive
-    assign positive[q] = !deficit_r[q][DEFICIT_BITS-1] && (deficit_r[q] != '0);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_backlogged
     assign backlogged[q] = i_enable[q] && ((i_waiting[q] && i_need[q] != NEED_NONE) || i_resident[q]);
   end
 
   assign o_positive = positive;
-
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) o_rank[q] = deficit_rank(deficit_r[q]);
-  end
 
   // eligibility in flops
   always_ff @(posedge i_clk) begin
@@ -148,9 +144,15 @@ module wdw_sched_drr
 
   assign avail_open = cell_free_r & ~res_cells_r;
 
+  // the open test depends only on the shape, so it is made once per shape
+  logic [(1<<$bits(need_e))-1:0] shape_open;
+
   always_comb begin
+    for (int need = 0; need < (1 << $bits(need_e)); need++) begin
+      shape_open[need] = set_open(need_e'(need), NUM_CELLS'(avail_open), SEGS);
+    end
     for (int q = 0; q < QUEUES; q++) begin
-      fit_open[q] = elig_r[q] && set_open(need_r[q], NUM_CELLS'(avail_open), SEGS);
+      fit_open[q] = elig_r[q] && shape_open[need_r[q]];
     end
   end
 
@@ -303,7 +305,7 @@ module wdw_sched_drr
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      waiting_open[q] = waiting_r[q] && set_open(need_r[q], NUM_CELLS'(avail_open), SEGS);
+      waiting_open[q] = waiting_r[q] && shape_open[need_r[q]];
     end
   end
 
@@ -353,49 +355,267 @@ module wdw_sched_drr
     end
   end
 
-  assign o_paid_valid = charge_stage_r;
-  assign o_paid_queue = charge_queue_r;
+  assign o_paid_valid  = charge_stage_r;
+  assign o_paid_queue  = charge_queue_r;
   assign o_paid_amount = charge_amount_r;
 
-  assign charged = saturate(
-      SUM_BITS'(deficit_r[charge_queue_r]) - SUM_BITS'({1'b0, charge_amount_r})
-  );
+  // Deficits are kept in register files, one bank for each queue of a refill group, so that a
+  // refill step reads and writes its whole group. Queue q is word q / BANKS of bank q % BANKS.
+  // Only the sign is kept in flops, because eligibility needs it for every queue each cycle.
+  localparam int unsigned BANKS = QUEUES_PER_GROUP;
+  localparam int unsigned BANK_SHIFT = $clog2(BANKS);
+  localparam int unsigned STORE_W = 64;
 
-  // one adder per queue of a group, shared by the groups of the sweep
-  logic signed [QUEUES_PER_GROUP-1:0][DEFICIT_BITS-1:0] refilled;
+  function automatic int unsigned bank_of(logic [QUEUE_BITS-1:0] queue);
+    return int'(queue) % BANKS;
+  endfunction
+
+  function automatic logic [REFILL_GROUP_W-1:0] group_of(logic [QUEUE_BITS-1:0] queue);
+    return REFILL_GROUP_W'(queue >> BANK_SHIFT);
+  endfunction
+
+  function automatic logic [RANK_W-1:0] rank_of(logic [DEFICIT_BITS-1:0] deficit);
+    return deficit_rank(signed'(deficit));
+  endfunction
+
+  // the sign rule of every stored value
+  function automatic logic is_positive(logic [DEFICIT_BITS-1:0] deficit);
+    return !deficit[DEFICIT_BITS-1] && deficit != '0;
+  endfunction
+
+  logic [QUEUES-1:0] positive_r;
+  logic [QUEUES-1:0] cleared_r;
+  logic charge_read;
+  logic refresh_read;
+  logic read_en;
+  logic [REFILL_GROUP_W-1:0] read_group;
+  logic [REFILL_GROUP_W-1:0] read_group_r;
+  logic [BANKS-1:0][STORE_W-1:0] read_word;
+  logic [BANKS-1:0] write_en;
+  logic [REFILL_GROUP_W-1:0] write_group;
+  logic [BANKS-1:0][DEFICIT_BITS-1:0] write_value;
+  logic [BANKS-1:0] written_r;
+  logic [REFILL_GROUP_W-1:0] written_group_r;
+  logic [BANKS-1:0][DEFICIT_BITS-1:0] written_value_r;
+  logic [BANKS-1:0][DEFICIT_BITS-1:0] stored;
+
+  assign positive = positive_r;
+
+  // slot ranks fetched after a slot changes queue
+  logic [CELLS-1:0][QUEUE_BITS-1:0] slot_queue_r;
+  logic [CELLS-1:0] refresh_pend_r;
+  logic [CELLS-1:0] refresh_want;
+  logic [SLOT_BITS-1:0] refresh_slot;
+  logic [QUEUE_BITS-1:0] refresh_queue;
+  logic refresh_valid_r;
+  logic [SLOT_BITS-1:0] refresh_slot_r;
+  logic [QUEUE_BITS-1:0] refresh_queue_r;
 
   always_comb begin
-    for (int i = 0; i < QUEUES_PER_GROUP; i++) begin
-      refilled[i] = saturate(SUM_BITS'(deficit_r[product_group_r*QUEUES_PER_GROUP+i]) +
-                             SUM_BITS'({1'b0, product_r[i]}));
+    refresh_slot = '0;
+    for (int s = 0; s < CELLS; s++)
+    refresh_want[s] = refresh_pend_r[s] || i_slot_queue[s] != slot_queue_r[s];
+    for (int s = CELLS - 1; s >= 0; s--) begin
+      if (refresh_want[s]) refresh_slot = SLOT_BITS'(s);
     end
+  end
+
+  assign refresh_queue = i_slot_queue[refresh_slot];
+
+  // one read a cycle, for a refill step, a charge or a slot rank, with every bank on one word
+  assign charge_read = i_charge_valid && o_charge_ready;
+  assign refresh_read = !sweep_r && !charge_read && refresh_want != '0;
+  assign read_en = sweep_r || charge_read || refresh_read;
+
+  always_comb begin
+    if (sweep_r) read_group = sweep_group_r;
+    else if (charge_read) read_group = group_of(i_charge_queue);
+    else read_group = group_of(refresh_queue);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    wdw_ram_1r1w #(
+        .DEPTH(QUEUES),
+        .WIDTH(STORE_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (write_en[b]),
+        .i_wr_addr(QUEUE_BITS'(write_group)),
+        .i_wr_data(STORE_W'(write_value[b])),
+        .i_rd_en  (read_en),
+        .i_rd_addr(QUEUE_BITS'(read_group)),
+        .o_rd_data(read_word[b])
+    );
+
+    // a read misses the write of its own cycle, which is taken from the last write instead
+    assign stored[b] = (written_r[b] && written_group_r == read_group_r) ?
+        written_value_r[b] : read_word[b][DEFICIT_BITS-1:0];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r <= '{default: '0};
-      enable_r  <= '0;
+      read_group_r    <= '0;
+      written_r       <= '0;
+      written_group_r <= '0;
+      written_value_r <= '0;
+    end else begin
+      if (read_en) read_group_r <= read_group;
+      written_r       <= write_en;
+      written_group_r <= write_group;
+      written_value_r <= write_value;
+    end
+  end
+
+  // charges and refill steps share one adder per bank
+  always_comb begin
+    write_group = product_valid_r ? product_group_r : group_of(charge_queue_r);
+    for (int b = 0; b < BANKS; b++) begin
+      logic [QUEUE_BITS-1:0] queue;
+      logic signed [DEFICIT_BITS-1:0] current;
+      logic signed [SUM_BITS-1:0] addend;
+      queue = product_valid_r ? QUEUE_BITS'(int'(product_group_r) * BANKS + b) : charge_queue_r;
+      current = cleared_r[queue] ? '0 : signed'(stored[b]);
+      addend = product_valid_r ? SUM_BITS'(signed'({1'b0, product_r[b]}))
+                               : -SUM_BITS'(signed'({1'b0, charge_amount_r}));
+      write_en[b] = product_valid_r || (charge_stage_r && bank_of(charge_queue_r) == b);
+      if (product_valid_r && !backlogged[queue]) write_value[b] = positive_r[queue] ? '0 : current;
+      else write_value[b] = saturate(SUM_BITS'(current) + addend);
+    end
+  end
+
+  // An enable edge or a queue that stops being backlogged on credit clears its deficit in the
+  // flags alone, and the stored word counts as zero until the queue is written again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      positive_r <= '0;
+      cleared_r  <= '1;
+      enable_r   <= '0;
     end else begin
       enable_r <= i_enable;
       for (int q = 0; q < QUEUES; q++) begin
         if (i_enable[q] && !enable_r[q]) begin
-          deficit_r[q] <= '0;
-        end else if (product_valid_r && (q / QUEUES_PER_GROUP) == int'(product_group_r)) begin
-          if (backlogged[q]) begin
-            deficit_r[q] <= refilled[q%QUEUES_PER_GROUP];
-          end else if (positive[q]) begin
-            deficit_r[q] <= '0;
-          end
-        end else if (charge_stage_r && charge_queue_r == QUEUE_BITS'(q)) begin
-          deficit_r[q] <= charged;
-        end else if (!backlogged[q] && positive[q]) begin
-          deficit_r[q] <= '0;
+          cleared_r[q]  <= 1'b1;
+          positive_r[q] <= 1'b0;
+        end else if (write_en[bank_of(
+                QUEUE_BITS'(q)
+            )] && write_group == group_of(
+                QUEUE_BITS'(q)
+            )) begin
+          cleared_r[q]  <= 1'b0;
+          positive_r[q] <= is_positive(write_value[bank_of(QUEUE_BITS'(q))]);
+        end else if (!backlogged[q] && positive_r[q]) begin
+          cleared_r[q]  <= 1'b1;
+          positive_r[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slot ranks follow the writes of their queue a cycle late, as a rank taken from a deficit
+  // register would. A slot that changes queue reads its rank from the banks, one cycle later
+  // than that.
+  logic [RANK_W-1:0] refresh_rank;
+  logic [BANKS-1:0][RANK_W-1:0] written_rank;
+
+  assign refresh_rank = cleared_r[refresh_queue_r] ? '0 : rank_of(stored[bank_of(refresh_queue_r)]);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) written_rank[b] = rank_of(written_value_r[b]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_queue_r    <= '0;
+      refresh_pend_r  <= '0;
+      refresh_valid_r <= 1'b0;
+      refresh_slot_r  <= '0;
+      refresh_queue_r <= '0;
+      o_rank          <= '0;
+    end else begin
+      slot_queue_r    <= i_slot_queue;
+      refresh_pend_r  <= refresh_want;
+      refresh_valid_r <= refresh_read;
+      refresh_slot_r  <= refresh_slot;
+      refresh_queue_r <= refresh_queue;
+      if (refresh_read) refresh_pend_r[refresh_slot] <= 1'b0;
+      for (int s = 0; s < CELLS; s++) begin
+        if (cleared_r[i_slot_queue[s]]) begin
+          o_rank[s] <= '0;
+        end else if (written_r[bank_of(
+                i_slot_queue[s]
+            )] && written_group_r == group_of(
+                i_slot_queue[s]
+            )) begin
+          o_rank[s] <= written_rank[bank_of(i_slot_queue[s])];
+        end else if (refresh_valid_r && refresh_slot_r == SLOT_BITS'(s)
+                     && refresh_queue_r == i_slot_queue[s]) begin
+          o_rank[s] <= refresh_rank;
         end
       end
     end
   end
 
 `ifndef SYNTHESIS
+  // deficits as one array, for the checks below and for testbenches
+  logic signed [DEFICIT_BITS-1:0] deficit_r[QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r <= '{default: '0};
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (i_enable[q] && !enable_r[q]) begin
+          deficit_r[q] <= '0;
+        end else if (write_en[bank_of(
+                QUEUE_BITS'(q)
+            )] && write_group == group_of(
+                QUEUE_BITS'(q)
+            )) begin
+          deficit_r[q] <= signed'(write_value[bank_of(QUEUE_BITS'(q))]);
+        end else if (!backlogged[q] && positive_r[q]) begin
+          deficit_r[q] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_deficit_checks
+    a_sign_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) positive_r[q] == (deficit_r[q] > 0))
+    else $error("wdw_sched_drr: sign flag of queue %0d differs from its deficit", q);
+  end
+
+  logic signed [DEFICIT_BITS-1:0] charge_current;
+  logic signed [DEFICIT_BITS-1:0] slot_deficit_r[CELLS];
+  logic [CELLS-1:0] rank_settled;
+
+  assign charge_current = cleared_r[charge_queue_r] ? '0 : signed'(stored[bank_of(charge_queue_r)]);
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < CELLS; s++) slot_deficit_r[s] <= deficit_r[i_slot_queue[s]];
+  end
+
+  always_comb begin
+    for (int s = 0; s < CELLS; s++) begin
+      rank_settled[s] = !refresh_pend_r[s] && i_slot_queue[s] == slot_queue_r[s]
+          && !(refresh_valid_r && refresh_slot_r == SLOT_BITS'(s));
+    end
+  end
+
+  a_charge_reads_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      charge_stage_r |-> charge_current == deficit_r[charge_queue_r])
+  else $error("wdw_sched_drr: charge read a stale deficit");
+
+  for (genvar s = 0; s < CELLS; s++) begin : g_rank_checks
+    a_rank_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rank_settled[s] |-> o_rank[s] == deficit_rank(
+        slot_deficit_r[s]
+    ))
+    else $error("wdw_sched_drr: rank of slot %0d is stale", s);
+  end
+
   a_reservation_is_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid_r |=> !res_valid_r || $past(
       res_queue_r
