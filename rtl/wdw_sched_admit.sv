@@ -134,6 +134,17 @@ module wdw_sched_admit
                 && !i_refilling && i_engine_ready;
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
+  // one read of the head summaries serves the release, the candidate and the probe
+  logic cand_take;
+  logic [QUEUE_BITS-1:0] check_queue;
+  head_info_t check_head;
+  logic [TENANT_W-1:0] check_tenant;
+
+  assign cand_take = cand_ok && i_cpl_space && adm_settle_r == '0;
+  assign check_queue = (unmark_r != '0) ? unmark_queue : cand_take ? i_cand_queue : adm_probe_queue;
+  assign check_head = i_head_info[check_queue];
+  assign check_tenant = i_tenant[check_queue];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_state_r      <= ADM_IDLE;
@@ -171,14 +182,14 @@ module wdw_sched_admit
             o_key_chk        <= '0;
             o_key_chk.op     <= OP_NONE;
             o_key_chk.handle <= mark_handle_r[unmark_queue];
-            o_key_chk.tenant <= i_tenant[unmark_queue];
+            o_key_chk.tenant <= check_tenant;
             adm_state_r      <= ADM_SETTLE;
           end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
             o_sys_req_ready <= 1'b1;
             adm_slot_r      <= SLOT_BITS'(sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS]);
             adm_mask_r      <= SEGS'(sys_set[NUM_SEGS-1:0]);
             adm_state_r     <= ADM_SETTLE;
-          end else if (cand_ok && i_cpl_space && adm_settle_r == '0) begin
+          end else if (cand_take) begin
             adm_kind_r              <= KIND_ADMIT;
             adm_queue_r             <= i_cand_queue;
             adm_first_r             <= i_cand_first;
@@ -186,27 +197,25 @@ module wdw_sched_admit
             adm_mask_r              <= i_cand_mask;
             adm_bankless_r          <= 1'b0;
             o_key_chk_valid         <= !committed_r[i_cand_queue];
-            o_key_chk.op            <= i_head_info[i_cand_queue].op;
-            o_key_chk.cls           <= i_head_info[i_cand_queue].cls;
-            o_key_chk.key_type      <= i_head_info[i_cand_queue].key_type;
-            o_key_chk.key_in_buffer <= i_head_info[i_cand_queue].key_in_buffer;
-            o_key_chk.handle        <= i_head_info[i_cand_queue].key_handle;
-            o_key_chk.tenant        <= i_tenant[i_cand_queue];
+            o_key_chk.op            <= check_head.op;
+            o_key_chk.cls           <= check_head.cls;
+            o_key_chk.key_type      <= check_head.key_type;
+            o_key_chk.key_in_buffer <= check_head.key_in_buffer;
+            o_key_chk.handle        <= check_head.key_handle;
+            o_key_chk.tenant        <= check_tenant;
             adm_state_r             <= ADM_CHECK;
           end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
             adm_kind_r <= KIND_PROBE;
             adm_queue_r <= adm_probe_queue;
-            adm_bankless_r <= is_bankless(
-                i_head_info[adm_probe_queue].op, i_head_info[adm_probe_queue].key_type
-            );
+            adm_bankless_r <= is_bankless(check_head.op, check_head.key_type);
             probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
             o_key_chk_valid <= 1'b1;
-            o_key_chk.op <= i_head_info[adm_probe_queue].op;
-            o_key_chk.cls <= i_head_info[adm_probe_queue].cls;
-            o_key_chk.key_type <= i_head_info[adm_probe_queue].key_type;
-            o_key_chk.key_in_buffer <= i_head_info[adm_probe_queue].key_in_buffer;
-            o_key_chk.handle <= i_head_info[adm_probe_queue].key_handle;
-            o_key_chk.tenant <= i_tenant[adm_probe_queue];
+            o_key_chk.op <= check_head.op;
+            o_key_chk.cls <= check_head.cls;
+            o_key_chk.key_type <= check_head.key_type;
+            o_key_chk.key_in_buffer <= check_head.key_in_buffer;
+            o_key_chk.handle <= check_head.key_handle;
+            o_key_chk.tenant <= check_tenant;
             adm_state_r <= ADM_CHECK;
           end
           if (i_refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
