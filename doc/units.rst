@@ -277,9 +277,10 @@ head flags), ``wdw_sched_drr`` (deficits, eligibility, admission pointer,
 reservation and refill), ``wdw_sched_swap`` (slice timer, hand-over of
 segments and lane-cycle accounts), ``wdw_sched_bankless`` (jobs that run in
 the key store alone) and ``wdw_sched_cpl`` (the completion buffer).
-Per-queue state (deficit, eligibility, held and taken flags) is in flops, and
+Per-queue flags (deficit sign, eligibility, held and taken) are in flops, and
 every choice over the queues is a rotating priority encoder built as a
-binary tree, so nothing searches a RAM.
+binary tree over those flags, so nothing searches a RAM. The deficits
+themselves are in register files, described below.
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +424,101 @@ deficit at every expiry and when the job leaves its segments. Swaps at an expiry
 decided only after every charge of that expiry has reached the deficits.
 Start-up setups are not charged.
 
-The unit has no RAM. Measured by dv/unit/sched (make test) with models of
+The deficits (40 bits each) are kept in eight 64-word register files
+(fakeregfile_64x64 in the ASAP7 build), one for each queue of a refill group.
+Queue q is word q / 8 of bank q mod 8, so a refill step reads and writes its
+group of eight queues in one cycle, as the deficit registers did before. A
+charge reads the word of its queue in the cycle it is accepted and writes the
+result in the next cycle. A read that names the word written in its own cycle
+takes the written value instead. Only the sign of each deficit is kept in a
+flop, because eligibility needs it for every queue in every cycle. An enable
+edge, or a queue on credit that stops being backlogged, clears its deficit by
+a flag alone, and the stored word then counts as zero until the queue is
+written again. Charge and refill latencies are unchanged, and so is every
+decision that depends on them.
+
+The coarse deficit (rank) is kept for each slot rather than for each queue.
+It follows every write of the slot's queue one cycle later, as a rank taken
+from a deficit register did. A slot whose record changes queue reads its rank
+from the banks in the next cycle in which no refill step or charge uses the
+read port, so the rank of a newly admitted job is current one cycle later
+than before (about 17 cycles later when a refill step and a round of charges
+hold the port). Ranks only order jobs that are not eligible and choose the
+reserved set, and a new job waits for its descriptor and context load before
+it can run, so the bounded wait does not depend on them.
+
+The completion buffer keeps the rest of each record in a register file
+(two fakeregfile_64x64). The scheduler is synthesized on its own by make
+synth-sched. The split by module below comes from the same flow with
+``SYNTH_HIERARCHICAL=1``, which keeps the module boundaries and so counts a
+few thousand cells more than the flat run. Before is the unit with its
+deficits and queue ranks in flops, after is the unit as described here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Module
+     - Contains
+     - Cells before
+     - Cells after
+   * - ``wdw_sched``
+     - slot records, lookups by the queue of each slot, retirement, key commands
+     - 33,330
+     - 28,716
+   * - ``wdw_sched_drr``
+     - deficits and ranks, eligibility, 64-way picks, reservation, refill with eight weight x quantum products
+     - 40,395
+     - 27,930
+   * - ``wdw_sched_admit``
+     - admission steps, per-queue head flags and key marks, probe and release picks
+     - 15,157
+     - 10,845
+   * - ``wdw_sched_cpl``
+     - completion buffer, 40 entries with a queue lookup each
+     - 9,053
+     - 9,247
+   * - ``wdw_sched_swap``
+     - slice timer, hand-over, lane-cycle accounts
+     - 5,326
+     - 5,197
+   * - ``wdw_sched_bankless``
+     - jobs that run in the key store alone
+     - 1,089
+     - 1,089
+   * - sum of the modules
+     -
+     - 104,354
+     - 83,044
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - make synth-sched
+     - Before
+     - After
+   * - cells
+     - 100,226
+     - 75,056
+   * - RAM macros
+     - 2
+     - 10
+   * - area (um2)
+     - 12,574
+     - 11,497
+   * - worst setup slack at 320 MHz
+     - +690 ps
+     - +829 ps
+
+The unit is still above the 60,000 cells that one layout run can route on
+the build machine, so it is not laid out. Its largest parts are now the
+eight weight x quantum products of the refill, the slot records with the
+64-way reads of the head summary and queue configuration at admission, the
+per-queue head flags and key marks of admission, and the queue lookup of each
+completion buffer entry.
+
+Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
 one, two and four-segment jobs, a reservation against saturating one-segment
 traffic, two queues sharing one locked RSA_CRT key, key-check failures, DMA

@@ -161,7 +161,7 @@ placement (`make synth-<unit>`):
 | --- | --- | --- | --- | --- | --- |
 | wdw_lane (one lane) | 42,803 | 5 | 9,568 | +667 ps | `make synth-lane` |
 | wdw_ring (four segments) | 21,570 | 0 | 2,813 | +1,241 ps | `make synth-ring` |
-| wdw_sched | 99,064 | 2 | 12,526 | +633 ps | `make synth-sched` |
+| wdw_sched | 75,056 | 10 | 11,497 | +829 ps | `make synth-sched` |
 | wdw_dma | 27,791 | 4 | 4,789 | +1,252 ps | `make synth-dma` |
 | wdw_fetch | 108,576 | 4 | 22,236 | +685 ps | `make synth-fetch` |
 | wdw_csr | 98,249 | 2 | 12,829 | +1,441 ps | `make synth-csr` |
@@ -253,7 +253,8 @@ index open, a change that removes only an unread wire.
 `make gate-dma` passes on the routed netlist (`6_final.v`), run by hand after the report check
 stopped `make pnr-dma`: no ready output is asserted after the first clock of reset, and every
 control output is known in each of the 64 cycles after it. The lane and the ring have not been
-laid out, and the scheduler (99,064 cells) is not ready for layout.
+laid out, and the scheduler (75,056 cells) is not yet below the 60,000 cells that one layout
+run can route.
 
 `make gate-<unit>` runs the synthesized netlist of a unit, or the netlist named by
 `GATE_NETLIST`, in Icarus with the ASAP7 cell models, from X through 16 reset cycles with every
