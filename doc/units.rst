@@ -335,9 +335,10 @@ themselves are in register files, described below.
      - fwd, rev, keys
      - the slot retires, drop its state
 
-Admission handles one head at a time. A head is first probed with a key
-check. A head whose key is locked, or a KEY_SETUP or KEY_DELETE that waits
-for the use count, is marked held and left out of the pointer, the
+Admission handles one head at a time, and one read of the head summaries
+and tenants serves the release of a mark, the candidate and the probe. A head
+is first probed with a key check. A head whose key is locked, or a KEY_SETUP
+or KEY_DELETE that waits for the use count, is marked held and left out of the pointer, the
 reservation and the refill until a key is released. A head that fails its
 check is taken and completed with KEY_OWNER or KEY_INVALID. The DRR unit
 offers the next eligible head (D > 0, not held) in rotating order from the

@@ -413,8 +413,9 @@ module wdw_sched_drr
 
   always_comb begin
     refresh_slot = '0;
-    for (int s = 0; s < CELLS; s++)
-    refresh_want[s] = refresh_pend_r[s] || i_slot_queue[s] != slot_queue_r[s];
+    for (int s = 0; s < CELLS; s++) begin
+      refresh_want[s] = refresh_pend_r[s] || i_slot_queue[s] != slot_queue_r[s];
+    end
     for (int s = CELLS - 1; s >= 0; s--) begin
       if (refresh_want[s]) refresh_slot = SLOT_BITS'(s);
     end
@@ -483,6 +484,16 @@ module wdw_sched_drr
     end
   end
 
+  // queues written this cycle
+  logic [QUEUES-1:0] queue_written;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      queue_written[q] = write_en[bank_of(QUEUE_BITS'(q))] &&
+          write_group == group_of(QUEUE_BITS'(q));
+    end
+  end
+
   // An enable edge or a queue that stops being backlogged on credit clears its deficit in the
   // flags alone, and the stored word counts as zero until the queue is written again.
   always_ff @(posedge i_clk) begin
@@ -496,11 +507,7 @@ module wdw_sched_drr
         if (i_enable[q] && !enable_r[q]) begin
           cleared_r[q]  <= 1'b1;
           positive_r[q] <= 1'b0;
-        end else if (write_en[bank_of(
-                QUEUE_BITS'(q)
-            )] && write_group == group_of(
-                QUEUE_BITS'(q)
-            )) begin
+        end else if (queue_written[q]) begin
           cleared_r[q]  <= 1'b0;
           positive_r[q] <= is_positive(write_value[bank_of(QUEUE_BITS'(q))]);
         end else if (!backlogged[q] && positive_r[q]) begin
@@ -519,8 +526,15 @@ module wdw_sched_drr
 
   assign refresh_rank = cleared_r[refresh_queue_r] ? '0 : rank_of(stored[bank_of(refresh_queue_r)]);
 
+  // slots whose queue was written in the cycle before
+  logic [CELLS-1:0] slot_written;
+
   always_comb begin
     for (int b = 0; b < BANKS; b++) written_rank[b] = rank_of(written_value_r[b]);
+    for (int s = 0; s < CELLS; s++) begin
+      slot_written[s] = written_r[bank_of(i_slot_queue[s])] &&
+          written_group_r == group_of(i_slot_queue[s]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -541,11 +555,7 @@ module wdw_sched_drr
       for (int s = 0; s < CELLS; s++) begin
         if (cleared_r[i_slot_queue[s]]) begin
           o_rank[s] <= '0;
-        end else if (written_r[bank_of(
-                i_slot_queue[s]
-            )] && written_group_r == group_of(
-                i_slot_queue[s]
-            )) begin
+        end else if (slot_written[s]) begin
           o_rank[s] <= written_rank[bank_of(i_slot_queue[s])];
         end else if (refresh_valid_r && refresh_slot_r == SLOT_BITS'(s)
                      && refresh_queue_r == i_slot_queue[s]) begin
@@ -566,11 +576,7 @@ module wdw_sched_drr
       for (int q = 0; q < QUEUES; q++) begin
         if (i_enable[q] && !enable_r[q]) begin
           deficit_r[q] <= '0;
-        end else if (write_en[bank_of(
-                QUEUE_BITS'(q)
-            )] && write_group == group_of(
-                QUEUE_BITS'(q)
-            )) begin
+        end else if (queue_written[q]) begin
           deficit_r[q] <= signed'(write_value[bank_of(QUEUE_BITS'(q))]);
         end else if (!backlogged[q] && positive_r[q]) begin
           deficit_r[q] <= '0;
