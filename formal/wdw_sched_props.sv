@@ -9,6 +9,7 @@ module wdw_sched_props
     parameter int unsigned SWAP_CYCLES = 40,
     parameter int unsigned WAIT_BITS = 16,
     parameter int unsigned ADMIT_BOUND = 512,
+    localparam int unsigned QUEUES = 1 << QUEUE_BITS,
     localparam int unsigned SLOTS = 2 * SEGS,
     localparam int unsigned CELLS = SLOTS,
     localparam int unsigned SLOT_BITS = $clog2(SLOTS)
@@ -66,11 +67,19 @@ module wdw_sched_props
     input logic                        i_cpl_space,
     input logic                        i_engine_ready,
     input logic                        i_sys_req_valid,
-    input logic                        i_unmark_pending
+    input logic                        i_unmark_pending,
+
+    // heads
+    input logic       [QUEUES-1:0] i_head_valid,
+    input head_info_t [QUEUES-1:0] i_head_info,
+    input logic       [    QUEUES-1:0] i_took,
+    input logic       [QUEUE_BITS-1:0] i_adm_queue,
+    input logic       [QUEUE_BITS-1:0] i_cand_queue
 );
 
   // exclusive bank ownership
   logic [SLOTS-1:0][CELLS-1:0] ctx_cells_r;
+  logic [SLOTS-1:0] ctx_loaded_r;
   logic [CELLS-1:0] slot_seen;
   logic [CELLS-1:0] ctx_held;
   logic [CELLS-1:0] start_cells;
@@ -84,12 +93,19 @@ module wdw_sched_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_cells_r <= '0;
+      ctx_cells_r  <= '0;
+      ctx_loaded_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_ctx_retire[s]) ctx_cells_r[s] <= '0;
+        if (i_ctx_retire[s]) begin
+          ctx_cells_r[s]  <= '0;
+          ctx_loaded_r[s] <= 1'b0;
+        end
       end
-      if (i_job_start_valid) ctx_cells_r[start_slot] <= start_cells;
+      if (i_job_start_valid) begin
+        ctx_cells_r[start_slot]  <= start_cells;
+        ctx_loaded_r[start_slot] <= 1'b1;
+      end
     end
   end
 
@@ -132,6 +148,10 @@ module wdw_sched_props
   logic [SLOTS-1:0] own_slot;
   logic [SLOTS-1:0] retired;
   logic [SLOTS-1:0] start_flags;
+  logic [SLOTS-1:0] loaded_flags;
+  logic [SLOTS-1:0] peer_free;
+  slot_state_e owner_state[SLOTS];
+  logic [1:0] owner_wait[SLOTS];
 
   assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_slot[0]));
   assign cand_cells = CELLS'(mask_cells(NUM_SEGS'(i_cand_mask), i_cand_slot[0]));
@@ -142,7 +162,8 @@ module wdw_sched_props
   assign desc_slot = i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
       || i_adm_bankless || i_admit_valid || i_slot_state[i_adm_slot] == SLOT_DESC;
   assign key_cmd_slot = (!i_kc_busy || i_kc_bankless || i_slot_state[i_kc_slot] == SLOT_END
-      || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1;
+      || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1
+      && !(i_kc_busy && !i_kc_bankless && i_cmd_pend[i_kc_slot]);
   assign free_cells_current = (i_cell_free_r & i_cell_busy) == '0;
   assign cand_current = !i_cand_valid || ((cand_cells & i_cell_busy) == '0 && cand_cells[i_cand_slot]);
   assign start_record = i_slot_cells[start_slot] | (start_slot >= PEER && i_slot_split[start_slot^PEER] ? i_slot_cells[start_slot^PEER] : '0);
@@ -159,15 +180,57 @@ module wdw_sched_props
           || i_slot_job[s].slot == SLOT_W'(s);
       split_lead[s] = !i_slot_split[s] || (s < SLOTS / 2 && i_slot_state[s] != SLOT_FREE
           && i_slot_masks[s] == '1);
+      owner_state[s] = peer_of[s] ? i_slot_state[SLOT_BITS'(s)^PEER] : i_slot_state[s];
+      owner_wait[s] = peer_of[s] ? i_slot_wait[SLOT_BITS'(s)^PEER] : i_slot_wait[s];
       start_flags[s] = !(i_start_pend[s] && i_slot_started[s])
-          && (!i_start_pend[s] || i_slot_state[s] == SLOT_RUN
-              || (peer_of[s] && i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_RUN))
-          && (!i_slot_started[s] || i_slot_state[s] != SLOT_FREE || peer_of[s]);
+          && (!i_start_pend[s] || owner_state[s] == SLOT_RUN)
+          && (!i_slot_started[s] || owner_state[s] inside {SLOT_RUN, SLOT_END, SLOT_FINISH, SLOT_RETIRE});
+      loaded_flags[s] = (ctx_cells_r[s] == '0 || ctx_loaded_r[s]) && ctx_loaded_r[s] == (i_slot_started[s]
+          && !(i_job_start_valid && i_start_slot == SLOT_W'(s))
+          && !(owner_state[s] == SLOT_RETIRE && owner_wait[s] != '0));
+      peer_free[s] = !i_slot_split[s] || i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_FREE;
       lead_cell[s] = i_slot_state[s] == SLOT_FREE || i_slot_cells[s][s];
       ctx_record[s] = ctx_cells_r[s] == '0 || (i_slot_started[s]
           && (((ctx_cells_r[s] & ~i_slot_cells[s]) == '0 && i_slot_state[s] != SLOT_FREE)
           || (s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER]
           && (ctx_cells_r[s] & ~i_slot_cells[SLOT_BITS'(s)^PEER]) == '0)));
+    end
+  end
+
+  // encodings, bank sets and the admission's view of its head
+  function automatic logic set_fits(need_e need, logic [NUM_SEGS-1:0] mask, logic [SLOT_BITS-1:0] slot);
+    return need != NEED_NONE && lead_fits(need, SEG_W'(slot >> 1))
+        && mask == need_mask(need, SEG_W'(slot >> 1), SEGS);
+  endfunction
+
+  function automatic logic set_legal(logic [NUM_SEGS-1:0] mask, logic [SLOT_BITS-1:0] slot);
+    return set_fits(NEED_ONE, mask, slot) || set_fits(NEED_PAIR, mask, slot)
+        || set_fits(NEED_ALL, mask, slot);
+  endfunction
+
+  need_e adm_need;
+  need_e cand_need;
+  logic [SLOTS-1:0] slot_legal;
+  logic encodings_valid;
+  logic adm_matches_head;
+  logic cand_matches_head;
+
+  assign adm_need = head_need(i_head_info[i_adm_queue].op, i_head_info[i_adm_queue].cls,
+                              i_head_info[i_adm_queue].key_type);
+  assign cand_need = head_need(i_head_info[i_cand_queue].op, i_head_info[i_cand_queue].cls,
+                               i_head_info[i_cand_queue].key_type);
+  assign encodings_valid = i_adm_state <= ADM_SETTLE && i_adm_kind <= KIND_UNMARK;
+  assign adm_matches_head = !(i_adm_state == ADM_CHECK && i_adm_kind == KIND_ADMIT)
+      || (i_head_valid[i_adm_queue] && !i_took[i_adm_queue]
+          && set_fits(adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot));
+  assign cand_matches_head = !(i_adm_state == ADM_IDLE && i_adm_settle == '0 && i_cand_valid)
+      || !i_head_valid[i_cand_queue] || i_took[i_cand_queue]
+      || set_fits(cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_legal[s] = i_slot_state[s] <= SLOT_RETIRE && (i_slot_state[s] == SLOT_FREE
+          || set_legal(i_slot_job[s].seg_mask, SLOT_BITS'(s)));
     end
   end
 
@@ -268,8 +331,17 @@ module wdw_sched_props
       assert ((!adm_taking || adm_set_free) && desc_slot && key_cmd_slot);
       assert (i_adm_state != ADM_IDLE || i_adm_settle == 2'd3 || free_cells_current);
       assert (i_adm_state != ADM_IDLE || i_adm_settle >= 2'd2 || cand_current);
-      assert (lead_cell == '1 && ctx_record == '1 && split_lead == '1 && start_flags == '1 && own_slot == '1 && retired == '1);
+      assert (lead_cell == '1);
+      assert (ctx_record == '1);
+      assert (split_lead == '1);
+      assert (start_flags == '1);
+      assert (loaded_flags == '1);
+      assert (peer_free == '1);
+      assert (own_slot == '1);
+      assert (retired == '1);
       assert (!i_job_start_valid || start_in_record);
+      assert (slot_legal == '1 && encodings_valid);
+      assert (adm_matches_head && cand_matches_head);
 `endif
 `ifdef CHECK_SEGMENTS
       assert (partial == '0);
@@ -309,6 +381,14 @@ module wdw_sched_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_flags == '1 && (!i_job_start_valid || start_in_record))
   else $error("wdw_sched_props: context start outside its slot record");
+
+  a_slot_encoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_legal == '1 && encodings_valid)
+  else $error("wdw_sched_props: slot record with an illegal state or bank set");
+
+  a_admission_fits_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_matches_head && cand_matches_head)
+  else $error("wdw_sched_props: admission set does not fit its head");
 
   a_start_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
@@ -394,5 +474,10 @@ bind wdw_sched wdw_sched_props #(
     .i_cpl_space      (cpl_space),
     .i_engine_ready   (i_engine_ready),
     .i_sys_req_valid  (i_sys_req_valid),
-    .i_unmark_pending (unmark_pending)
+    .i_unmark_pending (unmark_pending),
+    .i_head_valid     (i_head_valid),
+    .i_head_info      (i_head_info),
+    .i_took           (took_r),
+    .i_adm_queue      (adm_queue_r),
+    .i_cand_queue     (cand_queue)
 );

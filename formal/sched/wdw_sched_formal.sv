@@ -221,6 +221,11 @@ module wdw_sched_formal
   end
 
   always_comb begin
+    assert (reset_seen_r == dut.u_props.reset_seen_r);
+    if (reset_seen_r && i_rst_n) assert (resident_r == dut.u_props.ctx_loaded_r);
+  end
+
+  always_comb begin
     if (!reset_seen_r) assume (!i_rst_n);
 
     // Fetch holds a checked head until it is taken. A head that fetch drops while its admission
