@@ -74,7 +74,8 @@ module wdw_sched_props
     input head_info_t [QUEUES-1:0] i_head_info,
     input logic       [    QUEUES-1:0] i_took,
     input logic       [QUEUE_BITS-1:0] i_adm_queue,
-    input logic       [QUEUE_BITS-1:0] i_cand_queue
+    input logic       [QUEUE_BITS-1:0] i_cand_queue,
+    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
 );
 
   // exclusive bank ownership
@@ -246,6 +247,25 @@ module wdw_sched_props
   endfunction
 
   logic [SLOTS-1:0] partial;
+  logic [SLOTS-1:0] hold_flags;
+  logic [SLOTS-1:0] claim_clear;
+
+  // A claimed job waits only for jobs that drain, and two claims never share a segment, so
+  // claims turn into runs without a clash. A held slot keeps its record until it lets go.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      hold_flags[s] = $countones({i_swap_run[s], i_drain[s], i_claim[s]}) <= 1
+          && (!(i_swap_run[s] || i_drain[s] || i_claim[s])
+              || (i_slot_state[s] == SLOT_RUN && i_slot_started[s]));
+      claim_clear[s] = 1'b1;
+      for (int o = 0; o < SLOTS; o++) begin
+        if (o != s && i_ahead != '0 && i_ahead[s][o] == i_ahead[o][s]) claim_clear[s] = 1'b0;
+        if (o != s && i_claim[s] && (i_claim[o] || i_swap_run[o])
+            && (i_slot_masks[o] & i_slot_masks[s]) != '0)
+          claim_clear[s] = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -345,6 +365,8 @@ module wdw_sched_props
 `endif
 `ifdef CHECK_SEGMENTS
       assert (partial == '0);
+      assert (hold_flags == '1);
+      assert (claim_clear == '1);
 `endif
 `ifdef CHECK_WAIT
       assert (waited == '0);
@@ -393,6 +415,10 @@ module wdw_sched_props
   a_start_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
   else $error("wdw_sched_props: context loaded onto a held bank");
+
+  a_hold_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_flags == '1 && claim_clear == '1)
+  else $error("wdw_sched_props: claim, run and drain of slots out of step");
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_all_or_none :
@@ -479,5 +505,6 @@ bind wdw_sched wdw_sched_props #(
     .i_head_info      (i_head_info),
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
-    .i_cand_queue     (cand_queue)
+    .i_cand_queue     (cand_queue),
+    .i_ahead          (u_swap.ahead_r)
 );
