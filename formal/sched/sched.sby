@@ -1,42 +1,45 @@
 [tasks]
-banks proof fixedres banksonly
-wait proof fixedres
-segments proof fixedres
-admit proof
+banks fixedres
+segments fixedres
+wait fixedres
+admit
 bmc
 
 [options]
-proof: mode prove
-proof: timeout 1800
+~bmc: mode prove
+~bmc: timeout 1800
+banks: depth 4
+segments: depth 4
+wait: depth 20
+admit: depth 20
 bmc: mode bmc
 bmc: depth 30
 
 [engines]
-proof: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 banks: read_slang -D FORMAL -D CHECK_BANKS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-wait: read_slang -D FORMAL -D CHECK_WAIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-segments: read_slang -D FORMAL -D CHECK_SEGMENTS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
-admit: read_slang -D FORMAL -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+segments: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+wait: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_WAIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
+admit: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
 bmc: read_slang -D FORMAL -D CHECK_BANKS -D CHECK_SEGMENTS -D CHECK_WAIT -D CHECK_ADMIT -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
 prep -top wdw_sched_formal
-cutpoint w:dut.u_drr.positive w:dut.u_drr.o_rank w:dut.slot_rank_r w:dut.u_swap.ahead_r
+cutpoint w:dut.u_drr.positive w:dut.u_drr.o_rank w:dut.slot_rank_r
 fixedres: cutpoint w:dut.u_drr.res_one_r w:dut.u_drr.res_pair_r w:dut.u_drr.res_all_r
-banksonly: cutpoint w:dut.swap_run w:dut.drain w:dut.holding w:dut.expiry w:dut.charge_valid w:dut.charge_slot w:dut.charge_pend w:dut.cpl_space w:dut.cpl_open
+banks: cutpoint w:dut.swap_run w:dut.drain w:dut.holding w:dut.expiry w:dut.charge_valid w:dut.charge_slot w:dut.charge_pend w:dut.cpl_space w:dut.cpl_open
 
 [files]
-../../rtl/wdw_primes_pkg.sv
-../../rtl/wdw_pkg.sv
-../../rtl/wdw_dp_pkg.sv
-../../rtl/mem/wdw_ram_1r1w.sv
-../../rtl/wdw_sched_pkg.sv
-../../rtl/wdw_sched_drr.sv
-../../rtl/wdw_sched_swap.sv
-../../rtl/wdw_sched_admit.sv
-../../rtl/wdw_sched_bankless.sv
-../../rtl/wdw_sched_cpl.sv
-../../rtl/wdw_sched.sv
-../wdw_sched_props.sv
-wdw_sched_formal.sv
+rtl/wdw_primes_pkg.sv
+rtl/wdw_pkg.sv
+rtl/wdw_dp_pkg.sv
+rtl/mem/wdw_ram_1r1w.sv
+rtl/wdw_sched_pkg.sv
+rtl/wdw_sched_drr.sv
+rtl/wdw_sched_swap.sv
+rtl/wdw_sched_admit.sv
+rtl/wdw_sched_bankless.sv
+rtl/wdw_sched_cpl.sv
+rtl/wdw_sched.sv
+formal/wdw_sched_props.sv
+formal/sched/wdw_sched_formal.sv

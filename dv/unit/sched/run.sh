@@ -12,7 +12,7 @@ build=$(mkdir -p "${1:-build/unit/sched}" && cd "${1:-build/unit/sched}" && pwd)
 verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
   --public-flat-rw --top-module wdw_sched -GWAIT_SWAP_CYCLES=800 -Mdir "$build/obj" -o sched_tb \
   "$root/rtl/lint/waivers.vlt" "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" "$root/rtl/wdw_dp_pkg.sv" "$root/rtl/mem/wdw_ram_1r1w.sv" \
-  -F "$root/rtl/f/sched.f" "$here/tb_sched.cpp" -CFLAGS "-I$here" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" >"$build/build.log" 2>&1 ||
+  -F "$root/rtl/f/sched.f" "$root/formal/wdw_sched_props.sv" "$here/tb_sched.cpp" -CFLAGS "-I$here" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL sched: build"; exit 1; }
 
 # the fairness case has its own verdict in dv/unit/sched_fairness
