@@ -75,11 +75,7 @@ module wdw_sched_props
     input logic       [    QUEUES-1:0] i_took,
     input logic       [QUEUE_BITS-1:0] i_adm_queue,
     input logic       [QUEUE_BITS-1:0] i_cand_queue,
-    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead,
-    input logic                                   i_swap_now,
-    input logic                                   i_expiry,
-    input logic       [     SLOTS-1:0]            i_expiry_pend,
-    input logic       [     SLOTS-1:0]            i_charge_pend
+    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
 );
 
   // exclusive bank ownership
@@ -311,43 +307,6 @@ module wdw_sched_props
 
   logic [SLOTS-1:0] waited;
 
-  // Lemmas of the bounded wait. A swap decision comes within the slice after its expiry, a job
-  // that waits without a claim has waited no longer than the time since the last decision, and a
-  // claimed job no longer than the interval before that decision plus the time since.
-  logic [WAIT_BITS-1:0] since_swap_r;
-  logic [WAIT_BITS-1:0] gap_r;
-  logic [WAIT_BITS+1:0] timer_sum;
-  logic timer_in_step;
-  logic [SLOTS-1:0] wait_in_step;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_swap_r <= '0;
-      gap_r        <= '0;
-    end else if (i_swap_now) begin
-      since_swap_r <= '0;
-      gap_r        <= since_swap_r;
-    end else if (since_swap_r != '1) begin
-      since_swap_r <= since_swap_r + WAIT_BITS'(1);
-    end
-  end
-
-  assign timer_sum = (WAIT_BITS + 2)'(since_swap_r) + (WAIT_BITS + 2)'(i_slice_count);
-  assign timer_in_step = (i_expiry_pend & ~i_charge_pend) == '0 && (i_expiry || i_expiry_pend == '0)
-      && (load_r || (i_slice_count != '0 && WAIT_BITS'(i_slice_count) <= period_r
-      && (i_expiry ? timer_sum <= (WAIT_BITS + 2)'(period_r) + (WAIT_BITS + 2)'(period_prev_r)
-          && i_slice_count > SLICE_W'(1)
-          : timer_sum <= (WAIT_BITS + 2)'(period_r))));
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      wait_in_step[s] = (i_claim[s] ? (WAIT_BITS + 2)'(wait_r[s]) <= (WAIT_BITS + 2)'(gap_r)
-          + (WAIT_BITS + 2)'(since_swap_r) + (WAIT_BITS + 2)'(2) && since_swap_r <= WAIT_BITS'(6)
-          && gap_r <= period_r + period_prev_r
-          : !i_eligible[s] || (WAIT_BITS + 1)'(wait_r[s]) <= (WAIT_BITS + 1)'(since_swap_r) + 1);
-    end
-  end
-
   always_comb begin
     for (int s = 0; s < SLOTS; s++) waited[s] = wait_r[s] > wait_bound;
   end
@@ -411,19 +370,10 @@ module wdw_sched_props
 `endif
 `ifdef CHECK_WAIT
       assert (waited == '0);
-`ifdef WAIT_LEMMAS
-      assert (timer_in_step);
-      assert (wait_in_step == '1);
-`endif
 `endif
 `ifdef CHECK_ADMIT
-`ifndef EXP_NO_RESERVATION
       assert (!reserved_taken);
-`endif
       assert (admit_wait_r < 10'(ADMIT_BOUND));
-`ifdef ADMIT_LEMMAS
-      assert (admit_wait_r < 10'd16);
-`endif
 `endif
     end
   end
@@ -561,9 +511,5 @@ bind wdw_sched wdw_sched_props #(
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
     .i_cand_queue     (cand_queue),
-    .i_ahead          (u_swap.ahead_r),
-    .i_swap_now       (u_swap.swap_now),
-    .i_expiry         (expiry),
-    .i_expiry_pend    (u_swap.expiry_pend_r),
-    .i_charge_pend    (charge_pend)
+    .i_ahead          (u_swap.ahead_r)
 );

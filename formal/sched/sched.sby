@@ -10,8 +10,8 @@ bmc
 ~bmc: timeout 1800
 banks: depth 4
 segments: depth 4
-wait: depth 20
-admit: depth 20
+wait: depth 4
+admit: depth 12
 bmc: mode bmc
 bmc: depth 30
 

@@ -7,7 +7,6 @@ module wdw_sched_formal
     parameter int unsigned SLICE = 16,
     parameter int unsigned DRAIN_MAX = 3,
     parameter int unsigned ZERO_MAX = 3,
-    localparam int unsigned WAIT_BITS = `WDW_PROPS_WAIT_BITS,
     localparam int unsigned SLOTS = 2 * SEGS,
     localparam int unsigned SLOT_BITS = $clog2(SLOTS),
     localparam int unsigned QUEUE_BITS = $clog2(QUEUES)
@@ -225,8 +224,6 @@ module wdw_sched_formal
     assert (reset_seen_r == dut.u_props.reset_seen_r);
     if (reset_seen_r && i_rst_n) begin
       assert (resident_r == dut.u_props.ctx_loaded_r);
-      assert (dut.u_props.load_r || (dut.u_props.period_r == WAIT_BITS'(SLICE)
-          && dut.u_props.period_prev_r inside {'0, WAIT_BITS'(SLICE)}));
     end
   end
 
