@@ -70,11 +70,11 @@ module wdw_sched_props
     input logic                        i_unmark_pending,
 
     // heads
-    input logic       [QUEUES-1:0] i_head_valid,
-    input head_info_t [QUEUES-1:0] i_head_info,
-    input logic       [    QUEUES-1:0] i_took,
-    input logic       [QUEUE_BITS-1:0] i_adm_queue,
-    input logic       [QUEUE_BITS-1:0] i_cand_queue,
+    input logic       [    QUEUES-1:0]            i_head_valid,
+    input head_info_t [    QUEUES-1:0]            i_head_info,
+    input logic       [    QUEUES-1:0]            i_took,
+    input logic       [QUEUE_BITS-1:0]            i_adm_queue,
+    input logic       [QUEUE_BITS-1:0]            i_cand_queue,
     input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
 );
 
@@ -185,10 +185,12 @@ module wdw_sched_props
       owner_wait[s] = peer_of[s] ? i_slot_wait[SLOT_BITS'(s)^PEER] : i_slot_wait[s];
       start_flags[s] = !(i_start_pend[s] && i_slot_started[s])
           && (!i_start_pend[s] || owner_state[s] == SLOT_RUN)
-          && (!i_slot_started[s] || owner_state[s] inside {SLOT_RUN, SLOT_END, SLOT_FINISH, SLOT_RETIRE});
-      loaded_flags[s] = (ctx_cells_r[s] == '0 || ctx_loaded_r[s]) && ctx_loaded_r[s] == (i_slot_started[s]
-          && !(i_job_start_valid && i_start_slot == SLOT_W'(s))
-          && !(owner_state[s] == SLOT_RETIRE && owner_wait[s] != '0));
+          && (!i_slot_started[s]
+              || owner_state[s] inside {SLOT_RUN, SLOT_END, SLOT_FINISH, SLOT_RETIRE});
+      loaded_flags[s] = (ctx_cells_r[s] == '0 || ctx_loaded_r[s])
+          && ctx_loaded_r[s] == (i_slot_started[s]
+              && !(i_job_start_valid && i_start_slot == SLOT_W'(s))
+              && !(owner_state[s] == SLOT_RETIRE && owner_wait[s] != '0));
       peer_free[s] = !i_slot_split[s] || i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_FREE;
       lead_cell[s] = i_slot_state[s] == SLOT_FREE || i_slot_cells[s][s];
       ctx_record[s] = ctx_cells_r[s] == '0 || (i_slot_started[s]
@@ -199,14 +201,15 @@ module wdw_sched_props
   end
 
   // encodings, bank sets and the admission's view of its head
-  function automatic logic set_fits(need_e need, logic [NUM_SEGS-1:0] mask, logic [SLOT_BITS-1:0] slot);
-    return need != NEED_NONE && lead_fits(need, SEG_W'(slot >> 1))
-        && mask == need_mask(need, SEG_W'(slot >> 1), SEGS);
+  function automatic logic set_fits(need_e need, logic [NUM_SEGS-1:0] mask,
+                                    logic [SLOT_BITS-1:0] slot);
+    return need != NEED_NONE && lead_fits(need, SEG_W'(slot >> 1)) &&
+        mask == need_mask(need, SEG_W'(slot >> 1), SEGS);
   endfunction
 
   function automatic logic set_legal(logic [NUM_SEGS-1:0] mask, logic [SLOT_BITS-1:0] slot);
-    return set_fits(NEED_ONE, mask, slot) || set_fits(NEED_PAIR, mask, slot)
-        || set_fits(NEED_ALL, mask, slot);
+    return set_fits(NEED_ONE, mask, slot) || set_fits(NEED_PAIR, mask, slot) ||
+        set_fits(NEED_ALL, mask, slot);
   endfunction
 
   need_e adm_need;
@@ -216,22 +219,30 @@ module wdw_sched_props
   logic adm_matches_head;
   logic cand_matches_head;
 
-  assign adm_need = head_need(i_head_info[i_adm_queue].op, i_head_info[i_adm_queue].cls,
-                              i_head_info[i_adm_queue].key_type);
-  assign cand_need = head_need(i_head_info[i_cand_queue].op, i_head_info[i_cand_queue].cls,
-                               i_head_info[i_cand_queue].key_type);
+  assign adm_need = head_need(
+      i_head_info[i_adm_queue].op, i_head_info[i_adm_queue].cls, i_head_info[i_adm_queue].key_type
+  );
+  assign cand_need = head_need(
+      i_head_info[i_cand_queue].op,
+      i_head_info[i_cand_queue].cls,
+      i_head_info[i_cand_queue].key_type
+  );
   assign encodings_valid = i_adm_state <= ADM_SETTLE && i_adm_kind <= KIND_UNMARK;
   assign adm_matches_head = !(i_adm_state == ADM_CHECK && i_adm_kind == KIND_ADMIT)
       || (i_head_valid[i_adm_queue] && !i_took[i_adm_queue]
-          && set_fits(adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot));
+          && set_fits(
+      adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot
+  ));
   assign cand_matches_head = !(i_adm_state == ADM_IDLE && i_adm_settle == '0 && i_cand_valid)
       || !i_head_valid[i_cand_queue] || i_took[i_cand_queue]
-      || set_fits(cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot);
+      || set_fits(
+      cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot
+  );
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_legal[s] = i_slot_state[s] <= SLOT_RETIRE && (i_slot_state[s] == SLOT_FREE
-          || set_legal(i_slot_job[s].seg_mask, SLOT_BITS'(s)));
+      slot_legal[s] = i_slot_state[s] <= SLOT_RETIRE &&
+          (i_slot_state[s] == SLOT_FREE || set_legal(i_slot_job[s].seg_mask, SLOT_BITS'(s)));
     end
   end
 
@@ -254,9 +265,9 @@ module wdw_sched_props
   // claims turn into runs without a clash. A held slot keeps its record until it lets go.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      hold_flags[s] = $countones({i_swap_run[s], i_drain[s], i_claim[s]}) <= 1
-          && (!(i_swap_run[s] || i_drain[s] || i_claim[s])
-              || (i_slot_state[s] == SLOT_RUN && i_slot_started[s]));
+      hold_flags[s] = $countones({i_swap_run[s], i_drain[s], i_claim[s]}) <= 1 &&
+          (!(i_swap_run[s] || i_drain[s] || i_claim[s]) ||
+           (i_slot_state[s] == SLOT_RUN && i_slot_started[s]));
       claim_clear[s] = 1'b1;
       for (int o = 0; o < SLOTS; o++) begin
         if (o != s && i_ahead != '0 && i_ahead[s][o] == i_ahead[o][s]) claim_clear[s] = 1'b0;
