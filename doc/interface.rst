@@ -433,7 +433,9 @@ can only happen with a wrong boot table.
 
 Clearing CTRL.ENABLE stops descriptor reads, while descriptors already in head
 buffers and jobs already taken proceed. Writes to SLICE take effect at the
-next slice expiry and writes to QUANTUM at the next refill. BOOT_BASE,
+next slice expiry, except that a slice with more than the new SLICE cycles
+left ends SLICE cycles after the write. Writes to QUANTUM take effect at the
+next refill. BOOT_BASE,
 BOOT_LEN and SYS_RID are captured when a load starts, so writes during a load
 do not affect it.
 

@@ -64,7 +64,12 @@ module wdw_sched_swap
   logic tick;
 
   // slice timer
-  assign expiry_now = slice_count_r <= SLICE_BITS'(1);
+  logic [SLICE_BITS-1:0] slice_value;
+
+  assign expiry_now  = slice_count_r <= SLICE_BITS'(1);
+
+  // a shorter SLICE also cuts the slice under way, so the bounded wait holds from the write on
+  assign slice_value = SLICE_BITS'((i_slice < SLICE_FLOOR) ? SLICE_FLOOR : i_slice);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,7 +78,7 @@ module wdw_sched_swap
       turn_r        <= '0;
     end else begin
       if (swap_now) turn_r <= turn_r + INDEX_W'(1);
-      if (expiry_now) slice_count_r <= SLICE_BITS'((i_slice < SLICE_FLOOR) ? SLICE_FLOOR : i_slice);
+      if (expiry_now || slice_count_r > slice_value) slice_count_r <= slice_value;
       else slice_count_r <= slice_count_r - SLICE_BITS'(1);
       if (expiry_now) expiry_r <= 1'b1;
       else if (swap_now) expiry_r <= 1'b0;
