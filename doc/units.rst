@@ -97,7 +97,10 @@ wdw_fetch reads descriptors into one head buffer per queue, makes the take
 checks that need only the descriptor, writes completion records and raises
 the per-queue interrupt events. Per queue it keeps in flops the head-buffer
 state, the checked head summary, HEAD, the outstanding count against QUOTA,
-the ring-range flag and the two halt flags.
+the free entries of the completion ring (counted to 31), the ring-range flag
+and the two halt flags. A descriptor is taken only while the outstanding
+count is below both QUOTA and the free entries, so every job has an entry
+kept for its record.
 
 A round-robin picker chooses among the queues that may fetch (enabled, not
 halted, engine enabled, head buffer empty, 0 < TAIL - HEAD <= 2^RING_SIZE)
@@ -124,10 +127,10 @@ for the next descriptor while the record waits for the completion ring.
      - one 16-byte completion record per request
    * - ``o_head_valid[q]``, ``o_head_info[q]``
      - sched
-     - queue q has a checked head (enabled, engine ready, below QUOTA) with this summary (operation, class, key type, KEY_IN_BUFFER, handle)
+     - queue q has a checked head (enabled, engine ready, below QUOTA, a completion entry free for it) with this summary (operation, class, key type, KEY_IN_BUFFER, handle). It can fall in any cycle
    * - ``i_admit_valid``, ``i_admit_queue``
      - sched
-     - the scheduler takes the head of the queue. ``o_head_valid[q]`` falls in the next cycle
+     - the scheduler takes the head of the queue, only in a cycle in which ``o_head_valid[q]`` is high. ``o_head_valid[q]`` falls in the next cycle
    * - ``o_desc_valid``, ``o_desc``, ``o_desc_index``
      - sched
      - the admitted descriptor and its ring index, exactly two cycles after ``i_admit_valid``
@@ -357,6 +360,13 @@ next job of the queue meets the same deficit whatever the slice phase was.
 This keeps the time from issue to completion of a constant-time job
 independent of the slice phase.
 
+A head can fall in any cycle, when its queue is disabled or halted. An
+admission whose head falls during its key check, or in the cycle of its
+take, is dropped. The take is not made, so no slot is written and the
+bank set stays free, the key use is acquired only with the take, and a mark
+that the check left on a key is released with an ``OP_NONE`` check like that
+of any dropped head.
+
 An admitted job gets the slot {lead segment, bank} of its set, the next
 generation of that slot, and a copy of the queue's tenant and requester ID.
 A slot passes through the states below.
@@ -385,12 +395,12 @@ A slot passes through the states below.
 The completion buffer holds 40 records in flops, oldest first. Each cycle it
 chooses the oldest record whose queue shows ``i_cpl_space``, and one cycle
 later the record moves to the request register if its queue still shows
-space. A record never passes an older record of its own queue. The last 8
-entries are a reserve. While more than 32 records are held, a finished job
+space. A record never passes an older record of its own queue. Fetch takes
+a descriptor only with an entry of its completion ring kept for the record,
+so every record can be written and a finished job retires once the buffer
+has room. The last 8 entries are a reserve against a host that moves
+CPL_HEAD backwards: while more than 32 records are held, a finished job
 retires only if its queue shows space, and otherwise stays in its slot.
-A queue owes at most 16 records (the largest QUOTA), so two rings that are
-never drained cannot fill the buffer outside the reserve, and the reserve
-keeps room for every slot whose queue can take its record.
 
 Retirement takes one slot per cycle. It pulses ``o_ctx_retire`` and
 ``o_flush_valid``, releases the key use and pushes the completion record.
@@ -427,13 +437,21 @@ The unit has no RAM. Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
 one, two and four-segment jobs, a reservation against saturating one-segment
 traffic, two queues sharing one locked RSA_CRT key, key-check failures, DMA
-errors and aborts, bankless key commands with the start-up setups, full
-completion rings, a lone job that keeps its segment through the expiries of
-a 256-cycle slice at two start phases, three queues that join while another
-queue runs on credit (each must be admitted within 300 cycles of its arrival,
-on a segment of its own), and the fairness mix 1:1:2:4 of 256-bit and
-2048-bit exponentiations over 2,000,000 cycles, which the unit test checks to
-15% of the weight share.
+errors and aborts, bankless key commands with the start-up setups,
+completion rings that the host stops draining (no finished job may wait more
+than 64 cycles to retire), a completion writer stalled for 40,000 cycles
+while the 40-record buffer fills, a banked KEY_SETUP that waits for a bank
+set after its probe, heads that fall during their key check or take, a lone
+job that keeps its segment through the expiries of a 256-cycle slice at two
+start phases, three queues that join while another queue runs on credit
+(each must be admitted within 300 cycles of its arrival, on a segment of its
+own), and the fairness mix 1:1:2:4 of 256-bit and 2048-bit exponentiations
+over 2,000,000 cycles, which the unit test checks to 5% of the weight share.
+The key-store model marks a key at a KEY_SETUP or KEY_DELETE check until the
+job is admitted or the mark released, answers KEY_INVALID to a further check
+of a marked key, and every case ends with no key marked or in use. In the
+cases of one-segment jobs, a ready job on segments with no running or
+draining context must start within 64 cycles.
 
 In the fairness run the four queues received 0.1230, 0.1193, 0.2608 and
 0.4969 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every

@@ -547,8 +547,8 @@ module wdw_sched
   assign acquire_uses = uses_key(
       i_head_info[adm_queue_r].op, i_head_info[adm_queue_r].key_in_buffer
   );
-  assign acquire_now = adm_state_r == ADM_CHECK && adm_kind_r == KIND_ADMIT && i_key_chk_valid
-                    && i_key_chk == KCHK_OK && acquire_uses;
+  // taken with the head, so an admission dropped with its head acquires nothing
+  assign acquire_now = o_admit_valid && adm_kind_r == KIND_ADMIT && !adm_fail_r && acquire_uses;
   assign retire_key_free = !acquire_now;
 
   always_ff @(posedge i_clk) begin

@@ -88,6 +88,8 @@ module wdw_sched_admit
   logic       [          63:0] adm_cookie_r;
   logic       [          15:0] adm_index_r;
   logic       [           1:0] adm_settle_r;
+  logic                        adm_lost_r;
+  logic                        take_r;
 
   assign o_state           = adm_state_r;
   assign o_kind            = adm_kind_r;
@@ -116,6 +118,8 @@ module wdw_sched_admit
   need_e sys_need;
   logic cand_ok;
   logic check_answered;
+  logic head_here;
+  logic marking;
 
   assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
                       & {QUEUES{i_bankless_idle}};
@@ -134,6 +138,15 @@ module wdw_sched_admit
                 && !i_refilling && i_engine_ready;
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
+  // A head can fall while it is checked or in the cycle it is taken, when its queue is disabled
+  // or halted. The admission is then dropped with its bank set, and a mark its check left on the
+  // key is released like that of any dropped head.
+  assign head_here = i_head_valid[adm_queue_r] && !adm_lost_r;
+  assign o_admit_valid = take_r && head_here;
+  assign marking = check_answered && adm_kind_r != KIND_UNMARK
+      && (o_key_chk.op == OP_KEY_SETUP || o_key_chk.op == OP_KEY_DELETE)
+      && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_state_r      <= ADM_IDLE;
@@ -148,7 +161,8 @@ module wdw_sched_admit
       adm_cookie_r     <= '0;
       adm_index_r      <= '0;
       adm_settle_r     <= '0;
-      o_admit_valid    <= 1'b0;
+      adm_lost_r       <= 1'b0;
+      take_r           <= 1'b0;
       o_admit_queue    <= '0;
       o_key_chk_valid  <= 1'b0;
       o_key_chk        <= '0;
@@ -156,11 +170,12 @@ module wdw_sched_admit
       probe_pointer_r  <= '0;
       unmark_pointer_r <= '0;
     end else begin
-      o_admit_valid   <= 1'b0;
+      take_r          <= 1'b0;
       o_key_chk_valid <= 1'b0;
       o_sys_req_ready <= 1'b0;
       case (adm_state_r)
         ADM_IDLE: begin
+          adm_lost_r <= 1'b0;
           if (unmark_r != '0) begin
             // a dropped head releases the mark its check left on the key, with a check of
             // OP_NONE that the key store takes as the release and never answers
@@ -214,12 +229,15 @@ module wdw_sched_admit
         end
 
         ADM_CHECK: begin
+          if (!i_head_valid[adm_queue_r]) adm_lost_r <= 1'b1;
           // committed key changes skip the check, their key is already marked
           if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]
                                   && !o_key_chk_valid)) begin
-            if (!i_key_chk_valid || i_key_chk == KCHK_OK) begin
+            if (!head_here) begin
+              adm_state_r <= ADM_SETTLE;
+            end else if (!i_key_chk_valid || i_key_chk == KCHK_OK) begin
               if (adm_kind_r == KIND_ADMIT || adm_bankless_r) begin
-                o_admit_valid <= 1'b1;
+                take_r        <= 1'b1;
                 o_admit_queue <= adm_queue_r;
                 adm_fail_r    <= 1'b0;
                 adm_state_r   <= ADM_DESC;
@@ -229,7 +247,7 @@ module wdw_sched_admit
             end else if (i_key_chk == KCHK_WAIT) begin
               adm_state_r <= ADM_SETTLE;
             end else begin
-              o_admit_valid <= 1'b1;
+              take_r        <= 1'b1;
               o_admit_queue <= adm_queue_r;
               adm_fail_r    <= 1'b1;
               adm_status_r  <= (i_key_chk == KCHK_OWNER) ? ST_KEY_OWNER : ST_KEY_INVALID;
@@ -239,7 +257,9 @@ module wdw_sched_admit
         end
 
         ADM_DESC: begin
-          if (i_desc_valid) begin
+          if (take_r && !head_here) begin
+            adm_state_r <= ADM_SETTLE;
+          end else if (i_desc_valid) begin
             adm_cookie_r <= i_desc_cookie;
             adm_index_r  <= i_desc_index;
             adm_state_r  <= adm_fail_r ? ADM_FAIL : ADM_SETTLE;
@@ -310,15 +330,17 @@ module wdw_sched_admit
         committed_r[o_admit_queue] <= 1'b0;
         marked_r[o_admit_queue]    <= 1'b0;
       end
-      if (check_answered && adm_kind_r != KIND_UNMARK) begin
+      if (check_answered && adm_kind_r != KIND_UNMARK && head_here) begin
         if (i_key_chk == KCHK_WAIT && !wait_stale) held_r[adm_queue_r] <= 1'b1;
         if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
-        if ((i_head_info[adm_queue_r].op == OP_KEY_SETUP || i_head_info[adm_queue_r].op == OP_KEY_DELETE)
-            && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT)) begin
-          marked_r[adm_queue_r]      <= 1'b1;
-          mark_handle_r[adm_queue_r] <= i_head_info[adm_queue_r].key_handle;
+        if (marking) begin
+          marked_r[adm_queue_r] <= 1'b1;
           if (i_key_chk == KCHK_OK) committed_r[adm_queue_r] <= 1'b1;
         end
+      end
+      if (marking) begin
+        mark_handle_r[adm_queue_r] <= o_key_chk.handle;
+        if (!head_here) unmark_r[adm_queue_r] <= 1'b1;
       end
     end
   end

@@ -55,6 +55,8 @@ struct Key {
   bool valid = false;
   int uses = 0;
   bool lock = false;
+  // marked by a KEY_SETUP or KEY_DELETE check until its job is admitted or the mark released
+  bool marked = false;
 };
 
 struct Context {
@@ -148,6 +150,19 @@ class Bench {
   // and the cycles a taken record stays in flight
   int cpl_room_[kQueues];
   int cpl_busy_[kQueues] = {};
+  // cycles before which the completion writer takes no record
+  long cpl_stall_until_ = 0;
+  int cpl_buffer_most_ = 0;
+  // a ready job left on idle segments, checked in one-segment traffic
+  bool idle_start_check_ = false;
+  long idle_since_[kSlots] = {};
+  // queues whose enable falls for a few cycles at random, and admissions that lost their head
+  std::vector<int> flicker_;
+  int flicker_off_[kQueues] = {};
+  long lost_at_answer_ = 0;
+  long lost_at_take_ = 0;
+  long finish_wait_[kSlots] = {};
+  long finish_wait_most_ = 0;
   long cpl_count_[kQueues] = {};
   std::map<int, std::vector<uint64_t>> retire_order_;
   std::map<int, std::vector<uint64_t>> cpl_order_;
@@ -190,6 +205,11 @@ class Bench {
       std::printf("queue %d ring %zu outstanding %d\n", q, ring_[q].size(), outstanding_[q]);
     std::printf("completion buffer %d request %d\n", r->wdw_sched__DOT__u_cpl__DOT__count_r,
                 r->wdw_sched__DOT__u_cpl__DOT__out_valid_r);
+    std::printf("run %02x drain %02x claim %02x ready %02x eligible %02x expiry %d live %02x ctx ready %02x\n",
+                r->wdw_sched__DOT__u_swap__DOT__run_r, r->wdw_sched__DOT__u_swap__DOT__drain_r,
+                r->wdw_sched__DOT__u_swap__DOT__claim_r, r->wdw_sched__DOT__u_swap__DOT__ready,
+                r->wdw_sched__DOT__u_swap__DOT__eligible, r->wdw_sched__DOT__u_swap__DOT__expiry_r,
+                r->wdw_sched__DOT__u_swap__DOT__i_live, dut_->i_ctx_ready);
   }
 
   void deficits() {
@@ -246,8 +266,12 @@ class Bench {
  private:
   int reserve_queue_ = -1;
 
+  // fetch offers a head only while its queue's completion ring has an entry left for the record
+  // of every job taken from it and of this one
   bool head_valid(int q) const {
-    return enable_[q] && !ring_[q].empty() && gap_[q] == 0 && outstanding_[q] < quota_[q];
+    bool room = cpl_room_[q] < 0 || outstanding_[q] < cpl_room_[q];
+    return enable_[q] && flicker_off_[q] == 0 && !ring_[q].empty() && gap_[q] == 0 &&
+           outstanding_[q] < quota_[q] && room;
   }
 
   void drive() {
@@ -257,14 +281,15 @@ class Bench {
     set_bits(dut_->i_global_cfg, 64, 16, 0x55aa);
     for (int q = 0; q < kQueues; q++) {
       int base = q * 207;
-      if (shadow_[q][0] != enable_[q] || shadow_[q][1] != tenant_[q] || shadow_[q][2] != quota_[q] ||
+      int enabled = enable_[q] && flicker_off_[q] == 0;
+      if (shadow_[q][0] != enabled || shadow_[q][1] != tenant_[q] || shadow_[q][2] != quota_[q] ||
           shadow_[q][3] != weight_[q] || cycle_ < 2) {
-      shadow_[q][0] = enable_[q];
+      shadow_[q][0] = enabled;
       shadow_[q][1] = tenant_[q];
       shadow_[q][2] = quota_[q];
       shadow_[q][3] = weight_[q];
       set_bits(dut_->i_queue_cfg, base + 0, 1, 0);
-      set_bits(dut_->i_queue_cfg, base + 1, 1, enable_[q]);
+      set_bits(dut_->i_queue_cfg, base + 1, 1, enable_[q] && flicker_off_[q] == 0);
       set_bits(dut_->i_queue_cfg, base + 2, 16, 0x1000 + q);
       set_bits(dut_->i_queue_cfg, base + 18, 8, tenant_[q]);
       set_bits(dut_->i_queue_cfg, base + 26, 5, quota_[q]);
@@ -304,7 +329,7 @@ class Bench {
     dut_->i_sys_req_handle = sys_sent_ < 5 ? sys_handles_[sys_sent_] : 0;
     dut_->i_sys_req_cls = (sys_sent_ == 2 || sys_sent_ == 3) ? 1 : 0;
 
-    cpl_ready_ = rand(0, 4) != 0;
+    cpl_ready_ = rand(0, 4) != 0 && cycle_ >= cpl_stall_until_;
     dut_->i_cpl_ready = cpl_ready_;
     uint64_t space = 0;
     for (int q = 0; q < kQueues; q++) {
@@ -374,6 +399,7 @@ class Bench {
       } else {
         Job j = ring_[q].front();
         ring_[q].pop_front();
+        if ((j.op == OP_KEY_SETUP || j.op == OP_KEY_DELETE) && j.handle < 96) keys_[j.handle].marked = false;
         j.index = next_index_[q]++;
         issued_[j.cookie] = j;
         outstanding_[q]++;
@@ -397,6 +423,8 @@ class Bench {
       if (op != 0) {
         chk_pending_ = true;
         chk_answer_ = key_check(op, cls, handle, tenant, kib);
+      } else if (handle < 96) {
+        keys_[handle].marked = false;
       }
     }
     if (dut_->o_key_use_valid) {
@@ -595,6 +623,48 @@ class Bench {
       long bound = (cycle_ < 8192 ? 4096 : sc_.slice) + kMmLatency[6] + 40 + 16;
       if (wait > bound) fail("eligible job of slot " + std::to_string(s) + " waited " + std::to_string(wait));
     }
+
+    // A resident ready job whose segments hold no running or draining context starts within
+    // a few cycles, eligible or not. With jobs of one segment only, no claim can hold such a
+    // segment unseen, which a job of more segments waiting for its other segments would.
+    for (int s = 0; s < kSlots && idle_start_check_; s++) {
+      const Context& c = slot_[s];
+      bool ready = c.state == Context::RESIDENT && !c.done && c.load == 0 && !c.finishing && !c.running &&
+                   c.drained && !((stop >> s) & 1);
+      for (int o = 0; o < kSlots && ready; o++) {
+        if (o == s || slot_[o].state == Context::FREE || !(slot_[o].seg_mask & c.seg_mask)) continue;
+        if (((run >> o) & 1) || !slot_[o].drained) ready = false;
+      }
+      if (!ready) {
+        idle_since_[s] = -1;
+        continue;
+      }
+      if (idle_since_[s] < 0) idle_since_[s] = cycle_;
+      if (cycle_ - idle_since_[s] >= 64)
+        fail("ready job of slot " + std::to_string(s) + " left 64 cycles on idle segments");
+    }
+
+    // finished jobs that could retire but stay in their slots
+    uint8_t busy_slots = dut_->i_slot_busy;
+    for (int s = 0; s < kSlots; s++) {
+      if (slot_state(s) == 5 && !((busy_slots >> s) & 1)) {
+        finish_wait_[s]++;
+        finish_wait_most_ = std::max(finish_wait_most_, finish_wait_[s]);
+      } else {
+        finish_wait_[s] = 0;
+      }
+    }
+    cpl_buffer_most_ = std::max(cpl_buffer_most_, int(root->wdw_sched__DOT__u_cpl__DOT__count_r));
+
+    // admissions whose head fell during the key check or in the cycle of the take
+    int adm_queue = root->wdw_sched__DOT__adm_queue_r;
+    bool head = (dut_->i_head_valid >> adm_queue) & 1;
+    if (root->wdw_sched__DOT__adm_state_r == 1 && root->wdw_sched__DOT__adm_kind_r != 2 && !head) lost_at_answer_++;
+    if (root->wdw_sched__DOT__u_admit__DOT__take_r && !head) lost_at_take_++;
+    for (int q : flicker_) {
+      if (flicker_off_[q] > 0) flicker_off_[q]--;
+      else if (rand(0, 39) == 0) flicker_off_[q] = rand(1, 4);
+    }
   }
 
   void start_context() {
@@ -658,7 +728,13 @@ class Bench {
     if (handle >= 96) return KCHK_INVALID;
     Key& k = keys_[handle];
     if (k.owner >= 0 && k.owner != tenant && k.owner != 0xff) return KCHK_OWNER;
-    if (op == OP_KEY_DELETE || op == OP_KEY_SETUP) return k.uses ? KCHK_WAIT : KCHK_OK;
+    if (op == OP_KEY_DELETE || op == OP_KEY_SETUP) {
+      if (k.marked) return KCHK_INVALID;
+      if (k.uses) return KCHK_WAIT;
+      k.marked = true;
+      return KCHK_OK;
+    }
+    if (k.marked) return KCHK_INVALID;
     int type = op == OP_RSA_SIGN ? KT_RSA_CRT : op == OP_RSA_PUB ? KT_RSA_PUB : KT_MOD;
     if (!k.valid || k.type != type || k.cls != cls) return KCHK_INVALID;
     if (k.lock) return KCHK_WAIT;
@@ -693,6 +769,11 @@ bool finish(Bench& b, const char* name, long limit) {
     b.run(100);
   }
   if (b.failure_.empty() && !b.idle()) b.fail("jobs still outstanding");
+  // every mark and use count is given back once the queues are idle
+  for (int h = 0; h < 96 && b.failure_.empty(); h++) {
+    if (b.keys_[h].marked) b.fail("key " + std::to_string(h) + " left marked");
+    if (b.keys_[h].uses) b.fail("key " + std::to_string(h) + " left with uses");
+  }
   if (!b.failure_.empty()) {
     if (std::getenv("SCHED_DUMP")) b.dump();
     std::printf("FAIL %s: %s\n", name, b.failure_.c_str());
@@ -708,6 +789,7 @@ bool test_basic() {
   Scenario sc;
   Bench b(sc, 1);
   b.reset();
+  b.idle_start_check_ = true;
   for (int q = 0; q < 4; q++) {
     b.enable_[q] = true;
     b.tenant_[q] = q + 1;
@@ -862,6 +944,7 @@ bool test_errors() {
   Scenario sc;
   Bench b(sc, 6);
   b.reset();
+  b.idle_start_check_ = true;
   valid_key(b, 5, 1, KT_MOD, 0);
   valid_key(b, 6, 2, KT_MOD, 0);
   for (int q = 0; q < 4; q++) {
@@ -919,13 +1002,14 @@ bool test_keys() {
   return finish(b, "sched_keys", 1000000);
 }
 
-// queues whose completion rings fill and stay full hold only their own records, while another
-// queue keeps completing and being admitted. Queues 0 and 2 fill the buffer outside its reserve and
-// queue 3 leaves its finished jobs in their slots.
+// queues whose completion rings fill and stay full are offered no head once the entries left are
+// kept for their jobs, so every finished job retires at once, while another queue keeps
+// completing and being admitted
 bool test_stuck_ring() {
   Scenario sc;
   Bench b(sc, 8);
   b.reset();
+  b.idle_start_check_ = true;
   const int quota[4] = {16, 4, 16, 4};
   const int room[4] = {2, -1, 3, 1};
   for (int q = 0; q < 4; q++) {
@@ -938,8 +1022,10 @@ bool test_stuck_ring() {
   }
   b.run(250000);
   int parked = 0;
-  for (int s = 0; s < kSlots; s++) parked += b.slot_state(s) == 5;
-  if (b.failure_.empty() && (parked == 0 || parked > 4)) b.fail("finished jobs parked in " + std::to_string(parked) + " slots");
+  for (int s = 0; s < kSlots; s++) parked += b.slot_state(s) != 0;
+  if (b.failure_.empty() && parked) b.fail("jobs left in " + std::to_string(parked) + " slots");
+  if (b.failure_.empty() && b.finish_wait_most_ > 64)
+    b.fail("a finished job waited " + std::to_string(b.finish_wait_most_) + " cycles to retire");
   long admitted = 0;
   for (int q : b.admit_order_) admitted += q == 1;
   if (b.failure_.empty() && (b.cpl_count_[1] != 40 || admitted != 40))
@@ -955,6 +1041,100 @@ bool test_stuck_ring() {
       ok = false;
     }
   }
+  return ok;
+}
+
+// A completion writer that takes no record for 40,000 cycles fills the 40 records of the
+// completion buffer with the records of key-owner failures and finished jobs. Admissions and
+// retirements then wait, and every record leaves intact once the writer runs.
+bool test_cpl_full() {
+  Scenario sc;
+  Bench b(sc, 11);
+  b.reset();
+  b.cpl_stall_until_ = 40000;
+  valid_key(b, 10, 1, KT_MOD, 0);
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q + 1;
+    b.quota_[q] = 16;
+    for (int i = 0; i < 20; i++) {
+      Job job = make_job(q, OP_MODEXP, 0, 10, b.rand(2000, 4000));
+      if (q) job.expect = ST_KEY_OWNER;
+      b.ring_[q].push_back(job);
+    }
+  }
+  b.run(40000);
+  if (b.failure_.empty() && b.cpl_buffer_most_ != 40)
+    b.fail("completion buffer held at most " + std::to_string(b.cpl_buffer_most_) + " records");
+  return finish(b, "sched_cpl_full", 1000000);
+}
+
+// a banked KEY_SETUP that waits for a bank set is checked once, and its probe's mark carries it
+// to its admission
+bool test_setup_waits() {
+  Scenario sc;
+  Bench b(sc, 12);
+  b.reset();
+  b.enable_[0] = true;
+  b.tenant_[0] = 2;
+  b.enable_[1] = true;
+  b.tenant_[1] = 3;
+  b.quota_[1] = 8;
+  valid_key(b, 11, 3, KT_MOD, 0);
+  for (int i = 0; i < 8; i++) b.ring_[1].push_back(make_job(1, OP_MODEXP, 0, 11, 40000));
+  b.run(2000);
+  int resident = 0;
+  for (int s = 0; s < kSlots; s++) resident += b.slot_state(s) != 0;
+  if (b.failure_.empty() && resident != kSlots) b.fail("queue 1 holds " + std::to_string(resident) + " slots");
+  Job setup = make_job(0, OP_KEY_SETUP, 2, 20, 5000);
+  setup.key_type = KT_MOD;
+  b.ring_[0].push_back(setup);
+  return finish(b, "sched_setup_waits", 1000000);
+}
+
+// Heads fall when their queue's enable drops for one to four cycles, at random, which meets
+// admissions in their key check and in the cycle of the take. Such an admission is dropped with
+// its bank set and acquires nothing, and the mark that a KEY_SETUP or KEY_DELETE check left is
+// released.
+bool test_dropped_heads() {
+  Scenario sc;
+  Bench b(sc, 13);
+  b.reset();
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q + 1;
+    b.quota_[q] = 4;
+    valid_key(b, 10 + q, q + 1, KT_MOD, 0);
+    // a bankless head earns no credit, so each queue starts with an exponentiation for the
+    // check of the first refill
+    for (int i = 0; i < 30; i++) {
+      int kind = i ? b.rand(0, 3) : 2;
+      if (kind == 0) {
+        Job setup = make_job(q, OP_KEY_SETUP, 0, 30 + q, b.rand(1000, 3000));
+        setup.key_type = KT_MOD;
+        b.ring_[q].push_back(setup);
+      } else if (kind == 1) {
+        Job setup = make_job(q, OP_KEY_SETUP, 0, 40 + q, 1);
+        setup.key_type = KT_EC_PRIV;
+        b.ring_[q].push_back(setup);
+      } else {
+        b.ring_[q].push_back(make_job(q, OP_MODEXP, 0, 10 + q, b.rand(1000, 3000)));
+      }
+    }
+  }
+  // the first refill is checked with every queue enabled
+  b.run(2000);
+  for (int q = 0; q < 4; q++) b.flicker_.push_back(q);
+  b.run(400000);
+  for (int q = 0; q < 4; q++) b.flicker_off_[q] = 0;
+  b.flicker_.clear();
+  if (b.failure_.empty() && (b.lost_at_answer_ == 0 || b.lost_at_take_ == 0))
+    b.fail("heads fell in " + std::to_string(b.lost_at_answer_) + " key-check cycles and " +
+           std::to_string(b.lost_at_take_) + " takes");
+  bool ok = finish(b, "sched_dropped_heads", 1000000);
+  if (ok)
+    std::printf("sched_dropped_heads: heads fell in %ld key-check cycles and %ld takes\n", b.lost_at_answer_,
+                b.lost_at_take_);
   return ok;
 }
 
@@ -1032,7 +1212,8 @@ int main(int argc, char** argv) {
   } tests[] = {{"basic", test_basic},   {"mixed", test_mixed},   {"reservation", test_reservation},
                {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
                {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}, {"lone_job", test_lone_job},
-               {"late_joiners", test_late_joiners}};
+               {"late_joiners", test_late_joiners}, {"cpl_full", test_cpl_full},
+               {"setup_waits", test_setup_waits}, {"dropped_heads", test_dropped_heads}};
   // a leading '-' runs every case but the one named
   bool except = !only.empty() && only[0] == '-';
   for (auto& t : tests)
