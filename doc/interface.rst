@@ -637,7 +637,9 @@ taken from the head buffer when it fails the take checks below, or when it is
 admitted. HEAD advances by one when a descriptor is taken, and the
 host may then reuse its ring entry. Every taken descriptor produces exactly
 one completion record, unless the queue halts on a completion write error. A
-descriptor is taken only while the queue has fewer outstanding jobs than QUOTA.
+descriptor is taken only while the queue has fewer outstanding jobs than QUOTA
+and its completion ring has an entry for the record of every outstanding job
+and of this one, which is while (HEAD - CPL_HEAD) mod 2^16 < 2^CPL_SIZE.
 A job is outstanding from its take until its completion record is written.
 
 The host must write a descriptor before the TAIL write that covers it and
@@ -772,9 +774,10 @@ Completion index j is written at CPL_BASE + (j mod 2^CPL_SIZE) * 16 as one
 
 The phase of record j is 1 when bit CPL_SIZE of j is 0, and 0 otherwise, so the
 first pass after enabling writes 1. The engine writes record j only when
-(j - CPL_HEAD) mod 2^16 < 2^CPL_SIZE. When the ring is full, finished jobs of
-the queue wait with their records, still counting as outstanding, and no
-record is lost. Records of one queue are written in the order the jobs
+(j - CPL_HEAD) mod 2^16 < 2^CPL_SIZE. Every job has an entry kept for its
+record from its take, so a finished job never waits for the ring. While no
+entry is left, the head descriptor waits in the head buffer until the host
+advances CPL_HEAD. Records of one queue are written in the order the jobs
 retire, which may differ from descriptor order. A record is written only
 after every write response of the job's output has arrived. CPL_TAIL advances
 when the record's write response arrives.
@@ -783,7 +786,8 @@ Status codes
 ------------
 
 A descriptor in the head buffer is checked in the order below. The first
-failing check gives the status, and the descriptor is taken at once and
+failing check gives the status, and the descriptor is taken as soon as QUOTA
+and the completion ring allow (see Descriptor ring) and
 completes without being admitted. Checks 1 to 3 depend only on the
 descriptor. Checks 4 and 5 depend on the engine state and are made again in
 every cycle in which the descriptor waits for admission, so the state in the
@@ -1238,7 +1242,8 @@ eligibility and refill are evaluated for that cycle, every 256 cycles between
 expiries, and when the job leaves its segments.
 
 A waiting head is a descriptor in a head buffer that has passed its take
-checks, whose queue is below QUOTA and whose key is not held. A key is held
+checks, whose queue is below QUOTA and has a completion entry for it, and
+whose key is not held. A key is held
 for a job when the job's RSA_CRT key is locked by another job, or when the
 job is a KEY_SETUP or KEY_DELETE that waits for the use count of its key. A
 held head is left out of the admission pointer, the reservation and the refill
@@ -1500,7 +1505,7 @@ Requests that meet
    * - TAIL more than 2^RING_SIZE ahead of HEAD, or behind it
      - host error. No descriptor is read or taken until a TAIL in range is written. None is lost or taken twice
    * - completion ring full
-     - finished jobs wait with their records and still count against QUOTA. Other queues are not affected. No record is lost
+     - the head descriptor stays in the head buffer and is taken once CPL_HEAD has advanced. Jobs already taken write their records into the entries kept for them. Other queues are not affected. No record is lost
    * - QUOTA reached
      - the head descriptor stays in the head buffer and is taken when a record is written
    * - abort against loading, active, preempted and retiring jobs

@@ -125,6 +125,7 @@ module wdw_fetch
 
   // completion writer
   logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] cpl_tail;
+  logic       [NUM_QUEUES-1:0][   COUNT_W-1:0] ring_free;
   logic       [NUM_QUEUES-1:0]                 local_moved;
   logic       [NUM_QUEUES-1:0]                 local_stored;
   logic                                        pop_valid;
@@ -140,6 +141,7 @@ module wdw_fetch
     logic                  stop_fetch;
     logic                  drop_head;
     logic                  quota_ok;
+    logic                  take_ok;
     logic                  picked;
     logic                  returned;
     logic                  admitted;
@@ -160,6 +162,8 @@ module wdw_fetch
     assign stop_fetch     = !i_queue_cfg[q].enable || halted;
     assign drop_head      = !i_queue_cfg[q].enable || halted || !in_range_r[q];
     assign quota_ok       = outstanding_r[q] < i_queue_cfg[q].quota;
+    // every taken descriptor has an entry of the completion ring kept for its record
+    assign take_ok        = quota_ok && outstanding_r[q] < ring_free[q];
     assign picked         = pick_fire && pick_queue == QUEUE_W'(q);
     assign returned       = write_fire && write_queue_r == QUEUE_W'(q);
     assign admitted       = i_admit_valid && i_admit_queue == QUEUE_W'(q);
@@ -198,7 +202,7 @@ module wdw_fetch
             take     = 1'b1;
           end else if (drop_head) begin
             slot_nxt = SLOT_EMPTY;
-          end else if (!i_engine_ready && quota_ok) begin
+          end else if (!i_engine_ready && take_ok) begin
             slot_nxt   = SLOT_CPL;
             status_nxt = ST_NOT_READY;
             take       = 1'b1;
@@ -207,7 +211,7 @@ module wdw_fetch
         SLOT_FAILED: begin
           if (drop_head) begin
             slot_nxt = SLOT_EMPTY;
-          end else if (quota_ok) begin
+          end else if (take_ok) begin
             slot_nxt = SLOT_CPL;
             take     = 1'b1;
           end
@@ -266,7 +270,7 @@ module wdw_fetch
         !scrub_r && slot_r[q] == SLOT_EMPTY && in_range_r[q];
     assign local_taken[q] = slot_r[q] == SLOT_CPL;
     assign local_count[q] = stored_count[q] + (LOCAL_SLOT_W + 1)'(local_taken[q]);
-    assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && quota_ok && !drop_head;
+    assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && take_ok && !drop_head;
     assign o_head_info[q] = info_r[q];
 
     assign o_queue_state[q] = '{
@@ -499,6 +503,7 @@ module wdw_fetch
       .i_wr_rsp_valid(i_wr_rsp_valid),
       .i_wr_rsp      (i_wr_rsp),
       .o_cpl_tail    (cpl_tail),
+      .o_ring_free   (ring_free),
       .o_record_done (record_done),
       .o_write_fail  (write_fail),
       .o_irq_cpl     (o_irq_cpl)

@@ -35,6 +35,7 @@ module wdw_fetch_cpl
     input  dma_wrsp_t  i_wr_rsp,
 
     output logic [NUM_QUEUES-1:0][INDEX_W-1:0] o_cpl_tail,
+    output logic [NUM_QUEUES-1:0][COUNT_W-1:0] o_ring_free,
     output logic [NUM_QUEUES-1:0]              o_record_done,
     output logic [NUM_QUEUES-1:0]              o_write_fail,
     output logic [NUM_QUEUES-1:0]              o_irq_cpl
@@ -53,6 +54,7 @@ module wdw_fetch_cpl
   cpl_state_e                                  state_r;
   logic       [   NUM_QUEUES-1:0]              busy_r;
   logic       [   NUM_QUEUES-1:0]              full_r;
+  logic       [   NUM_QUEUES-1:0][COUNT_W-1:0] free_r;
   logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_r;
   logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_nxt;
   logic       [   NUM_QUEUES-1:0]              local_go;
@@ -85,20 +87,31 @@ module wdw_fetch_cpl
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_ring
     logic [INDEX_W-1:0] used;
     logic [  INDEX_W:0] entries;
+    logic               full;
+    logic [INDEX_W-1:0] spare;
 
     assign answered[q] = i_wr_rsp_valid && rsp_queue == QUEUE_W'(q);
     assign tail_nxt[q] = i_enable_rise[q] ? '0 : tail_r[q] + INDEX_W'(answered[q] && !i_wr_rsp.err);
     assign used = tail_nxt[q] - i_queue_cfg[q].cpl_head;
     assign entries = (INDEX_W + 1)'(1) << i_queue_cfg[q].cpl_size;
+    assign full = {1'b0, used} >= entries;
+
+    // free entries less one, which in a ring that is not full needs no subtract
+    assign spare = ~used & ~(INDEX_W'({INDEX_W{1'b1}}) << i_queue_cfg[q].cpl_size);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         tail_r[q] <= '0;
         full_r[q] <= 1'b0;
+        free_r[q] <= '0;
         busy_r[q] <= 1'b0;
       end else begin
         tail_r[q] <= tail_nxt[q];
-        full_r[q] <= {1'b0, used} >= entries;
+        full_r[q] <= full;
+        // counted up to the largest quota and beyond
+        if (full) free_r[q] <= '0;
+        else if (spare >= INDEX_W'({COUNT_W{1'b1}})) free_r[q] <= '1;
+        else free_r[q] <= COUNT_W'(spare) + COUNT_W'(1);
         if (answered[q] || dropped[q]) busy_r[q] <= 1'b0;
         else if (taken[q]) busy_r[q] <= 1'b1;
       end
@@ -112,7 +125,8 @@ module wdw_fetch_cpl
         (i_drop[q] || (!full_r[q] && i_local_count[q] == '0));
   end
 
-  assign o_cpl_tail = tail_r;
+  assign o_cpl_tail  = tail_r;
+  assign o_ring_free = free_r;
 
   // pick between the scheduler and the queues' own records
   wdw_fetch_rr #(

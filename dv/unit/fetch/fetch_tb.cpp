@@ -320,7 +320,7 @@ class Bench {
   uint64_t records = 0;
   uint64_t local_records = 0;
   uint64_t admissions = 0;
-  uint64_t full_waits = 0;
+  uint64_t ring_kept = 0;
   std::array<uint64_t, 16> status_count{};
 
   void reset() {
@@ -584,6 +584,9 @@ class Bench {
       if (h.enabled && !h.halted_cpl) {
         const uint16_t outstanding = static_cast<uint16_t>(s.head - s.cpl_tail);
         if (outstanding > h.quota) fail("queue " + std::to_string(q) + " above its quota");
+        // every taken descriptor has an entry of the completion ring for its record
+        if (static_cast<uint16_t>(s.head - h.cpl_head) > (1u << h.cpl_size))
+          fail("queue " + std::to_string(q) + " took a descriptor without a completion entry for it");
       }
     }
   }
@@ -682,6 +685,16 @@ class Bench {
       if (!h.hw_enabled || h.halted_cpl || h.halted_fetch || !engine_ready || it == h.expect.end() ||
           it->second.status != kScheduled || h.head == h.tail)
         fail("head offered for admission on queue " + std::to_string(q));
+      if (static_cast<uint16_t>(h.head - h.cpl_head) >= (1u << h.cpl_size))
+        fail("head offered on queue " + std::to_string(q) + " with every completion entry kept or used");
+    }
+
+    // cycles in which a queue has descriptors to take and every entry of its completion ring is
+    // kept for a job or holds a record
+    for (int q = 0; q < kQueues; q++) {
+      const HostQueue& h = queues_[q];
+      if (h.enabled && h.tail != h.head && static_cast<uint16_t>(h.head - h.cpl_head) >= (1u << h.cpl_size))
+        ring_kept++;
     }
 
     // a request presented before its queue halted must still be taken
@@ -766,21 +779,16 @@ class Bench {
     if (!presented && !jobs_.empty()) {
       const uint64_t space = top_->o_cpl_space;
       const size_t first_job = rng_.below(jobs_.size());
-      bool waiting = false;
       for (size_t k = 0; k < jobs_.size(); k++) {
         const size_t i = (first_job + k) % jobs_.size();
         if (jobs_[i].done_at > now_) continue;
-        if (!(space >> jobs_[i].queue & 1)) {
-          waiting = true;
-          continue;
-        }
+        if (!(space >> jobs_[i].queue & 1)) continue;
         cpl_job_ = jobs_[i];
         jobs_.erase(jobs_.begin() + i);
         cpl_valid_ = true;
         queues_[cpl_job_.queue].expect[cpl_job_.index].retired = ++retire_count_;
         break;
       }
-      if (waiting) full_waits++;
     }
 
     // completion writes
@@ -1027,16 +1035,17 @@ int main(int argc, char** argv) {
   bench.consume_percent = 1;
   bench.job_min = 1;
   bench.job_max = 10;
-  const uint64_t waits = bench.full_waits;
+  const uint64_t kept = bench.ring_kept;
   traffic(bench, full, 8000, 30);
   bench.consume_percent = 50;
   bench.drain("full ring");
   bench.audit("full ring");
   bench.audit_all_done("full ring", full);
-  if (bench.full_waits - waits < 100) fail("completion ring never filled");
+  if (bench.ring_kept - kept < 100) fail("completion ring never filled");
   restore_knobs(bench);
 
-  // a ring the host never drains holds only its own records
+  // a ring the host never drains holds only its own records, and its queue takes no descriptor
+  // beyond the ring's entries
   const std::vector<int> stuck = {24, 25};
   bench.enable_queue(24, 5, 2, 16);
   bench.enable_queue(25, 4, 2, 4);
@@ -1044,7 +1053,6 @@ int main(int argc, char** argv) {
   bench.admit_percent = 100;
   bench.job_min = 1;
   bench.job_max = 20;
-  const uint64_t stuck_waits = bench.full_waits;
   traffic(bench, stuck, 2000, 20);
   const uint64_t written = bench.queue(25).written;
   const uint64_t admits = bench.queue(25).admits;
@@ -1052,7 +1060,7 @@ int main(int argc, char** argv) {
   if (bench.state(24).cpl_tail != 4 || bench.queue(24).written != 4) fail("stuck ring not filled");
   if (bench.queue(25).written - written < 40) fail("records of another queue held by a full ring");
   if (bench.queue(25).admits - admits < 40) fail("admission of another queue held by a full ring");
-  if (bench.full_waits - stuck_waits < 1000) fail("finished jobs of the stuck ring never waited");
+  if (bench.state(24).head != 4) fail("stuck queue took " + std::to_string(bench.state(24).head) + " descriptors");
   bench.queue(24).consume = true;
   bench.drain("stuck ring");
   bench.audit("stuck ring");
@@ -1071,7 +1079,8 @@ int main(int argc, char** argv) {
   if (bench.admissions != admitted) fail("admission while not ready");
   restore_knobs(bench);
 
-  // records that fetch owes wait in its store, taking up to QUOTA more descriptors than the ring holds
+  // records that fetch owes wait in its store, and no more descriptors are taken than the ring
+  // has entries for
   const std::vector<int> owed = {35, 36};
   bench.enable_queue(35, 4, 2, 3);
   bench.enable_queue(36, 4, 2, 16);
@@ -1080,8 +1089,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 12; i++) bench.post(35, bench.rng().chance(50) ? faulty_descriptor(bench.rng()) : good_descriptor(bench.rng()));
   for (int i = 0; i < 16; i++) bench.post(36, faulty_descriptor(bench.rng()));
   bench.run(3000);
-  if (bench.state(35).head != 7 || bench.state(35).cpl_tail != 4) fail("owed records with QUOTA 3");
-  if (bench.state(36).head != 16 || bench.state(36).cpl_tail != 4) fail("owed records with QUOTA 16");
+  if (bench.state(35).head != 4 || bench.state(35).cpl_tail != 4) fail("owed records with QUOTA 3");
+  if (bench.state(36).head != 4 || bench.state(36).cpl_tail != 4) fail("owed records with QUOTA 16");
   bench.consume_percent = 50;
   bench.drain("owed");
   bench.audit("owed");
