@@ -475,7 +475,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - four concurrent P-256 signs, each at most 5% slower
      - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,389 cycles at the default slice (seed 1, every scenario but the fairness case). At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It fails ``rsa_sign_preempted``, ``top_admission_large`` and ``top_preempt_last_mm`` (make test, seed 1), the first two because a claim waits for a displaced job's MO_CHINV, and did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
+     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,389 cycles at the default slice (seed 1, every scenario but the fairness case). At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It fails ``rsa_sign_preempted`` and ``top_admission_large`` (make test, seed 1), because a claim waits for a displaced job's MO_CHINV, and did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
    * - fair share within 5% over 2 million cycles
      - missed, see the fair-share bound below. dv/unit/sched_fairness runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 8, seeds 4 and 5 with one weight-1 queue sending 256-bit jobs only, and checks each share to 5%. Seeds 2, 3 and 8 miss. ``top_fairness`` misses on seeds 1 to 3 and ``top_fairness_small`` passes (see the known issues)
    * - 320 MHz in ASAP7 at the slow corner
