@@ -132,16 +132,6 @@ package wdw_keys_pkg;
     return 2 * words + index * 2 * cls_channels(cls);
   endfunction
 
-  // blob fields in stream order
-  function automatic int unsigned blob_fields(key_type_e key_type);
-    case (key_type)
-      KT_RSA_PUB: return 2;
-      KT_RSA_CRT: return 7;
-      KT_MOD, KT_EC_PRIV, KT_X25519_PRIV: return 1;
-      default: return 0;
-    endcase
-  endfunction
-
   function automatic key_comp_e field_comp(key_type_e key_type, logic [2:0] field);
     if (key_type == KT_EC_PRIV || key_type == KT_X25519_PRIV) return KC_D;
     case (field)

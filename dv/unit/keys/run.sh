@@ -13,4 +13,12 @@ verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial u
   -CFLAGS "-I$here -I$here/../../common" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL keys: build"; exit 1; }
 
-"$build/obj/keys_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@" || { echo "FAIL keys: simulation stopped"; exit 1; }
+# One process per case, because the coverage build writes one data file per process and a
+# later model of the same process would overwrite the counts of an earlier one.
+cases=${1:-startup setup checks vectors errors}
+status=0
+for name in $cases; do
+  "$build/obj/keys_tb" +verilator+seed+1 +verilator+rand+reset+2 "$name" ||
+    { echo "FAIL keys: simulation of $name stopped"; status=1; }
+done
+exit $status

@@ -553,6 +553,26 @@ Setup make_crt(int cls, bool bad_dp, bool long_borrow = false) {
   return s;
 }
 
+Big plus(const Big& value, uint32_t add) {
+  Big out = value;
+  uint64_t carry = add;
+  for (auto& w : out) {
+    uint64_t sum = uint64_t(w) + carry;
+    w = uint32_t(sum);
+    carry = sum >> 32;
+  }
+  return out;
+}
+
+// a crt key of class cls whose components the caller changes before the blob is formed
+Setup crt_with(int cls, void (*change)(std::map<int, Big>&)) {
+  Setup s = make_crt(cls, false);
+  change(s.comps);
+  s.blob.clear();
+  for (int comp : {KC_N, KC_E, KC_P, KC_Q, KC_DP, KC_DQ, KC_QINV}) append_be(s.blob, s.comps[comp]);
+  return s;
+}
+
 Big curve_order(int cls) {
   EC_GROUP* group = EC_GROUP_new_by_curve_name(cls == 0 ? NID_X9_62_prime256v1 : NID_secp384r1);
   Big out = to_words(EC_GROUP_get0_order(group), kBytes[cls] / 4);
@@ -941,6 +961,127 @@ bool test_vectors() {
   return report(b, "keys_vectors", std::to_string(checked) + " vector round trips");
 }
 
+bool test_errors() {
+  Bench b(25);
+  Checker c{b};
+  long scrub = 0;
+  startup(b, c, &scrub);
+  int setups = 0;
+
+  // handles above the last granule, for every key size
+  for (int handle = 96; handle < 128 && b.failure_.empty(); handle++) {
+    int type = handle % 3 == 0 ? KT_EC_PRIV : handle % 3 == 1 ? KT_MOD : KT_RSA_CRT;
+    int cls = type == KT_EC_PRIV ? handle % 2 : type == KT_MOD ? handle % 7 : 4 + handle % 3;
+    c.chk(OP_KEY_SETUP, cls, type, false, handle, 4, "setup above the last granule");
+  }
+
+  // setup and delete over a key whose setup or delete is under way
+  Setup m = make_mod(KT_MOD, 1, false, false, 0);
+  run_setup(b, c, 4, 0, m, ST_OK, false, "key to change");
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 4, "setup replacing the key");
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 4, "second setup while the first is under way");
+  c.chk(OP_KEY_DELETE, 1, 0, false, 0, 4, "delete while a setup is under way");
+  c.chk(OP_MODEXP, 1, 0, false, 0, 4, "use while a setup is under way");
+  b.check(OP_NONE, 0, 0, false, 0, 4);
+  b.model_[0].state = 0;
+  c.chk(OP_MODEXP, 1, 0, false, 0, 4, "use after the setup mark is released");
+  c.chk(OP_KEY_DELETE, 1, 0, false, 0, 4, "delete of the key");
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 4, "setup while the delete is under way");
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 5, "setup of another tenant while the delete is under way");
+  if (b.command(KCMD_DELETE, false, 0, 1, 0, 4, 0) != ST_OK) b.fail("delete status");
+  model_free(b.model_, 0);
+
+  // a setup waiting for the use count, then a second setup of the key
+  run_setup(b, c, 4, 0, m, ST_OK, false, "key to change again");
+  c.acquire(0, false);
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 4, "setup of a used key");
+  c.chk(OP_KEY_SETUP, 1, KT_MOD, false, 0, 4, "second setup of a used key");
+  c.release(0, false);
+  b.check(OP_NONE, 0, 0, false, 0, 4);
+  b.model_[0].state = 0;
+  c.chk(OP_MODEXP, 1, 0, false, 0, 4, "use after the waiting setup is dropped");
+
+  // claimed ranges of every size given back by a dropped head, then claimed by another tenant
+  const int claim_types[4] = {KT_MOD, KT_RSA_PUB, KT_RSA_CRT, KT_EC_PRIV};
+  for (int i = 0; i < 8 && b.failure_.empty(); i++) {
+    int type = claim_types[i % 4];
+    int cls = type == KT_EC_PRIV ? i % 2 : type == KT_RSA_CRT ? 4 + i % 3 : i % 7;
+    int handle = 20 + 3 * i;
+    c.chk(OP_KEY_SETUP, cls, type, false, handle, 6, "claim for a dropped head");
+    for (int g = handle; g < handle + granules(type, cls) && g < 89; g++)
+      c.chk(OP_KEY_SETUP, 0, KT_EC_PRIV, false, g, 7, "granule of the claim, other tenant");
+    b.check(OP_NONE, 0, 0, false, handle, 7);
+    c.chk(OP_KEY_SETUP, 0, KT_EC_PRIV, false, handle, 7, "claim kept against a release by another tenant");
+    b.check(OP_NONE, 0, 0, false, handle, 6);
+    model_free(b.model_, handle);
+    for (int g = handle; g < handle + granules(type, cls) && g < 89; g++) {
+      c.chk(OP_KEY_SETUP, 0, KT_EC_PRIV, false, g, 7, "granule after the release, other tenant");
+      b.check(OP_NONE, 0, 0, false, g, 7);
+      model_free(b.model_, g);
+    }
+  }
+
+  // blob read errors on every key type
+  Setup pub = make_mod(KT_RSA_PUB, 2, false, false, 65537);
+  run_setup(b, c, 4, 10, pub, ST_DMA_READ, true, "rsa public blob read error");
+  run_setup(b, c, 4, 10, make_crt(4, false), ST_DMA_READ, true, "crt blob read error");
+  run_setup(b, c, 4, 10, make_ec(1, 0), ST_DMA_READ, true, "ec blob read error");
+  run_setup(b, c, 4, 10, make_x25519(), ST_DMA_READ, true, "x25519 blob read error");
+  run_setup(b, c, 4, 10, make_crt(4, false), ST_OK, false, "crt setup after the errors");
+  compare_key(b, 10, "crt readback after the errors");
+  c.chk(OP_KEY_DELETE, 4, 0, false, 10, 4, "delete crt key");
+  if (b.command(KCMD_DELETE, false, 0, 4, 10, 4, 0) != ST_OK) b.fail("delete status");
+  model_free(b.model_, 10);
+  setups += 5;
+
+  // blobs that break a rule of the key checks: even N, p or q, e even or below 3,
+  // dp, dq or qinv at or above its prime, EC d at or above n
+  Setup even_pub = make_mod(KT_RSA_PUB, 4, true, false, 65537);
+  run_setup(b, c, 4, 10, even_pub, ST_KEY_INVALID, false, "even public modulus");
+  Setup e_even = make_mod(KT_RSA_PUB, 4, false, false, 65536);
+  run_setup(b, c, 4, 10, e_even, ST_KEY_INVALID, false, "even public exponent");
+  struct CrtCase {
+    const char* what;
+    void (*change)(std::map<int, Big>&);
+  } crt_cases[] = {
+      {"crt even n", [](std::map<int, Big>& k) { k[KC_N][0] &= ~1u; }},
+      {"crt even p", [](std::map<int, Big>& k) { k[KC_P][0] &= ~1u; }},
+      {"crt even q", [](std::map<int, Big>& k) { k[KC_Q][0] &= ~1u; }},
+      {"crt even e", [](std::map<int, Big>& k) { k[KC_E] = {65536, 0}; }},
+      {"crt e of 1", [](std::map<int, Big>& k) { k[KC_E] = {1, 0}; }},
+      {"crt dp of all ones", [](std::map<int, Big>& k) { k[KC_DP] = Big(k[KC_P].size(), 0xffffffffu); }},
+      {"crt dp one above p", [](std::map<int, Big>& k) { k[KC_DP] = plus(k[KC_P], 1); }},
+      {"crt dq of all ones", [](std::map<int, Big>& k) { k[KC_DQ] = Big(k[KC_Q].size(), 0xffffffffu); }},
+      {"crt dq equal to q", [](std::map<int, Big>& k) { k[KC_DQ] = k[KC_Q]; }},
+      {"crt qinv two above p", [](std::map<int, Big>& k) { k[KC_QINV] = plus(k[KC_P], 2); }},
+      {"crt qinv equal to p", [](std::map<int, Big>& k) { k[KC_QINV] = k[KC_P]; }},
+  };
+  for (auto& cc : crt_cases) {
+    for (int cls = 4; cls <= 6 && b.failure_.empty(); cls++) {
+      Setup bad = crt_with(cls, cc.change);
+      run_setup(b, c, 4, 10, bad, ST_KEY_INVALID, false, cc.what);
+      setups++;
+    }
+  }
+  for (int cls = 0; cls < 2; cls++) {
+    Big n = curve_order(cls);
+    Setup above{KT_EC_PRIV, cls, {}, {}};
+    Big d = plus(n, 1);
+    above.comps[KC_D] = d;
+    append_be(above.blob, d);
+    run_setup(b, c, 7, 82, above, ST_KEY_INVALID, false, "ec scalar n + 1");
+    Setup ones{KT_EC_PRIV, cls, {}, {}};
+    Big top(n.size(), 0xffffffffu);
+    ones.comps[KC_D] = top;
+    append_be(ones.blob, top);
+    run_setup(b, c, 7, 82, ones, ST_KEY_INVALID, false, "ec scalar of all ones");
+    setups += 2;
+  }
+  run_setup(b, c, 4, 10, make_crt(5, false), ST_OK, false, "crt setup after the bad blobs");
+  compare_key(b, 10, "crt readback after the bad blobs");
+  return report(b, "keys_errors", std::to_string(setups) + " setups, " + std::to_string(c.compares) + " checks");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -949,7 +1090,8 @@ int main(int argc, char** argv) {
   struct {
     const char* name;
     bool (*fn)();
-  } tests[] = {{"startup", test_startup}, {"setup", test_setup}, {"checks", test_checks}, {"vectors", test_vectors}};
+  } tests[] = {{"startup", test_startup}, {"setup", test_setup}, {"checks", test_checks}, {"vectors", test_vectors},
+               {"errors", test_errors}};
   bool ok = true;
   for (auto& t : tests)
     if (only.empty() || only == t.name) ok = t.fn() && ok;
