@@ -172,4 +172,33 @@ WDW_TEST(key_setup_dropped_claim) {
   world.finish_test();
 }
 
+// an abort that meets a job writing its output has no effect, so the job ends OK
+WDW_TEST(abort_during_write_back) {
+  World world(bench);
+  world.start();
+  world.queue(43, 0x73);
+  Bn d = random_scalar(bench, C256);
+  Point peer = random_point(bench, C256);
+  Descriptor job = ecdh_job(world, C256, d.get(), 0, peer.x.get(), peer.y.get());
+  world.submit(43, job);
+
+  // abort as soon as the output write is addressed
+  size_t seen = bench.axi.log.size();
+  bool writing = false;
+  for (uint64_t i = 0; i < 1000000 && !writing; i++) {
+    bench.tick();
+    for (; seen < bench.axi.log.size(); seen++) {
+      const Transfer& transfer = bench.axi.log[seen];
+      if (transfer.write && transfer.address >= job.out_addr && transfer.address < job.out_addr + job.out_len)
+        writing = true;
+    }
+  }
+  expect(writing, "the job never wrote its output");
+  bench.write(reg::queue(43, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+  Done done = world.finish(43);
+  expect_status(done, ST_OK);
+  expect_shared(world, done, C256, d.get(), peer);
+  world.finish_test();
+}
+
 }  // namespace wdw
