@@ -163,12 +163,17 @@ WDW_TEST(key_setup_dropped_claim) {
   bench.write(reg::queue(48, reg::Q_CTRL), 0);
   for (int i = 0; i < 1000 && (bench.read(reg::queue(48, reg::Q_CTRL)) & reg::QCTRL_BUSY); i++) bench.tick(10);
   expect(!(bench.read(reg::queue(48, reg::Q_CTRL)) & reg::QCTRL_BUSY), "the disabled queue stayed busy");
+  const uint32_t head = bench.read(reg::queue(48, reg::Q_HEAD));
+  std::printf("  HEAD of the disabled queue %u at cycle %llu\n", head, static_cast<unsigned long long>(bench.cycle()));
+  expect(head == 0, "the setup was taken before its queue was disabled");
 
   world.submit(49, world.key_setup(KEY_EC_PRIV, C256, 60, bn_to_be(d.get(), 32)));
   for (const Done& done : world.host.wait_all({47, 49}, 9, 2000000)) {
     world.check(done);
     if (done.desc.opcode == OP_ECDH) expect_shared(world, done, C256, d.get(), peer);
   }
+  Done dropped;
+  expect(!world.host.poll(48, dropped), "the disabled queue wrote a record");
   world.finish_test();
 }
 
