@@ -145,7 +145,8 @@ WDW_TEST(key_setup_under_change) {
 }
 
 // a KEY_SETUP head that claimed free granules and waits for a bank is dropped when its queue is
-// disabled, and another tenant then sets up a key in those granules
+// disabled, and another tenant then sets up a key in those granules. A MOD key is used because
+// EC_PRIV and X25519_PRIV setups need no bank and never wait
 WDW_TEST(key_setup_dropped_claim) {
   World world(bench);
   world.start();
@@ -158,7 +159,8 @@ WDW_TEST(key_setup_dropped_claim) {
   // two jobs per segment hold every bank
   for (int i = 0; i < 8; i++) world.submit(47, ecdh_job(world, C256, d.get(), 0, peer.x.get(), peer.y.get()));
   bench.tick(3000);
-  world.submit(48, world.key_setup(KEY_EC_PRIV, C256, 60, bn_to_be(d.get(), 32)));
+  Bn modulus = modulus_of_bits(bench, 256);
+  world.submit(48, world.key_setup(KEY_MOD, C256, 60, bn_to_be(modulus.get(), 32)));
   bench.tick(3000);
   bench.write(reg::queue(48, reg::Q_CTRL), 0);
   for (int i = 0; i < 1000 && (bench.read(reg::queue(48, reg::Q_CTRL)) & reg::QCTRL_BUSY); i++) bench.tick(10);
@@ -167,7 +169,7 @@ WDW_TEST(key_setup_dropped_claim) {
   std::printf("  HEAD of the disabled queue %u at cycle %llu\n", head, static_cast<unsigned long long>(bench.cycle()));
   expect(head == 0, "the setup was taken before its queue was disabled");
 
-  world.submit(49, world.key_setup(KEY_EC_PRIV, C256, 60, bn_to_be(d.get(), 32)));
+  world.submit(49, world.key_setup(KEY_MOD, C256, 60, bn_to_be(modulus.get(), 32)));
   for (const Done& done : world.host.wait_all({47, 49}, 9, 2000000)) {
     world.check(done);
     if (done.desc.opcode == OP_ECDH) expect_shared(world, done, C256, d.get(), peer);
