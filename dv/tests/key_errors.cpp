@@ -114,8 +114,8 @@ WDW_TEST(key_setup_errors) {
   world.finish_test();
 }
 
-// a second KEY_SETUP of a key whose replacement is under way fails with KEY_INVALID, which the
-// model does not follow, so its status is checked against the key check rules alone
+// a second KEY_SETUP of a key whose replacement is under way fails with KEY_INVALID. The model
+// does not track keys under change, so that status comes from the key checks of the specification
 WDW_TEST(key_setup_under_change) {
   World world(bench);
   world.start();
