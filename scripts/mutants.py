@@ -11,6 +11,7 @@ import subprocess
 import sys
 import tempfile
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -221,12 +222,23 @@ def copy_tree(tree):
         shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
 
 
-def run_test(args, tree, command):
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
-                                text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return None
+def run_test(args, tree, command, log):
+    # each command's output and times are kept, with Verilator's report of every build it made
+    timed = "TIMEFORMAT='time real %R user %U sys %S'; time { " + command + "\n}"
+    with open(log, "a") as out:
+        out.write("$ " + command + "\n")
+        out.flush()
+        try:
+            result = subprocess.run(["bash", "-c", timed], cwd=tree, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            out.write("timed out\n")
+            return None
+        for path in sorted(glob.glob(os.path.join(tree, "build", "**", "*.log"), recursive=True)):
+            with open(path, errors="replace") as build_log:
+                for line in build_log:
+                    if "Walltime" in line:
+                        out.write(os.path.relpath(path, tree) + ": " + line)
     return result.returncode == 0
 
 
@@ -260,7 +272,7 @@ def run_baseline(args, tree, command):
         return True
     copy_tree(tree)
     try:
-        return run_test(args, tree, command)
+        return run_test(args, tree, command, os.path.join(args.logs, "base." + os.path.basename(tree) + ".log"))
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
@@ -317,7 +329,7 @@ def run_one(args, tree, row):
         # so the unit is the build that must pass
         if not builds(tree, row["unit"], args.whole and top_level(row["test"])):
             return "no build"
-        passed = run_test(args, tree, row["test"])
+        passed = run_test(args, tree, row["test"], os.path.join(args.logs, row["id"] + ".log"))
         if passed is None:
             return "timed out"
         return "survived" if passed else "killed"
@@ -339,6 +351,9 @@ def run(args):
     table = read_table()
     rows = [r for r in table if not args.only or r["id"] in args.only]
     os.makedirs(args.build, exist_ok=True)
+    args.logs = os.path.join(args.build, "logs")
+    shutil.rmtree(args.logs, ignore_errors=True)
+    os.makedirs(args.logs)
     # a copy of a unit takes from ccache every object that its mutant leaves unchanged
     if shutil.which("ccache") and "OBJCACHE" not in os.environ:
         os.environ.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(args.build, "ccache"),
@@ -386,13 +401,17 @@ def run(args):
         kind, item = task
         command = item if kind == "base" else item["test"]
         tree = take(command)
+        start = time.monotonic()
+        verdict = None
         try:
-            if kind == "base":
-                return run_baseline(args, tree, item)
-            return run_one(args, tree, item)
+            verdict = run_baseline(args, tree, item) if kind == "base" else run_one(args, tree, item)
+            return verdict
         finally:
+            name = "base " + command if kind == "base" else "mutant " + item["id"]
             with lock:
                 free[command].append(tree)
+                with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks:
+                    tasks.write(f"{name}\t{os.path.basename(tree)}\t{time.monotonic() - start:.1f} s\t{verdict}\n")
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(work, tasks))
