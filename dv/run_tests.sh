@@ -68,7 +68,10 @@ make -s -C "$dir" -f Vwdw_top.mk OPT_FAST="-O1 -fprofile-generate -fprofile-upda
 "$dir/wdw_sim" --test top_p256_sign_cycles --seed 1 >"$out/$name.profile.log" 2>&1
 ls "$dir"/*.gcda >/dev/null 2>&1 ||
   { tail -n 30 "$out/$name.profile.log"; echo "FAIL build $name: the training run left no profile"; exit 1; }
-rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir/wdw_sim"
+# the -O0 and runtime objects compile the same with or without the profile, so they are kept
+fast=$(printf 'print-fast:\n\t@echo $(VK_OBJS_FAST) $(VK_USER_OBJS)\n' | make -s -C "$dir" -f Vwdw_top.mk -f - print-fast)
+[ -n "$fast" ] || { echo "FAIL build $name: no objects to compile with the profile"; exit 1; }
+(cd "$dir" && rm -f $fast ./*.fast.gch ./*.a wdw_sim)
 touch "$dir/profile.done"
 EOF
 
@@ -111,7 +114,7 @@ TIMEFORMAT="cpu %U"
 if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR="$out/unit/ccache"
 fi
-if { time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
+if { time timeout 7200 nice -n 19 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
   echo "PASS unit/$name" >"$out/unit/$name.result"
 else
   echo "FAIL unit/$name (see $log)" >"$out/unit/$name.result"
@@ -147,13 +150,12 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "$out/$name/snapshots/$seed.done: $out/$name/wdw_sim"
     echo "	bash $out/boot.sh $out $name $seed && touch \$@"
   done
-  # make starts the ready goals in the listed order, so the unit testbenches come before the
-  # top-level runs and none is left for the end. They wait for the builds, which would
-  # otherwise start behind them.
+  # Make starts the ready goals in the listed order, so the unit testbenches come before the
+  # top-level runs and none is left for the end. They run at the lowest priority in one job
+  # slot more than the cores, so that they take only the time the top-level builds leave idle.
   if [ -n "$units" ]; then
     for dir in "$units"/*/; do
       name=$(basename "$dir")
-      echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
       # a unit that runs another unit's script starts after it, to find its objects in ccache
       for other in $(grep -o '\.\./[a-z_0-9]*/run\.sh' "$dir/run.sh" | cut -d/ -f2 | sort -u); do
         if [ -d "$units/$other" ]; then echo "$out/unit/$name.result: | $out/unit/$other.result"; fi
@@ -170,7 +172,9 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "all: $target"
   done
 } >"$out/schedule.mk"
-make -s -k -j "$jobs" -f "$out/schedule.mk" all || true
+slots=$jobs
+[ -n "$units" ] && slots=$((jobs + 1))
+make -s -k -j "$slots" -f "$out/schedule.mk" all || true
 
 # a run that never got its verdict, because its build or boot failed, fails
 while read -r cycles name test seed snapshot; do

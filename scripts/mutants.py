@@ -7,6 +7,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -15,7 +16,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring"]
 
@@ -168,7 +169,7 @@ def draw(args):
         for path, number, kind, old, new, code in picked:
             rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                          "kind": kind, "old": old, "new": new, "text": code,
-                         "test": tests.get(unit, ""), "result": "not run", "note": ""})
+                         "test": tests.get(unit, ""), "result": "not run", "note": "", "kill": ""})
             next_id += 1
     write_table(rows)
 
@@ -222,24 +223,60 @@ def copy_tree(tree):
         shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
 
 
-def run_test(args, tree, command, log):
-    # each command's output and times are kept, with Verilator's report of every build it made
+def stop_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+# the build failure lines of the unit scripts, which are no kill
+BUILD_FAILURE = re.compile(r"FAIL \S+: (\S+ )?build\b")
+
+
+def run_test(args, tree, command, log, stop=False):
+    # Every unit testbench exits non-zero once it has printed a line that begins with FAIL, so
+    # with stop it is ended there. A unit script's own build failure line is no kill.
     timed = "TIMEFORMAT='time real %R user %U sys %S'; time { " + command + "\n}"
+    failure = None
     with open(log, "a") as out:
         out.write("$ " + command + "\n")
         out.flush()
+        # a testbench's output into a pipe is block-buffered, so its first FAIL line would
+        # arrive only at exit without stdbuf
+        shell = ["stdbuf", "-oL", "-eL", "bash"] if stop and shutil.which("stdbuf") else ["bash"]
+        process = subprocess.Popen(shell + ["-c", timed], cwd=tree, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace",
+                                   start_new_session=True)
+        expired = []
+
+        def expire():
+            expired.append(True)
+            stop_group(process)
+
+        timer = threading.Timer(args.timeout, expire)
+        timer.start()
         try:
-            result = subprocess.run(["bash", "-c", timed], cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            out.write("timed out\n")
-            return None
+            for line in process.stdout:
+                out.write(line)
+                if stop and failure is None and line.startswith("FAIL "):
+                    failure = line
+                    out.write("stopped at its first failure\n")
+                    stop_group(process)
+        finally:
+            timer.cancel()
+            status = process.wait()
         for path in sorted(glob.glob(os.path.join(tree, "build", "**", "*.log"), recursive=True)):
             with open(path, errors="replace") as build_log:
                 for line in build_log:
                     if "Walltime" in line:
                         out.write(os.path.relpath(path, tree) + ": " + line)
-    return result.returncode == 0
+        if failure is None and expired:
+            out.write("timed out\n")
+            return None
+        if failure is not None and BUILD_FAILURE.match(failure):
+            return "no build"
+        return failure is None and status == 0
 
 
 def tree_id():
@@ -272,7 +309,8 @@ def run_baseline(args, tree, command):
         return True
     copy_tree(tree)
     try:
-        return run_test(args, tree, command, os.path.join(args.logs, "base." + os.path.basename(tree) + ".log"))
+        passed = run_test(args, tree, command, os.path.join(args.logs, "base." + os.path.basename(tree) + ".log"))
+        return None if passed is None else passed is True
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
@@ -312,6 +350,11 @@ def known_survivors():
         return set()
 
 
+def commands_of(row):
+    kill = (row.get("kill") or "").strip()
+    return [kill, row["test"]] if kill and kill != row["test"] else [row["test"]]
+
+
 def settled(row):
     return row["result"].startswith(("waived", "equivalent"))
 
@@ -329,10 +372,17 @@ def run_one(args, tree, row):
         # so the unit is the build that must pass
         if not builds(tree, row["unit"], args.whole and top_level(row["test"])):
             return "no build"
-        passed = run_test(args, tree, row["test"], os.path.join(args.logs, row["id"] + ".log"))
-        if passed is None:
-            return "timed out"
-        return "survived" if passed else "killed"
+        log = os.path.join(args.logs, row["id"] + ".log")
+        # the case that killed the fault runs first, and the whole testbench only if it passes
+        for command in commands_of(row):
+            passed = run_test(args, tree, command, log, stop=not top_level(command))
+            if passed is None:
+                return "timed out"
+            if passed == "no build":
+                return passed
+            if not passed:
+                return "killed"
+        return "survived"
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
@@ -374,49 +424,61 @@ def run(args):
             print("NOTE make lint-full fails on the unmutated tree, so each mutant is linted in its unit")
 
     # Baselines and mutants share one pool. A kill only counts where the unmutated tree passes
-    # the same test. Each round takes one task of every test command, longest first, so that
-    # the later mutants of a unit start after its first build is in ccache.
-    commands = sorted({r["test"] for r in rows if r["test"]}, key=lambda c: (-cost(c), c))
-    queues = {c: [("base", c)] + [("mutant", r) for r in rows if r["test"] == c] for c in commands}
+    # the same command. Each round takes one task of every testbench, longest first, so that the
+    # later mutants of a testbench start after its first build is in ccache.
+    def bench(command):
+        match = re.search(r"dv/unit/(\w+)/", command)
+        return match.group(1) if match else "top"
+
+    benches = {}
+    for row in rows:
+        if row["test"]:
+            benches.setdefault(bench(row["test"]), []).append(row)
+    order = sorted(benches, key=lambda b: (-cost(benches[b][0]["test"]), b))
+    queues = {}
+    for name in order:
+        commands = sorted({c for r in benches[name] for c in commands_of(r)}, key=lambda c: (c == benches[name][0]["test"], c))
+        # a fault that survived before runs every case, so it starts ahead of the others
+        mutants = sorted(benches[name], key=lambda r: (r["result"] != "survived", int(r["id"])))
+        queues[name] = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
     tasks = []
     for index in range(max([len(q) for q in queues.values()] + [0])):
-        tasks += [queues[c][index] for c in commands if index < len(queues[c])]
+        tasks += [queues[b][index] for b in order if index < len(queues[b])]
 
     # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
-    # ccache can only serve a copy at the path of an earlier one. A command reuses its trees.
+    # ccache can only serve a copy at the path of an earlier one. A testbench reuses its trees.
     lock = threading.Lock()
-    free = {c: [] for c in commands}
+    free = {b: [] for b in order}
     made = {}
 
-    def take(command):
+    def take(name):
         with lock:
-            if free[command]:
-                return free[command].pop()
-            match = re.search(r"dv/unit/(\w+)/", command)
-            name = match.group(1) if match else "top"
+            if free[name]:
+                return free[name].pop()
             made[name] = made.get(name, 0) + 1
             return os.path.join(args.build, f"{name}{made[name]}")
 
     def work(task):
         kind, item = task
-        command = item if kind == "base" else item["test"]
-        tree = take(command)
+        name = bench(item if kind == "base" else item["test"])
+        tree = take(name)
         start = time.monotonic()
         verdict = None
         try:
             verdict = run_baseline(args, tree, item) if kind == "base" else run_one(args, tree, item)
             return verdict
         finally:
-            name = "base " + command if kind == "base" else "mutant " + item["id"]
+            label = "base " + item if kind == "base" else "mutant " + item["id"]
             with lock:
-                free[command].append(tree)
+                free[name].append(tree)
                 with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks:
-                    tasks.write(f"{name}\t{os.path.basename(tree)}\t{time.monotonic() - start:.1f} s\t{verdict}\n")
+                    tasks.write(f"{label}\t{os.path.basename(tree)}\t{time.monotonic() - start:.1f} s\t{verdict}\n")
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(work, tasks))
     baseline = {t[1]: r for t, r in zip(tasks, results) if t[0] == "base"}
-    verdicts = {t[1]["id"]: r for t, r in zip(tasks, results) if t[0] == "mutant" and baseline[t[1]["test"]]}
+    verdicts = {t[1]["id"]: r for t, r in zip(tasks, results)
+                if t[0] == "mutant" and all(baseline[c] for c in commands_of(t[1]))}
     for command, passed in baseline.items():
         if not passed:
             print(f"FAIL baseline {command}: {'timed out' if passed is None else 'fails'}")
