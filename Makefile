@@ -35,11 +35,11 @@ elab-%:
 test:
 	bash dv/run_suite.sh $(BUILD)/test $(JOBS)
 
-# Lint and elab run beside make test at the lowest priority, so they take the time its builds
-# leave idle and never slow the top-level build that every run waits for.
+# Lint and elab run on one core each, so they share the cores with make test instead of
+# leaving one idle before it.
 ci:
 	@mkdir -p $(BUILD)
-	@nice -n 19 $(MAKE) -s lint elab >$(BUILD)/checks.log 2>&1 & checks=$$!; \
+	@$(MAKE) -s lint elab >$(BUILD)/checks.log 2>&1 & checks=$$!; \
 	  status=0; $(MAKE) test || status=$$?; \
 	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab"; status=1; }; \
 	  [ $$status -eq 0 ]

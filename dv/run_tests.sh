@@ -52,26 +52,30 @@ cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f 
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: verilator"; exit 1; }
 EOF
 
-# The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
-# branch and call counts then steer the second compile. The runs take 40 to 50 percent less CPU
-# time for about eight more CPU minutes per build, so only a build whose runs add up to
-# profile_cycles is compiled this way. A training run that fails still leaves a profile, and
+# The model's OPT_FAST files are compiled twice. The first, instrumented, binary runs one P-256
+# sign, and its branch and call counts then steer the second compile. The runs take 40 to 50
+# percent less CPU time for the extra compile and training run, so only a build whose runs add
+# up to profile_cycles is compiled this way. A training run that fails still leaves a profile, and
 # one that leaves none fails the build.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
 dir="$out/$name"
+objects() { printf 'objects:\n\t@echo $(%s)\n' "$1" | make -s -C "$dir" -f Vwdw_top.mk -f - objects; }
+model=$(objects VK_OBJS_FAST) testbench=$(objects VK_USER_OBJS)
+[ -n "$model" ] && [ -n "$testbench" ] || { echo "FAIL build $name: no object list in Vwdw_top.mk"; exit 1; }
 rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir"/*.gcda "$dir/wdw_sim"
+
+# the testbench, the -O0 files and the runtime are compiled once, without the profile
+make -s -C "$dir" -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $testbench >>"$out/$name.log" 2>&1 ||
+  { tail -n 30 "$out/$name.log"; echo "FAIL build $name: testbench compile"; exit 1; }
 make -s -C "$dir" -f Vwdw_top.mk OPT_FAST="-O1 -fprofile-generate -fprofile-update=single" OPT_SLOW=-O0 \
   OPT_GLOBAL=-O1 USER_LDFLAGS=-fprofile-generate >>"$out/$name.log" 2>&1 ||
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: instrumented compile"; exit 1; }
 "$dir/wdw_sim" --test top_p256_sign_cycles --seed 1 >"$out/$name.profile.log" 2>&1
 ls "$dir"/*.gcda >/dev/null 2>&1 ||
   { tail -n 30 "$out/$name.profile.log"; echo "FAIL build $name: the training run left no profile"; exit 1; }
-# the -O0 and runtime objects compile the same with or without the profile, so they are kept
-fast=$(printf 'print-fast:\n\t@echo $(VK_OBJS_FAST) $(VK_USER_OBJS)\n' | make -s -C "$dir" -f Vwdw_top.mk -f - print-fast)
-[ -n "$fast" ] || { echo "FAIL build $name: no objects to compile with the profile"; exit 1; }
-(cd "$dir" && rm -f $fast ./*.fast.gch ./*.a wdw_sim)
+(cd "$dir" && rm -f $model ./*.fast.gch ./*.a wdw_sim)
 touch "$dir/profile.done"
 EOF
 
@@ -114,7 +118,7 @@ TIMEFORMAT="cpu %U"
 if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR="$out/unit/ccache"
 fi
-if { time timeout 7200 nice -n 19 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
+if { time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
   echo "PASS unit/$name" >"$out/unit/$name.result"
 else
   echo "FAIL unit/$name (see $log)" >"$out/unit/$name.result"
@@ -150,12 +154,13 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "$out/$name/snapshots/$seed.done: $out/$name/wdw_sim"
     echo "	bash $out/boot.sh $out $name $seed && touch \$@"
   done
-  # Make starts the ready goals in the listed order, so the unit testbenches come before the
-  # top-level runs and none is left for the end. They run at the lowest priority in one job
-  # slot more than the cores, so that they take only the time the top-level builds leave idle.
+  # make starts the ready goals in the listed order, so the unit testbenches come before the
+  # top-level runs and none is left for the end. They wait for the builds, which would
+  # otherwise start behind them.
   if [ -n "$units" ]; then
     for dir in "$units"/*/; do
       name=$(basename "$dir")
+      echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
       # a unit that runs another unit's script starts after it, to find its objects in ccache
       for other in $(grep -o '\.\./[a-z_0-9]*/run\.sh' "$dir/run.sh" | cut -d/ -f2 | sort -u); do
         if [ -d "$units/$other" ]; then echo "$out/unit/$name.result: | $out/unit/$other.result"; fi
@@ -172,9 +177,7 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "all: $target"
   done
 } >"$out/schedule.mk"
-slots=$jobs
-[ -n "$units" ] && slots=$((jobs + 1))
-make -s -k -j "$slots" -f "$out/schedule.mk" all || true
+make -s -k -j "$jobs" -f "$out/schedule.mk" all || true
 
 # a run that never got its verdict, because its build or boot failed, fails
 while read -r cycles name test seed snapshot; do
