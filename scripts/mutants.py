@@ -309,7 +309,8 @@ def run_baseline(args, tree, command):
         return True
     copy_tree(tree)
     try:
-        passed = run_test(args, tree, command, os.path.join(args.logs, "base." + os.path.basename(tree) + ".log"))
+        log = os.path.join(args.logs, "base." + os.path.basename(tree) + ".log")
+        passed = run_test(args, tree, command, log)
         return None if passed is None else passed is True
     finally:
         shutil.rmtree(tree, ignore_errors=True)
@@ -423,27 +424,24 @@ def run(args):
         if not args.whole:
             print("NOTE make lint-full fails on the unmutated tree, so each mutant is linted in its unit")
 
-    # Baselines and mutants share one pool. A kill only counts where the unmutated tree passes
-    # the same command. Each round takes one task of every testbench, longest first, so that the
-    # later mutants of a testbench start after its first build is in ccache.
+    # Baselines and mutants share one pool, and a kill only counts where the unmutated tree
+    # passes the same command. The baselines go first, then the mutants longest first, so that
+    # no long run is left for the end. A fault that survived before runs every case of its
+    # testbench, and one that was killed is taken to stop halfway.
     def bench(command):
         match = re.search(r"dv/unit/(\w+)/", command)
         return match.group(1) if match else "top"
 
-    benches = {}
-    for row in rows:
-        if row["test"]:
-            benches.setdefault(bench(row["test"]), []).append(row)
-    order = sorted(benches, key=lambda b: (-cost(benches[b][0]["test"]), b))
-    queues = {}
-    for name in order:
-        commands = sorted({c for r in benches[name] for c in commands_of(r)}, key=lambda c: (c == benches[name][0]["test"], c))
-        # a fault that survived before runs every case, so it starts ahead of the others
-        mutants = sorted(benches[name], key=lambda r: (r["result"] != "survived", int(r["id"])))
-        queues[name] = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
-    tasks = []
-    for index in range(max([len(q) for q in queues.values()] + [0])):
-        tasks += [queues[b][index] for b in order if index < len(queues[b])]
+    def expected(row):
+        if settled(row):
+            return 0
+        return cost(row["test"]) / (1 if row["result"] == "survived" else 2)
+
+    listed = [r for r in rows if r["test"]]
+    order = sorted({bench(r["test"]) for r in listed}, key=lambda b: (-cost(f"dv/unit/{b}/"), b))
+    commands = sorted({c for r in listed for c in commands_of(r)}, key=lambda c: (order.index(bench(c)), c))
+    mutants = sorted(listed, key=lambda r: (-expected(r), int(r["id"])))
+    tasks = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
 
     # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
     # ccache can only serve a copy at the path of an earlier one. A testbench reuses its trees.
@@ -469,10 +467,11 @@ def run(args):
             return verdict
         finally:
             label = "base " + item if kind == "base" else "mutant " + item["id"]
+            seconds = time.monotonic() - start
             with lock:
                 free[name].append(tree)
                 with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks:
-                    tasks.write(f"{label}\t{os.path.basename(tree)}\t{time.monotonic() - start:.1f} s\t{verdict}\n")
+                    tasks.write(f"{label}\t{os.path.basename(tree)}\t{seconds:.1f} s\t{verdict}\n")
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(work, tasks))
