@@ -16,6 +16,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+# kill is the command of the testbench case that killed the fault, which runs ahead of test
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring"]
