@@ -438,10 +438,10 @@ def run(args):
             return 0
         return cost(row["test"]) / (1 if row["result"] == "survived" else 2)
 
-    listed = [r for r in rows if r["test"]]
-    order = sorted({bench(r["test"]) for r in listed}, key=lambda b: (-cost(f"dv/unit/{b}/"), b))
-    commands = sorted({c for r in listed for c in commands_of(r)}, key=lambda c: (order.index(bench(c)), c))
-    mutants = sorted(listed, key=lambda r: (-expected(r), int(r["id"])))
+    tested = [r for r in rows if r["test"]]
+    order = sorted({bench(r["test"]) for r in tested}, key=lambda b: (-cost(f"dv/unit/{b}/"), b))
+    commands = sorted({c for r in tested for c in commands_of(r)}, key=lambda c: (order.index(bench(c)), c))
+    mutants = sorted(tested, key=lambda r: (-expected(r), int(r["id"])))
     tasks = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
 
     # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
