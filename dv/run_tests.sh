@@ -54,9 +54,9 @@ EOF
 
 # The model's OPT_FAST files are compiled twice. The first, instrumented, binary runs one P-256
 # sign, and its branch and call counts then steer the second compile. The runs take 40 to 50
-# percent less CPU time for the extra compile and training run, so only a build whose runs add
-# up to profile_cycles is compiled this way. A training run that fails still leaves a profile, and
-# one that leaves none fails the build.
+# percent less CPU time for about eight more CPU minutes per build, so only a build whose runs
+# add up to profile_cycles is compiled this way. A training run that fails still leaves a
+# profile, and one that leaves none fails the build.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
