@@ -52,23 +52,30 @@ cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f 
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: verilator"; exit 1; }
 EOF
 
-# The model is compiled twice. The first, instrumented, binary runs one P-256 sign, and its
-# branch and call counts then steer the second compile. The runs take 40 to 50 percent less CPU
-# time for about eight more CPU minutes per build, so only a build whose runs add up to
-# profile_cycles is compiled this way. A training run that fails still leaves a profile, and
-# one that leaves none fails the build.
+# The model's OPT_FAST files are compiled twice. The first, instrumented, binary runs one P-256
+# sign, and its branch and call counts then steer the second compile. The runs take 40 to 50
+# percent less CPU time for about eight more CPU minutes per build, so only a build whose runs
+# add up to profile_cycles is compiled this way. A training run that fails still leaves a
+# profile, and one that leaves none fails the build.
 cat >"$out/profile.sh" <<'EOF'
 #!/usr/bin/env bash
 out=$1 name=$2
 dir="$out/$name"
+objects() { printf 'objects:\n\t@echo $(%s)\n' "$1" | make -s -C "$dir" -f Vwdw_top.mk -f - objects; }
+model=$(objects VK_OBJS_FAST) testbench=$(objects VK_USER_OBJS)
+[ -n "$model" ] && [ -n "$testbench" ] || { echo "FAIL build $name: no object list in Vwdw_top.mk"; exit 1; }
 rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir"/*.gcda "$dir/wdw_sim"
+
+# the testbench, the -O0 files and the runtime are compiled once, without the profile
+make -s -C "$dir" -f Vwdw_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $testbench >>"$out/$name.log" 2>&1 ||
+  { tail -n 30 "$out/$name.log"; echo "FAIL build $name: testbench compile"; exit 1; }
 make -s -C "$dir" -f Vwdw_top.mk OPT_FAST="-O1 -fprofile-generate -fprofile-update=single" OPT_SLOW=-O0 \
   OPT_GLOBAL=-O1 USER_LDFLAGS=-fprofile-generate >>"$out/$name.log" 2>&1 ||
   { tail -n 30 "$out/$name.log"; echo "FAIL build $name: instrumented compile"; exit 1; }
 "$dir/wdw_sim" --test top_p256_sign_cycles --seed 1 >"$out/$name.profile.log" 2>&1
 ls "$dir"/*.gcda >/dev/null 2>&1 ||
   { tail -n 30 "$out/$name.profile.log"; echo "FAIL build $name: the training run left no profile"; exit 1; }
-rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a "$dir/wdw_sim"
+(cd "$dir" && rm -f $model ./*.fast.gch ./*.a wdw_sim)
 touch "$dir/profile.done"
 EOF
 

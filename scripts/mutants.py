@@ -7,14 +7,17 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note"]
+# kill is the command of the testbench case that killed the fault, which runs ahead of test
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring"]
 
@@ -167,7 +170,7 @@ def draw(args):
         for path, number, kind, old, new, code in picked:
             rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                          "kind": kind, "old": old, "new": new, "text": code,
-                         "test": tests.get(unit, ""), "result": "not run", "note": ""})
+                         "test": tests.get(unit, ""), "result": "not run", "note": "", "kill": ""})
             next_id += 1
     write_table(rows)
 
@@ -221,13 +224,60 @@ def copy_tree(tree):
         shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
 
 
-def run_test(args, tree, command):
+def stop_group(process):
     try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
-                                text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return None
-    return result.returncode == 0
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+# the build failure lines of the unit scripts, which are no kill
+BUILD_FAILURE = re.compile(r"FAIL \S+: (\S+ )?build\b")
+
+
+def run_test(args, tree, command, log, stop=False):
+    # Every unit testbench exits non-zero once it has printed a line that begins with FAIL, so
+    # with stop it is ended there. A unit script's own build failure line is no kill.
+    timed = "TIMEFORMAT='time real %R user %U sys %S'; time { " + command + "\n}"
+    failure = None
+    with open(log, "a") as out:
+        out.write("$ " + command + "\n")
+        out.flush()
+        # a testbench's output into a pipe is block-buffered, so its first FAIL line would
+        # arrive only at exit without stdbuf
+        shell = ["stdbuf", "-oL", "-eL", "bash"] if stop and shutil.which("stdbuf") else ["bash"]
+        process = subprocess.Popen(shell + ["-c", timed], cwd=tree, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace",
+                                   start_new_session=True)
+        expired = []
+
+        def expire():
+            expired.append(True)
+            stop_group(process)
+
+        timer = threading.Timer(args.timeout, expire)
+        timer.start()
+        try:
+            for line in process.stdout:
+                out.write(line)
+                if stop and failure is None and line.startswith("FAIL "):
+                    failure = line
+                    out.write("stopped at its first failure\n")
+                    stop_group(process)
+        finally:
+            timer.cancel()
+            status = process.wait()
+        for path in sorted(glob.glob(os.path.join(tree, "build", "**", "*.log"), recursive=True)):
+            with open(path, errors="replace") as build_log:
+                for line in build_log:
+                    if "Walltime" in line:
+                        out.write(os.path.relpath(path, tree) + ": " + line)
+        if failure is None and expired:
+            out.write("timed out\n")
+            return None
+        if failure is not None and BUILD_FAILURE.match(failure):
+            return "no build"
+        return failure is None and status == 0
 
 
 def tree_id():
@@ -260,7 +310,9 @@ def run_baseline(args, tree, command):
         return True
     copy_tree(tree)
     try:
-        return run_test(args, tree, command)
+        log = os.path.join(args.logs, "base." + os.path.basename(tree) + ".log")
+        passed = run_test(args, tree, command, log)
+        return None if passed is None else passed is True
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
@@ -300,6 +352,11 @@ def known_survivors():
         return set()
 
 
+def commands_of(row):
+    kill = (row.get("kill") or "").strip()
+    return [kill, row["test"]] if kill and kill != row["test"] else [row["test"]]
+
+
 def settled(row):
     return row["result"].startswith(("waived", "equivalent"))
 
@@ -317,10 +374,17 @@ def run_one(args, tree, row):
         # so the unit is the build that must pass
         if not builds(tree, row["unit"], args.whole and top_level(row["test"])):
             return "no build"
-        passed = run_test(args, tree, row["test"])
-        if passed is None:
-            return "timed out"
-        return "survived" if passed else "killed"
+        log = os.path.join(args.logs, row["id"] + ".log")
+        # the case that killed the fault runs first, and the whole testbench only if it passes
+        for command in commands_of(row):
+            passed = run_test(args, tree, command, log, stop=not top_level(command))
+            if passed is None:
+                return "timed out"
+            if passed == "no build":
+                return passed
+            if not passed:
+                return "killed"
+        return "survived"
     finally:
         shutil.rmtree(tree, ignore_errors=True)
 
@@ -339,6 +403,9 @@ def run(args):
     table = read_table()
     rows = [r for r in table if not args.only or r["id"] in args.only]
     os.makedirs(args.build, exist_ok=True)
+    args.logs = os.path.join(args.build, "logs")
+    shutil.rmtree(args.logs, ignore_errors=True)
+    os.makedirs(args.logs)
     # a copy of a unit takes from ccache every object that its mutant leaves unchanged
     if shutil.which("ccache") and "OBJCACHE" not in os.environ:
         os.environ.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(args.build, "ccache"),
@@ -358,46 +425,60 @@ def run(args):
         if not args.whole:
             print("NOTE make lint-full fails on the unmutated tree, so each mutant is linted in its unit")
 
-    # Baselines and mutants share one pool. A kill only counts where the unmutated tree passes
-    # the same test. Each round takes one task of every test command, longest first, so that
-    # the later mutants of a unit start after its first build is in ccache.
-    commands = sorted({r["test"] for r in rows if r["test"]}, key=lambda c: (-cost(c), c))
-    queues = {c: [("base", c)] + [("mutant", r) for r in rows if r["test"] == c] for c in commands}
-    tasks = []
-    for index in range(max([len(q) for q in queues.values()] + [0])):
-        tasks += [queues[c][index] for c in commands if index < len(queues[c])]
+    # Baselines and mutants share one pool, and a kill only counts where the unmutated tree
+    # passes the same command. The baselines go first, then the mutants longest first, so that
+    # no long run is left for the end. A fault that survived before runs every case of its
+    # testbench, and one that was killed is taken to stop halfway.
+    def bench(command):
+        match = re.search(r"dv/unit/(\w+)/", command)
+        return match.group(1) if match else "top"
+
+    def expected(row):
+        if settled(row):
+            return 0
+        return cost(row["test"]) / (1 if row["result"] == "survived" else 2)
+
+    tested = [r for r in rows if r["test"]]
+    order = sorted({bench(r["test"]) for r in tested}, key=lambda b: (-cost(f"dv/unit/{b}/"), b))
+    commands = sorted({c for r in tested for c in commands_of(r)}, key=lambda c: (order.index(bench(c)), c))
+    mutants = sorted(tested, key=lambda r: (-expected(r), int(r["id"])))
+    tasks = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
 
     # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
-    # ccache can only serve a copy at the path of an earlier one. A command reuses its trees.
+    # ccache can only serve a copy at the path of an earlier one. A testbench reuses its trees.
     lock = threading.Lock()
-    free = {c: [] for c in commands}
+    free = {b: [] for b in order}
     made = {}
 
-    def take(command):
+    def take(name):
         with lock:
-            if free[command]:
-                return free[command].pop()
-            match = re.search(r"dv/unit/(\w+)/", command)
-            name = match.group(1) if match else "top"
+            if free[name]:
+                return free[name].pop()
             made[name] = made.get(name, 0) + 1
             return os.path.join(args.build, f"{name}{made[name]}")
 
     def work(task):
         kind, item = task
-        command = item if kind == "base" else item["test"]
-        tree = take(command)
+        name = bench(item if kind == "base" else item["test"])
+        tree = take(name)
+        start = time.monotonic()
+        verdict = None
         try:
-            if kind == "base":
-                return run_baseline(args, tree, item)
-            return run_one(args, tree, item)
+            verdict = run_baseline(args, tree, item) if kind == "base" else run_one(args, tree, item)
+            return verdict
         finally:
+            label = "base " + item if kind == "base" else "mutant " + item["id"]
+            seconds = time.monotonic() - start
             with lock:
-                free[command].append(tree)
+                free[name].append(tree)
+                with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks:
+                    tasks.write(f"{label}\t{os.path.basename(tree)}\t{seconds:.1f} s\t{verdict}\n")
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(work, tasks))
     baseline = {t[1]: r for t, r in zip(tasks, results) if t[0] == "base"}
-    verdicts = {t[1]["id"]: r for t, r in zip(tasks, results) if t[0] == "mutant" and baseline[t[1]["test"]]}
+    verdicts = {t[1]["id"]: r for t, r in zip(tasks, results)
+                if t[0] == "mutant" and all(baseline[c] for c in commands_of(t[1]))}
     for command, passed in baseline.items():
         if not passed:
             print(f"FAIL baseline {command}: {'timed out' if passed is None else 'fails'}")
