@@ -471,15 +471,18 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - RSA-2048 CRT sign, at most 300,000 cycles
      - 246,706 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
    * - P-256 ECDSA sign on one segment, at most 450,000 cycles
-     - 343,642 cycles from job start to done and 9,467 MMs, measured by dv/unit/seq (make test) against its engine model (II 28, latency 92). Not yet measured at the top level, where the ECDSA tests are known failures
+     - 370,370 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_p256_sign_cycles`` (make test)
    * - four concurrent P-256 signs, each at most 5% slower
-     - not measured. Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
+     - the slowest of four signs from four queues on the four segments took 0.62% longer than one sign alone, measured by ``top_p256_sign_x4`` (make test). Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - slice (default 4,096) plus the MM latency of the largest class active on the segments plus the swap. dv/unit/sched checks every eligible wait against SLICE + 828 + 56 cycles with its sequencer model, which uses the measured latencies, and the longest wait it saw was 4,389 cycles at the default slice (seed 1, every scenario but the fairness case). At the top level ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It fails ``rsa_sign_preempted``, ``top_admission_large`` and ``top_preempt_last_mm`` (make test, seed 1), the first two because a claim waits for a displaced job's MO_CHINV, and did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
+     - missed. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It stops ``rsa_sign_preempted`` and ``top_admission_large``, because a claim waits for a displaced job's MO_CHINV, and ``top_preempt_last_mm`` and ``stats_mixed`` (make test, seed 1), where no swap takes the waiting job. It did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
    * - fair share within 5% over 2 million cycles
-     - missed, see the fair-share bound below. dv/unit/sched_fairness runs the 1:1:2:4 mix for 2 million cycles on seeds 1 to 8, seeds 4 and 5 with one weight-1 queue sending 256-bit jobs only, and checks each share to 5%. Seeds 2, 3 and 8 miss. ``top_fairness`` misses on seeds 1 to 3 and ``top_fairness_small`` passes (see the known issues)
+     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) gives a weight-1 queue 0.1119 against 0.125, 10.5% short. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%. ``top_fairness_small`` (make test), whose first weight-1 queue sends 256-bit jobs only, meets the target with a worst error of 3.1%
    * - 320 MHz in ASAP7 at the slow corner
-     - multiplier and reducer in two stages each, accumulation in one, control and alpha broadcasts registered per segment. The timing runs in syn/ are not reported in this document
+     - met before placement. The full design has a worst setup slack of +478 ps (make synth). Only the DMA unit has been laid out (make pnr-dma). It meets setup at both corners and misses hold at the fast corner by 40.0 ps on its output ports
+
+Fair-share bound
+~~~~~~~~~~~~~~~~
 
 The error of a queue's share over a window is the change of its deficit
 against the others', so it is bounded by the range its deficit can take. A
@@ -495,9 +498,20 @@ lane-cycles. For the 1:1:2:4 mix with QUANTUM 65,536, SLICE 4,096, the C2048
 L_MM of 306 cycles and a C2048 job of about 30,000 active cycles (J = 1.92
 million), a weight-1 queue may deviate by 2.27 million lane-cycles, against
 the 5% margin of 0.8 million over 2 million cycles (its share is 16 million
-of 128 million). The J term is the one that misses. Without it the bound is
-0.35 million, so a design in which no overdrawn job keeps segments that a
-job with credit could use meets the margin.
+of 128 million). Without the J term the bound is 0.35 million.
+
+The J term comes from residency and no scheduling policy removes it. A C2048
+job holds one bank on all four segments and cannot leave it before it ends, so
+at most two C2048 jobs are resident at once. When all four queues of the mix
+have C2048 heads, two of them receive nothing until a resident job ends. The
+C2048 work, most of the lane-cycles of the mix, is therefore served a whole job
+at a time, about 1.9 million lane-cycles, which is 12% of a weight-1 queue's
+share over 2 million cycles against its margin of 0.8 million. This holds
+whatever the admission, reservation, refill or run order. The fair-share
+target of the interface document is therefore a stated limit of this release
+and is listed in the known issues. Meeting it needs more than two resident
+jobs per segment, which is the encrypted context spill that the customer's
+requirements list as later work.
 
 Build options
 -------------

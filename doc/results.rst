@@ -1,0 +1,623 @@
+Wadowice-PKE measured results
+=============================
+
+Every figure in this document was measured on the design in this repository
+by the make target and test that its table names. Cycles are cycles of
+``i_clk`` unless a table states another unit. A target is the requirement's
+figure and is never derived from a result, and a row without a target records
+a figure that no requirement states. The commit column names the commit in
+which the figure was recorded. Where a figure was measured on an earlier
+design than that commit, its row says so.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 10 14 8
+
+   * - Target
+     - Result
+     - Requirement
+     - Verdict
+     - Measured by
+     - Commit
+   * - RSA-2048 CRT sign, doorbell to completion record
+     - 246,706 cycles, with SEG_BUSY counting 246,456 cycles on all four segments, so the two halves run together
+     - at most 300,000, halves concurrent on 32-lane halves
+     - met
+     - ``make test``, ``top_rsa2048_sign_cycles``
+     - 639f522
+   * - P-256 ECDSA sign on one segment, doorbell to completion record
+     - 370,370 cycles
+     - at most 450,000
+     - met
+     - ``make test``, ``top_p256_sign_cycles``
+     - 639f522
+   * - four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone
+     - 0.62 %
+     - at most 5 %
+     - met
+     - ``make test``, ``top_p256_sign_x4``
+     - 639f522
+   * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
+     - worst error 10.5 % (queue 51, seed 1), see `Fair share`_
+     - within 5 % of the weight share
+     - missed
+     - ``make test``, ``top_fairness`` seed 1
+     - e3f4534
+   * - wait of a preempted job from leaving its segments to running again
+     - worst 2,396 cycles against a bound of 2,266, 1 of 201 returns over the bound, see `Bounded wait`_
+     - SLICE + L_MM + 40
+     - missed
+     - ``make test``, ``top_bounded_wait``
+     - 8fd34eb
+   * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
+     - +478 ps, see `Synthesis`_
+     - 0 ps or more
+     - met
+     - ``make synth``
+     - bf8f80f
+   * - layout of the lane, ring, scheduler and DMA unit, every net routed, no DRC violation, no negative slack at either corner
+     - DMA unit only, hold slack -40.0 ps at the fast corner, see `Layout`_
+     - as stated
+     - missed
+     - ``make pnr-dma``
+     - e3f4534
+   * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
+     - 110 of 120 keys run, every key run passed, on an earlier design, see `Acceptance`_
+     - 24 keys each
+     - not complete
+     - ``make acceptance``
+     - d90d0a8
+
+Operation latency
+-----------------
+
+The latency of an operation runs from the doorbell (the TAIL write) to the
+completion record, with a memory latency of 100 cycles, unless its row states
+otherwise. No requirement states these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 30 24 14
+
+   * - Operation
+     - Cycles
+     - Measured by
+     - Commit
+   * - RSA-4096 CRT sign
+     - 1,614,087 for both keys run. Measured before the MM engine released an MM's hazards with its last write, which made every other sign in this document 1 to 2 % faster
+     - ``make test-long``, ``rsa_constant_time_4096``
+     - 4cde570
+   * - P-384 ECDSA sign, issue to completion with fixed memory latency
+     - 658,615, the same for every key, digest and nonce run
+     - ``make test-long``, ``ecdsa_constant_time_p384``
+     - 639f522
+   * - RSA_CRT key setup at 2048 and 3072 bits
+     - 552,024 and 1,114,341
+     - ``make test-long``, ``key_setup_rsa_crt``
+     - 3448d14
+   * - RSA_CRT key setup at 4096 bits
+     - 3,058,158
+     - ``make test-long``, ``rsa_sign_4096``
+     - 3448d14
+   * - P-256 ECDH
+     - 272,599
+     - ``make test-long``, ``measure_ecdh``
+     - 639f522
+   * - P-384 ECDH
+     - 510,624
+     - ``make test-long``, ``measure_ecdh``
+     - 639f522
+   * - 4096-bit operand, binary to residues (plan about 2,100)
+     - 2,070
+     - ``make test``, ``dv/unit/fwd``
+     - f3b22d9
+   * - reverse conversion and store at 256, 2048 and 4096 bits
+     - 135, 2,590 and 9,239
+     - ``make test``, ``dv/unit/rev``
+     - f3b22d9
+
+The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
+and ``rsa_constant_time_4096``) passed when run one by one with the binary of
+``make test``, 9.51 million cycles each (4cde570). ``make test-long`` has not
+been run as a whole on the current design.
+
+Montgomery multiplication
+-------------------------
+
+The latency runs from acceptance of an MM by the engine to its last result
+write, and the interval is the spacing of independent MMs. Both are measured
+by ``dv/unit/chan`` in ``make test`` (f3b22d9). The plan columns are the
+estimates of the architecture document, section Budgets, from which the
+RSA-2048 and P-256 sign targets were planned. Both sign targets are met at the
+measured figures, so the estimates are not targets of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Latency
+     - Planned latency
+     - Interval
+     - Planned interval
+   * - C256
+     - 88
+     - 90
+     - 27
+     - 24
+   * - C384
+     - 112
+     - 100
+     - 35
+     - 32
+   * - C1024
+     - 178
+     - 185
+     - 168
+     - 144
+   * - C1536
+     - 276
+     - 250
+     - 266
+     - 208
+   * - C2048
+     - 306
+     - 315
+     - 296
+     - 272
+   * - C3072
+     - 500
+     - 445
+     - 490
+     - 400
+   * - C4096
+     - 828
+     - 835
+     - 818
+     - 792
+
+With F slots, a multi-slot class repeats every two basis extensions plus
+2F + 32 cycles, because the gaps that an MM's own products leave in the
+multiplier's use can take neither the next MM's extension nor its first
+products. C1536, C3072 and C4096 also take more than F x h cycles per
+extension, because a joined ring counts its return register. In C256 and
+C384 the multiplier and the alpha sums of the ring allow no interval below 27
+and 35 cycles.
+
+Fair share
+----------
+
+Four queues with weights 1, 1, 2 and 4 keep a backlog of MODEXP jobs with
+64-bit exponents, each job drawn at random between C256 and C2048, and each
+share is the queue's lane-cycles over the lane-cycles of all four over
+2,000,000 cycles. In the variant marked small, the first weight-1 queue sends
+C256 jobs only. The expected shares are 0.125, 0.125, 0.25 and 0.5, and the
+requirement allows 5 % of each.
+
+The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
+``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
+35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
+of each running context and recorded these shares in a85339d.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Queue 0 (1)
+     - Queue 1 (1)
+     - Queue 2 (2)
+     - Queue 3 (4)
+     - Verdict
+   * - 1
+     - 0.1253
+     - 0.1276
+     - 0.2411
+     - 0.5061
+     - met
+   * - 2
+     - 0.1265
+     - 0.1259
+     - 0.2363
+     - 0.5113
+     - missed
+   * - 3
+     - 0.1271
+     - 0.1321
+     - 0.2504
+     - 0.4904
+     - missed
+   * - 4 (small)
+     - met
+     - met
+     - met
+     - met
+     - met
+   * - 5 (small)
+     - met
+     - met
+     - met
+     - met
+     - met
+   * - 6
+     - 0.1256
+     - 0.1214
+     - 0.2519
+     - 0.5010
+     - met
+   * - 7
+     - 0.1211
+     - 0.1237
+     - 0.2533
+     - 0.5019
+     - met
+   * - 8
+     - 0.1328
+     - 0.1182
+     - 0.2547
+     - 0.4943
+     - missed
+
+At the top level, ``top_fairness`` and ``top_fairness_small`` run the same mix
+through descriptors, DMA and the engine, and read each share from the
+Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
+``make test-long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Queue 50 (1)
+     - Queue 51 (1)
+     - Queue 52 (2)
+     - Queue 53 (4)
+     - Verdict
+     - Commit
+   * - ``top_fairness`` 1
+     - 0.1286
+     - 0.1119
+     - 0.2409
+     - 0.5187
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 2
+     - 0.1103
+     - 0.1341
+     - 0.2441
+     - 0.5115
+     - missed
+     - 3448d14
+   * - ``top_fairness`` 3
+     - 0.1110
+     - 0.1223
+     - 0.2449
+     - 0.5218
+     - missed
+     - 3448d14
+   * - ``top_fairness_small`` 1
+     - 0.1252
+     - 0.1257
+     - 0.2423
+     - 0.5067
+     - met
+     - 3448d14
+
+The misses are a limit of two resident jobs per segment, which the
+architecture document explains in section Fair-share bound.
+
+Bounded wait
+------------
+
+``top_bounded_wait`` (``make test``, seed 1, full build, SLICE 2,048) follows
+every preempted job on the observation outputs from the cycle it leaves its
+segments to the cycle it runs again, and compares the wait with
+SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
+in between. The worst return took 2,396 cycles (C2048, queue 56) against a
+bound of 2,266, and 1 of 201 returns was over its bound (8fd34eb). The bound
+for a C2048 job displaced by C2048 work is 2,394 cycles. The known-issues list
+gives the cause.
+
+Acceptance
+----------
+
+``make acceptance`` runs 24 OpenSSL keys for each of RSA CRT sign at 2048,
+3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key,
+outside CI. Its last runs used the design of commit 3d5a359. The sequencer,
+scheduler and MM-engine changes made since then shorten every sign by 1 to
+2 %, so the cycle counts below are of that design, and the acceptance has not
+been run on the current one. The P-256, P-384 and first eight RSA-2048 keys
+ran in one ``make acceptance``. The other RSA keys ran afterwards with the same
+binary, three at a time, and RSA-4096 was stopped after 14 keys for machine
+time, about 860 CPU seconds per key. Every key that ran passed, and every key
+of a kind took the same number of cycles from issue to completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Keys
+     - Cycles per key
+     - Design
+     - Commit
+   * - RSA-2048 CRT sign
+     - 24 of 24 passed
+     - 249,649
+     - 3d5a359
+     - 3448d14
+   * - RSA-3072 CRT sign
+     - 24 of 24 passed
+     - 557,767
+     - 3d5a359
+     - 3448d14
+   * - RSA-4096 CRT sign
+     - 14 of 24 run, 14 passed (keys 00 to 13)
+     - 1,614,087
+     - 3d5a359
+     - 4cace94
+   * - P-256 ECDSA sign
+     - 24 of 24 passed
+     - 373,446
+     - 3d5a359
+     - d90d0a8
+   * - P-384 ECDSA sign
+     - 24 of 24 passed
+     - 664,090
+     - 3d5a359
+     - d90d0a8
+
+CI time and simulation speed
+----------------------------
+
+``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
+(``taskset -c 0,1``) with an empty HOME while a layout ran on the other six
+cores, and timed with the shell's ``time``. The figures were recorded in
+e3f4534.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Figure
+   * - lint, elab and ``make test``
+     - 69.5 minutes, 135 user CPU minutes
+   * - both top-level builds ready
+     - after 20 minutes
+   * - unit testbenches
+     - 2,348 CPU seconds
+   * - 77 top-level runs
+     - 3,707 CPU seconds for 38.9 million cycles
+   * - ``make mutants``, run alone in the same clone
+     - 32.6 minutes, 61 CPU minutes for 44 mutants
+   * - total
+     - 102.1 minutes, against an aim of 90 and a CI limit of 120
+   * - top-level simulation speed, full build with the profile-guided compile, after the restored boot
+     - 8,740 cycles per CPU second
+
+One test, ``stats_mixed``, failed on the bounded-wait assertion and is now
+listed as known, so that run stopped before ``make mutants``, which was then
+run alone. The speed is taken from the ``cycles`` line of every full-build
+run's log and its ``.time`` file.
+
+Synthesis
+---------
+
+``make synth-<unit>`` synthesizes one unit in the OpenROAD flow with the ASAP7
+PDK and times it at the slow corner before placement, at 320 MHz
+(3.125 ns).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - RAM macros
+     - Area (um2)
+     - Worst setup slack
+     - Measured by
+     - Commit
+   * - wdw_lane (one lane)
+     - 42,803
+     - 5
+     - 9,568
+     - +667 ps
+     - ``make synth-lane``
+     - 37b5293
+   * - wdw_ring (four segments)
+     - 21,570
+     - 0
+     - 2,813
+     - +1,241 ps
+     - ``make synth-ring``
+     - f3b22d9
+   * - wdw_sched
+     - 99,064
+     - 2
+     - 12,526
+     - +633 ps
+     - ``make synth-sched``
+     - 9f37ef4
+   * - wdw_dma
+     - 27,791
+     - 4
+     - 4,789
+     - +1,252 ps
+     - ``make synth-dma``
+     - d4fe610
+   * - wdw_fetch
+     - 108,576
+     - 4
+     - 22,236
+     - +685 ps
+     - ``make synth-fetch``
+     - 7cf0eb9
+   * - wdw_csr
+     - 98,249
+     - 2
+     - 12,829
+     - +1,441 ps
+     - ``make synth-csr``
+     - 7cf0eb9
+   * - wdw_fwd
+     - 146,464
+     - 0
+     - 18,812
+     - +756 ps
+     - ``make synth-fwd``
+     - 7cf0eb9
+   * - wdw_keys
+     - 36,469
+     - 6
+     - 24,879
+     - +1,119 ps
+     - ``make synth-keys``
+     - 7cf0eb9
+   * - wdw_seq
+     - 138,299
+     - 8
+     - 18,924
+     - +831 ps
+     - ``make synth-seq``
+     - 9f37ef4
+   * - wdw_rev
+     - 52,006
+     - 4
+     - 7,945
+     - +1,032 ps
+     - ``make synth-rev``
+     - 7cf0eb9
+
+Every port has a maximum delay of a quarter period and a minimum delay of
+50 ps (inputs) or -20 ps (outputs), referenced to a virtual clock whose 250 ps
+source latency stands for the insertion delay of the flops on the other side.
+The reset input is not timed before placement, because its net has no buffer
+tree until then.
+
+The lane takes its position on a constant port (the prime offsets of the six
+channels it can own, their presence per class, its segment and its place in
+the segment), so the 64 lanes are one module and are mapped once. The offsets
+are therefore logic rather than folded constants, which makes one lane 3,681
+cells larger than a lane built for a single position (39,122 cells and
+9,190 um2 in that form, f3b22d9).
+
+``make synth`` maps the full design bottom-up and times it hierarchically.
+Each unit is synthesized on its own, and the top level is synthesized with the
+units as black boxes, so the lane is mapped once for all 64 lanes. The lane is
+then timed alone, and OpenSTA writes the timing of its ports as a liberty
+model (``write_timing_model``). The top level is timed with that model in
+place of each lane and with the netlists of the other units, so every path
+into or out of a lane is timed through the real logic behind its ports. The
+worst slack of the full design is the lower of that top-level slack and the
+slack of the paths inside the lane.
+
+.. list-table:: Full design (``make synth``, bf8f80f)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - cells
+     - 3,468,692
+   * - RAM macros
+     - 350
+   * - cell area
+     - 738,208 um2
+   * - worst setup slack, top level with the lane models
+     - +478 ps
+   * - worst setup slack inside the lane
+     - +1,214 ps
+   * - worst setup slack of the full design
+     - +478 ps
+
+Only the lane is modelled. The nine other units are timed from their netlists
+together with the top-level glue (602 cells). The lane netlist is the current
+one, with the offsets of its six channels on its constant port (42,803 cells).
+The DMA unit in this run is the one before its read and write sides shared
+``wdw_dma_burst`` (28,001 cells), 210 cells more than the current unit. Cells,
+macros and area are the sums of the unit reports over every instance, plus the
+glue. The clock is ideal, with 250 ps of estimated insertion delay at every
+flop, and the reset input is not timed. The worst path starts and ends in
+wdw_fwd and passes through logic of wdw_rev and wdw_seq on the way.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on the lane, the ring, the scheduler
+and the DMA unit one at a time, from the config and SDC of synthesis, because
+the full design is far past 40,000 cells. The ring unit is ``wdw_ring``, which
+holds all four segments. ``make pnr-<unit>`` places and routes one unit, times
+it at both corners with the parasitics extracted from its routing, reads the
+resulting report with ``syn/report.py`` and runs the gate-level check on the
+routed netlist. ``syn/report.py`` prints cells, macros, area, utilization, the
+worst and total negative setup and hold slack per corner, whether every net is
+routed and the number of DRC violations left by the router. It fails when a
+report or a line of one is missing or not a number, when a slack is negative,
+when a net is unrouted or when a DRC violation remains. ``make pnr`` ends by
+reading the reports of all four units in the same way.
+
+The DMA unit is the only unit laid out so far. Its layout routes every net
+with no DRC violation left and meets setup at both corners and hold at the
+slow corner, but misses hold at the fast corner on its output ports, so
+``make pnr-dma`` fails at its report check. The unit (27,791 cells and four
+fakeregfile_64x64 macros) is placed at 40 % core utilization on a die of 111
+by 111 um, with its 2,020 ports on M4 and M5 along the edges and the macros
+against the left and right edges with their pins facing the core. After global
+routing no layer overflowed (M2 29.9 %, M3 26.2 %, M4 8.5 % used), and the
+placed cell density was even (0.55 to 0.59 in 5 um bins, with one bin at 0.74
+beside the pin edge of a read-buffer macro), so the config was left as it was.
+Detailed routing took 35 minutes on five threads.
+
+.. list-table:: DMA unit after routing (``make pnr-dma``, ``syn/report.py``, e3f4534)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells, with tap, tie, hold and buffer cells
+     - 29,287
+   * - RAM macros
+     - 4
+   * - cell area
+     - 5,040.4 um2
+   * - utilization
+     - 42.3 %
+   * - worst setup slack, slow and fast corner
+     - +1,135.5 ps and +1,348.5 ps
+   * - worst hold slack, slow and fast corner
+     - +76.6 ps and -40.0 ps (missed)
+   * - total negative hold slack, fast corner
+     - -21,528.3 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
+
+The worst fast-corner hold path runs from a flop of the write side
+(``o_axi_awuser[4]``) through a hold buffer and the output buffer to its port,
+where it arrives at 230 ps against a required 270 ps. The port's minimum output
+delay is referenced to the virtual clock ``io_clock``, whose 250 ps source
+latency stands for the insertion delay of the capturing flops, while the
+unit's own clock tree reaches its flops in about 147 ps at the fast corner.
+The constraint therefore assumes a slow capturing clock beside a fast
+launching one. The fix, a per-corner latency of the virtual clock or more hold
+buffering on the outputs, needs a second layout that has not been run. The
+layout was made from the DMA RTL before its read side left the burst module's
+grant index open, a change that removes only an unread wire.
+
+Gate-level check
+----------------
+
+``make gate-<unit>`` runs the synthesized netlist of a unit, or the netlist
+named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
+through 16 reset cycles with every input idle. The testbench is
+``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
+it. Only the DMA unit has one, so ``make pnr-lane`` and ``make pnr-ring`` fail
+at that step.
+
+``make gate-dma`` passes on the synthesized netlist and on the routed netlist
+(``6_final.v``), the latter run by hand after the report check stopped
+``make pnr-dma`` (e3f4534). No ready output is asserted after the first clock
+of reset, and every valid, ready, busy and error output is known in each of
+the 64 cycles after reset. WLAST is left out of that set, because it is the
+head of the W queue and is X while the queue is empty, which AXI allows while
+WVALID is low. The lane and the ring have not been laid out, and the scheduler
+(99,064 cells) is not ready for layout.
