@@ -400,7 +400,7 @@ return and none nests a call.
      - swaps the two point sets by the current bit, undoing the swap of the last ladder step
    * - ``INVERT_N``
      - 41
-     - ``V_T2`` = ``V_T3``^(n-2) over the constant bits of n - 2
+     - ``V_T2`` = ``V_T3``\ ^(n-2) over the constant bits of n - 2
    * - ``BLIND_NONCE``
      - 49
      - 8 bytes of entropy to wdw_rev, which streams k + rho n into the bit buffer
@@ -776,10 +776,11 @@ record with a memory latency of 100 cycles, measured by the test
 ``top_p256_sign_cycles`` of ``make test``. Of these, 176 cycles come from the
 full-width beta and its zero test, which replaced one plus 64 bits of
 entropy. Four such signs from four queues
-on the four segments at once each took at most 0.63 percent longer than one
-alone (test ``top_p256_sign_x4``), because the shared units serve a sign only
-at its start and end. With a memory latency of 20 cycles a P-256 sign takes
-373,446 cycles, the same for every key, digest and nonce tried (test
-``ecdsa_constant_time_p256`` of ``make test-long``). A P-384 sign took 663,828 cycles in the same
-way with the earlier 64-bit beta (test ``ecdsa_constant_time_p384`` of ``make test-long``). Top-level tests that still fail are listed with their reasons in
+on the four segments at once each took at most 0.62 percent longer than one
+alone (test ``top_p256_sign_x4`` of ``make test``), because the shared units
+serve a sign only at its start and end. With a memory latency of 20 cycles a
+P-256 sign took 373,446 cycles, the same for every key, digest and nonce tried
+(test ``ecdsa_constant_time_p256`` of ``make test-long``), before the MM engine
+released an MM's hazards with its last write. A P-384 sign takes 658,615 cycles
+in the same way (test ``ecdsa_constant_time_p384`` of ``make test-long``). Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.
