@@ -5,9 +5,10 @@ Every figure in this document was measured on the design in this repository
 by the make target and test that its table names. Cycles are cycles of
 ``i_clk`` unless a table states another unit. A target is the requirement's
 figure and is never derived from a result, and a row without a target records
-a figure that no requirement states. The commit column names the commit in
-which the figure was recorded. Where a figure was measured on an earlier
-design than that commit, its row says so.
+a figure that no requirement states. The commit column names the commit
+whose design was measured. For a figure taken over from an earlier record it
+names the commit that recorded the figure, and where the figure was measured
+on an earlier design than that, its row says so.
 
 Targets
 -------
@@ -287,14 +288,14 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - 0.2441
      - 0.5115
      - missed
-     - 3448d14
+     - e3f4534
    * - ``top_fairness`` 3
      - 0.1110
      - 0.1223
      - 0.2449
      - 0.5218
      - missed
-     - 3448d14
+     - e3f4534
    * - ``top_fairness_small`` 1
      - 0.1252
      - 0.1257

@@ -431,13 +431,11 @@ errors and aborts, bankless key commands with the start-up setups, full
 completion rings, a lone job that keeps its segment through the expiries of
 a 256-cycle slice at two start phases, three queues that join while another
 queue runs on credit (each must be admitted within 300 cycles of its arrival,
-on a segment of its own), and the fairness mix 1:1:2:4 of 256-bit and
-2048-bit exponentiations over 2,000,000 cycles, which the unit test checks to
-15% of the weight share.
-
-In the fairness run the four queues received 0.1230, 0.1193, 0.2608 and
-0.4969 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every
-run checks that an eligible job waits no longer than SLICE + 835 + 56 cycles
+on a segment of its own). The fairness mix 1:1:2:4 of 256-bit and 2048-bit
+exponentiations over 2,000,000 cycles runs in dv/unit/sched_fairness (make
+test), which checks every share to 5% of the weight share on seeds 1 to 8.
+Its shares are given in the results document, section Fair share. Every
+run checks that an eligible job waits no longer than SLICE + 828 + 56 cycles
 with its sequencer model, and the longest wait seen was 4,418 cycles at the
 default slice of 4,096. The late queues were admitted 20, 31 and 42 cycles
 after their arrival.
