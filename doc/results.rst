@@ -42,10 +42,10 @@ Targets
      - ``make test``, ``top_p256_sign_x4``
      - 639f522
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 10.5 % (queue 51, seed 1), see `Fair share`_
+     - worst error 10.5 % on seed 1 (queue 51) and 11.7 % on seeds 1 to 5 (queue 50, seed 2), see `Fair share`_
      - within 5 % of the weight share
      - missed
-     - ``make test``, ``top_fairness`` seed 1
+     - ``make test`` and ``make test-long``, ``top_fairness``
      - e3f4534
    * - wait of a preempted job from leaving its segments to running again
      - worst 2,396 cycles against a bound of 2,266, 1 of 201 returns over the bound, see `Bounded wait`_
@@ -296,6 +296,20 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - 0.5218
      - missed
      - e3f4534
+   * - ``top_fairness`` 4
+     - 0.1148
+     - 0.1308
+     - 0.2408
+     - 0.5136
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 5
+     - 0.1206
+     - 0.1242
+     - 0.2539
+     - 0.5013
+     - met
+     - e3f4534
    * - ``top_fairness_small`` 1
      - 0.1252
      - 0.1257
@@ -304,8 +318,20 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - met
      - 3448d14
 
-The misses are a limit of two resident jobs per segment, which the
-architecture document explains in section Fair-share bound.
+Seeds 6 to 8 of ``top_fairness`` have not been run. The misses are a limit
+of two resident jobs per segment, which the architecture document explains in
+section Fair-share bound.
+
+The top level misses by more than the scheduler testbench for two reasons. A
+C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
+active cycles), against a mean of 1.92 million in the testbench, so one job is
+15 % of a weight-1 share instead of 12 %. The weight-4 queue also takes 0.5115
+to 0.5218 on seeds 1 to 4, because its deficit gathers refills while it holds
+its QUOTA of 4 and so has no waiting head. The jobs of a queue count against
+QUOTA while they load their operands over DMA and while they finish their
+reverse conversion, result writes and completion record, which take far
+longer at the top level than in the testbench. The known-issues list gives
+the figures of these runs.
 
 Bounded wait
 ------------
