@@ -324,7 +324,8 @@ section Fair-share bound.
 
 The top level misses by more than the scheduler testbench for two reasons. A
 C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
-active cycles), against a mean of 1.92 million in the testbench, so one job is
+active cycles on seed 1, read by a copy of the test that sampled the scheduler
+in every cycle), against a mean of 1.92 million in the testbench, so one job is
 15 % of a weight-1 share instead of 12 %. The weight-4 queue also takes 0.5115
 to 0.5218 on seeds 1 to 4, because its deficit gathers refills while it holds
 its QUOTA of 4 and so has no waiting head. The jobs of a queue count against
