@@ -42,7 +42,7 @@ Targets
      - ``make test``, ``top_p256_sign_x4``
      - 639f522
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 10.5 % on seed 1 (queue 51) and 13.6 % on seeds 1 to 6 (queue 50, seed 6), see `Fair share`_
+     - worst error 10.5 % on seed 1 (queue 51) and 13.6 % on seeds 1 to 7 (queue 50, seed 6), see `Fair share`_
      - within 5 % of the weight share
      - missed
      - ``make test`` and ``make test-long``, ``top_fairness``
@@ -317,6 +317,13 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - 0.5059
      - missed
      - e3f4534
+   * - ``top_fairness`` 7
+     - 0.1176
+     - 0.1218
+     - 0.2380
+     - 0.5227
+     - missed
+     - e3f4534
    * - ``top_fairness_small`` 1
      - 0.1252
      - 0.1257
@@ -325,7 +332,7 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - met
      - 3448d14
 
-Seeds 7 and 8 of ``top_fairness`` have not been run. The misses are a limit
+Seed 8 of ``top_fairness`` has not been run. The misses are a limit
 of two resident jobs per segment, which the architecture document explains in
 section Fair-share bound.
 
@@ -334,7 +341,7 @@ C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
 active cycles on seed 1, read by a copy of the test that sampled the scheduler
 in every cycle), against a mean of 1.92 million in the testbench, so one job is
 15 % of a weight-1 share instead of 12 %. The weight-4 queue also takes 0.5115
-to 0.5218 on seeds 1 to 4, and its deficit rises far above WEIGHT * QUANTUM,
+to 0.5227 on seeds 1 to 4 and 7, and its deficit rises far above WEIGHT * QUANTUM,
 because it gathers refills while it holds its QUOTA of 4 and so has no waiting
 head. The deficits therefore spread over about twice the range that they take
 in the testbench. The jobs of a queue count against
