@@ -477,7 +477,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - bounded wait
      - missed. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It stops ``rsa_sign_preempted`` and ``top_admission_large``, because a claim waits for a displaced job's MO_CHINV, and ``top_preempt_last_mm`` and ``stats_mixed`` (make test, seed 1), where no swap takes the waiting job. It did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
    * - fair share within 5% over 2 million cycles
-     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) gives a weight-1 queue 0.1119 against 0.125, 10.5% short, and of seeds 2 to 7 (make test-long) only seed 5 meets the target. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%. ``top_fairness_small`` (make test), whose first weight-1 queue sends 256-bit jobs only, meets the target with a worst error of 3.1%
+     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) gives a weight-1 queue 0.1119 against 0.125, 10.5% short, and of seeds 2 to 8 (make test-long) only seed 5 meets the target. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%. ``top_fairness_small`` (make test), whose first weight-1 queue sends 256-bit jobs only, meets the target with a worst error of 3.1%
    * - 320 MHz in ASAP7 at the slow corner
      - met before placement. The full design has a worst setup slack of +478 ps (make synth). Only the DMA unit has been laid out (make pnr-dma). It meets setup at both corners and misses hold at the fast corner by 40.0 ps on its output ports
 

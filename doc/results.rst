@@ -42,7 +42,7 @@ Targets
      - ``make test``, ``top_p256_sign_x4``
      - 639f522
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 10.5 % on seed 1 (queue 51) and 13.6 % on seeds 1 to 7 (queue 50, seed 6), see `Fair share`_
+     - worst error 10.5 % on seed 1 (queue 51) and 13.6 % on seeds 1 to 8 (queue 50, seed 6), see `Fair share`_
      - within 5 % of the weight share
      - missed
      - ``make test`` and ``make test-long``, ``top_fairness``
@@ -324,6 +324,13 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - 0.5227
      - missed
      - e3f4534
+   * - ``top_fairness`` 8
+     - 0.1338
+     - 0.1345
+     - 0.2348
+     - 0.4969
+     - missed
+     - e3f4534
    * - ``top_fairness_small`` 1
      - 0.1252
      - 0.1257
@@ -332,7 +339,7 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - met
      - 3448d14
 
-Seed 8 of ``top_fairness`` has not been run. The misses are a limit
+The misses are a limit
 of two resident jobs per segment, which the architecture document explains in
 section Fair-share bound.
 

@@ -107,7 +107,7 @@ and the figures that no target states are in `doc/results.rst`.
 | RSA-2048 CRT sign, doorbell to completion record | 246,706 cycles, halves concurrent | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment | 370,370 cycles | at most 450,000 | `make test`, `top_p256_sign_cycles` |
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 10.5 % on seed 1 and 13.6 % on seeds 1 to 7, missed, a stated limit | within 5 % | `make test`, `top_fairness` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 10.5 % on seed 1 and 13.6 % on seeds 1 to 8, missed, a stated limit | within 5 % | `make test`, `top_fairness` |
 | fair share of the same mix, scheduler testbench | worst error 6.2 % (seeds 2, 3 and 8 miss), missed, a stated limit | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | fair share with one weight-1 queue of C256 jobs only | worst error 3.1 %, met | within 5 % | `make test`, `top_fairness_small` |
 | wait of a preempted job | worst 2,396 cycles against 2,266, missed | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
