@@ -539,19 +539,18 @@ than 64 cycles to retire), a completion writer stalled for 40,000 cycles
 while the 40-record buffer fills, a banked KEY_SETUP that waits for a bank
 set after its probe, heads that fall during their key check or take, a lone
 job that keeps its segment through the expiries of a 256-cycle slice at two
-start phases, three queues that join while another queue runs on credit
+start phases, and three queues that join while another queue runs on credit
 (each must be admitted within 300 cycles of its arrival, on a segment of its
-own), and the fairness mix 1:1:2:4 of 256-bit and 2048-bit exponentiations
-over 2,000,000 cycles, which the unit test checks to 5% of the weight share.
-The key-store model marks a key at a KEY_SETUP or KEY_DELETE check until the
-job is admitted or the mark released, answers KEY_INVALID to a further check
-of a marked key, and every case ends with no key marked or in use. In the
-cases of one-segment jobs, a ready job on segments with no running or
-draining context must start within 64 cycles.
-
-In the fairness run the four queues received 0.1230, 0.1193, 0.2608 and
-0.4969 of the lane-cycles against shares of 0.125, 0.125, 0.25 and 0.5. Every
-run checks that an eligible job waits no longer than SLICE + 835 + 56 cycles
+own). The key-store model marks a key at a KEY_SETUP or KEY_DELETE check until
+the job is admitted or the mark released, answers KEY_INVALID to a further
+check of a marked key, and every case ends with no key marked or in use. In
+the cases of one-segment jobs, a ready job on segments with no running or
+draining context must start within 64 cycles. The fairness mix 1:1:2:4 of
+256-bit and 2048-bit exponentiations over 2,000,000 cycles runs in
+dv/unit/sched_fairness (make test), which checks every share to 5% of the
+weight share on seeds 1 to 8. Its shares are given in the results document,
+section Fair share. Every run checks that an eligible job waits no longer
+than SLICE + 828 + 56 cycles
 with its sequencer model, and the longest wait seen was 4,418 cycles at the
 default slice of 4,096. The late queues were admitted 20, 31 and 42 cycles
 after their arrival.
