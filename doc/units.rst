@@ -883,16 +883,21 @@ a register of the context's bank and issued first when that context runs
 again. A CHINV stays in the register for its eight engine steps, with the
 step number in imm[2:0], so the steps not yet accepted are parked in the same
 way. No operation that the engine accepts holds it longer than an MM of the
-class (see Macro-instructions in the programs document), so a drain lasts at
-most one MM latency. While an instruction is parked, the context sends no request that
-needs a quiet engine and does not end. A parked instruction of a context that
-is stopped or fails is dropped at retirement.
+class (see Macro-instructions in the programs document), so a drain that
+parks lasts at most one MM latency. While an instruction is parked, the
+context sends no request that needs a quiet engine and does not end. A parked
+instruction of a context that is stopped or fails is dropped at retirement.
 
-A context that has executed its finish instruction is no longer unfinished,
-so an instruction that still waits in the register is issued during the
-drain. This happens to the last PMUL of the q half of a split RSA_CRT sign,
-which is followed directly by finish. Parking it would lose it, because an
-ended context never runs again.
+An instruction that still waits in the register is issued during the drain
+when it is the program's last macro-instruction (the ``last`` mark) or its
+context has executed its finish instruction. The last macro-instruction of an
+exponentiation is the PMUL by the CRT weights after the final MM, and it
+waits for that MM to complete. ``o_ctx_last`` rises once the register holds
+it, so a job that leaves in that wait ends from its bank and is never started
+again. Parking it would make the job run again for one PMUL. The same rule
+covers the last PMUL of the q half of a split RSA_CRT sign, which is followed
+directly by finish. A drain that issues the last PMUL lasts up to one MM
+latency plus the PMUL's 4F + 17 cycles.
 
 The two contexts of a split RSA_CRT job sit in the same bank of cores 0 and
 2 (slots s and s XOR 4), and each sees the other's done flag, counted only
@@ -934,7 +939,7 @@ every bank of every segment is zeroized (``o_scrubbing``).
      - level until retirement, with OK or the program's status (ABORTED after a stop)
    * - ``o_ctx_drained[s]``, ``o_ctx_ready[s]``, ``o_ctx_last[s]``
      - sched
-     - not issuing and nothing in flight, next instruction can issue, last MM accepted by the engine
+     - not issuing and nothing in flight, next instruction can issue, last macro-instruction taken into the core's register
    * - ``o_ctx_free[s]``
      - sched
      - slot empty and its bank zeroized on every segment it held
@@ -973,7 +978,9 @@ number of 32-bit words. Measured by dv/unit/seq (make test) with its own
 engine model in place of wdw_mme: every program against the C++ model, jobs
 on several contexts at once, stops and swaps, the q half of a C2048 RSA_CRT
 sign whose run flag falls while its last PMUL waits for the engine after
-finish, and the scrub of all eight banks, which takes 513 cycles.
+finish, a C256 exponentiation whose run flag falls while its last PMUL waits
+before finish and which must end without running again, and the scrub of all
+eight banks, which takes 513 cycles.
 
 wdw_mme
 -------

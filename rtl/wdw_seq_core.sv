@@ -89,6 +89,7 @@ module wdw_seq_core
   logic                                    zero_done;
   logic          [NUM_BANKS-1:0]           unfinished;
   logic          [NUM_BANKS-1:0]           ctx_last;
+  logic          [NUM_BANKS-1:0]           ctx_final;
   logic          [NUM_BANKS-1:0]           parked_r;
   mac_op_t       [NUM_BANKS-1:0]           parked_op_r;
   logic          [NUM_BANKS-1:0]           parked;
@@ -116,6 +117,7 @@ module wdw_seq_core
         .o_status         (o_status[bank]),
         .o_ready          (o_ready[bank]),
         .o_last           (ctx_last[bank]),
+        .o_final          (ctx_final[bank]),
         .o_wants_run      (wants_run[bank]),
         .o_unfinished     (unfinished[bank]),
         .i_parked         (parked[bank]),
@@ -158,8 +160,9 @@ module wdw_seq_core
     assign parked[bank] = parked_r[bank] || (park && owner_r == bank[0]);
     assign engine_quiet[bank] = (o_drained[bank] || engine_empty) && !parked[bank];
 
-    // the last macro-instruction counts as in flight once the engine has accepted it
-    assign o_last[bank] = ctx_last[bank] && !parked[bank] && !(mac_valid_r && owner_r == bank[0]);
+    // The last macro-instruction counts as in flight once the macro-instruction register holds
+    // it, because a drain issues it rather than parking it.
+    assign o_last[bank] = ctx_last[bank] && !parked[bank];
   end
 
   // instruction fetch, the running context first
@@ -187,8 +190,9 @@ module wdw_seq_core
 
   // A displaced job takes back the macro-instruction that the engine has not accepted, or the CHINV
   // steps left, and issues it first when it runs again. A drain then waits only for work that is
-  // no longer than an MM.
-  assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r];
+  // no longer than an MM. The last macro-instruction is issued in the drain instead, so a job
+  // that leaves after its last MM ends from its bank and never runs again.
+  assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r] && !ctx_final[owner_r];
 
   assign pick = (state_r == ENG_IDLE) && (wants_run != '0);
   assign pick_bank = !wants_run[0];
@@ -304,7 +308,7 @@ module wdw_seq_core
 
   a_drain_issues_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ENG_DRAIN && unfinished[owner_r] |-> !(mac_valid_r && mme_ready))
+      state_r == ENG_DRAIN && unfinished[owner_r] && !ctx_final[owner_r] |-> !(mac_valid_r && mme_ready))
   else $error("wdw_seq_core: macro-instruction of a displaced job issued during the drain");
 
   a_parked_off_engine :

@@ -20,6 +20,7 @@ module wdw_seq_ctx
     output status_e o_status,
     output logic    o_ready,
     output logic    o_last,
+    output logic    o_final,
     output logic    o_wants_run,
     output logic    o_unfinished,
     input  logic    i_parked,
@@ -87,6 +88,7 @@ module wdw_seq_ctx
   logic                        failed_r;
   status_e                     fail_status_r;
   logic                        last_r;
+  logic                        final_r;
   logic                        sig_check_r;
 
   // program state
@@ -459,6 +461,7 @@ module wdw_seq_ctx
       failed_r      <= 1'b0;
       fail_status_r <= ST_OK;
       last_r        <= 1'b0;
+      final_r       <= 1'b0;
       sig_check_r   <= 1'b0;
       pc_r          <= '0;
       ir_r          <= NOP;
@@ -487,6 +490,7 @@ module wdw_seq_ctx
       ended_r      <= 1'b0;
       failed_r     <= 1'b0;
       last_r       <= 1'b0;
+      final_r      <= 1'b0;
       sig_check_r  <= 1'b0;
       pc_r         <= start_pc;
       ir_valid_r   <= 1'b0;
@@ -515,7 +519,12 @@ module wdw_seq_ctx
         ir_valid_r <= 1'b0;
         pc_r       <= pc_nxt;
         case (ir_r.kind)
-          IK_MAC:  if (ir_r.last && !pred_skip) last_r <= 1'b1;
+          IK_MAC: begin
+            if (ir_r.last && !pred_skip) begin
+              last_r  <= 1'b1;
+              final_r <= 1'b1;
+            end
+          end
           IK_KEY: begin
             if (ir_r.sub[1:0] == KR_STORE && ir_r.imm[2:0] == KV_BLIND_A) pair_open_r <= 1'b1;
             if (ir_r.sub[1:0] == KR_STORE && ir_r.imm[2:0] == KV_BLIND_B) pair_open_r <= 1'b0;
@@ -627,7 +636,7 @@ module wdw_seq_ctx
   end
 
   assign key_push = i_key_grant;
-  assign key_pop  = i_key_done_valid;
+  assign key_pop = i_key_done_valid;
 
 
   // bit buffer
@@ -654,6 +663,7 @@ module wdw_seq_ctx
   assign o_status = status_r;
   assign o_ready = active && (!ir_valid_r || operands_ready);
   assign o_last = last_r;
+  assign o_final = final_r;
   assign o_wants_run = active && i_run;
   assign o_unfinished = resident_r && !done_r && !ended_r;
   assign o_seg_mask = job_r.seg_mask;
@@ -685,6 +695,28 @@ module wdw_seq_ctx
       i_ld_grant && ir_r.check != CHK_NONE && (ir_r.sub[LD_SIG_BIT] != sig_check_r)
       |-> ld_count_r == '0)
   else $error("wdw_seq_ctx: signature check issued beside another checked load");
+
+  // A job that leaves after its last macro-instruction ends from its bank. A half of a split
+  // sign runs again with the other half until that one is done.
+  logic split_half;
+  logic run_seen_r;
+  logic left_on_last_r;
+
+  assign split_half = crt_job && (job_r.cls == CLS_1024 || job_r.cls == CLS_1536);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_retire || i_start) begin
+      run_seen_r     <= 1'b0;
+      left_on_last_r <= 1'b0;
+    end else begin
+      run_seen_r <= i_run;
+      if (run_seen_r && !i_run && final_r && (!split_half || i_peer_done)) left_on_last_r <= 1'b1;
+    end
+  end
+
+  a_no_run_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_on_last_r |-> !i_run)
+  else $error("wdw_seq_ctx: slot %0d runs again after it left on its last macro-instruction", SLOT);
 
   a_loop_stack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -661,6 +661,7 @@ struct Job {
   bool hold = false;        // never given the segment
   uint64_t drain_after_hold = 0;  // run flag falls this many cycles into an engine hold
   uint64_t drain_cycle = 0;
+  int runs = 0;
   uint64_t in_addr = 0, out_addr = 0;
   int expect_status = ST_OK;
   Bn expect_out;
@@ -800,7 +801,8 @@ void Bench::tick() {
           if ((mask >> seg) & 1) running[seg] = -1;
       continue;
     }
-    if (done || job->hold) continue;
+    // a job past its last macro-instruction ends from its bank and is never run again
+    if (done || job->hold || ((top->o_ctx_last >> job->slot) & 1)) continue;
     bool clear = true;
     for (int seg = 0; seg < 4; seg++)
       if ((mask >> seg) & 1)
@@ -813,6 +815,7 @@ void Bench::tick() {
           slice_start[seg] = g_cycle;
         }
       run |= 1u << job->slot;
+      job->runs++;
     }
   }
   top->i_ctx_run = run;
@@ -1810,6 +1813,36 @@ int main(int argc, char** argv) {
     bench.run(10000000);
     bench.preempt = false;
     for (Job* job : jobs) check_job(*job);
+
+    // The run flag falls while the last PMUL waits for the engine, before finish. The drain
+    // issues it, and the job ends from its bank without running again.
+    {
+      const int v_power = 10, v_cw = 6;
+      Bn base = bn(), exponent = bn();
+      BN_rand_range(base.get(), n.get());
+      BN_rand(exponent.get(), 16, -1, 0);
+      Job* job = exp_job(OP_MODEXP, 0, 120, base.get(), exponent.get(), 16, ST_OK,
+                         "C256 modexp, run falls before its last PMUL");
+      job->slot = 6;
+      job->drain_after_hold = 16;
+      g_hold[3] = EngineHold();
+      g_hold[3].op = MO_PMUL;
+      g_hold[3].dst = v_power;
+      g_hold[3].length = 48;
+      bench.jobs = {job};
+      bench.run(1000000);
+      check_job(*job);
+      const EngineHold& hold = g_hold[3];
+      if (hold.start < 0 || job->drain_cycle < hold.bench_start ||
+          job->drain_cycle >= hold.bench_start + uint64_t(hold.length))
+        error(job->name + ": run flag did not fall while the PMUL waited");
+      bool issued = false;
+      for (auto& [cycle, op, dst, a, b, imm] : job->trace)
+        if (op == MO_PMUL && dst == v_power && a == v_power && b == v_cw) issued = true;
+      if (!issued) error(job->name + ": last PMUL never issued");
+      if (job->runs != 1) error(job->name + ": run " + std::to_string(job->runs) + " times");
+      g_hold[3] = EngineHold();
+    }
 
     // an exponent at or above 2^length is refused, one just below it is not
     {
