@@ -22,6 +22,33 @@ uint32_t queue_read(Bench& bench, int q, uint16_t offset) { return bench.read(re
 
 void settle(World& world, uint64_t cycles) { world.bench.tick(cycles); }
 
+// HEAD and CPL_TAIL at which fetch stops by the take rule of the interface document (Descriptor
+// ring), for jobs that either end at once or outlast the settle (lasting, by descriptor index)
+struct Settled {
+  uint32_t head;
+  uint32_t records;
+};
+
+Settled settle_point(uint32_t head, uint32_t tail, uint16_t cpl_head, uint32_t records, const QueueConfig& config,
+                     const std::vector<bool>& lasting) {
+  while (head != tail) {
+    if (static_cast<uint16_t>(head - cpl_head) >= (1u << config.cpl_log2)) break;
+    if (head - records >= static_cast<uint32_t>(config.quota)) break;
+    if (!lasting.at(head)) records++;
+    head++;
+  }
+  return {head, records};
+}
+
+void expect_settled(Bench& bench, int q, const Settled& expected, const std::string& when) {
+  const uint32_t head = bench.read(reg::queue(q, reg::Q_HEAD));
+  const uint32_t records = bench.read(reg::queue(q, reg::Q_CPL_TAIL));
+  expect(head == expected.head, "HEAD of queue " + std::to_string(q) + " is " + std::to_string(head) + " " + when +
+                                    ", expected " + std::to_string(expected.head));
+  expect(records == expected.records, "CPL_TAIL of queue " + std::to_string(q) + " is " + std::to_string(records) +
+                                          " " + when + ", expected " + std::to_string(expected.records));
+}
+
 }  // namespace
 
 WDW_TEST(not_ready_before_boot) {
@@ -95,50 +122,90 @@ WDW_TEST(completion_ring_full) {
   world.claim(config.ring_base, 64 << 4, config.requester);
   world.claim(config.cpl_base, 16 << 2, config.requester);
 
-  // four records fill the ring, three more jobs wait with theirs, and quota stops the rest
+  // jobs end at once before boot, so only the ring room stops fetch
+  const std::vector<bool> lasting(12, false);
   world.host.release_records = false;
   for (int i = 0; i < 12; i++) world.submit(17, cheap_job(world));
   settle(world, 4000);
   expect(queue_read(bench, 17, reg::Q_CPL_TAIL) == 4, "CPL_TAIL passed a full completion ring");
-  const uint32_t head = queue_read(bench, 17, reg::Q_HEAD);
-  if (head != 7) fail("HEAD is " + std::to_string(head) + " with four records waiting and QUOTA 3, expected 7");
+  expect_settled(bench, 17, settle_point(0, 12, 0, 0, config, lasting), "with the completion ring full");
+
+  // records read by the host but CPL_HEAD not moved
   for (int i = 0; i < 4; i++) world.finish(17);
   settle(world, 2000);
   expect(queue_read(bench, 17, reg::Q_CPL_TAIL) == 4, "a record was written over an unread entry");
+  expect_settled(bench, 17, settle_point(4, 12, 0, 4, config, lasting), "with every record read and CPL_HEAD at 0");
+
+  // CPL_HEAD moved part of the way, one entry then two more
+  Settled now{4, 4};
+  for (uint16_t cpl_head : {1, 3}) {
+    bench.write(reg::queue(17, reg::Q_CPL_HEAD), cpl_head);
+    settle(world, 2000);
+    const Settled expected = settle_point(now.head, 12, cpl_head, now.records, config, lasting);
+    expect_settled(bench, 17, expected, "with CPL_HEAD at " + std::to_string(cpl_head));
+    for (uint32_t i = now.records; i < expected.records; i++) world.finish(17);
+    now = expected;
+  }
 
   world.host.release_records = true;
   world.host.release(17);
-  for (int i = 0; i < 8; i++) world.finish(17);
+  for (uint32_t i = now.records; i < 12; i++) world.finish(17);
   expect(queue_read(bench, 17, reg::Q_HEAD) == 12, "HEAD did not reach 12");
+  expect(queue_read(bench, 17, reg::Q_CPL_TAIL) == 12, "CPL_TAIL did not reach 12");
   world.finish_test();
 }
 
+// The booted engine runs the P-256 ECDH jobs for far longer than any settle below, while the
+// malformed ones end at once, so each settle point is exact.
 WDW_TEST(quota_limits_outstanding) {
   World world(bench);
-  world.start(false);
+  world.start();
   world.host.release_records = false;
   const int quotas[3] = {1, 2, 5};
-  for (int i = 0; i < 3; i++) world.queue(20 + i, 9, quotas[i], 2);
+  const std::vector<bool> lasting[3] = {
+      {true, false, false, false, true, false, false, false},
+      {true, true, false, false, true, true, false, false},
+      {true, true, false, false, true, true, false, false},
+  };
+  QueueConfig configs[3];
+  for (int i = 0; i < 3; i++) configs[i] = world.queue(20 + i, 9, quotas[i], 2);
+  auto submit = [&](int i, int index) { world.submit(20 + i, lasting[i][index] ? cheap_job(world) : bad_job(world)); };
 
-  // a completion ring of four entries holds four records, the quota caps the rest
+  // quota or ring room stops the first takes
   for (int i = 0; i < 3; i++)
-    for (int j = 0; j < 4; j++) world.submit(20 + i, cheap_job(world));
+    for (int j = 0; j < 4; j++) submit(i, j);
   settle(world, 3000);
+  for (int i = 0; i < 3; i++) expect_settled(bench, 20 + i, settle_point(0, 4, 0, 0, configs[i], lasting[i]), "at first");
+
+  // every record read, CPL_HEAD left at 0
   for (int i = 0; i < 3; i++) {
-    const int q = 20 + i;
-    for (int j = 0; j < 4; j++) world.finish(q);
-    for (int j = 0; j < 4; j++) world.submit(q, cheap_job(world));
-    settle(world, 3000);
-    const uint32_t head = queue_read(bench, q, reg::Q_HEAD);
-    const uint32_t expected = 4 + std::min(quotas[i], 4);
-    if (head != expected)
-      fail("queue " + std::to_string(q) + " with QUOTA " + std::to_string(quotas[i]) + " took " + std::to_string(head) +
-           " descriptors, expected " + std::to_string(expected));
+    for (int j = 0; j < 4; j++) world.finish(20 + i);
+    for (int j = 4; j < 8; j++) submit(i, j);
   }
+  settle(world, 3000);
+  Settled now[3];
+  for (int i = 0; i < 3; i++) {
+    now[i] = settle_point(4, 8, 0, 4, configs[i], lasting[i]);
+    expect_settled(bench, 20 + i, now[i], "with its ring full of read records");
+  }
+
+  // two entries freed, then all four
+  for (uint16_t cpl_head : {2, 4}) {
+    for (int i = 0; i < 3; i++) bench.write(reg::queue(20 + i, reg::Q_CPL_HEAD), cpl_head);
+    settle(world, 3000);
+    for (int i = 0; i < 3; i++) {
+      now[i] = settle_point(now[i].head, 8, cpl_head, now[i].records, configs[i], lasting[i]);
+      expect_settled(bench, 20 + i, now[i], "with CPL_HEAD at " + std::to_string(cpl_head));
+    }
+  }
+
   world.host.release_records = true;
   for (int i = 0; i < 3; i++) {
     world.host.release(20 + i);
     for (int j = 0; j < 4; j++) world.finish(20 + i);
+    expect(queue_read(bench, 20 + i, reg::Q_HEAD) == 8, "HEAD of queue " + std::to_string(20 + i) + " did not reach 8");
+    expect(queue_read(bench, 20 + i, reg::Q_CPL_TAIL) == 8,
+           "CPL_TAIL of queue " + std::to_string(20 + i) + " did not reach 8");
   }
   world.finish_test();
 }
