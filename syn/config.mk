@@ -43,6 +43,12 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export MACRO_PLACE_HALO = 2 2
 
+# the lane's constant ROM macro is 167 um tall, more than the side of a square core at this
+# utilization
+ifeq ($(WDW_BLOCK),lane)
+  export CORE_ASPECT_RATIO = 1.4
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.

@@ -3,8 +3,11 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(WDW_STAGE)
 set report_file $::env(REPORTS_DIR)/wdw_$stage.rpt
 
+# The SDC written by the flow holds only the slow corner's io_clock latency, so the source SDC is
+# read again for the figures of both corners.
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
+  read_sdc $::env(SDC_FILE)
 
   # the reset net has no buffer tree until floorplan, so its paths are timed only after placement
   set reset [get_ports -quiet i_rst_n]
@@ -14,6 +17,7 @@ if {$stage eq "synth"} {
   set slack_checks {{setup WC max}}
 } else {
   load_design 6_final.odb 6_final.sdc
+  read_sdc $::env(SDC_FILE)
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
   set slack_checks {{setup WC max} {setup BC max} {hold WC min} {hold BC min}}
@@ -48,6 +52,7 @@ puts $out [format "area_um2 %.1f" $area]
 foreach check $slack_checks {
   lassign $check kind corner min_max
   set name ${kind}_[string tolower $corner]
+  set_io_latency $corner
   set slack [worst_slack -$min_max -corner $corner]
   if {$slack eq "" || [string is double -strict $slack] == 0 || abs($slack) > 1e20} {
     puts $out "$name unconstrained"
@@ -76,6 +81,7 @@ close $out
 # worst paths
 foreach check $slack_checks {
   lassign $check kind corner min_max
+  set_io_latency $corner
   report_checks -path_delay $min_max -corner $corner -group_path_count 1 \
     -format full_clock_expanded -fields {fanout cap slew} -digits 1 >> $report_file
 }
