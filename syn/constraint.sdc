@@ -13,24 +13,24 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # stays in place when the flow propagates the clocks after CTS
 create_clock -name io_clock -period $clk_period
 
-# The source latency of io_clock follows the unit's own clock tree at each corner, given as the
-# earliest and latest arrival at its flops in ps, measured with report_clock_latency on the
-# routed layout of make pnr-<unit> (6_final with its SPEF). A unit that has no figure for a
+# The source latency of io_clock follows the insertion delay of the unit's own clock tree at each
+# corner, the mean clock arrival at its flops and macros in the routed layout (tree_wc_mean and
+# tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
-#   dma   slow corner not measured, fast corner 147 (the earlier routed DMA unit)
-set io_latency [dict create WC [list $tree_latency $tree_latency] BC [list $tree_latency $tree_latency]]
+#   dma   slow corner not measured, fast corner 147 ps (the earlier routed DMA unit)
+set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
-    dict set io_latency BC {147 147}
+    dict set io_latency BC 147
   }
 }
 
-# OpenSTA applies one set of constraints to both corners, so every flow step takes the slow
-# corner's figure and syn/sta.tcl sets the figure of each corner before timing that corner
+# OpenSTA applies one set of constraints to both corners, and the -min and -max of
+# set_clock_latency pick the early and late clock path rather than the hold and setup check.
+# Every flow step therefore takes the slow corner's figure, and syn/sta.tcl sets the figure of
+# each corner before it times that corner.
 proc set_io_latency {corner} {
-  lassign [dict get $::io_latency $corner] early late
-  set_clock_latency -source -early $early [get_clocks io_clock]
-  set_clock_latency -source -late $late [get_clocks io_clock]
+  set_clock_latency -source [dict get $::io_latency $corner] [get_clocks io_clock]
 }
 set_io_latency WC
 

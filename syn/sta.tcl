@@ -69,6 +69,25 @@ if {$stage eq "final"} {
   set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
   puts $out [format "utilization_pct %.1f" [expr {100.0 * $area / $core_area}]]
   puts $out "routed [design_is_routed]"
+
+  # Clock arrival at every flop and macro clock pin, the figures the io_clock latency of the SDC
+  # is taken from. A pin's latest arrival over both corners is its slow-corner arrival and its
+  # earliest the fast-corner one.
+  set sinks [all_registers -clock_pins]
+  foreach {corner property} {wc arrival_max_rise bc arrival_min_rise} {
+    set arrivals {}
+    foreach pin $sinks {
+      lappend arrivals [get_property $pin $property]
+    }
+    set arrivals [lsort -real $arrivals]
+    set total 0.0
+    foreach arrival $arrivals {
+      set total [expr {$total + $arrival}]
+    }
+    puts $out [format "tree_%s_min %.1f" $corner [lindex $arrivals 0]]
+    puts $out [format "tree_%s_mean %.1f" $corner [expr {$total / [llength $arrivals]}]]
+    puts $out [format "tree_%s_max %.1f" $corner [lindex $arrivals end]]
+  }
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {[file exists $drc_file]} {
     set drc [open $drc_file]
