@@ -18,10 +18,15 @@ create_clock -name io_clock -period $clk_period
 # tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
 #   dma   slow corner not measured, fast corner 147 ps (the earlier routed DMA unit)
+#   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
 set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
     dict set io_latency BC 147
+  }
+  lane {
+    dict set io_latency WC 280.5
+    dict set io_latency BC 160.8
   }
 }
 
