@@ -369,6 +369,14 @@ bank set stays free, the key use is acquired only with the take, and a mark
 that the check left on a key is released with an ``OP_NONE`` check like that
 of any dropped head.
 
+A reservation is chosen from the busy cells alone, so it can be placed on
+the bank set of an admission whose key check is in flight. Such an
+admission is dropped in the same way when the set is reserved by another
+queue, and its head is offered again later. A candidate describes the head
+of two cycles before, and fetch can put a new head in place of one that has
+fallen, so a candidate is taken only if its head was also valid in the
+previous cycle.
+
 An admitted job gets the slot {lead segment, bank} of its set, the next
 generation of that slot, and a copy of the queue's tenant and requester ID.
 A slot passes through the states below.
@@ -537,7 +545,9 @@ errors and aborts, bankless key commands with the start-up setups,
 completion rings that the host stops draining (no finished job may wait more
 than 64 cycles to retire), a completion writer stalled for 40,000 cycles
 while the 40-record buffer fills, a banked KEY_SETUP that waits for a bank
-set after its probe, heads that fall during their key check or take, a lone
+set after its probe, heads that fall during their key check or take, a
+reservation placed on the bank set of an admission in flight (eight queues
+of mixed one, two and four-segment jobs with heads that fall at random), a lone
 job that keeps its segment through the expiries of a 256-cycle slice at two
 start phases, three queues that join while another queue runs on credit
 (each must be admitted within 300 cycles of its arrival, on a segment of its

@@ -74,6 +74,9 @@ module wdw_sched_props
     input head_info_t [    QUEUES-1:0]            i_head_info,
     input logic       [    QUEUES-1:0]            i_took,
     input logic       [QUEUE_BITS-1:0]            i_adm_queue,
+    input logic                                   i_adm_lost,
+    input logic                                   i_adm_take,
+    input logic       [    QUEUES-1:0]            i_head_valid_r,
     input logic       [QUEUE_BITS-1:0]            i_cand_queue,
     input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
 );
@@ -161,7 +164,7 @@ module wdw_sched_props
   assign adm_set_free = (adm_cells & i_cell_busy) == '0 && adm_cells[i_adm_slot]
       && i_slot_state[i_adm_slot] == SLOT_FREE;
   assign desc_slot = i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
-      || i_adm_bankless || i_admit_valid || i_slot_state[i_adm_slot] == SLOT_DESC;
+      || i_adm_bankless || i_adm_take || i_slot_state[i_adm_slot] == SLOT_DESC;
   assign key_cmd_slot = (!i_kc_busy || i_kc_bankless || i_slot_state[i_kc_slot] == SLOT_END
       || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1
       && !(i_kc_busy && !i_kc_bankless && i_cmd_pend[i_kc_slot]);
@@ -229,12 +232,12 @@ module wdw_sched_props
   );
   assign encodings_valid = i_adm_state <= ADM_SETTLE && i_adm_kind <= KIND_UNMARK;
   assign adm_matches_head = !(i_adm_state == ADM_CHECK && i_adm_kind == KIND_ADMIT)
-      || (i_head_valid[i_adm_queue] && !i_took[i_adm_queue]
+      || i_adm_lost || !i_head_valid[i_adm_queue] || (!i_took[i_adm_queue]
           && set_fits(
       adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot
   ));
   assign cand_matches_head = !(i_adm_state == ADM_IDLE && i_adm_settle == '0 && i_cand_valid)
-      || !i_head_valid[i_cand_queue] || i_took[i_cand_queue]
+      || !i_head_valid[i_cand_queue] || !i_head_valid_r[i_cand_queue] || i_took[i_cand_queue]
       || set_fits(
       cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot
   );
@@ -521,6 +524,9 @@ bind wdw_sched wdw_sched_props #(
     .i_head_info      (i_head_info),
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
+    .i_adm_lost       (u_admit.adm_lost_r),
+    .i_adm_take       (u_admit.take_r),
+    .i_head_valid_r   (u_admit.head_valid_r),
     .i_cand_queue     (cand_queue),
     .i_ahead          (u_swap.ahead_r)
 );

@@ -176,6 +176,7 @@ module wdw_sched
   logic        [ SLOT_BITS-1:0]            cand_slot;
   logic        [      SEGS-1:0]            cand_mask;
   logic        [     CELLS-1:0]            res_cells;
+  logic        [QUEUE_BITS-1:0]            res_queue;
   logic                                    refilling;
   logic                                    charge_valid;
   logic                                    charge_ready;
@@ -308,6 +309,7 @@ module wdw_sched
       .o_cand_slot    (cand_slot),
       .o_cand_mask    (cand_mask),
       .o_res_cells    (res_cells),
+      .o_res_queue    (res_queue),
       .o_positive     (positive),
       .i_slot_queue   (slot_queue),
       .o_rank         (slot_rank),
@@ -685,6 +687,7 @@ module wdw_sched
       .i_refilling     (refilling),
       .i_cell_busy     (cell_busy),
       .i_res_cells     (res_cells),
+      .i_res_queue     (res_queue),
       .i_bankless_idle (bl_idle),
       .i_cpl_space     (cpl_space),
       .i_sys_req_valid (i_sys_req_valid),

@@ -25,6 +25,7 @@ module wdw_sched_admit
     input logic                  i_refilling,
     input logic [     CELLS-1:0] i_cell_busy,
     input logic [     CELLS-1:0] i_res_cells,
+    input logic [QUEUE_BITS-1:0] i_res_queue,
     input logic                  i_bankless_idle,
     input logic                  i_cpl_space,
 
@@ -118,6 +119,8 @@ module wdw_sched_admit
   need_e sys_need;
   logic cand_ok;
   logic check_answered;
+  logic [CELLS-1:0] adm_cells;
+  logic set_reserved;
   logic head_here;
   logic marking;
 
@@ -134,8 +137,10 @@ module wdw_sched_admit
   assign sys_avail = ~i_cell_busy & ~i_res_cells;
   assign sys_open = set_open(sys_need, NUM_CELLS'(sys_avail), SEGS);
   assign sys_set = set_pick(sys_need, NUM_CELLS'(sys_avail), SEGS);
-  assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && !took_r[i_cand_queue] && !held_r[i_cand_queue]
-                && !i_refilling && i_engine_ready;
+  // The candidate was chosen from the head of two cycles before, and fetch can put another head
+  // in its place once it has fallen, so the head must also have been valid in the last cycle.
+  assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && head_valid_r[i_cand_queue]
+                && !took_r[i_cand_queue] && !held_r[i_cand_queue] && !i_refilling && i_engine_ready;
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
   // one read of the head summaries serves the release, the candidate and the probe
@@ -152,7 +157,12 @@ module wdw_sched_admit
   // A head can fall while it is checked or in the cycle it is taken, when its queue is disabled
   // or halted. The admission is then dropped with its bank set, and a mark its check left on the
   // key is released like that of any dropped head.
-  assign head_here = i_head_valid[adm_queue_r] && !adm_lost_r;
+  // A reservation can also land on the set while it is checked, because the reservation is chosen
+  // from the busy cells alone. The admission is dropped the same way and its head tried again.
+  assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(adm_mask_r), adm_slot_r[0]));
+  assign set_reserved = adm_kind_r == KIND_ADMIT && adm_queue_r != i_res_queue
+      && (adm_cells & i_res_cells) != '0;
+  assign head_here = i_head_valid[adm_queue_r] && !adm_lost_r && !set_reserved;
   assign o_admit_valid = take_r && head_here;
   assign marking = check_answered && adm_kind_r != KIND_UNMARK
       && (o_key_chk.op == OP_KEY_SETUP || o_key_chk.op == OP_KEY_DELETE)
@@ -238,7 +248,7 @@ module wdw_sched_admit
         end
 
         ADM_CHECK: begin
-          if (!i_head_valid[adm_queue_r]) adm_lost_r <= 1'b1;
+          if (!i_head_valid[adm_queue_r] || set_reserved) adm_lost_r <= 1'b1;
           // committed key changes skip the check, their key is already marked
           if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]
                                   && !o_key_chk_valid)) begin

@@ -45,6 +45,7 @@ module wdw_sched_drr
     output logic [ SLOT_BITS-1:0] o_cand_slot,
     output logic [      SEGS-1:0] o_cand_mask,
     output logic [     CELLS-1:0] o_res_cells,
+    output logic [QUEUE_BITS-1:0] o_res_queue,
     output logic [    QUEUES-1:0] o_positive,
 
     // coarse deficit of the queue of each slot
@@ -298,6 +299,7 @@ module wdw_sched_drr
   end
 
   assign o_res_cells = res_cells_r;
+  assign o_res_queue = res_queue_r;
 
   // refill test
   logic [QUEUES-1:0] waiting_open;

@@ -230,16 +230,16 @@ module wdw_sched_formal
   always_comb begin
     if (!reset_seen_r) assume (!i_rst_n);
 
-    // Fetch holds a checked head until it is taken. A head that fetch drops while its admission
-    // is in progress breaks a_admit_taken_head, so the harness leaves that case out. The key
-    // handle is left free, which only adds behaviour and saves its history flops.
+    // A head can fall in any cycle, because fetch drops it when its queue is disabled or halted,
+    // and a taken head falls in the next cycle. The contents of a head change only while it is
+    // not valid. The key handle is left free, which only adds behaviour and saves its history
+    // flops.
     for (int q = 0; q < QUEUES; q++) begin
       assume (i_head_info[q].op inside {[OP_MODEXP : OP_KEY_DELETE]});
       assume (i_head_info[q].cls != CLS_NONE);
       assume (i_head_info[q].key_type inside {[KT_NONE : KT_X25519_PRIV]});
       if (taken_r[q]) assume (!i_head_valid[q]);
-      if (reset_seen_r && head_valid_r[q] && !taken_r[q]) begin
-        assume (i_head_valid[q]);
+      if (reset_seen_r && head_valid_r[q] && i_head_valid[q]) begin
         assume (i_head_info[q].op == head_info_r[q].op && i_head_info[q].cls == head_info_r[q].cls);
         assume (i_head_info[q].key_type == head_info_r[q].key_type);
         assume (i_head_info[q].key_in_buffer == head_info_r[q].key_in_buffer);

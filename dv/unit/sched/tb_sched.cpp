@@ -161,6 +161,7 @@ class Bench {
   int flicker_off_[kQueues] = {};
   long lost_at_answer_ = 0;
   long lost_at_take_ = 0;
+  long reserved_in_flight_ = 0;
   long finish_wait_[kSlots] = {};
   long finish_wait_most_ = 0;
   long cpl_count_[kQueues] = {};
@@ -661,6 +662,10 @@ class Bench {
     bool head = (dut_->i_head_valid >> adm_queue) & 1;
     if (root->wdw_sched__DOT__adm_state_r == 1 && root->wdw_sched__DOT__adm_kind_r != 2 && !head) lost_at_answer_++;
     if (root->wdw_sched__DOT__u_admit__DOT__take_r && !head) lost_at_take_++;
+    // admissions whose bank set another queue reserved while they were checked
+    if ((root->wdw_sched__DOT__adm_state_r == 1 || root->wdw_sched__DOT__u_admit__DOT__take_r) &&
+        root->wdw_sched__DOT__u_admit__DOT__set_reserved && !root->wdw_sched__DOT__u_admit__DOT__adm_lost_r)
+      reserved_in_flight_++;
     for (int q : flicker_) {
       if (flicker_off_[q] > 0) flicker_off_[q]--;
       else if (rand(0, 39) == 0) flicker_off_[q] = rand(1, 4);
@@ -1138,6 +1143,38 @@ bool test_dropped_heads() {
   return ok;
 }
 
+// A reservation can land on the bank set of an admission whose key check is in flight, when the
+// head that held the last reservation stops being eligible. Jobs of one, two and four segments, a
+// small quantum and heads that fall at random bring that about, and the admission must then be
+// dropped, which a_reservation_kept checks.
+bool test_reserved_in_flight() {
+  Scenario sc;
+  sc.slice = 256;
+  sc.quantum = 256;
+  Bench b(sc, 14);
+  b.reset();
+  for (int q = 0; q < 8; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = q + 1;
+    b.weight_[q] = 1 + q % 3;
+    b.quota_[q] = 4;
+    for (int cls = 0; cls < 6; cls++) valid_key(b, 8 * q + cls, q + 1, KT_MOD, cls);
+    for (int i = 0; i < 60; i++) {
+      int cls = b.rand(0, 5);
+      b.ring_[q].push_back(make_job(q, OP_MODEXP, cls, 8 * q + cls, b.rand(200, 1500)));
+    }
+  }
+  b.run(2000);
+  for (int q = 0; q < 8; q++) b.flicker_.push_back(q);
+  b.run(300000);
+  for (int q = 0; q < 8; q++) b.flicker_off_[q] = 0;
+  b.flicker_.clear();
+  if (b.failure_.empty() && b.reserved_in_flight_ == 0) b.fail("no reservation met an admission in flight");
+  bool ok = finish(b, "sched_reserved_in_flight", 2000000);
+  if (ok) std::printf("sched_reserved_in_flight: %ld admissions met a reservation\n", b.reserved_in_flight_);
+  return ok;
+}
+
 // a lone job keeps its segment through every slice expiry, so its time depends on its program only
 bool test_lone_job() {
   Scenario sc;
@@ -1213,7 +1250,8 @@ int main(int argc, char** argv) {
                {"lock", test_lock},     {"errors", test_errors}, {"keys", test_keys},
                {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}, {"lone_job", test_lone_job},
                {"late_joiners", test_late_joiners}, {"cpl_full", test_cpl_full},
-               {"setup_waits", test_setup_waits}, {"dropped_heads", test_dropped_heads}};
+               {"setup_waits", test_setup_waits}, {"dropped_heads", test_dropped_heads},
+               {"reserved_in_flight", test_reserved_in_flight}};
   // a leading '-' runs every case but the one named
   bool except = !only.empty() && only[0] == '-';
   for (auto& t : tests)
