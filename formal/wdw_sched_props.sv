@@ -61,6 +61,7 @@ module wdw_sched_props
     input logic       [      SEGS-1:0] i_adm_mask,
     input logic                        i_res_valid,
     input logic       [QUEUE_BITS-1:0] i_res_queue,
+    input logic       [QUEUE_BITS-1:0] i_res_pointer,
     input logic       [     CELLS-1:0] i_res_cells,
     input logic       [     CELLS-1:0] i_cell_busy,
     input logic                        i_res_eligible,
@@ -386,6 +387,7 @@ module wdw_sched_props
       assert (waited == '0);
 `endif
 `ifdef CHECK_ADMIT
+      assert (!i_res_valid || (i_res_cells != '0 && i_res_pointer == i_res_queue));
       assert (!reserved_taken);
       assert (admit_wait_r < 10'(ADMIT_BOUND));
 `endif
@@ -448,6 +450,11 @@ module wdw_sched_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !waited[s])
     else $error("wdw_sched_props: slot %0d waited %0d cycles", s, wait_r[s]);
   end
+
+  a_reservation_at_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid |-> i_res_cells != '0 && i_res_pointer == i_res_queue)
+  else $error("wdw_sched_props: reservation without a set or away from the pointer");
 
   a_reservation_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserved_taken)
@@ -513,6 +520,7 @@ bind wdw_sched wdw_sched_props #(
     .i_adm_mask       (adm_mask_r),
     .i_res_valid      (u_drr.res_valid_r),
     .i_res_queue      (u_drr.res_queue_r),
+    .i_res_pointer    (u_drr.pointer_r),
     .i_res_cells      (res_cells),
     .i_cell_busy      (cell_busy),
     .i_res_eligible   (u_drr.elig_r[u_drr.res_queue_r]),

@@ -224,6 +224,12 @@ module wdw_sched_formal
     assert (reset_seen_r == dut.u_props.reset_seen_r);
     if (reset_seen_r && i_rst_n) begin
       assert (resident_r == dut.u_props.ctx_loaded_r);
+`ifdef CHECK_ADMIT
+      assert (dut.adm_state_r != ADM_DESC || dut.u_admit.take_r || desc_pipe_r != '0);
+      assert (dut.adm_state_r != ADM_CHECK || (dut.adm_kind_r != KIND_UNMARK
+          && ((key_chk_valid && key_chk.op != OP_NONE) || key_chk_r
+              || (dut.adm_kind_r == KIND_ADMIT && dut.u_admit.committed_r[dut.adm_queue_r]))));
+`endif
     end
   end
 
