@@ -61,6 +61,7 @@ module wdw_sched_props
     input logic       [      SEGS-1:0] i_adm_mask,
     input logic                        i_res_valid,
     input logic       [QUEUE_BITS-1:0] i_res_queue,
+    input logic       [QUEUE_BITS-1:0] i_res_pointer,
     input logic       [     CELLS-1:0] i_res_cells,
     input logic       [     CELLS-1:0] i_cell_busy,
     input logic                        i_res_eligible,
@@ -74,6 +75,9 @@ module wdw_sched_props
     input head_info_t [    QUEUES-1:0]            i_head_info,
     input logic       [    QUEUES-1:0]            i_took,
     input logic       [QUEUE_BITS-1:0]            i_adm_queue,
+    input logic                                   i_adm_lost,
+    input logic                                   i_adm_take,
+    input logic       [    QUEUES-1:0]            i_head_valid_r,
     input logic       [QUEUE_BITS-1:0]            i_cand_queue,
     input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
 );
@@ -161,7 +165,7 @@ module wdw_sched_props
   assign adm_set_free = (adm_cells & i_cell_busy) == '0 && adm_cells[i_adm_slot]
       && i_slot_state[i_adm_slot] == SLOT_FREE;
   assign desc_slot = i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
-      || i_adm_bankless || i_admit_valid || i_slot_state[i_adm_slot] == SLOT_DESC;
+      || i_adm_bankless || i_adm_take || i_slot_state[i_adm_slot] == SLOT_DESC;
   assign key_cmd_slot = (!i_kc_busy || i_kc_bankless || i_slot_state[i_kc_slot] == SLOT_END
       || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1
       && !(i_kc_busy && !i_kc_bankless && i_cmd_pend[i_kc_slot]);
@@ -229,12 +233,12 @@ module wdw_sched_props
   );
   assign encodings_valid = i_adm_state <= ADM_SETTLE && i_adm_kind <= KIND_UNMARK;
   assign adm_matches_head = !(i_adm_state == ADM_CHECK && i_adm_kind == KIND_ADMIT)
-      || (i_head_valid[i_adm_queue] && !i_took[i_adm_queue]
+      || i_adm_lost || !i_head_valid[i_adm_queue] || (!i_took[i_adm_queue]
           && set_fits(
       adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot
   ));
   assign cand_matches_head = !(i_adm_state == ADM_IDLE && i_adm_settle == '0 && i_cand_valid)
-      || !i_head_valid[i_cand_queue] || i_took[i_cand_queue]
+      || !i_head_valid[i_cand_queue] || !i_head_valid_r[i_cand_queue] || i_took[i_cand_queue]
       || set_fits(
       cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot
   );
@@ -383,6 +387,7 @@ module wdw_sched_props
       assert (waited == '0);
 `endif
 `ifdef CHECK_ADMIT
+      assert (!i_res_valid || (i_res_cells != '0 && i_res_pointer == i_res_queue));
       assert (!reserved_taken);
       assert (admit_wait_r < 10'(ADMIT_BOUND));
 `endif
@@ -445,6 +450,11 @@ module wdw_sched_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !waited[s])
     else $error("wdw_sched_props: slot %0d waited %0d cycles", s, wait_r[s]);
   end
+
+  a_reservation_at_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid |-> i_res_cells != '0 && i_res_pointer == i_res_queue)
+  else $error("wdw_sched_props: reservation without a set or away from the pointer");
 
   a_reservation_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserved_taken)
@@ -510,6 +520,7 @@ bind wdw_sched wdw_sched_props #(
     .i_adm_mask       (adm_mask_r),
     .i_res_valid      (u_drr.res_valid_r),
     .i_res_queue      (u_drr.res_queue_r),
+    .i_res_pointer    (u_drr.pointer_r),
     .i_res_cells      (res_cells),
     .i_cell_busy      (cell_busy),
     .i_res_eligible   (u_drr.elig_r[u_drr.res_queue_r]),
@@ -521,6 +532,9 @@ bind wdw_sched wdw_sched_props #(
     .i_head_info      (i_head_info),
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
+    .i_adm_lost       (u_admit.adm_lost_r),
+    .i_adm_take       (u_admit.take_r),
+    .i_head_valid_r   (u_admit.head_valid_r),
     .i_cand_queue     (cand_queue),
     .i_ahead          (u_swap.ahead_r)
 );
