@@ -35,13 +35,14 @@ elab-%:
 test:
 	bash dv/run_suite.sh $(BUILD)/test $(JOBS)
 
-# Lint and elab run on one core each, so they share the cores with make test instead of
+# Lint, elab and the proofs run on one core each, so they share the cores with make test instead of
 # leaving one idle before it.
 ci:
 	@mkdir -p $(BUILD)
-	@$(MAKE) -s lint elab >$(BUILD)/checks.log 2>&1 & checks=$$!; \
+	@$(MAKE) -s lint elab formal-ci >$(BUILD)/checks.log 2>&1 & checks=$$!; \
 	  status=0; $(MAKE) test || status=$$?; \
-	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab"; status=1; }; \
+	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab formal-ci"; status=1; }; \
+	  grep -E '^(PASS|KNOWN|FAIL) formal/' $(BUILD)/checks.log; \
 	  [ $$status -eq 0 ]
 	$(MAKE) mutants
 

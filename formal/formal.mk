@@ -13,3 +13,17 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  grep -h 'summary: Elapsed clock time' $(BUILD)/formal/$*.log | tail -n 1; \
 	  if [ "$$status" = PASS ]; then echo "PASS formal/$*"; \
 	  else tail -n 20 $(BUILD)/formal/$*.log; echo "FAIL formal/$* ($${status:-no verdict})"; exit 1; fi
+
+# make ci runs every proof and lets a failure pass only where the known-issues list names it
+.PHONY: formal-ci
+formal-ci:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) -s -k formal >$(BUILD)/formal/ci.log 2>&1; \
+	  status=0; \
+	  for proof in $(FORMAL_PROOFS); do \
+	    if grep -qx "PASS formal/$$proof" $(BUILD)/formal/ci.log; then echo "PASS formal/$$proof"; \
+	    elif grep -q "^formal/$$proof " dv/tests/known_issues.txt; then echo "KNOWN formal/$$proof"; \
+	    else echo "FAIL formal/$$proof"; status=1; fi; \
+	  done; \
+	  [ $$status -eq 0 ] || cat $(BUILD)/formal/ci.log; \
+	  exit $$status
