@@ -1,4 +1,5 @@
 #include "common.h"
+#include "traffic.h"
 
 namespace wdw {
 namespace {
@@ -155,8 +156,24 @@ WDW_TEST(completion_ring_full) {
   world.finish_test();
 }
 
-// The booted engine runs the P-256 ECDH jobs for far longer than any settle below, while the
-// malformed ones end at once, so each settle point is exact.
+namespace {
+
+constexpr int kLastingBits = 128;
+
+// C256 MODEXP on the P-256 prime, long enough to outlast two settles below
+Descriptor lasting_job(World& world) {
+  const Curve& p256 = curve_for_class(C256);
+  Bn limit = bn_word(1);
+  BN_lshift(limit.get(), limit.get(), kLastingBits);
+  Bn base = bn_random_below(world.bench.rng, p256.p.get());
+  Bn exponent = bn_random_below(world.bench.rng, limit.get());
+  return modexp_job(world, C256, 89, base.get(), exponent.get(), kLastingBits);
+}
+
+}  // namespace
+
+// The lasting jobs run for longer than any two settles below, while the malformed ones end at
+// once, so each settle point is exact.
 WDW_TEST(quota_limits_outstanding) {
   World world(bench);
   world.start();
@@ -169,7 +186,7 @@ WDW_TEST(quota_limits_outstanding) {
   };
   QueueConfig configs[3];
   for (int i = 0; i < 3; i++) configs[i] = world.queue(20 + i, 9, quotas[i], 2);
-  auto submit = [&](int i, int index) { world.submit(20 + i, lasting[i][index] ? cheap_job(world) : bad_job(world)); };
+  auto submit = [&](int i, int index) { world.submit(20 + i, lasting[i][index] ? lasting_job(world) : bad_job(world)); };
 
   // quota or ring room stops the first takes
   for (int i = 0; i < 3; i++)
