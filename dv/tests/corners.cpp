@@ -449,13 +449,17 @@ namespace wdw {
 namespace {
 
 
-// Another tenant holds both banks of the ring with C2048 jobs while a queue's C2048 head waits
-// for a reserved bank set. The queue is then disabled, or halted by a failed completion write,
-// near the cycle the head is admitted. The halt comes from the record of a fifth job, held back
-// by a full completion ring until the host frees the ring. A first round without the fault measures the admission
-// from the retirement of the first blocker, and the later rounds move the fault by bisection
-// between an early cycle, where the head is dropped, and a late one, where it is taken, so the
-// last rounds land on the admission itself.
+// Two C2048 jobs hold both bank sets of the ring while a queue's C2048 head waits for a reserved
+// bank set. The queue is then disabled, or halted by a failed completion write, near the cycle the
+// head is admitted. A first round without the fault measures the admission from the retirement of
+// the first blocker, and the later rounds move the fault by bisection between an early cycle,
+// where the head is dropped, and a late one, where it is taken, so the last rounds land on the
+// admission itself.
+//
+// For a halt, the first blocker is a job of the halted queue, and its completion record meets an
+// SLVERR. The memory holds every read and write response from that blocker's retirement until the
+// aimed cycle, so the failed record reaches the engine exactly then. The head is taken with three
+// completion entries to spare, so the take rule never holds it back.
 void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
   World world(bench);
   world.start();
@@ -471,12 +475,13 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
   blockers[1].modulus = bn_copy(blockers[0].modulus.get());
   bench.write(reg::QUANTUM, 0xFFFFFF);
   watch.expect_present();
-  const Curve& p256 = curve_for_class(C256);
 
-  constexpr int kRounds = 8;
-  int64_t admission = 0, early = -300, late = 60;
-  int taken_rounds = 0, dropped_rounds = 0;
-  for (int round = 0; round < kRounds; round++) {
+  // a halt is placed by the response hold to the cycle, so its search starts narrower
+  const int rounds = halt ? 6 : 8;
+  constexpr int64_t kInside = 4;
+  int64_t admission = 0, early = halt ? -16 : -300, late = halt ? 16 : 60;
+  int taken_rounds = 0, dropped_rounds = 0, inside_rounds = 0;
+  for (int round = 0; round < rounds; round++) {
     // sixteen descriptors and four completion records
     const int q = 40 + round;
     QueueConfig config;
@@ -490,30 +495,23 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
     config = world.host.config(q);
     world.claim(config.ring_base, 64u << config.ring_log2, config.requester);
     world.claim(config.cpl_base, 16u << config.cpl_log2, config.requester);
+    const Bytes empty_records = bench.memory.read(config.cpl_base, 16u << config.cpl_log2);
+    if (halt && round > 0) bench.axi.faults.push_back(FaultRange{config.cpl_base, config.cpl_base + 16, kRespSlverr, false, true});
 
-    // for a halt, four short jobs fill the completion ring and a fifth waits with its record
-    if (halt) {
-      for (int i = 0; i < 5; i++) {
-        Bn base = bn_random_below(bench.rng, p256.p.get());
-        world.submit(q, modexp_job(world, C256, 89, base.get(), bn_word(3).get(), 2));
-      }
-      world.host.release_records = false;
-      std::vector<Done> filled = world.host.wait_all({q}, 4, 200000);
-      world.host.release_records = true;
-      for (const Done& done : filled) world.check(done);
-      bench.tick(20000);
-      expect(bench.read(reg::queue(q, reg::Q_CPL_TAIL)) == 4, "the fifth short job wrote its record into a full ring");
-      if (round > 0) bench.axi.faults.push_back(FaultRange{config.cpl_base, config.cpl_base + 16, kRespSlverr, false, true});
-      else world.host.release(q);
-    }
-
+    // for a halt, the first blocker runs on the halted queue
+    const Tenant* first = halt ? &large : &blockers[0];
+    const int blocker_queues[2] = {halt ? q : blockers[0].queue, blockers[1].queue};
     size_t mark = watch.size();
     int blocker_slots[2];
+    Descriptor blocker_jobs[2];
     for (int i = 0; i < 2; i++) {
-      world.submit(blockers[i].queue, short_job(world, blockers[i]));
-      blocker_slots[i] = watch.events()[wait_event(bench, watch, mark, started_for(blockers[i].queue, kJobModexp),
+      blocker_jobs[i] = short_job(world, i == 0 ? *first : blockers[1]);
+      world.submit(blocker_queues[i], blocker_jobs[i]);
+      blocker_slots[i] = watch.events()[wait_event(bench, watch, mark, started_for(blocker_queues[i], kJobModexp),
                                                    200000, "a blocker's start")]
                              .slot;
+      // three default slices of lead, so the halted queue's blocker retires first
+      if (halt && i == 0) bench.tick(3 * 4096);
     }
     Descriptor head = short_job(world, large);
     const uint16_t index = world.submit(q, head);
@@ -525,19 +523,28 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
         },
         400000, "a blocker to retire");
     const uint64_t retired = watch.events()[retire].cycle;
+    if (halt) {
+      expect(watch.events()[retire].slot == blocker_slots[0], "the other tenant's blocker retired before the halted queue's own");
+      if (round > 0) {
+        bench.axi.timing.valid_percent = 0;
+        expect(bench.cycle() < retired + 8, "the response hold started late");
+      }
+    }
 
     // the fault, placed relative to the retirement
     const int64_t offset = round == 0 ? 0 : (early + late) / 2;
     if (round > 0) {
       const int64_t when = static_cast<int64_t>(retired) + admission + offset;
       if (when > static_cast<int64_t>(bench.cycle())) bench.tick(static_cast<uint64_t>(when - static_cast<int64_t>(bench.cycle())));
-      if (halt) world.host.release(q);
+      if (halt) bench.axi.timing.valid_percent = 100;
       else bench.write(reg::queue(q, reg::Q_CTRL), 0);
     }
     const uint64_t written = bench.cycle();
 
-    // the blockers finish whatever happened to the head
-    for (const Done& done : world.host.wait_all({blockers[0].queue, blockers[1].queue}, 2, 400000)) {
+    // the other tenant's blockers finish whatever happened to the head
+    const std::vector<int> others = halt ? std::vector<int>{blockers[1].queue}
+                                         : std::vector<int>{blockers[0].queue, blockers[1].queue};
+    for (const Done& done : world.host.wait_all(others, others.size(), 400000)) {
       world.check(done);
       expect_status(done, ST_OK);
     }
@@ -556,20 +563,47 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
                   static_cast<long long>(admission));
       continue;
     }
-    std::printf("%s: round %d, %s written %lld cycles from the expected admission, head %s\n", name.c_str(), round,
-                halt ? "CPL_HEAD" : "CTRL", static_cast<long long>(written) - static_cast<long long>(retired + admission),
+    std::printf("%s: round %d, %s %lld cycles from the expected admission, head %s", name.c_str(), round,
+                halt ? "responses released" : "CTRL written",
+                static_cast<long long>(written) - static_cast<long long>(retired + admission),
                 taken ? "taken" : "dropped");
+    if (taken) {
+      const int64_t gap = static_cast<int64_t>(watch.events()[admit].cycle) - static_cast<int64_t>(written);
+      std::printf(", admitted at %+lld cycles from the fault", static_cast<long long>(gap));
+      inside_rounds += halt && gap >= -kInside && gap <= kInside;
+    }
+    std::printf("\n");
     (taken ? late : early) = offset;
     taken ? taken_rounds++ : dropped_rounds++;
 
-    // the outcome the specification gives the queue's jobs
-    bench.tick(20000);
+    // the outcome the specification gives the queue's jobs, for a halt once the queue is idle
+    if (halt) {
+      const uint64_t limit = bench.cycle() + 200000;
+      while (bench.read(reg::queue(q, reg::Q_CTRL)) & reg::QCTRL_BUSY) {
+        expect(bench.cycle() < limit, "the halted queue stayed busy");
+        bench.tick(100);
+      }
+    } else {
+      bench.tick(20000);
+    }
     const uint16_t head_after = static_cast<uint16_t>(bench.read(reg::queue(q, reg::Q_HEAD)));
     const Bytes records = bench.memory.read(config.cpl_base, 16u << config.cpl_log2);
     if (halt) {
       expect(bench.read(reg::queue(q, reg::Q_ERROR)) & reg::QERR_CPL_WRITE, "the failed record write set no CPL_WRITE_FAIL");
-      expect(bench.read(reg::queue(q, reg::Q_CPL_TAIL)) == 4, "a halted queue advanced CPL_TAIL");
+      expect(bench.read(reg::queue(q, reg::Q_CPL_TAIL)) == 0, "a halted queue advanced CPL_TAIL");
+      expect(records == empty_records, "a halted queue wrote a record");
+      expect(head_after == static_cast<uint16_t>(taken ? index + 1 : index),
+             taken ? "HEAD did not advance past an admitted head" : "HEAD advanced past a discarded head");
       expect(world.output_of(head) == world.guard[head.out_addr], "the head of a halted queue wrote its output");
+
+      // the queue's own blocker ended with OK before its record failed, so its output stands
+      const Descriptor& own = blocker_jobs[0];
+      const size_t bytes = class_info(C2048).bytes;
+      Bn base = bn_from_be(bench.memory.read(own.in_addr, bytes));
+      Bn exponent = bn_from_be(bench.memory.read(own.in_addr + bytes, bytes));
+      Bn expected = bn_new();
+      BN_mod_exp(expected.get(), base.get(), exponent.get(), large.modulus.get(), bn_ctx());
+      expect(world.output_of(own) == bn_to_be(expected.get(), bytes), "the halted queue's blocker wrote a wrong output");
     } else if (head_after != head_before) {
       expect(taken && head_after == static_cast<uint16_t>(index + 1), "HEAD moved without an admission");
       Done done = world.finish(q, 400000);
@@ -577,7 +611,7 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
     } else {
       expect(!taken, "the head was admitted but HEAD did not advance");
       expect(world.output_of(head) == world.guard[head.out_addr], "a dropped head wrote its output");
-      expect(bench.memory.read(config.cpl_base, 16u << config.cpl_log2) == records, "a dropped head wrote a record");
+      expect(records == empty_records, "a dropped head wrote a record");
       size_t reads = 0;
       for (const Transfer& transfer : bench.axi.log)
         reads += !transfer.write && transfer.address < head.in_addr + head.in_len &&
@@ -589,6 +623,7 @@ void admission_drop_case(Bench& bench, bool halt, const std::string& name) {
   std::printf("%s: head taken in %d rounds and dropped in %d, boundary between %lld and %lld cycles\n", name.c_str(),
               taken_rounds, dropped_rounds, static_cast<long long>(early), static_cast<long long>(late));
   expect(taken_rounds > 0 && dropped_rounds > 0, "the fault never crossed the admission");
+  if (halt) expect(inside_rounds > 0, "no failed record reached the engine within four cycles of the admission");
   world.finish_test();
   print_cycles(bench, name);
 }
