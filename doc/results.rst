@@ -606,16 +606,80 @@ report or a line of one is missing or not a number, when a slack is negative,
 when a net is unrouted or when a DRC violation remains. ``make pnr`` ends by
 reading the reports of all four units in the same way.
 
-The DMA unit is the only unit laid out so far. Its layout routes every net
-with no DRC violation left and meets setup at both corners and hold at the
-slow corner, but misses hold at the fast corner on its output ports, so
-``make pnr-dma`` fails at its report check. The unit (27,791 cells and four
-fakeregfile_64x64 macros) is placed at 40 % core utilization on a die of 111
-by 111 um, with its 2,020 ports on M4 and M5 along the edges and the macros
-against the left and right edges with their pins facing the core. After global
-routing no layer overflowed (M2 29.9 %, M3 26.2 %, M4 8.5 % used), and the
-placed cell density was even (0.55 to 0.59 in 5 um bins, with one bin at 0.74
-beside the pin edge of a read-buffer macro), so the config was left as it was.
+The port delays are referenced to the virtual clock ``io_clock``, whose
+source latency stands for the insertion delay of the capturing flops in the
+neighbouring units. ``syn/constraint.sdc`` gives it, per unit and corner, the
+mean clock arrival at the unit's own flops and macros in its routed layout,
+and 250 ps where a unit has not been measured. OpenSTA applies one set of
+constraints to both corners, so every flow step uses the slow-corner figure
+and ``syn/sta.tcl`` sets each corner's figure before it times that corner.
+``syn/sta.tcl`` also writes the minimum, mean and maximum clock arrival of
+each corner into the report, from which the figures are taken.
+
+The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
+layout routes every net with no DRC violation left and meets setup at both
+corners and hold at the slow corner, and missed hold at the fast corner by
+41.9 ps (total -2,416.7 ps) on output ports, for the reason the DMA unit's
+first layout had. The path ran from the flop of ``o_xfer_rsp[11]`` to its
+port, with the clock at the flop at 156.9 ps, the data at the port at
+228.1 ps and 270 ps required. Its measured tree arrivals, 280.5 ps (slow) and
+160.8 ps (fast), were then entered in the SDC and the sign-off step was run
+again on the same routed layout. With them the lane meets every check. A new
+``make pnr-lane`` with the committed SDC has not been run. The lane (42,755
+cells and five RAM macros) is placed on a core of aspect ratio 1.4, because
+its 167 um constant ROM macro is taller than the side of a square core at
+40 % utilization. Detailed routing took about 75 minutes on five threads and
+peaked at 14.8 GB.
+
+.. list-table:: Lane after routing (``make pnr-lane``, ``syn/report.py``, lane RTL of e3f4534)
+   :header-rows: 1
+
+   * - Quantity
+     - With 250 ps at both corners
+     - With the measured tree arrivals
+   * - standard cells, with tap, tie, hold and buffer cells
+     - 42,755
+     - 42,755
+   * - RAM macros
+     - 5
+     - 5
+   * - cell area
+     - 9,648.6 um2
+     - 9,648.6 um2
+   * - utilization
+     - 40.4 %
+     - 40.4 %
+   * - worst setup slack, slow and fast corner
+     - +345.6 ps and +1,190.7 ps
+     - +315.1 ps and +1,190.7 ps
+   * - worst hold slack, slow and fast corner
+     - +87.1 ps and -41.9 ps (missed)
+     - +87.1 ps and +24.1 ps
+   * - total negative setup and hold slack
+     - 0 setup, -2,416.7 ps hold at the fast corner
+     - 0
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 187.0, 280.5 and 290.9 ps
+     - the same layout
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 135.5, 160.8 and 203.7 ps
+     - the same layout
+   * - nets routed
+     - all
+     - all
+   * - DRC violations after detailed routing
+     - 0
+     - 0
+
+The DMA unit's one finished layout routes every net with no DRC violation
+left and meets setup at both corners and hold at the slow corner, but missed
+hold at the fast corner on its output ports, with 250 ps at both corners. The
+unit (27,791 cells and four fakeregfile_64x64 macros) is placed at 40 % core
+utilization on a die of 111 by 111 um, with its 2,020 ports on M4 and M5 along
+the edges and the macros against the left and right edges with their pins
+facing the core. After global routing no layer overflowed (M2 29.9 %, M3
+26.2 %, M4 8.5 % used), and the placed cell density was even (0.55 to 0.59 in
+5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro).
 Detailed routing took 35 minutes on five threads.
 
 .. list-table:: DMA unit after routing (``make pnr-dma``, ``syn/report.py``, e3f4534)
@@ -642,17 +706,14 @@ Detailed routing took 35 minutes on five threads.
    * - DRC violations after detailed routing
      - 0
 
-The worst fast-corner hold path runs from a flop of the write side
+Its worst fast-corner hold path ran from a flop of the write side
 (``o_axi_awuser[4]``) through a hold buffer and the output buffer to its port,
-where it arrives at 230 ps against a required 270 ps. The port's minimum output
-delay is referenced to the virtual clock ``io_clock``, whose 250 ps source
-latency stands for the insertion delay of the capturing flops, while the
-unit's own clock tree reaches its flops in about 147 ps at the fast corner.
-The constraint therefore assumes a slow capturing clock beside a fast
-launching one. The fix, a per-corner latency of the virtual clock or more hold
-buffering on the outputs, needs a second layout that has not been run. The
-layout was made from the DMA RTL before its read side left the burst module's
-grant index open, a change that removes only an unread wire.
+where it arrived at 230 ps against a required 270 ps, while the unit's own
+clock tree reached its flops in about 147 ps at that corner. The SDC now gives
+the DMA unit 147 ps at the fast corner. A second layout of the DMA unit with
+it was started and had not finished when this table was written. The ring has
+not been laid out, and the scheduler (see `Synthesis`_) is above the 60,000
+cells that one layout can route in the memory of the build machine.
 
 Gate-level check
 ----------------
@@ -661,14 +722,24 @@ Gate-level check
 named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. The testbench is
 ``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
-it. Only the DMA unit has one, so ``make pnr-lane`` and ``make pnr-ring`` fail
-at that step.
+it. The DMA unit, the lane and the ring have one. Each checks that no ready or
+valid output is asserted after the first clock of reset and that every
+control output is known in each of the 64 cycles after reset. For the DMA
+unit WLAST is left out of that set, because it is the head of the W queue and
+is X while the queue is empty, which AXI allows while WVALID is low.
 
-``make gate-dma`` passes on the synthesized netlist and on the routed netlist
-(``6_final.v``), the latter run by hand after the report check stopped
-``make pnr-dma`` (e3f4534). No ready output is asserted after the first clock
-of reset, and every valid, ready, busy and error output is known in each of
-the 64 cycles after reset. WLAST is left out of that set, because it is the
-head of the W queue and is X while the queue is empty, which AXI allows while
-WVALID is low. The lane and the ring have not been laid out, and the scheduler
-(99,064 cells) is not ready for layout.
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Commit
+   * - DMA unit, synthesized and routed (``6_final.v``)
+     - passed
+     - e3f4534
+   * - lane, synthesized (``make gate-lane``) and routed
+     - passed
+     - lane RTL of e3f4534
+   * - ring, synthesized (``make gate-ring``)
+     - passed
+     - ring RTL of e3f4534
