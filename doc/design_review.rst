@@ -11,8 +11,9 @@ verdict on this tree.
 The verdicts are those of the known-issues list. A test of ``make test`` that
 the list does not name passes there, and a named one is a known failure with
 the reason the list gives. ``make test-long`` has not been run as a whole on
-this tree, so its runs are marked as not run. The proofs of ``make formal``
-are run outside CI and none is decided within its limit.
+this tree, so its runs are marked as not run. ``make ci`` runs the four
+proofs of ``make formal``. Two pass and two are undecided, and the known-issues
+list names those two.
 
 .. list-table::
    :header-rows: 1
@@ -29,14 +30,14 @@ are run outside CI and none is decided within its limit.
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
      - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy) and the assertion ``a_admission_progress`` of wdw_sched in every simulation, ``top_fairness`` (see DR-9), and the admission proof ``admit`` of ``make formal`` at two segments and four queues, also as SVA
-     - ``reservation`` passes and ``a_admission_progress`` has not fired. ``top_admission_large`` is a known failure, stopped by ``a_bounded_wait`` (see DR-2). ``top_fairness`` is a known failure (see DR-9). ``admit`` is not decided
+     - ``reservation``, ``top_admission_large`` and ``a_admission_progress`` pass. ``top_fairness`` is a known failure (see DR-9). ``admit`` is not decided (its base case passes at depth 12)
 
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
      - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, and the all-or-none proof ``segments`` of ``make formal`` at two segments and four queues, also as SVA in ``formal/wdw_sched_props.sv``
-     - ``mixed`` passes. ``top_bounded_wait`` is a known failure, with 1 of 201 returns over its bound. ``a_bounded_wait`` stops ``rsa_sign_preempted``, ``top_admission_large``, ``top_preempt_last_mm`` and ``stats_mixed``, known failures, where a claim waits for a displaced job's MO_CHINV or no swap takes the job. ``segments`` is not decided
+     - ``mixed``, ``top_bounded_wait`` and every test with ``a_bounded_wait`` pass. ``segments`` passes by k-induction at length 4, and the bounded-wait proof ``wait`` is not decided
 
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
@@ -92,7 +93,7 @@ are run outside CI and none is decided within its limit.
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
      - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4``, which print their figures beside the targets, ``top_bounded_wait`` and ``top_fairness``
-     - the three sign tests pass and meet their targets. ``top_bounded_wait`` and ``top_fairness`` are known failures (see DR-2 and DR-9)
+     - the three sign tests and ``top_bounded_wait`` pass and meet their targets. ``top_fairness`` is a known failure (see DR-9)
 
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
@@ -142,3 +143,31 @@ are run outside CI and none is decided within its limit.
      - every active job is charged at each slice expiry before eligibility and refill are evaluated, and a reservation picks the bank set whose queue is least overdrawn
      - dv/unit/sched_fairness, ``top_fairness``
      - known failures (see DR-9)
+
+   * - DR-18
+     - a drain waited for every macro-instruction the MM engine had accepted, and MO_CHINV took 442 to 447 cycles, so a claimed job waited far past SLICE + L_MM + 40
+     - high
+     - the sequencer hands CHINV to the engine in eight steps, each shorter than an MM, and parks the steps left at a drain
+     - ``rsa_sign_preempted``, ``top_admission_large``, ``top_expiry_chinv`` (an expiry while a curve job and a key setup each have a CHINV in flight), the assertion ``a_prog_within_mm`` of wdw_mme
+     - pass
+
+   * - DR-19
+     - a job left its segments on its last multiplication while its final PMUL waited in the core's register, so the PMUL was parked and the job ran again a whole job later
+     - medium
+     - a drain issues the program's final instruction instead of parking it, and ``a_no_run_after_last`` checks that such a context never runs again
+     - dv/unit/seq, ``top_preempt_last_mm_aimed``
+     - pass. The drain that issues the final PMUL is not covered by the bound (weakness ``preempt_last_mm``)
+
+   * - DR-20
+     - a tenant that stopped draining its completion rings kept finished jobs in their slots, so other tenants received 0.32 of their lane-cycles
+     - high
+     - fetch takes a descriptor only while its completion ring has room for the record, so every finished job retires at once
+     - dv/unit/fetch, ``top_stuck_queue``, ``completion_ring_full``, ``quota_limits_outstanding``
+     - pass
+
+   * - DR-21
+     - a head dropped by a queue disable or halt while it was admitted, or an admission whose bank set was reserved by another queue while it was in flight, completed anyway and could land in a set reserved for another queue
+     - high
+     - the scheduler drops such an admission with its bank set and releases any key mark, and takes a candidate only if its head was valid in the cycle before
+     - dv/unit/sched ``dropped_heads`` and ``reserved_in_flight``, ``top_disable_admission``, ``top_halt_admission``, the proofs ``banks`` and ``admit`` with heads that may fall in any cycle
+     - the tests and ``banks`` pass. ``admit`` is not decided

@@ -19,6 +19,7 @@ echo "tree $(tree_id || echo unknown)" >"$out/unit.tree"
 WDW_UNITS="$root/dv/unit" bash "$root/dv/run_tests.sh" "$out/top" "$jobs" >"$out/top.txt" 2>&1
 top_rc=$?
 for dir in "$root"/dv/unit/*/; do
+  [ -f "$dir/run.sh" ] || continue
   name=$(basename "$dir")
   cat "$out/top/unit/$name.result" 2>/dev/null || echo "FAIL unit/$name (no result)"
 done >"$out/unit.txt"
@@ -48,7 +49,7 @@ if [ "$top_rc" -ne 0 ] && ! grep -qE '^(PASS|FAIL|KNOWN) ' "$out/top.txt"; then
 fi
 
 # every unit testbench reports, or the run fails
-units=$(ls -d "$root"/dv/unit/*/ 2>/dev/null | wc -l)
+units=$(ls "$root"/dv/unit/*/run.sh 2>/dev/null | wc -l)
 if [ "$(grep -c '^\(PASS\|FAIL\) unit/' "$out/unit.txt")" -ne "$units" ]; then
   echo "FAIL unit testbenches: $units expected, $(grep -c '^\(PASS\|FAIL\) unit/' "$out/unit.txt") reported"
   failed=$((failed + 1))

@@ -159,6 +159,7 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
   # otherwise start behind them.
   if [ -n "$units" ]; then
     for dir in "$units"/*/; do
+      [ -f "$dir/run.sh" ] || continue
       name=$(basename "$dir")
       echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
       # a unit that runs another unit's script starts after it, to find its objects in ccache

@@ -48,6 +48,7 @@ xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out" <"$out/runs.txt" >
 
 # unit testbenches, through the coverage wrapper of verilator
 for dir in "$root"/dv/unit/*/; do
+  [ -f "$dir/run.sh" ] || continue
   name=$(basename "$dir")
   mkdir -p "$out/data/unit/$name"
   if PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_DIR=$out/data/unit/$name \
