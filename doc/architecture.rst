@@ -469,17 +469,17 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - Target
      - Status
    * - RSA-2048 CRT sign, at most 300,000 cycles
-     - 246,706 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
+     - 246,920 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
    * - P-256 ECDSA sign on one segment, at most 450,000 cycles
-     - 370,370 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_p256_sign_cycles`` (make test)
+     - 370,533 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_p256_sign_cycles`` (make test)
    * - four concurrent P-256 signs, each at most 5% slower
      - the slowest of four signs from four queues on the four segments took 0.62% longer than one sign alone, measured by ``top_p256_sign_x4`` (make test). Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - missed. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw 1 of 201 returns of preempted jobs over the bound, 2,396 cycles against 2,266. The assertion ``a_bounded_wait`` checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test. It stops ``rsa_sign_preempted`` and ``top_admission_large``, because a claim waits for a displaced job's MO_CHINV, and ``top_preempt_last_mm`` and ``stats_mixed`` (make test, seed 1), where no swap takes the waiting job. It did not fire in ``top_bounded_wait``, whose return over its bound includes the job's own drain, in which it is not eligible (see the known issues)
+     - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw no return of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain that issues the final PMUL of a program can last L_MM plus that PMUL, which the bound does not allow for (see the known issues)
    * - fair share within 5% over 2 million cycles
-     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) gives a weight-1 queue 0.1119 against 0.125, 10.5% short, and of seeds 2 to 8 (make test-long) only seed 5 meets the target. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%. ``top_fairness_small`` (make test), whose first weight-1 queue sends 256-bit jobs only, meets the target with a worst error of 3.1%
+     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) meets it with a worst error of 1.8%, and ``top_fairness_small`` (make test, seed 1) misses it by 10.1%. On an earlier design ``top_fairness`` missed on seeds 1 to 4 and 6 to 8 by up to 13.6%. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
    * - 320 MHz in ASAP7 at the slow corner
-     - met before placement. The full design has a worst setup slack of +478 ps (make synth). Only the DMA unit has been laid out (make pnr-dma). It meets setup at both corners and misses hold at the fast corner by 40.0 ps on its output ports
+     - met before placement. The full design has a worst setup slack of +478 ps (make synth). The lane's layout (make pnr-lane) meets every check at both corners with its measured clock arrivals in the SDC. The DMA unit's layout missed hold at the fast corner by 40.0 ps on its output ports under the earlier SDC. The ring and the scheduler have not been laid out
 
 Fair-share bound
 ~~~~~~~~~~~~~~~~

@@ -86,7 +86,7 @@ list names those two.
      - medium
      - the charge is lanes times the cycles the job is active
      - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` (seed 1 in ``make test``, seeds 2 to 8 in ``make test-long``) and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs)
-     - known failures of dv/unit/sched_fairness on seeds 2, 3 and 8 and of ``top_fairness`` on every seed but 5, a stated limit of two resident jobs per segment (architecture document, section Fair-share bound). ``top_fairness_small`` passes
+     - known failures of dv/unit/sched_fairness on seeds 2, 3 and 8 and of ``top_fairness_small`` on seed 1, a stated limit of two resident jobs per segment (architecture document, section Fair-share bound). ``top_fairness`` seed 1 passes, and seeds 2 to 8 (``make test-long``) have not been run on this tree
 
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles

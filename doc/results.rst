@@ -24,35 +24,35 @@ Targets
      - Measured by
      - Commit
    * - RSA-2048 CRT sign, doorbell to completion record
-     - 246,706 cycles, with SEG_BUSY counting 246,456 cycles on all four segments, so the two halves run together
+     - 246,920 cycles, with SEG_BUSY counting 246,670 cycles on all four segments, so the two halves run together
      - at most 300,000, halves concurrent on 32-lane halves
      - met
      - ``make test``, ``top_rsa2048_sign_cycles``
-     - 639f522
+     - 5f6aa40
    * - P-256 ECDSA sign on one segment, doorbell to completion record
-     - 370,370 cycles
+     - 370,533 cycles
      - at most 450,000
      - met
      - ``make test``, ``top_p256_sign_cycles``
-     - 639f522
+     - 5f6aa40
    * - four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone
      - 0.62 %
      - at most 5 %
      - met
      - ``make test``, ``top_p256_sign_x4``
-     - 639f522
+     - 5f6aa40
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 10.5 % on seed 1 (queue 51) and 13.6 % on seeds 1 to 8 (queue 50, seed 6), see `Fair share`_
+     - worst error 1.8 % on seed 1, and 10.1 % in ``top_fairness_small`` seed 1, see `Fair share`_
      - within 5 % of the weight share
-     - missed
-     - ``make test`` and ``make test-long``, ``top_fairness``
-     - e3f4534
+     - missed, a stated limit
+     - ``make test`` and ``make test-long``, ``top_fairness`` and ``top_fairness_small``
+     - 5f6aa40
    * - wait of a preempted job from leaving its segments to running again
-     - worst 2,396 cycles against a bound of 2,266, 1 of 201 returns over the bound, see `Bounded wait`_
+     - worst 2,369 cycles against a bound of 2,394, none of 182 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
-     - missed
+     - met
      - ``make test``, ``top_bounded_wait``
-     - 8fd34eb
+     - 5f6aa40
    * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
      - +478 ps, see `Synthesis`_
      - 0 ps or more
@@ -60,10 +60,10 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, ring, scheduler and DMA unit, every net routed, no DRC violation, no negative slack at either corner
-     - DMA unit only, hold slack -40.0 ps at the fast corner, see `Layout`_
+     - the lane meets every check at sign-off with its measured clock arrivals. The DMA unit missed fast-corner hold by 40.0 ps under the earlier SDC. The ring and the scheduler have not been laid out, see `Layout`_
      - as stated
      - missed
-     - ``make pnr-dma``
+     - ``make pnr-lane``, ``make pnr-dma``
      - e3f4534
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 110 of 120 keys run, every key run passed, on an earlier design, see `Acceptance`_
@@ -338,10 +338,27 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - 0.5067
      - met
      - 3448d14
+   * - ``top_fairness`` 1
+     - 0.1273
+     - 0.1253
+     - 0.2495
+     - 0.4980
+     - met
+     - 5f6aa40
+   * - ``top_fairness_small`` 1
+     - 0.1234
+     - 0.1376
+     - 0.2571
+     - 0.4818
+     - missed
+     - 5f6aa40
 
 The misses are a limit
 of two resident jobs per segment, which the architecture document explains in
-section Fair-share bound.
+section Fair-share bound. The drain, admission and fetch changes of 5f6aa40
+moved seed 1 of ``top_fairness`` inside the figure and seed 1 of
+``top_fairness_small`` outside it. Seeds 2 to 8 have not been run on that
+design.
 
 The top level misses by more than the scheduler testbench for two reasons. A
 C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
@@ -364,10 +381,13 @@ Bounded wait
 every preempted job on the observation outputs from the cycle it leaves its
 segments to the cycle it runs again, and compares the wait with
 SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
-in between. The worst return took 2,396 cycles (C2048, queue 56) against a
-bound of 2,266, and 1 of 201 returns was over its bound (8fd34eb). The bound
-for a C2048 job displaced by C2048 work is 2,394 cycles. The known-issues list
-gives the cause.
+in between. The worst return took 2,369 cycles (queue 57) against a bound of
+2,394, and none of 182 returns was over its bound (5f6aa40). On e3f4534 the
+worst return took 2,396 cycles against 2,266, because a drain waited for a
+whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
+steps that are each shorter than an MM. The assertion ``a_bounded_wait``
+checks every eligible or claimed slot against the same bound in every
+top-level test, and no test of ``make test`` stops on it on 5f6aa40.
 
 Acceptance
 ----------
@@ -483,12 +503,12 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - ``make synth-ring``
      - f3b22d9
    * - wdw_sched
-     - 99,064
-     - 2
-     - 12,526
-     - +633 ps
+     - 74,914
+     - 10
+     - 11,483
+     - +795 ps
      - ``make synth-sched``
-     - 9f37ef4
+     - 5f6aa40
    * - wdw_dma
      - 27,791
      - 4

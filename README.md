@@ -69,18 +69,19 @@ builds, the full default and the build without the 4096 class and X25519.
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | the unit testbenches in `dv/unit/` and the top-level runs of `dv/tests/list.txt` | yes |
 | `make mutants` | the one-line RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its test | yes |
-| `make ci` | lint and elab beside test, then mutants | yes |
+| `make ci` | lint, elab and the proofs beside test, then mutants | yes |
 | `make test-long` | the top-level runs of `dv/tests/list_long.txt` | no |
 | `make acceptance` | 24 OpenSSL keys for each signing operation and size, one run per key | no |
 | `make coverage` | line, branch and toggle coverage against 90 percent of lines per unit (`doc/verification.rst`) | no |
-| `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | no |
+| `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | yes, a proof that the known-issues list names may fail |
 | `make mutant-proofs` | the eqy proofs of surviving mutants that are equivalent | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
 | `make pnr`, `make pnr-<unit>` | layout of the lane, the ring, the scheduler and the DMA unit, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit only) | no |
+| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane and ring) | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
-when lint, elab, test or mutants fails. `make test` ends with a line
+when lint, elab, test or mutants fails, or a proof that the known-issues list
+does not name. `make test` ends with a line
 `N passed, N failed`, and a test named in the known-issues list reports as
 known and does not fail the run.
 
@@ -104,20 +105,22 @@ and the figures that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 246,706 cycles, halves concurrent | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment | 370,370 cycles | at most 450,000 | `make test`, `top_p256_sign_cycles` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment | 370,533 cycles | at most 450,000 | `make test`, `top_p256_sign_cycles` |
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 10.5 % on seed 1 and 13.6 % on seeds 1 to 8, missed, a stated limit | within 5 % | `make test`, `top_fairness` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 1.8 % on seed 1, met on that seed; 13.6 % on seeds 1 to 8 of an earlier RTL, a stated limit | within 5 % | `make test`, `top_fairness` |
 | fair share of the same mix, scheduler testbench | worst error 6.2 % (seeds 2, 3 and 8 miss), missed, a stated limit | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| fair share with one weight-1 queue of C256 jobs only | worst error 3.1 %, met | within 5 % | `make test`, `top_fairness_small` |
-| wait of a preempted job | worst 2,396 cycles against 2,266, missed | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
+| fair share with one weight-1 queue of C256 jobs only | worst error 10.1 %, missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
+| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 110 of 120 keys run on an earlier RTL, all passed | all 120 pass | `make acceptance` |
-| worst setup slack of the full design at 320 MHz, slow corner | +478 ps | 0 or more | `make synth` |
-| layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps, missed | no negative slack | `make pnr-dma` |
-| line coverage per unit | below target in wdw_keys (81.1 %) and wdw_seq (88.3 %) on the runs made, not the whole list | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | none of four decided within 30 minutes each | proved | `make formal` |
-| one-line RTL faults | 45 faults: 38 killed, 3 proved equivalent, 4 survivors listed as known | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| `.ci/run` on two cores | 102.1 minutes | aim 90, limit 120 | `.ci/run` and `make mutants` |
+| worst setup slack of the full design at 320 MHz, slow corner | +478 ps on an earlier RTL | 0 or more | `make synth` |
+| scheduler size for layout | 74,914 cells, +795 ps setup slack, above the 60,000 cells one layout can route here | at most about 60,000 cells | `make synth-sched` |
+| layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC (sign-off step rerun on the routed layout) | no negative slack | `make pnr-lane` |
+| layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed | no negative slack | `make pnr-dma` |
+| line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made | 90 % | `make coverage` |
+| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction, bounded wait and admission progress undecided | proved | `make formal` |
+| one-line RTL faults | 45 faults: 42 killed, 3 proved equivalent, no survivor | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
+| `.ci/run` on two cores | CI_TIME | under 75 minutes, limit 120 | `.ci/run` on a clean clone pinned to two cores |
 
 ## Documents
 
