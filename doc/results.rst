@@ -731,7 +731,8 @@ Its worst fast-corner hold path ran from a flop of the write side
 where it arrived at 230 ps against a required 270 ps, while the unit's own
 clock tree reached its flops in about 147 ps at that corner. The SDC now gives
 the DMA unit 147 ps at the fast corner. A second layout of the DMA unit with
-it was started and had not finished when this table was written. The ring has
+it stopped in global placement when the process that ran it ended, and has
+not been run again. The ring has
 not been laid out, and the scheduler (see `Synthesis`_) is above the 60,000
 cells that one layout can route in the memory of the build machine.
 
