@@ -42,7 +42,7 @@ Targets
      - ``make test``, ``top_p256_sign_x4``
      - 5f6aa40
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 1.8 % on seed 1, and 10.1 % in ``top_fairness_small`` seed 1, see `Fair share`_
+     - worst error 1.8 % on seed 1 and up to 10.9 % on seeds 2 and 4 to 8, and 10.1 % in ``top_fairness_small`` seed 1, see `Fair share`_
      - within 5 % of the weight share
      - missed, a stated limit
      - ``make test`` and ``make test-long``, ``top_fairness`` and ``top_fairness_small``
@@ -357,8 +357,10 @@ The misses are a limit
 of two resident jobs per segment, which the architecture document explains in
 section Fair-share bound. The drain, admission and fetch changes of 5f6aa40
 moved seed 1 of ``top_fairness`` inside the figure and seed 1 of
-``top_fairness_small`` outside it. Seeds 2 to 8 have not been run on that
-design.
+``top_fairness_small`` outside it. On that design seeds 2 to 8 of
+``top_fairness``, run one by one with the binary of ``make test``, meet the
+figure on seed 3 and miss it on the others, by up to 10.9 % (the known-issues
+list gives their shares).
 
 The top level misses by more than the scheduler testbench for two reasons. A
 C2048 job at the top level is charged about 2.35 million lane-cycles (36,700

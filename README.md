@@ -108,7 +108,7 @@ and the figures that no target states are in `doc/results.rst`.
 | RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment | 370,533 cycles | at most 450,000 | `make test`, `top_p256_sign_cycles` |
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 1.8 % on seed 1, met on that seed; 13.6 % on seeds 1 to 8 of an earlier RTL, a stated limit | within 5 % | `make test`, `top_fairness` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 1.8 % on seed 1; seeds 1 and 3 meet and seeds 2 and 4 to 8 miss by up to 10.9 %, a stated limit | within 5 % | `make test`, `top_fairness` |
 | fair share of the same mix, scheduler testbench | worst error 6.2 % (seeds 2, 3 and 8 miss), missed, a stated limit | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | fair share with one weight-1 queue of C256 jobs only | worst error 10.1 %, missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
