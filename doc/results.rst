@@ -442,7 +442,16 @@ of a kind took the same number of cycles from issue to completion.
 CI time and simulation speed
 ----------------------------
 
-``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
+``.ci/run`` of commit fa3feb6 ran on a clean clone with an empty HOME, an
+empty environment apart from PATH and CI=true, pinned to two cores
+(``taskset -c 0,1``) while the other six cores ran other builds. It took 49.5
+minutes: 32.8 for lint, elab, the four proofs and ``make test`` (94 passed,
+0 failed, 2 known, with lint, elab and the proofs done after 6.5 minutes beside
+the test builds), and 16.7 for ``make mutants`` (44 passed and 1 failed,
+mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level runs
+took 1,953 CPU seconds.
+
+Earlier, ``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
 (``taskset -c 0,1``) with an empty HOME while a layout ran on the other six
 cores, and timed with the shell's ``time``. The figures were recorded in
 e3f4534.
