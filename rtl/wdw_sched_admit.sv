@@ -148,11 +148,20 @@ module wdw_sched_admit
   logic [QUEUE_BITS-1:0] check_queue;
   head_info_t check_head;
   logic [TENANT_W-1:0] check_tenant;
+  key_chk_req_t check_req;
 
   assign cand_take = cand_ok && i_cpl_space && adm_settle_r == '0;
   assign check_queue = (unmark_r != '0) ? unmark_queue : cand_take ? i_cand_queue : adm_probe_queue;
   assign check_head = i_head_info[check_queue];
   assign check_tenant = i_tenant[check_queue];
+  assign check_req = '{
+          op: check_head.op,
+          cls: check_head.cls,
+          key_type: check_head.key_type,
+          key_in_buffer: check_head.key_in_buffer,
+          handle: check_head.key_handle,
+          tenant: check_tenant
+      };
 
   // A head can fall while it is checked or in the cycle it is taken, when its queue is disabled
   // or halted. The admission is then dropped with its bank set, and a mark its check left on the
@@ -215,32 +224,22 @@ module wdw_sched_admit
             adm_mask_r      <= SEGS'(sys_set[NUM_SEGS-1:0]);
             adm_state_r     <= ADM_SETTLE;
           end else if (cand_take) begin
-            adm_kind_r              <= KIND_ADMIT;
-            adm_queue_r             <= i_cand_queue;
-            adm_first_r             <= i_cand_first;
-            adm_slot_r              <= i_cand_slot;
-            adm_mask_r              <= i_cand_mask;
-            adm_bankless_r          <= 1'b0;
-            o_key_chk_valid         <= !committed_r[i_cand_queue];
-            o_key_chk.op            <= check_head.op;
-            o_key_chk.cls           <= check_head.cls;
-            o_key_chk.key_type      <= check_head.key_type;
-            o_key_chk.key_in_buffer <= check_head.key_in_buffer;
-            o_key_chk.handle        <= check_head.key_handle;
-            o_key_chk.tenant        <= check_tenant;
-            adm_state_r             <= ADM_CHECK;
+            adm_kind_r      <= KIND_ADMIT;
+            adm_queue_r     <= i_cand_queue;
+            adm_first_r     <= i_cand_first;
+            adm_slot_r      <= i_cand_slot;
+            adm_mask_r      <= i_cand_mask;
+            adm_bankless_r  <= 1'b0;
+            o_key_chk_valid <= !committed_r[i_cand_queue];
+            o_key_chk       <= check_req;
+            adm_state_r     <= ADM_CHECK;
           end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
             adm_kind_r <= KIND_PROBE;
             adm_queue_r <= adm_probe_queue;
             adm_bankless_r <= is_bankless(check_head.op, check_head.key_type);
             probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
             o_key_chk_valid <= 1'b1;
-            o_key_chk.op <= check_head.op;
-            o_key_chk.cls <= check_head.cls;
-            o_key_chk.key_type <= check_head.key_type;
-            o_key_chk.key_in_buffer <= check_head.key_in_buffer;
-            o_key_chk.handle <= check_head.key_handle;
-            o_key_chk.tenant <= check_tenant;
+            o_key_chk <= check_req;
             adm_state_r <= ADM_CHECK;
           end
           if (i_refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
