@@ -754,11 +754,12 @@ Gate-level check
 named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. The testbench is
 ``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
-it. The DMA unit, the lane and the ring have one. Each checks that no ready or
-valid output is asserted after the first clock of reset and that every
-control output is known in each of the 64 cycles after reset. For the DMA
-unit WLAST is left out of that set, because it is the head of the W queue and
-is X while the queue is empty, which AXI allows while WVALID is low.
+it. The DMA unit, the lane and the ring have one, and each drives the reset
+checker of ``dv/common/gate_reset_check.v``. It checks that no ready or valid
+output is asserted after the first clock of reset and that every control
+output is known in each of the 64 cycles after reset. For the DMA unit WLAST
+is checked only while WVALID is high, because it is the head of the W queue
+and is X while the queue is empty, which AXI allows while WVALID is low.
 
 .. list-table::
    :header-rows: 1

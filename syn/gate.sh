@@ -4,12 +4,14 @@ set -e
 unit=${1:?usage: gate.sh <unit> <netlist> <build-dir>}
 netlist=${2:?usage: gate.sh <unit> <netlist> <build-dir>}
 out=${3:?usage: gate.sh <unit> <netlist> <build-dir>}/gate-$unit
-bench=$(cd "$(dirname "$0")/.." && pwd)/dv/unit/$unit/gate
+root=$(cd "$(dirname "$0")/.." && pwd)
+bench=$root/dv/unit/$unit/gate
 cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
 mkdir -p "$out"
 
 # the testbench folder also holds the models of the unit's RAM macros
-iverilog -g2012 -o "$out/sim" -s tb_gate "$bench"/*.v "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+iverilog -g2012 -o "$out/sim" -s tb_gate "$bench"/*.v "$root/dv/common/gate_reset_check.v" \
+  "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
   >"$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
   echo "FAIL gate $unit: build"

@@ -3,11 +3,9 @@
 module tb_gate;
 
   localparam integer PERIOD = 3125;
-  localparam integer RESET_CYCLES = 16;
-  localparam integer CHECK_CYCLES = 64;
 
   reg i_clk = 1'b0;
-  reg i_rst_n = 1'b0;
+  wire i_rst_n;
 
   // outputs that steer a handshake or report state
   wire o_axi_awvalid;
@@ -23,8 +21,7 @@ module tb_gate;
   wire [7:0] o_slot_busy;
   wire o_err_valid;
 
-  // Payload outputs. WLAST is payload here because it leaves the head of the W queue, which is X
-  // while the queue is empty, and AXI defines it only while WVALID is high.
+  // payload outputs
   wire o_axi_wlast;
   wire [3:0] o_axi_awid;
   wire [63:0] o_axi_awaddr;
@@ -118,43 +115,18 @@ module tb_gate;
 
   wire [10:0] ready = {o_axi_bready, o_axi_rready, o_rd_req_ready, o_wr_req_ready, o_wr_ready};
 
-  integer cycle;
-  integer unknown;
-  integer accepting;
-
-  initial begin
-    unknown   = 0;
-    accepting = 0;
-
-    // no port accepts a transfer once the first clock has seen the reset
-    @(posedge i_clk);
-    for (cycle = 1; cycle < RESET_CYCLES; cycle = cycle + 1) begin
-      @(negedge i_clk);
-      if (ready !== 11'd0) begin
-        accepting = accepting + 1;
-        if (accepting <= 8) $display("reset cycle %0d: ready outputs %b", cycle, ready);
-      end
-    end
-    @(posedge i_clk);
-    i_rst_n <= 1'b1;
-
-    // sampled mid-cycle, from the first cycle after reset ends
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-      @(negedge i_clk);
-      if (^control === 1'bx || (o_axi_wvalid && o_axi_wlast === 1'bx)) begin
-        unknown = unknown + 1;
-        if (unknown <= 8) $display("cycle %0d after reset: control outputs %b", cycle, control);
-      end
-    end
-
-    if (unknown == 0 && accepting == 0) begin
-      $display("PASS gate dma: no ready in reset, control outputs known for %0d cycles after it",
-               CHECK_CYCLES);
-      $finish;
-    end
-    $display("FAIL gate dma: ready in %0d reset cycles, control outputs unknown in %0d of %0d cycles",
-             accepting, unknown, CHECK_CYCLES);
-    $fatal(1);
-  end
+  // WLAST leaves the head of the W queue, which is X while the queue is empty, and AXI defines
+  // it only while WVALID is high, so it is checked only then
+  gate_reset_check #(
+      .UNIT      ("dma"),
+      .QUIET_NAME("ready"),
+      .QUIET_W   (11),
+      .CONTROL_W (29)
+  ) u_check (
+      .i_clk    (i_clk),
+      .o_rst_n  (i_rst_n),
+      .i_quiet  (ready),
+      .i_control({control, o_axi_wvalid & o_axi_wlast})
+  );
 
 endmodule

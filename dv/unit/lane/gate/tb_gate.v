@@ -3,11 +3,9 @@
 module tb_gate;
 
   localparam integer PERIOD = 3125;
-  localparam integer RESET_CYCLES = 16;
-  localparam integer CHECK_CYCLES = 64;
 
   reg i_clk = 1'b0;
-  reg i_rst_n = 1'b0;
+  wire i_rst_n;
 
   wire o_xfer_rsp_valid;
   wire [65:0] o_xfer_rsp;
@@ -36,43 +34,16 @@ module tb_gate;
 
   always #(PERIOD / 2) i_clk = ~i_clk;
 
-  integer cycle;
-  integer unknown;
-  integer raised;
-
-  initial begin
-    unknown = 0;
-    raised  = 0;
-
-    // no valid leaves the lane once the first clock has seen the reset
-    @(posedge i_clk);
-    for (cycle = 1; cycle < RESET_CYCLES; cycle = cycle + 1) begin
-      @(negedge i_clk);
-      if (control !== 3'd0) begin
-        raised = raised + 1;
-        if (raised <= 8) $display("reset cycle %0d: valid outputs %b", cycle, control);
-      end
-    end
-    @(posedge i_clk);
-    i_rst_n <= 1'b1;
-
-    // sampled mid-cycle, from the first cycle after reset ends
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-      @(negedge i_clk);
-      if (^control === 1'bx) begin
-        unknown = unknown + 1;
-        if (unknown <= 8) $display("cycle %0d after reset: control outputs %b", cycle, control);
-      end
-    end
-
-    if (unknown == 0 && raised == 0) begin
-      $display("PASS gate lane: no valid in reset, control outputs known for %0d cycles after it",
-               CHECK_CYCLES);
-      $finish;
-    end
-    $display("FAIL gate lane: valid in %0d reset cycles, control outputs unknown in %0d of %0d cycles",
-             raised, unknown, CHECK_CYCLES);
-    $fatal(1);
-  end
+  gate_reset_check #(
+      .UNIT      ("lane"),
+      .QUIET_NAME("valid"),
+      .QUIET_W   (3),
+      .CONTROL_W (3)
+  ) u_check (
+      .i_clk    (i_clk),
+      .o_rst_n  (i_rst_n),
+      .i_quiet  (control),
+      .i_control(control)
+  );
 
 endmodule
