@@ -1303,11 +1303,18 @@ one of its segments leaves all of them. On each affected segment the
 sequencer stops issuing, the multiplications in flight complete, the lane
 temporaries are zeroized, the ring is reconfigured, and the new job starts
 when all of its segments are ready. An active job with D <= 0 keeps its
-segments when no eligible job needs them. A job whose last Montgomery
-multiplication has been accepted by the MM engine also leaves its segments
-when an eligible job takes one of them. That multiplication completes in the
-drain, and the job finishes its remaining reverse conversions and writes from
-its bank without running again. Such a departure is not counted in SWAPS.
+segments when no eligible job needs them. A job whose last macro-instruction
+(the PMUL after its last Montgomery multiplication) is held by the sequencer
+also leaves its segments when an eligible job takes one of them, if the
+engine can finish that instruction within one MM latency of the swap
+decision. This is the case once the engine has accepted it, or once its own
+engine time plus 4 cycles (4F + 21 for a PMUL, see the programs document)
+have passed since the engine last accepted an operation. The instruction
+completes in the drain, and the job finishes its remaining reverse
+conversions and writes from its bank without running again. Such a departure
+is not counted in SWAPS. A job that leaves earlier in that wait is swapped
+out as at any other expiry, and issues the instruction when it runs again. A
+job ends only after the engine has accepted its last macro-instruction.
 
 Bounded wait: a resident job that stays eligible becomes active no later than
 SLICE + L_MM + 40 cycles after it first becomes eligible. L_MM is the

@@ -1011,16 +1011,22 @@ parks lasts at most one MM latency. While an instruction is parked, the
 context sends no request that needs a quiet engine and does not end. A parked
 instruction of a context that is stopped or fails is dropped at retirement.
 
-An instruction that still waits in the register is issued during the drain
-when it is the program's last macro-instruction (the ``last`` mark) or its
-context has executed its finish instruction. The last macro-instruction of an
-exponentiation is the PMUL by the CRT weights after the final MM, and it
-waits for that MM to complete. ``o_ctx_last`` rises once the register holds
-it, so a job that leaves in that wait ends from its bank and is never started
-again. Parking it would make the job run again for one PMUL. The same rule
-covers the last PMUL of the q half of a split RSA_CRT sign, which is followed
-directly by finish. A drain that issues the last PMUL lasts up to one MM
-latency plus the PMUL's 4F + 17 cycles.
+The last macro-instruction of a program (the ``last`` mark) is, in an
+exponentiation, the PMUL by the CRT weights after the final MM, and it waits
+for that MM to complete. The engine reports room for the instruction it is
+offered (``o_op_room``) once the cycles since its last acceptance reach the
+instruction's own engine time plus 4, so the instruction would end no later
+than an MM accepted now. ``o_ctx_last`` rises once the register holds the last
+macro-instruction and the engine has room for it or has accepted it. A drain
+issues the last macro-instruction when ``o_ctx_last`` was high in the cycle
+before the run flag fell, which is the cycle of the scheduler's swap decision.
+The job then ends from its bank and is never started again. Otherwise the
+drain parks it like any other instruction and the job runs again for it, so a
+drain never lasts longer than one that waits for an MM accepted as the run
+falls (checked by ``a_drain_within_mm``). A context executes its finish
+instruction only once the engine has accepted its last macro-instruction.
+This covers the q half of a split RSA_CRT sign, whose last PMUL is followed
+directly by finish.
 
 The two contexts of a split RSA_CRT job sit in the same bank of cores 0 and
 2 (slots s and s XOR 4), and each sees the other's done flag, counted only

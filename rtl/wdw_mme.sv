@@ -14,6 +14,7 @@ module wdw_mme
     output dp_uop_t     o_uop,
     output dp_ringctl_t o_ring_ctl,
     output logic        o_idle,
+    output logic        o_op_room,
     output logic        o_bank_port_free,
     input  logic        i_zero_temps,
     output logic        o_zero_done
@@ -24,6 +25,7 @@ module wdw_mme
   localparam int unsigned NUM_MM = 4;
   localparam int unsigned ZERO_CYCLES = 2;
   localparam int unsigned ZERO_WAIT = TIMELINE + 4;
+  localparam int unsigned SPAN_W = 11;
 
   // only some fields of the class plan are needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,6 +125,7 @@ module wdw_mme
   logic                       prog_start;
   logic                       prog_busy;
   dp_uop_t                    prog_uop;
+  logic        [  SPAN_W-1:0] prog_span;
   logic        [  WINDOW-1:0] window_rd;
   logic        [  WINDOW-1:0] window_wr;
   logic        [  WINDOW-1:0] window_as;
@@ -177,7 +180,8 @@ module wdw_mme
       .i_op   (i_op),
       .i_cls  (cls_r),
       .o_busy (prog_busy),
-      .o_uop  (prog_uop)
+      .o_uop  (prog_uop),
+      .o_span (prog_span)
   );
 
   // the operand reads and first products of a new MM go straight into the timeline, so the MM
@@ -410,6 +414,27 @@ module wdw_mme
       end
     end
   end
+
+  // Every operation leaves the engine within one MM of its acceptance. An offered operation whose
+  // own span fits in the time since the last acceptance is therefore done within one MM of now,
+  // whatever is still in flight, which bounds a drain that issues it.
+  logic [SPAN_W-1:0] age_r;
+  logic [SPAN_W-1:0] op_span;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) age_r <= '1;
+    else if (accept) age_r <= '0;
+    else if (age_r != '1) age_r <= age_r + 1'b1;
+  end
+
+  always_comb begin
+    op_span = '0;
+    if (is_mm) op_span = SPAN_W'(plan.latency) + SPAN_W'(TIMELINE + 6);
+    if (is_prog) op_span = prog_span;
+    if (is_short) op_span = SPAN_W'(4 * plan.slots) + SPAN_W'(2 * (WINDOW + TIMELINE));
+  end
+
+  assign o_op_room = age_r >= op_span;
 
   // idle and transfer-port status
   logic idle_now;

@@ -2,7 +2,8 @@ module wdw_mme_prog
   import wdw_pkg::*;
   import wdw_dp_pkg::*;
 #(
-    parameter int unsigned TAIL = 10
+    parameter  int unsigned TAIL   = 10,
+    localparam int unsigned STEP_W = 11
 ) (
     input  logic    i_clk,
     input  logic    i_rst_n,
@@ -10,10 +11,11 @@ module wdw_mme_prog
     input  mac_op_t i_op,
     input  cls_e    i_cls,
     output logic    o_busy,
-    output dp_uop_t o_uop
+    output dp_uop_t o_uop,
+    // cycles an operation offered on i_op now would keep the engine busy
+    output logic    [STEP_W-1:0] o_span
 );
 
-  localparam int unsigned STEP_W = 11;
   localparam int unsigned CHAIN_PERIOD = 14;
   localparam int unsigned EXP_STEPS = 4;
   localparam int unsigned CHINV_STEP_W = 3;
@@ -55,15 +57,21 @@ module wdw_mme_prog
     else if (step_r >= STEP_W'(TABLE_STRIDE)) table_entry = 5'(step_r - STEP_W'(TABLE_STRIDE));
   end
 
-  always_comb begin
-    unique case (op_r.op)
-      MO_PMUL:  length = STEP_W'(4 * slots + 8);
-      MO_LDC:   length = STEP_W'(4 * slots + 7);
-      MO_TSEL:  length = STEP_W'(TABLE_STRIDE * slots);
-      MO_CHINV: length = chain_end + STEP_W'(1 + 3 * slots);
-      default:  length = STEP_W'(1);
+  function automatic logic [STEP_W-1:0] op_length(mac_opcode_e op, logic [1:0] slot_count,
+                                                  logic [STEP_W-1:0] chain_last);
+    case (op)
+      MO_PMUL:  return STEP_W'(4 * slot_count + 8);
+      MO_LDC:   return STEP_W'(4 * slot_count + 7);
+      MO_TSEL:  return STEP_W'(TABLE_STRIDE * slot_count);
+      MO_CHINV: return chain_last + STEP_W'(1 + 3 * slot_count);
+      default:  return STEP_W'(1);
     endcase
-  end
+  endfunction
+
+  assign length = op_length(op_r.op, slots, chain_end);
+
+  // busy from the cycle after the start to step length + TAIL, then the registered idle flags
+  assign o_span = op_length(i_op.op, slots, chain_end) + STEP_W'(TAIL + 4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

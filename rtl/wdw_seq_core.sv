@@ -86,6 +86,7 @@ module wdw_seq_core
   logic                                    mac_take;
   logic                                    mme_ready;
   logic                                    mme_idle;
+  logic                                    mme_room;
   logic                                    zero_done;
   logic          [NUM_BANKS-1:0]           unfinished;
   logic          [NUM_BANKS-1:0]           ctx_last;
@@ -98,6 +99,9 @@ module wdw_seq_core
   logic                                    pick;
   logic                                    pick_bank;
   logic                                    chinv_more;
+  logic          [NUM_BANKS-1:0]           last_seen_r;
+  logic                                    final_room;
+  logic                                    keep_final_r;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ctx
     wdw_seq_ctx #(
@@ -121,6 +125,7 @@ module wdw_seq_core
         .o_wants_run      (wants_run[bank]),
         .o_unfinished     (unfinished[bank]),
         .i_parked         (parked[bank]),
+        .i_mac_pending    (mac_valid_r && owner_r == bank[0]),
         .i_peer_done      (i_peer_done[bank]),
         .o_seg_mask       (o_seg_mask[bank]),
         .o_cls            (cls[bank]),
@@ -161,8 +166,18 @@ module wdw_seq_core
     assign engine_quiet[bank] = (o_drained[bank] || engine_empty) && !parked[bank];
 
     // The last macro-instruction counts as in flight once the macro-instruction register holds
-    // it, because a drain issues it rather than parking it.
-    assign o_last[bank] = ctx_last[bank] && !parked[bank];
+    // it and a drain starting now would issue it.
+    assign o_last[bank] = ctx_last[bank] && !parked[bank] &&
+        !(state_r == ENG_RUN && owner_r == bank[0] && mac_valid_r && !final_room);
+  end
+
+  // The scheduler decides a departure on the last flags of the cycle before the run falls, so the
+  // drain keeps the answer of that cycle.
+  assign final_room = wants_run[owner_r] ? mme_room : last_seen_r[owner_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_seen_r <= '0;
+    else last_seen_r <= o_last;
   end
 
   // instruction fetch, the running context first
@@ -190,9 +205,11 @@ module wdw_seq_core
 
   // A displaced job takes back the macro-instruction that the engine has not accepted, or the CHINV
   // steps left, and issues it first when it runs again. A drain then waits only for work that is
-  // no longer than an MM. The last macro-instruction is issued in the drain instead, so a job
-  // that leaves after its last MM ends from its bank and never runs again.
-  assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r] && !ctx_final[owner_r];
+  // no longer than an MM. The last macro-instruction is issued in the drain instead when the
+  // engine would still finish it within one MM, so a job that leaves after it ends from its bank
+  // and never runs again.
+  assign park = (state_r == ENG_DRAIN) && mac_valid_r && unfinished[owner_r] &&
+      !(ctx_final[owner_r] && keep_final_r);
 
   assign pick = (state_r == ENG_IDLE) && (wants_run != '0);
   assign pick_bank = !wants_run[0];
@@ -243,6 +260,7 @@ module wdw_seq_core
       owner_r      <= 1'b0;
       zero_temps_r <= 1'b0;
       fetch_turn_r <= 1'b0;
+      keep_final_r <= 1'b0;
     end else begin
       fetch_turn_r <= !fetch_turn_r;
       case (state_r)
@@ -252,7 +270,12 @@ module wdw_seq_core
             owner_r <= pick_bank;
           end
         end
-        ENG_RUN: if (!wants_run[owner_r]) state_r <= ENG_DRAIN;
+        ENG_RUN: begin
+          if (!wants_run[owner_r]) begin
+            state_r      <= ENG_DRAIN;
+            keep_final_r <= final_room;
+          end
+        end
         ENG_DRAIN: begin
           if (engine_empty) begin
             state_r      <= ENG_ZERO;
@@ -282,6 +305,7 @@ module wdw_seq_core
       .o_uop           (o_uop),
       .o_ring_ctl      (o_ring_ctl),
       .o_idle          (mme_idle),
+      .o_op_room       (mme_room),
       .o_bank_port_free(o_bank_port_free),
       .i_zero_temps    (zero_temps_r),
       .o_zero_done     (zero_done)
@@ -308,8 +332,36 @@ module wdw_seq_core
 
   a_drain_issues_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ENG_DRAIN && unfinished[owner_r] && !ctx_final[owner_r] |-> !(mac_valid_r && mme_ready))
+      state_r == ENG_DRAIN && unfinished[owner_r] && !(ctx_final[owner_r] && keep_final_r)
+      |-> !(mac_valid_r && mme_ready))
   else $error("wdw_seq_core: macro-instruction of a displaced job issued during the drain");
+
+  // A drain lasts no longer than one that waits for an MM accepted as the run falls, whether it
+  // issues the final macro-instruction or parks it. The engine reports empty 12 cycles after the
+  // latency of such an MM.
+  localparam int unsigned DRAIN_SLACK = 13;
+  localparam int unsigned DRAIN_COUNT_W = 11;
+
+  logic [DRAIN_COUNT_W-1:0] drain_cycles_r;
+  logic [DRAIN_COUNT_W-1:0] drain_limit;
+
+  assign drain_limit = DRAIN_COUNT_W'(mm_plan(cls[owner_r]).latency) + DRAIN_COUNT_W'(DRAIN_SLACK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != ENG_DRAIN) drain_cycles_r <= '0;
+    else if (drain_cycles_r != '1) drain_cycles_r <= drain_cycles_r + 1'b1;
+  end
+
+  a_drain_within_mm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ENG_DRAIN |-> drain_cycles_r <= drain_limit)
+  else
+    $error(
+        "wdw_seq_core: drain of segment %0d past %0d cycles, the MM latency of its class and %0d",
+        SEGMENT,
+        drain_limit,
+        DRAIN_SLACK
+    );
 
   a_parked_off_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,8 @@ module wdw_seq_ctx
     output logic    o_wants_run,
     output logic    o_unfinished,
     input  logic    i_parked,
+    // a macro-instruction of this context waits in the core's register
+    input  logic    i_mac_pending,
     // done flag of the context of the same bank in the other segment pair
     input  logic    i_peer_done,
     output logic [NUM_SEGS-1:0] o_seg_mask,
@@ -420,7 +422,9 @@ module wdw_seq_ctx
         IK_LOOP: go = (loop_sp_r != LOOP_DEPTH_W'(LOOP_DEPTH));
         IK_CALL: go = (call_sp_r != CALL_DEPTH_W'(CALL_DEPTH));
         IK_FAIL, IK_JUMP: go = operands_ready;
-        IK_END: go = !i_parked;
+        // The job ends only once the engine has taken its last macro-instruction, so the drain
+        // that follows never waits for an MM and then that instruction.
+        IK_END: go = !i_parked && !i_mac_pending;
         default: go = 1'b1;
       endcase
     end
@@ -696,10 +700,12 @@ module wdw_seq_ctx
       |-> ld_count_r == '0)
   else $error("wdw_seq_ctx: signature check issued beside another checked load");
 
-  // A job that leaves after its last macro-instruction ends from its bank. A half of a split
-  // sign runs again with the other half until that one is done.
+  // A job whose drain issued its last macro-instruction ends from its bank. One whose drain
+  // parked it runs again, and a half of a split sign runs again with the other half until that
+  // one is done.
   logic split_half;
   logic run_seen_r;
+  logic away_r;
   logic left_on_last_r;
 
   assign split_half = crt_job && (job_r.cls == CLS_1024 || job_r.cls == CLS_1536);
@@ -707,10 +713,14 @@ module wdw_seq_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_retire || i_start) begin
       run_seen_r     <= 1'b0;
+      away_r         <= 1'b0;
       left_on_last_r <= 1'b0;
     end else begin
       run_seen_r <= i_run;
-      if (run_seen_r && !i_run && final_r && (!split_half || i_peer_done)) left_on_last_r <= 1'b1;
+      if (i_run) away_r <= 1'b0;
+      else if (run_seen_r) away_r <= 1'b1;
+      if (away_r && i_drained && final_r && !i_parked && (!split_half || i_peer_done))
+        left_on_last_r <= 1'b1;
     end
   end
 

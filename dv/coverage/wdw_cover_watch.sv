@@ -13,6 +13,11 @@ package wdw_watch_pkg;
   localparam int EV_LAST_RISE = 10;
   localparam int EV_DONE_RISE = 11;
   localparam int EV_ALIVE = 12;
+  localparam int EV_FINAL_DRAIN = 20;
+  localparam int EV_FINAL_PARK = 21;
+  localparam int EV_DRAIN_END = 22;
+  localparam int EV_WAIT_END = 23;
+  localparam int EV_WAIT_BOUND = 24;
 
   import "DPI-C" function void wdw_watch_event(input int kind, input int slot, input int value);
 endpackage
@@ -171,4 +176,96 @@ bind wdw_sched_swap wdw_cover_watch_swap u_cover_watch (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_expiry(o_expiry)
+);
+
+// drains of one sequencer core: the final macro-instruction issued or parked, with its opcode, and
+// the drain length
+module wdw_cover_watch_core
+  import wdw_watch_pkg::*;
+#(
+    parameter int SEGMENT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_drain,
+    input logic i_owner,
+    input logic i_final,
+    input logic [3:0] i_op,
+    input logic i_issue,
+    input logic i_park,
+    input logic i_empty
+);
+
+  logic [15:0] drain_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_cycles_r <= '0;
+    end else begin
+      drain_cycles_r <= i_drain ? drain_cycles_r + 1'b1 : '0;
+      if (i_drain && i_final && i_issue)
+        wdw_watch_event(EV_FINAL_DRAIN, SEGMENT * 2 + int'(i_owner), int'({i_op, drain_cycles_r}));
+      if (i_drain && i_final && i_park)
+        wdw_watch_event(EV_FINAL_PARK, SEGMENT * 2 + int'(i_owner), int'({i_op, drain_cycles_r}));
+      if (i_drain && i_empty)
+        wdw_watch_event(EV_DRAIN_END, SEGMENT * 2 + int'(i_owner), int'(drain_cycles_r) + 1);
+    end
+  end
+
+endmodule
+
+// a bounded wait that ends with the job running, with its count and its bound
+module wdw_cover_watch_wait
+  import wdw_watch_pkg::*;
+#(
+    parameter int SLOTS = 8,
+    parameter int SWAP  = 40
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [SLOTS-1:0] i_waiting,
+    input logic [SLOTS-1:0] i_run,
+    input logic [     31:0] i_count  [SLOTS],
+    input logic [     31:0] i_slice  [SLOTS],
+    input logic [     31:0] i_latency[SLOTS]
+);
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_waiting[s] && i_run[s]) begin
+          wdw_watch_event(EV_WAIT_END, s, int'(i_count[s]));
+          wdw_watch_event(EV_WAIT_BOUND, s, int'(i_slice[s] + i_latency[s]) + SWAP);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind wdw_seq_core wdw_cover_watch_core #(
+    .SEGMENT(SEGMENT)
+) u_cover_watch_core (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_drain(state_r == ENG_DRAIN),
+    .i_owner(owner_r),
+    .i_final(ctx_final[owner_r]),
+    .i_op   (mac_op_r.op),
+    .i_issue(mac_valid_r && mme_ready),
+    .i_park (park),
+    .i_empty(engine_empty)
+);
+
+bind wdw_sched wdw_cover_watch_wait #(
+    .SLOTS(SLOTS),
+    .SWAP (WAIT_SWAP_CYCLES)
+) u_cover_watch_wait (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_waiting(bw_waiting_r),
+    .i_run    (swap_run),
+    .i_count  (bw_count_r),
+    .i_slice  (bw_slice_r),
+    .i_latency(bw_latency_r)
 );

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent with eqy, from dv/mutants/mutant<id>.eqy."""
+"""Prove surviving mutants equivalent with eqy, from dv/mutants/mutant<id>.eqy, or with sby from
+dv/mutants/mutant<id>.sby where the proof needs an invariant of the reachable states."""
 import argparse
+import glob
 import importlib.util
 import os
 import shutil
@@ -16,7 +18,7 @@ spec.loader.exec_module(mutants)
 
 
 def proofs():
-    names = sorted(n for n in os.listdir(HERE) if n.startswith("mutant") and n.endswith(".eqy"))
+    names = sorted(n for n in os.listdir(HERE) if n.startswith("mutant") and n.endswith((".eqy", ".sby")))
     return [n[len("mutant"):-len(".eqy")] for n in names]
 
 
@@ -27,6 +29,21 @@ def prove(args, row):
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, side, "rtl"))
     if not mutants.apply(os.path.join(work, "gate"), row):
         return "line gone"
+
+    # sby reads gate/ and the harness next to its configuration
+    config = os.path.join(HERE, "mutant" + row["id"] + ".sby")
+    if os.path.exists(config):
+        for name in [config] + glob.glob(os.path.join(HERE, "mutant" + row["id"] + "_*.sv")):
+            shutil.copy(name, work)
+        with open(os.path.join(work, "sby.log"), "w") as log:
+            try:
+                done = subprocess.run(["sby", "-f", "-d", "sby", os.path.basename(config)], cwd=work,
+                                      stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                return "timed out"
+        with open(os.path.join(work, "sby.log")) as log:
+            text = log.read()
+        return "proved" if done.returncode == 0 and "DONE (PASS" in text else "not proved"
 
     # eqy reads gold/ and gate/ relative to the folder it runs in
     config = os.path.join(HERE, "mutant" + row["id"] + ".eqy")
@@ -59,8 +76,8 @@ def main():
     for number in args.ids or proofs():
         if number not in table:
             verdict = "not in dv/mutants.tsv"
-        elif not os.path.exists(os.path.join(HERE, "mutant" + number + ".eqy")):
-            verdict = "no eqy file"
+        elif not any(os.path.exists(os.path.join(HERE, "mutant" + number + ext)) for ext in (".eqy", ".sby")):
+            verdict = "no eqy or sby file"
         else:
             verdict = prove(args, table[number])
         ok = verdict == "proved"

@@ -14,6 +14,8 @@ const char* kind_name(int kind) {
   static const char* const names[] = {"start",  "run rise",        "run fall",  "MO_CHINV",  "MO_CHINV end",
                                       "retire", "expiry",          "DMA error", "admit",     "unfinished fall",
                                       "last rise", "done rise",    "alive"};
+  static const char* const drain_names[] = {"final issued", "final parked", "drain end", "wait end", "wait bound"};
+  if (kind >= EV_FINAL_DRAIN && kind <= EV_WAIT_BOUND) return drain_names[kind - EV_FINAL_DRAIN];
   return kind >= 0 && kind <= EV_ALIVE ? names[kind] : "unknown";
 }
 

@@ -23,6 +23,11 @@ enum WatchKind {
   EV_LAST_RISE = 10,
   EV_DONE_RISE = 11,
   EV_ALIVE = 12,
+  EV_FINAL_DRAIN = 20,  // a drain issued the final macro-instruction, value: opcode << 16 | cycles into the drain
+  EV_FINAL_PARK = 21,   // a drain parked it, value as EV_FINAL_DRAIN
+  EV_DRAIN_END = 22,    // value: drain length in cycles
+  EV_WAIT_END = 23,     // a bounded wait ended with the job running, value: its count
+  EV_WAIT_BOUND = 24,   // value: the bound of that wait
 };
 
 // flags of EV_RUN_FALL

@@ -18,6 +18,7 @@ module tb_chan
     input  logic [NUM_SEGS-1:0][      2:0] i_cls,
     input  logic [NUM_SEGS-1:0]            i_bank,
     output logic [NUM_SEGS-1:0]            o_idle,
+    output logic [NUM_SEGS-1:0]            o_op_room,
     output logic [NUM_SEGS-1:0]            o_port_free,
     input  logic [NUM_SEGS-1:0]            i_zero,
     output logic [NUM_SEGS-1:0]            o_zero_done,
@@ -72,6 +73,7 @@ module tb_chan
         .o_uop           (core_uop[seg]),
         .o_ring_ctl      (core_ctl[seg]),
         .o_idle          (o_idle[seg]),
+        .o_op_room       (o_op_room[seg]),
         .o_bank_port_free(o_port_free[seg]),
         .i_zero_temps    (i_zero[seg]),
         .o_zero_done     (o_zero_done[seg])

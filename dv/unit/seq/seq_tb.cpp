@@ -792,7 +792,7 @@ void Bench::tick() {
       bool expire = preempt && kClasses[job->cls].segments == 1 &&
                     g_cycle - slice_start[lead] > slice && other_ready &&
                     !((top->o_ctx_last >> job->slot) & 1);
-      bool held = job->drain_after_hold && g_hold[lead].start >= 0 &&
+      bool held = job->drain_after_hold && job->runs == 1 && g_hold[lead].start >= 0 &&
                   g_cycle >= g_hold[lead].bench_start + job->drain_after_hold;
       if (held && !job->drain_cycle) job->drain_cycle = g_cycle;
       if (done || expire || held) run &= ~(1u << job->slot);
@@ -1716,8 +1716,9 @@ int main(int argc, char** argv) {
   }
   report("RSA_CRT key setup", before);
 
-  // The q half of a split sign executes finish while its last PMUL waits for the engine, and its
-  // run flag falls in that wait, so the drain must still issue the PMUL. The model's key store
+  // The q half of a split sign reaches finish while its last PMUL waits for the engine, and its
+  // run flag falls in that wait with room for the PMUL, so the drain issues it and finish follows.
+  // The model's key store
   // keeps one set of vectors per handle, so the q context uses the vectors of the p half set up
   // above, with dp given as dq, and m is drawn below p.
   before = g_errors.size();
@@ -1733,7 +1734,7 @@ int main(int argc, char** argv) {
     g_keys.comps[handle][KC_N] = bn(n.get());
     g_keys.comps[handle][KC_DQ] = bn(dp.get());
     Job* job = new Job();
-    job->name = "RSA_CRT sign q half, finish before its last PMUL";
+    job->name = "RSA_CRT sign q half, finish behind its last PMUL";
     job->op = OP_RSA_SIGN;
     job->cls = 2;
     job->handle = handle;
@@ -1841,6 +1842,32 @@ int main(int argc, char** argv) {
         if (op == MO_PMUL && dst == v_power && a == v_power && b == v_cw) issued = true;
       if (!issued) error(job->name + ": last PMUL never issued");
       if (job->runs != 1) error(job->name + ": run " + std::to_string(job->runs) + " times");
+      g_hold[3] = EngineHold();
+    }
+
+    // The run flag falls two cycles into the wait of the last PMUL, too soon for the drain to
+    // issue it within one MM. The drain parks it, and the job runs again to issue it.
+    {
+      const int v_power = 10, v_cw = 6;
+      Bn base = bn(), exponent = bn();
+      BN_rand_range(base.get(), n.get());
+      BN_rand(exponent.get(), 16, -1, 0);
+      Job* job = exp_job(OP_MODEXP, 0, 120, base.get(), exponent.get(), 16, ST_OK,
+                         "C256 modexp, run falls as its last PMUL waits");
+      job->slot = 6;
+      job->drain_after_hold = 2;
+      g_hold[3] = EngineHold();
+      g_hold[3].op = MO_PMUL;
+      g_hold[3].dst = v_power;
+      g_hold[3].length = 48;
+      bench.jobs = {job};
+      bench.run(1000000);
+      check_job(*job);
+      bool issued = false;
+      for (auto& [cycle, op, dst, a, b, imm] : job->trace)
+        if (op == MO_PMUL && dst == v_power && a == v_power && b == v_cw) issued = true;
+      if (!issued) error(job->name + ": last PMUL never issued");
+      if (job->runs != 2) error(job->name + ": run " + std::to_string(job->runs) + " times, not twice");
       g_hold[3] = EngineHold();
     }
 

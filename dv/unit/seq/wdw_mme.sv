@@ -14,6 +14,7 @@ module wdw_mme
     output dp_uop_t     o_uop,
     output dp_ringctl_t o_ring_ctl,
     output logic        o_idle,
+    output logic        o_op_room,
     output logic        o_bank_port_free,
     input  logic        i_zero_temps,
     output logic        o_zero_done
@@ -50,8 +51,9 @@ module wdw_mme
   localparam int unsigned ZERO_CYCLES = 12;
 
   longint cycle_r;
-  longint ready_at_r   [128];
+  longint ready_at_r    [128];
   longint last_mm_r;
+  longint last_accept_r;
   longint busy_until_r;
   int     zero_count_r;
   logic   zero_seen_r;
@@ -85,13 +87,14 @@ module wdw_mme
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cycle_r      <= 0;
-      last_mm_r    <= -1000;
-      busy_until_r <= 0;
-      zero_count_r <= 0;
-      zero_seen_r  <= 1'b0;
-      port_free_r  <= 1'b1;
-      zero_done_r  <= 1'b0;
+      cycle_r       <= 0;
+      last_mm_r     <= -1000;
+      last_accept_r <= -1000;
+      busy_until_r  <= 0;
+      zero_count_r  <= 0;
+      zero_seen_r   <= 1'b0;
+      port_free_r   <= 1'b1;
+      zero_done_r   <= 1'b0;
       for (int index = 0; index < 128; index++) ready_at_r[index] <= 0;
     end else begin
       cycle_r     <= cycle_r + 1;
@@ -101,6 +104,7 @@ module wdw_mme
         mme_exec(SEGMENT, int'(i_cls), int'(i_bank), int'(i_op.op), int'(i_op.dst),
                  int'(i_op.src_a), int'(i_op.src_b), int'(i_op.imm), int'(i_op.bit_value), cycle_r);
         if (i_op.op == MO_MM) last_mm_r <= cycle_r;
+        last_accept_r <= cycle_r;
         if (i_op.op == MO_CSWAP) begin
           ready_at_r[i_op.src_a] <= cycle_r + latency;
           ready_at_r[i_op.src_b] <= cycle_r + latency;
@@ -132,6 +136,10 @@ module wdw_mme
   assign o_ring_ctl = '0;
 
   assign o_idle = (cycle_r >= busy_until_r) && !(i_op_valid && o_op_ready);
+
+  // no operation of the model outlasts an MM, so one whose latency fits in the time since the last
+  // acceptance ends within one MM of now
+  assign o_op_room = cycle_r - last_accept_r >= latency + 1;
   assign o_bank_port_free = port_free_r;
   assign o_zero_done = zero_done_r;
 
