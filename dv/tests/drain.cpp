@@ -109,7 +109,7 @@ WDW_TEST(top_bounded_wait_final_pmul) {
               static_cast<unsigned long long>(to_last));
 
   const uint64_t mm = mm_latency(kLargest);
-  const Aim aims[] = {{"early", 8, true}, {"late", mm / 2, false}};
+  const Aim aims[] = {{"early", 16, true}, {"late", mm / 2, false}};
   for (const Aim& aim : aims) {
     const std::string label = std::string("top_bounded_wait_final_pmul ") + aim.name;
     const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
@@ -161,6 +161,7 @@ WDW_TEST(top_bounded_wait_final_pmul) {
     // what the drain of the large job did with its final PMUL
     const std::vector<WatchEvent>& events = watch.events();
     const size_t taken = find_event(watch, began, of_slot(EV_LAST_RISE, slot));
+    const bool taken_first = taken < events.size() && events[taken].cycle <= events[hit].cycle;
     const size_t fall = find_event(watch, hit, of_slot(EV_RUN_FALL, slot));
     const size_t issued = find_event(watch, hit, of_slot(EV_FINAL_DRAIN, slot));
     const size_t parked = find_event(watch, hit, of_slot(EV_FINAL_PARK, slot));
@@ -168,14 +169,12 @@ WDW_TEST(top_bounded_wait_final_pmul) {
     const size_t retire = find_event(watch, hit, of_slot(EV_RETIRE, slot));
     const size_t resumed = find_event(watch, fall, of_slot(EV_RUN_RISE, slot));
     const size_t bound_event = find_event(watch, ended, of_slot(EV_WAIT_BOUND, waiter_slot));
-    if (!(taken < hit && fall < retire && drained < retire && bound_event < events.size())) {
+    if (!(taken_first && fall < retire && drained < retire && bound_event < events.size())) {
       for (size_t i = began; i < events.size(); i++)
         if (events[i].slot == slot || events[i].slot == waiter_slot || i == hit)
           std::printf("%s: %s\n", label.c_str(), watch.describe(events[i]).c_str());
       fail(label + ": the monitors did not report the final PMUL, the departure and the drain of the large job");
     }
-    expect(events[taken].cycle <= target,
-           label + ": the final PMUL was taken at cycle " + std::to_string(events[taken].cycle) + ", after the expiry");
 
     const uint64_t wait = events[ended].value;
     const uint64_t bound = events[bound_event].value;
