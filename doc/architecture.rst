@@ -475,7 +475,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - four concurrent P-256 signs, each at most 5% slower
      - the slowest of four signs from four queues on the four segments took 0.62% longer than one sign alone, measured by ``top_p256_sign_x4`` (make test). Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
-     - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw no return of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain that issues the final PMUL of a program can last L_MM plus that PMUL, which the bound does not allow for (see the known issues)
+     - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw no return of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain issues a program's final macro-instruction only when the engine finishes it within one MM, which the assertion ``a_drain_within_mm`` checks for every drain, and ``top_bounded_wait_final_pmul`` aims two expiries at the last MM of a C4096 job
    * - fair share within 5% over 2 million cycles
      - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) meets it with a worst error of 1.8%, and ``top_fairness_small`` (make test, seed 1) misses it by 10.1%. On an earlier design ``top_fairness`` missed on seeds 1 to 4 and 6 to 8 by up to 13.6%. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
    * - 320 MHz in ASAP7 at the slow corner

@@ -154,9 +154,9 @@ list names those two.
    * - DR-19
      - a job left its segments on its last multiplication while its final PMUL waited in the core's register, so the PMUL was parked and the job ran again a whole job later
      - medium
-     - a drain issues the program's final instruction instead of parking it, and ``a_no_run_after_last`` checks that such a context never runs again
-     - dv/unit/seq, ``top_preempt_last_mm_aimed``
-     - pass. The drain that issues the final PMUL is not covered by the bound (weakness ``preempt_last_mm``)
+     - a drain issues the program's final instruction when the engine finishes it within one MM and parks it otherwise, a job ends only once the engine has taken that instruction, and ``a_no_run_after_last`` checks that a context whose drain issued it never runs again
+     - dv/unit/seq, ``top_preempt_last_mm_aimed``, ``top_bounded_wait_final_pmul``, the assertion ``a_drain_within_mm`` of wdw_seq_core
+     - pass
 
    * - DR-20
      - a tenant that stopped draining its completion rings kept finished jobs in their slots, so other tenants received 0.32 of their lane-cycles

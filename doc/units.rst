@@ -1106,10 +1106,11 @@ A bit stream must fill whole buffer entries, so every stream is an even
 number of 32-bit words. Measured by dv/unit/seq (make test) with its own
 engine model in place of wdw_mme: every program against the C++ model, jobs
 on several contexts at once, stops and swaps, the q half of a C2048 RSA_CRT
-sign whose run flag falls while its last PMUL waits for the engine after
-finish, a C256 exponentiation whose run flag falls while its last PMUL waits
-before finish and which must end without running again, and the scrub of all
-eight banks, which takes 513 cycles.
+sign whose run flag falls while finish waits behind its last PMUL, a C256
+exponentiation whose run flag falls while its last PMUL waits with room and
+which must end without running again, the same two cycles into that wait,
+when the PMUL is parked and the job runs again, and the scrub of all eight
+banks, which takes 513 cycles.
 
 wdw_mme
 -------

@@ -109,6 +109,7 @@ WDW_TEST(top_bounded_wait_final_pmul) {
               static_cast<unsigned long long>(to_last));
 
   const uint64_t mm = mm_latency(kLargest);
+  const uint32_t default_slice = bench.read(reg::SLICE);
   const Aim aims[] = {{"early", 16, true}, {"late", mm / 2, false}};
   for (const Aim& aim : aims) {
     const std::string label = std::string("top_bounded_wait_final_pmul ") + aim.name;
@@ -124,7 +125,7 @@ WDW_TEST(top_bounded_wait_final_pmul) {
     size_t expiry = wait_event(bench, watch, began, is_expiry, 20000, "an expiry");
     size_t following = wait_event(bench, watch, expiry + 1, is_expiry, 20000, "the next expiry");
     const uint64_t period = watch.events()[following].cycle - watch.events()[expiry].cycle;
-    const int64_t extra = static_cast<int64_t>(period) - static_cast<int64_t>(bench.read(reg::SLICE));
+    const int64_t extra = static_cast<int64_t>(period) - static_cast<int64_t>(default_slice);
     expiry = following;
     uint64_t slice = 0;
     while (true) {
@@ -157,6 +158,7 @@ WDW_TEST(top_bounded_wait_final_pmul) {
       world.check(done);
       expect_status(done, ST_OK);
     }
+    bench.write(reg::SLICE, default_slice);
 
     // what the drain of the large job did with its final PMUL
     const std::vector<WatchEvent>& events = watch.events();
