@@ -1139,6 +1139,9 @@ macro-instruction semantics and issue rules are in the programs document.
    * - ``o_idle``
      - seq core
      - nothing in flight, one cycle late
+   * - ``o_op_room``
+     - seq core
+     - the cycles since the last acceptance cover the offered operation's own engine time plus 4, so it would end within one MM of now
    * - ``o_bank_port_free``
      - seq transfer arbiter
      - a transfer to the running bank may be granted this cycle

@@ -193,7 +193,11 @@ test that relies on them fails when they report nothing.
        flag of the job falls after that expiry with ``o_last`` and
        ``o_unfinished`` set, the job never runs again, SWAPS does not count
        it, and both results match the model. Bin
-       ``cg_preempt.cp_position.last``
+       ``cg_preempt.cp_position.last``. ``top_bounded_wait_final_pmul``
+       places two expiries inside the last MM of a C4096 job: 16 cycles after
+       its final PMUL is taken the drain parks the PMUL and the job runs again,
+       half an MM later the drain issues it and the job never runs again, and
+       in both the waiting job of another tenant runs within the bounded wait
    * - DMA error on a preempted job's operand fetch
      - ``top_dma_error_preempted``
      - the read error of the victim's slot reaches the scheduler while the
