@@ -68,6 +68,7 @@ module wdw_sched_admit
   logic       [    QUEUES-1:0] head_valid_r;
   logic       [    QUEUES-1:0] took_r;
   logic       [    QUEUES-1:0] held_r;
+  logic       [    QUEUES-1:0] retry_r;
   logic       [    QUEUES-1:0] probed_r;
   logic       [    QUEUES-1:0] committed_r;
   logic       [    QUEUES-1:0] marked_r;
@@ -105,7 +106,7 @@ module wdw_sched_admit
   assign o_fail_cpl.cookie = adm_cookie_r;
   assign o_fail_cpl.status = adm_status_r;
   assign o_took            = took_r;
-  assign o_held            = held_r;
+  assign o_held            = held_r | retry_r;
   assign o_unmark_pending  = unmark_r != '0;
 
   // admission decisions
@@ -124,7 +125,7 @@ module wdw_sched_admit
   logic head_here;
   logic marking;
 
-  assign probe_vector = i_head_valid & ~held_r & ~probed_r & ~committed_r & ~took_r
+  assign probe_vector = i_head_valid & ~held_r & (~probed_r | retry_r) & ~committed_r & ~took_r
                       & {QUEUES{i_bankless_idle}};
   assign adm_probe_valid = probe_vector != '0;
   assign adm_probe_queue = QUEUE_BITS'(rotate_pick(
@@ -305,7 +306,9 @@ module wdw_sched_admit
 
   // The key store reads the key in the cycle the check is sent, before a release of that cycle
   // lands. A release between that cycle and the answer would clear the held flags before this
-  // head is held, so a WAIT answer then leaves the head unheld to be checked again.
+  // head is held, so a WAIT answer then leaves the head unheld to be probed again. It stays out
+  // of the pointer and the reservation until a fresh answer, because releases can go on making
+  // every answer stale.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       key_event_seen_r <= 1'b0;
@@ -322,6 +325,7 @@ module wdw_sched_admit
       head_valid_r  <= '0;
       took_r        <= '0;
       held_r        <= '0;
+      retry_r       <= '0;
       probed_r      <= '0;
       committed_r   <= '0;
       marked_r      <= '0;
@@ -334,6 +338,7 @@ module wdw_sched_admit
         if (!i_head_valid[q]) begin
           took_r[q]      <= 1'b0;
           held_r[q]      <= 1'b0;
+          retry_r[q]     <= 1'b0;
           probed_r[q]    <= 1'b0;
           committed_r[q] <= 1'b0;
           marked_r[q]    <= 1'b0;
@@ -350,6 +355,7 @@ module wdw_sched_admit
       end
       if (check_answered && adm_kind_r != KIND_UNMARK && head_here) begin
         if (i_key_chk == KCHK_WAIT && !wait_stale) held_r[adm_queue_r] <= 1'b1;
+        retry_r[adm_queue_r] <= i_key_chk == KCHK_WAIT && wait_stale;
         if (i_key_chk == KCHK_OK && adm_kind_r == KIND_PROBE) probed_r[adm_queue_r] <= 1'b1;
         if (marking) begin
           marked_r[adm_queue_r] <= 1'b1;

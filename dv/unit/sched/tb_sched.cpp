@@ -162,6 +162,12 @@ class Bench {
   long lost_at_answer_ = 0;
   long lost_at_take_ = 0;
   long reserved_in_flight_ = 0;
+  // a key command that ends in the cycle a WAIT is answered, and the head that answer left unheld
+  bool stale_hook_ = false;
+  bool stale_now_ = false;
+  int stale_queue_ = -1;
+  long stale_at_ = 0;
+  long stale_answers_ = 0;
   long finish_wait_[kSlots] = {};
   long finish_wait_most_ = 0;
   long cpl_count_[kQueues] = {};
@@ -322,6 +328,8 @@ class Bench {
 
     dut_->i_key_chk_valid = chk_pending_;
     dut_->i_key_chk = chk_answer_;
+    stale_now_ = stale_hook_ && chk_pending_ && chk_answer_ == KCHK_WAIT && cmd_timer_ > 0;
+    if (stale_now_) cmd_timer_ = 0;
     cmd_ready_ = !cmd_busy_ && rand(0, 3) != 0;
     dut_->i_key_cmd_ready = cmd_ready_;
     dut_->i_key_cmd_done_valid = cmd_timer_ == 0;
@@ -413,6 +421,24 @@ class Bench {
           std::printf("%ld admit q%d cookie %lu slot %d\n", cycle_, q, (unsigned long)j.cookie,
                       dut_->rootp->wdw_sched__DOT__adm_slot_r);
       }
+    }
+
+    // A head whose WAIT was made stale by a key event is probed again before it is offered for
+    // admission or keeps a reservation, so more key events cannot keep a reserved set waiting.
+    int check_queue = root->wdw_sched__DOT__adm_queue_r;
+    if (chk_pending_ && stale_now_) {
+      stale_queue_ = check_queue;
+      stale_at_ = cycle_;
+      stale_answers_++;
+    } else if (chk_pending_ && check_queue == stale_queue_) {
+      stale_queue_ = -1;
+    }
+    if (stale_queue_ >= 0 && cycle_ > stale_at_) {
+      if (root->wdw_sched__DOT__adm_state_r == 1 && root->wdw_sched__DOT__adm_kind_r == 0 && check_queue == stale_queue_)
+        fail("queue " + std::to_string(stale_queue_) + " offered for admission after a stale WAIT");
+      if (cycle_ > stale_at_ + 3 && root->wdw_sched__DOT__u_drr__DOT__res_valid_r &&
+          root->wdw_sched__DOT__u_drr__DOT__res_queue_r == stale_queue_)
+        fail("queue " + std::to_string(stale_queue_) + " reserves a set after a stale WAIT");
     }
 
     // key store model
@@ -1175,6 +1201,40 @@ bool test_reserved_in_flight() {
   return ok;
 }
 
+// Key setups of queue 2 keep key commands running while the setup at the head of queue 0 waits
+// for the uses of its key by queue 1. A command that ends in the cycle a check of that head is
+// answered WAIT makes the answer stale.
+bool test_stale_wait() {
+  Scenario sc;
+  Bench b(sc, 15);
+  b.reset();
+  b.stale_hook_ = true;
+  valid_key(b, 20, 1, KT_MOD, 0);
+  for (int q = 0; q < 3; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 1;
+  }
+  for (int i = 0; i < 4; i++) b.ring_[1].push_back(make_job(1, OP_MODEXP, 0, 20, 60000));
+  for (int i = 0; i < 60; i++) {
+    Job setup = make_job(2, OP_KEY_SETUP, 0, 40 + i % 8, b.rand(300, 1500));
+    setup.key_type = KT_MOD;
+    b.ring_[2].push_back(setup);
+  }
+  b.run(1000);
+  for (int i = 0; i < 2; i++) {
+    Job setup = make_job(0, OP_KEY_SETUP, 0, 20, 1000);
+    setup.key_type = KT_MOD;
+    b.ring_[0].push_back(setup);
+  }
+  bool ok = finish(b, "sched_stale_wait", 2000000);
+  if (ok && b.stale_answers_ == 0) {
+    std::printf("FAIL sched_stale_wait: no WAIT answer was made stale\n");
+    ok = false;
+  }
+  if (ok) std::printf("sched_stale_wait: %ld WAIT answers made stale\n", b.stale_answers_);
+  return ok;
+}
+
 // a lone job keeps its segment through every slice expiry, so its time depends on its program only
 bool test_lone_job() {
   Scenario sc;
@@ -1251,7 +1311,7 @@ int main(int argc, char** argv) {
                {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}, {"lone_job", test_lone_job},
                {"late_joiners", test_late_joiners}, {"cpl_full", test_cpl_full},
                {"setup_waits", test_setup_waits}, {"dropped_heads", test_dropped_heads},
-               {"reserved_in_flight", test_reserved_in_flight}};
+               {"reserved_in_flight", test_reserved_in_flight}, {"stale_wait", test_stale_wait}};
   // a leading '-' runs every case but the one named
   bool except = !only.empty() && only[0] == '-';
   for (auto& t : tests)
