@@ -12,8 +12,7 @@ The verdicts are those of the known-issues list. A test of ``make test`` that
 the list does not name passes there, and a named one is a known failure with
 the reason the list gives. ``make test-long`` has not been run as a whole on
 this tree, so its runs are marked as not run. ``make ci`` runs the four
-proofs of ``make formal``. Two pass and two are undecided, and the known-issues
-list names those two.
+proofs of ``make formal``, and all four pass.
 
 .. list-table::
    :header-rows: 1

@@ -342,7 +342,11 @@ Admission handles one head at a time, and one read of the head summaries
 and tenants serves the release of a mark, the candidate and the probe. A head
 is first probed with a key check. A head whose key is locked, or a KEY_SETUP
 or KEY_DELETE that waits for the use count, is marked held and left out of the pointer, the
-reservation and the refill until a key is released. A head that fails its
+reservation and the refill until a key is released. A key release in the
+cycle a check is sent or answered makes a WAIT answer stale, so that head is
+not held but left out in the same way until a new probe answers it, because
+releases could otherwise make every answer stale while the head keeps a
+reserved set waiting. A head that fails its
 check is taken and completed with KEY_OWNER or KEY_INVALID. The DRR unit
 offers the next eligible head (D > 0, not held) in rotating order from the
 admission pointer together with a free bank set for it. The set offered is

@@ -9,10 +9,15 @@ module wdw_sched_props
     parameter int unsigned SWAP_CYCLES = 40,
     parameter int unsigned WAIT_BITS = 16,
     parameter int unsigned ADMIT_BOUND = 512,
+    parameter int unsigned ADMIT_TURN = 24,
+    // verilator lint_off UNUSEDPARAM
+    parameter int unsigned DRAIN_MAX = 3,
+    // verilator lint_on UNUSEDPARAM
     localparam int unsigned QUEUES = 1 << QUEUE_BITS,
     localparam int unsigned SLOTS = 2 * SEGS,
     localparam int unsigned CELLS = SLOTS,
-    localparam int unsigned SLOT_BITS = $clog2(SLOTS)
+    localparam int unsigned SLOT_BITS = $clog2(SLOTS),
+    localparam int unsigned REFILL_CYCLES = (QUEUES < 8 ? QUEUES : 8) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,6 +70,7 @@ module wdw_sched_props
     input logic       [     CELLS-1:0] i_res_cells,
     input logic       [     CELLS-1:0] i_cell_busy,
     input logic                        i_res_eligible,
+    input need_e                       i_res_need,
     input logic                        i_cpl_space,
     input logic                        i_engine_ready,
     input logic                        i_sys_req_valid,
@@ -79,7 +85,28 @@ module wdw_sched_props
     input logic                                   i_adm_take,
     input logic       [    QUEUES-1:0]            i_head_valid_r,
     input logic       [QUEUE_BITS-1:0]            i_cand_queue,
-    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead
+    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead,
+
+    // swap unit inputs
+    input logic [SLOTS-1:0] i_swap_resident,
+    input logic [SLOTS-1:0] i_swap_live,
+    input logic [SLOTS-1:0] i_swap_stop,
+    input logic [SLOTS-1:0] i_swap_done,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [SLOTS-1:0] i_swap_drained,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic [SLOTS-1:0] i_expiry_pend,
+    input logic [SLOTS-1:0] i_charge_pend,
+    input logic             i_expiry,
+
+    // deficit stage and refill sweep
+    input logic       i_sweep,
+    input logic [2:0] i_sweep_group,
+    input logic       i_product,
+    input logic i_charge_valid,
+    input logic i_charge_ready,
+    input logic i_charge_idle
 );
 
   // exclusive bank ownership
@@ -294,6 +321,60 @@ module wdw_sched_props
     end
   end
 
+  // What the swap unit sees of the slot records and of the deficit stage. The wait proof runs
+  // on wdw_sched_swap alone and assumes exactly these.
+  logic [SLOTS-1:0][NUM_SEGS-1:0] mask_r;
+  logic [SLOTS-1:0] recorded_r;
+  logic [SLOTS-1:0] record_stable;
+  logic [SLOTS-1:0] swap_resident_r;
+  logic [SLOTS-1:0] swap_stop_r;
+  logic [SLOTS-1:0] swap_done_r;
+  logic [SLOTS-1:0] swap_inputs;
+  logic charge_taken_r;
+  logic charge_ready_r;
+  logic charge_free_r;
+  logic [3:0] ready_low_r;
+  logic charge_stage_ok;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      mask_r[s]     <= i_slot_job[s].seg_mask;
+      recorded_r[s] <= i_rst_n && i_slot_state[s] != SLOT_FREE;
+    end
+    swap_resident_r <= i_rst_n ? i_swap_resident : '0;
+    swap_stop_r     <= i_swap_stop;
+    swap_done_r     <= i_swap_done;
+    charge_taken_r <= i_rst_n && i_charge_valid && i_charge_ready;
+    charge_ready_r <= !i_rst_n || i_charge_ready;
+    charge_free_r  <= !i_charge_valid && i_charge_idle;
+    if (!i_rst_n || i_charge_ready || !i_charge_valid) ready_low_r <= '0;
+    else if (ready_low_r != '1) ready_low_r <= ready_low_r + 4'd1;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      record_stable[s] = !recorded_r[s] || i_slot_state[s] == SLOT_FREE
+          || i_slot_job[s].seg_mask == mask_r[s];
+      swap_inputs[s] = (!i_swap_live[s] || (i_swap_resident[s] && !i_swap_done[s]))
+          && (!(swap_resident_r[s] && i_swap_resident[s])
+              || ((i_swap_stop[s] || !swap_stop_r[s]) && (i_swap_done[s] || !swap_done_r[s])));
+    end
+  end
+
+  // A charge waits at most for the refill under way, because a refill starts only while no charge
+  // is requested or in the stage.
+  // an expiry charge waits in the charge queue until the swap that follows it is decided
+  logic expiry_charges_ok;
+
+  assign expiry_charges_ok = (i_expiry_pend & ~i_charge_pend) == '0
+      && (i_expiry_pend == '0 || i_expiry);
+
+  assign charge_stage_ok = i_charge_idle == !charge_taken_r
+      && (i_charge_ready || !i_charge_valid || ready_low_r < 4'(REFILL_CYCLES))
+      && (i_charge_ready || !charge_ready_r || charge_free_r)
+      && (!i_sweep || (ready_low_r <= 4'(i_sweep_group) && (i_sweep_group != '0 || !i_product)
+          && i_charge_idle));
+
   // bounded wait, counted from the first eligible cycle to the run
   logic [SLOTS-1:0][WAIT_BITS-1:0] wait_r;
   logic [WAIT_BITS-1:0] wait_bound;
@@ -337,6 +418,7 @@ module wdw_sched_props
   end
 
   // admission of the reserving head
+  logic res_shape;
   logic reserved_taken;
   logic [9:0] admit_wait_r;
   logic admit_blocked;
@@ -344,6 +426,15 @@ module wdw_sched_props
   assign reserved_taken = i_admit_valid && i_adm_kind == KIND_ADMIT && !i_adm_fail && !i_adm_bankless
       && i_res_valid && (adm_cells & i_res_cells) != '0 && i_admit_queue != i_res_queue;
   assign admit_blocked = !i_cpl_space || !i_engine_ready || i_sys_req_valid || i_unmark_pending;
+
+  always_comb begin
+    res_shape = !i_res_valid || !i_res_eligible;
+    for (int c = 0; c < CELLS; c++) begin
+      if (lead_fits(i_res_need, SEG_W'(c >> 1)) && i_res_cells == CELLS'(mask_cells(
+              need_mask(i_res_need, SEG_W'(c >> 1), SEGS), c[0])))
+        res_shape = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_res_valid || !i_res_eligible || (i_res_cells & i_cell_busy) != '0
@@ -355,6 +446,24 @@ module wdw_sched_props
   end
 
 `ifdef FORMAL
+  // the harness's sequencer rule as the swap unit sees it, which the testbench's slower sequencer
+  // model does not follow
+  logic [SLOTS-1:0][1:0] stop_age_r;
+  logic [SLOTS-1:0] drain_bound;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!i_rst_n || i_swap_run[s]) stop_age_r[s] <= '0;
+      else if (stop_age_r[s] != '1) stop_age_r[s] <= stop_age_r[s] + 2'd1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drain_bound[s] = !i_drain[s] || stop_age_r[s] < 2'(DRAIN_MAX) || i_swap_drained[s];
+    end
+  end
+
   logic reset_seen_r = 1'b0;
 
   always_ff @(posedge i_clk) reset_seen_r <= reset_seen_r || !i_rst_n;
@@ -379,6 +488,8 @@ module wdw_sched_props
       assert (adm_matches_head && cand_matches_head);
 `endif
 `ifdef CHECK_SEGMENTS
+      assert (record_stable == '1 && swap_inputs == '1 && drain_bound == '1);
+      assert (charge_stage_ok && expiry_charges_ok);
       assert (partial == '0);
       assert (hold_flags == '1);
       assert (claim_clear == '1);
@@ -388,7 +499,9 @@ module wdw_sched_props
 `endif
 `ifdef CHECK_ADMIT
       assert (!i_res_valid || (i_res_cells != '0 && i_res_pointer == i_res_queue));
+      assert (res_shape);
       assert (!reserved_taken);
+      assert (admit_wait_r < 10'(ADMIT_TURN));
       assert (admit_wait_r < 10'(ADMIT_BOUND));
 `endif
     end
@@ -437,6 +550,18 @@ module wdw_sched_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
   else $error("wdw_sched_props: context loaded onto a held bank");
 
+  a_record_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_stable == '1)
+  else $error("wdw_sched_props: bank set of a held slot record changed");
+
+  a_swap_inputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_inputs == '1)
+  else $error("wdw_sched_props: stop or done flag of a resident job fell");
+
+  a_charge_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) charge_stage_ok && expiry_charges_ok)
+  else $error("wdw_sched_props: deficit stage out of step with the charges");
+
   a_hold_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_flags == '1 && claim_clear == '1)
   else $error("wdw_sched_props: claim, run and drain of slots out of step");
@@ -453,12 +578,16 @@ module wdw_sched_props
 
   a_reservation_at_pointer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid |-> i_res_cells != '0 && i_res_pointer == i_res_queue)
+      i_res_valid |-> i_res_cells != '0 && i_res_pointer == i_res_queue && res_shape)
   else $error("wdw_sched_props: reservation without a set or away from the pointer");
 
   a_reservation_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserved_taken)
   else $error("wdw_sched_props: admission into a set reserved by another queue");
+
+  a_reserved_taken_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_TURN))
+  else $error("wdw_sched_props: reserved set free for %0d cycles and its head not taken", admit_wait_r);
 
   a_reserved_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_BOUND))
@@ -524,6 +653,7 @@ bind wdw_sched wdw_sched_props #(
     .i_res_cells      (res_cells),
     .i_cell_busy      (cell_busy),
     .i_res_eligible   (u_drr.elig_r[u_drr.res_queue_r]),
+    .i_res_need       (u_drr.need_r[u_drr.res_queue_r]),
     .i_cpl_space      (cpl_space),
     .i_engine_ready   (i_engine_ready),
     .i_sys_req_valid  (i_sys_req_valid),
@@ -536,5 +666,19 @@ bind wdw_sched wdw_sched_props #(
     .i_adm_take       (u_admit.take_r),
     .i_head_valid_r   (u_admit.head_valid_r),
     .i_cand_queue     (cand_queue),
-    .i_ahead          (u_swap.ahead_r)
+    .i_ahead          (u_swap.ahead_r),
+    .i_swap_resident  (resident_slot),
+    .i_swap_live      (live),
+    .i_swap_stop      (slot_stop_r),
+    .i_swap_done      (ctx_done),
+    .i_swap_drained   (ctx_drained),
+    .i_expiry_pend    (u_swap.expiry_pend_r),
+    .i_charge_pend    (charge_pend),
+    .i_expiry         (expiry),
+    .i_sweep          (u_drr.sweep_r),
+    .i_sweep_group    (3'(u_drr.sweep_group_r)),
+    .i_product        (u_drr.product_valid_r),
+    .i_charge_valid   (charge_valid),
+    .i_charge_ready   (charge_ready),
+    .i_charge_idle    (charge_idle)
 );

@@ -118,7 +118,7 @@ and the figures that no target states are in `doc/results.rst`.
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC (sign-off step rerun on the routed layout) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed | no negative slack | `make pnr-dma` |
 | line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction, bounded wait and admission progress undecided | proved | `make formal` |
+| scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved) | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | `.ci/run` on two cores | 49.5 minutes (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | under 75 minutes, limit 120 | `.ci/run` on a clean clone pinned to two cores |
 
