@@ -104,9 +104,9 @@ module wdw_sched_props
     input logic       i_sweep,
     input logic [2:0] i_sweep_group,
     input logic       i_product,
-    input logic i_charge_valid,
-    input logic i_charge_ready,
-    input logic i_charge_idle
+    input logic       i_charge_valid,
+    input logic       i_charge_ready,
+    input logic       i_charge_idle
 );
 
   // exclusive bank ownership
@@ -344,9 +344,9 @@ module wdw_sched_props
     swap_resident_r <= i_rst_n ? i_swap_resident : '0;
     swap_stop_r     <= i_swap_stop;
     swap_done_r     <= i_swap_done;
-    charge_taken_r <= i_rst_n && i_charge_valid && i_charge_ready;
-    charge_ready_r <= !i_rst_n || i_charge_ready;
-    charge_free_r  <= !i_charge_valid && i_charge_idle;
+    charge_taken_r  <= i_rst_n && i_charge_valid && i_charge_ready;
+    charge_ready_r  <= !i_rst_n || i_charge_ready;
+    charge_free_r   <= !i_charge_valid && i_charge_idle;
     if (!i_rst_n || i_charge_ready || !i_charge_valid) ready_low_r <= '0;
     else if (ready_low_r != '1) ready_low_r <= ready_low_r + 4'd1;
   end
@@ -430,8 +430,11 @@ module wdw_sched_props
   always_comb begin
     res_shape = !i_res_valid || !i_res_eligible;
     for (int c = 0; c < CELLS; c++) begin
-      if (lead_fits(i_res_need, SEG_W'(c >> 1)) && i_res_cells == CELLS'(mask_cells(
-              need_mask(i_res_need, SEG_W'(c >> 1), SEGS), c[0])))
+      logic [SEG_W-1:0] lead;
+      logic [NUM_SEGS-1:0] segs;
+      lead = SEG_W'(c >> 1);
+      segs = need_mask(i_res_need, lead, SEGS);
+      if (lead_fits(i_res_need, lead) && i_res_cells == CELLS'(mask_cells(segs, c[0])))
         res_shape = 1'b1;
     end
   end
@@ -587,7 +590,7 @@ module wdw_sched_props
 
   a_reserved_taken_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_TURN))
-  else $error("wdw_sched_props: reserved set free for %0d cycles and its head not taken", admit_wait_r);
+  else $error("wdw_sched_props: reserved set free and its head not taken");
 
   a_reserved_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_BOUND))

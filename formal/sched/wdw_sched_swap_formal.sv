@@ -165,8 +165,8 @@ module wdw_sched_swap_formal
     seg_seen  = '0;
     seg_clash = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      hold_flags[s] = $countones({run[s], drain[s], dut.claim_r[s]}) <= 1
-          && (!dut.expiry_pend_r[s] || dut.charge_pend_r[s]);
+      hold_flags[s] = $countones({run[s], drain[s], dut.claim_r[s]}) <= 1 &&
+          (!dut.expiry_pend_r[s] || dut.charge_pend_r[s]);
       if (run[s] || drain[s]) begin
         if ((seg_seen & i_seg_mask[s]) != '0) seg_clash = 1'b1;
         seg_seen |= i_seg_mask[s];
@@ -182,7 +182,9 @@ module wdw_sched_swap_formal
   logic [SLOTS-1:0] waited;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) waited[s] = wait_r[s] > WAIT_BITS'(SLICE + MM_LATENCY + SWAP_CYCLES);
+    for (int s = 0; s < SLOTS; s++) begin
+      waited[s] = wait_r[s] > WAIT_BITS'(SLICE + MM_LATENCY + SWAP_CYCLES);
+    end
   end
 
   always_comb begin
