@@ -361,14 +361,14 @@ module wdw_sched_props
     end
   end
 
-  // A charge waits at most for the refill under way, because a refill starts only while no charge
-  // is requested or in the stage.
-  // an expiry charge waits in the charge queue until the swap that follows it is decided
+  // an expiry charge stays requested and its swap undecided until it is taken
   logic expiry_charges_ok;
 
   assign expiry_charges_ok = (i_expiry_pend & ~i_charge_pend) == '0
       && (i_expiry_pend == '0 || i_expiry);
 
+  // A charge waits at most for the refill under way, because a refill starts only while no charge
+  // is requested or in the stage.
   assign charge_stage_ok = i_charge_idle == !charge_taken_r
       && (i_charge_ready || !i_charge_valid || ready_low_r < 4'(REFILL_CYCLES))
       && (i_charge_ready || !charge_ready_r || charge_free_r)

@@ -191,6 +191,11 @@ module wdw_sched_swap_formal
     if (reset_seen_r && i_rst_n) begin
       assert (hold_flags == '1 && !seg_clash && (dut.expiry_pend_r == '0 || dut.expiry_r));
       assert (waited == '0);
+`ifdef COVER_WAIT
+      // the rules leave room for swaps and long waits
+      cover (dut.swap_now && dut.claim_r == '0 && run[0] && dut.eligible[1]);
+      cover (wait_r[1] > WAIT_BITS'(24));
+`endif
     end
   end
 
