@@ -169,4 +169,11 @@ proofs of ``make formal``, and all four pass.
      - high
      - the scheduler drops such an admission with its bank set and releases any key mark, and takes a candidate only if its head was valid in the cycle before
      - dv/unit/sched ``dropped_heads`` and ``reserved_in_flight``, ``top_disable_admission``, ``top_halt_admission``, the proofs ``banks`` and ``admit`` with heads that may fall in any cycle
-     - the tests and ``banks`` pass. ``admit`` is not decided
+     - pass
+
+   * - DR-22
+     - a key release in the cycle a key check was sent or answered left a head answered WAIT unheld and checked again with its reservation, so releases in every check window could keep a free reserved set waiting past the admission bound
+     - medium
+     - the scheduler leaves such a head out of the pointer, the reservation and the refill until a new probe answers it
+     - dv/unit/sched ``stale_wait``, the proof ``admit``
+     - pass
