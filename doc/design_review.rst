@@ -12,8 +12,7 @@ The verdicts are those of the known-issues list. A test of ``make test`` that
 the list does not name passes there, and a named one is a known failure with
 the reason the list gives. ``make test-long`` has not been run as a whole on
 this tree, so its runs are marked as not run. ``make ci`` runs the four
-proofs of ``make formal``. Two pass and two are undecided, and the known-issues
-list names those two.
+proofs of ``make formal``, and all four pass.
 
 .. list-table::
    :header-rows: 1
@@ -170,4 +169,11 @@ list names those two.
      - high
      - the scheduler drops such an admission with its bank set and releases any key mark, and takes a candidate only if its head was valid in the cycle before
      - dv/unit/sched ``dropped_heads`` and ``reserved_in_flight``, ``top_disable_admission``, ``top_halt_admission``, the proofs ``banks`` and ``admit`` with heads that may fall in any cycle
-     - the tests and ``banks`` pass. ``admit`` is not decided
+     - pass
+
+   * - DR-22
+     - a key release in the cycle a key check was sent or answered left a head answered WAIT unheld and checked again with its reservation, so releases in every check window could keep a free reserved set waiting past the admission bound
+     - medium
+     - the scheduler leaves such a head out of the pointer, the reservation and the refill until a new probe answers it
+     - dv/unit/sched ``stale_wait``, the proof ``admit``
+     - pass
