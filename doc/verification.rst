@@ -206,6 +206,76 @@ test that relies on them fails when they report nothing.
        segment when reset comes. No record or output is written, every
        counter reads 0 from the first cycle after reset, and a job of a third
        tenant in the scrubbed banks is correct
+   * - DMA read error while the job runs
+     - ``top_fault_states_dma_read_running``
+     - a C2048 MODEXP runs once its key constants are in, while its operand
+       bursts still come back with a latency of 200 to 2,500 cycles, and with
+       the longest slice it keeps its segments. The fault monitor, which takes
+       the job state as ``cg_fault`` does, places the SLVERR or DECERR of a
+       late burst in running. The job ends with DMA_READ and an untouched
+       output buffer, the jobs of two other tenants and one more job of each
+       tenant are correct. Bin ``cg_fault.x_kind_state.dma_read_x_running``
+   * - DMA read error and failed range check in standby
+     - ``top_fault_states_dma_read_standby``, ``top_fault_states_range_standby``
+     - the same C2048 MODEXP takes turns with a job of another tenant in the
+       other bank on a 256-cycle slice, and the failing burst, or the last
+       word of a base at or just above N, arrives after the job has run and
+       left its segments. The fault monitor places the read error or the
+       failed check of the load in standby, the job ends with DMA_READ or
+       RANGE without running again and with an untouched output buffer, and
+       the other jobs are correct. Bins
+       ``cg_fault.x_kind_state.dma_read_x_standby`` and ``range_x_standby``
+   * - Point check that fails in standby
+     - ``top_fault_states_point_invalid_standby``
+     - a P-256 ECDH with a point off the curve starts at an expiry in the
+       bank next to a C2048 MODEXP of another tenant. SLICE, written before
+       that expiry, ends the victim's slice 40 to 600 cycles before the time
+       to done that a first round measured, moving earlier each round. The
+       context reports done with POINT_INVALID while the monitor places it in
+       standby, it never runs again, its output buffer is untouched and both
+       tenants are served afterwards. Bin
+       ``cg_fault.x_kind_state.point_invalid_x_standby``
+   * - DMA read error or RANGE while the job writes back
+     - none, it cannot happen
+     - a job writes back from its first result store (``RV_STORE``), and by
+       then every read and every range check of its input is complete. A
+       macro-instruction waits until no load into its variables is pending,
+       and a TSEL until no load at all is pending (programs document,
+       Macro-instructions). MODEXP and RSA_PUB run their TSELs after the base
+       and exponent loads and store only at the end. ECDH and X25519 use Qx,
+       Qy or u in multiplications and fetch every scalar bit in the ladder
+       before the result, and ECDSA_SIGN uses z, k and d in the products of s
+       before it stores r and s. ECDSA_VERIFY and KEY_SETUP store no result,
+       and RSA_SIGN writes its output through ``RV_GARNER`` after the
+       exponentiation of each half. The skipped exponent bits are fetched
+       before the windows. Bins ``dma_read_x_writing_back`` and
+       ``range_x_writing_back``
+   * - Take statuses of every operation and class
+     - ``top_fault_states_completion_take``
+     - before boot, one descriptor for each opcode (an unknown one included),
+       class code 0 to 7 and KEY_SETUP key type ends with NOT_READY when the
+       operation-code or key-type table lists the class, with UNSUPPORTED
+       when it does not and with MALFORMED for class code 7, an unknown
+       opcode or KEY_DELETE with a class field other than 0. A copy with its
+       reserved byte set ends with MALFORMED. Every status agrees with the
+       model, and the booted engine then runs a key setup and a MODEXP.
+       Bins ``cg_completion.x_op_cls_status`` of NOT_READY, UNSUPPORTED and
+       MALFORMED
+   * - ``cg_completion`` bins that cannot happen
+     - none
+     - KEY_DELETE has no buffers and no operand (Buffers), so it never ends
+       with DMA_READ, DMA_WRITE or RANGE. An abort leaves a KEY_DELETE in the
+       head buffer alone, and after admission the delete completes with OK
+       (Errors and aborts), so it never ends ABORTED. ECDSA_VERIFY has no
+       output buffer and never ends with DMA_WRITE. X25519 clears bit 255 of
+       u, accepts u at or above 2^255 - 19 and clamps its scalar, so no
+       operand of it is range-checked and it never ends with RANGE. The
+       classes that the operation-code table lists for an operation never
+       end UNSUPPORTED, except C4096 without ``WDW_HAS_4096`` and X25519
+       without ``WDW_HAS_X25519`` (architecture document, Build options).
+       This holds for MODEXP at C256 to C3072, RSA_PUB and RSA_SIGN at C2048
+       and C3072, the curve operations at C256 and C384 and KEY_DELETE at
+       class field 0
 
 Results
 -------

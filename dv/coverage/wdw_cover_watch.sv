@@ -13,6 +13,14 @@ package wdw_watch_pkg;
   localparam int EV_LAST_RISE = 10;
   localparam int EV_DONE_RISE = 11;
   localparam int EV_ALIVE = 12;
+  localparam int EV_FAULT = 13;
+  localparam int EV_STORE = 14;
+
+  // where EV_FAULT was found
+  localparam int FS_DMA = 0;
+  localparam int FS_LOAD = 1;
+  localparam int FS_REV = 2;
+  localparam int FS_DONE = 3;
 
   import "DPI-C" function void wdw_watch_event(input int kind, input int slot, input int value);
 endpackage
@@ -141,6 +149,90 @@ module wdw_cover_watch_swap
 
 endmodule
 
+// Faults with the job state of their slot, as cg_fault of wdw_cover samples them. The state is
+// admission before the context is loaded, writing back from the first RV_STORE, then running,
+// standby once it has run, and loading before that.
+module wdw_cover_watch_fault
+  import wdw_pkg::*;
+  import wdw_watch_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_job_start_valid,
+    input job_t                      i_job_start,
+    input logic      [NUM_SLOTS-1:0] i_ctx_loaded,
+    input logic      [NUM_SLOTS-1:0] i_ctx_running,
+    input logic      [NUM_SLOTS-1:0] i_ctx_retire,
+    input logic      [NUM_SLOTS-1:0] i_ctx_done,
+    input status_e   [NUM_SLOTS-1:0] i_ctx_status,
+    input logic                      i_ld_done_valid,
+    input ld_done_t                  i_ld_done,
+    input logic                      i_rev_take,
+    input rev_req_t                  i_rev,
+    input logic                      i_rev_done_valid,
+    input rev_done_t                 i_rev_done,
+    input logic                      i_dma_err_valid,
+    input dma_err_t                  i_dma_err
+);
+
+  localparam int JS_ADMISSION = 0;
+  localparam int JS_LOADING = 1;
+  localparam int JS_RUNNING = 2;
+  localparam int JS_STANDBY = 3;
+  localparam int JS_WRITING_BACK = 4;
+
+  logic [NUM_SLOTS-1:0] ran_r;
+  logic [NUM_SLOTS-1:0] storing_r;
+  logic [NUM_SLOTS-1:0] ctx_done_r;
+
+  function automatic int slot_state(int slot);
+    if (!i_ctx_loaded[slot]) return JS_ADMISSION;
+    if (storing_r[slot]) return JS_WRITING_BACK;
+    if (i_ctx_running[slot]) return JS_RUNNING;
+    if (ran_r[slot]) return JS_STANDBY;
+    return JS_LOADING;
+  endfunction
+
+  // value: source in bits 14:12, job state in 10:8, status (write flag for FS_DMA) in 7:0
+  function automatic int fault_value(int source, int slot, int status);
+    return (source << 12) | (slot_state(slot) << 8) | (status & 32'hFF);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ran_r      <= '0;
+      storing_r  <= '0;
+      ctx_done_r <= '0;
+    end else begin
+      ctx_done_r <= i_ctx_done;
+
+      if (i_dma_err_valid && i_dma_err.tag.is_job)
+        wdw_watch_event(EV_FAULT, int'(i_dma_err.tag.slot),
+                        fault_value(FS_DMA, int'(i_dma_err.tag.slot), int'(i_dma_err.write)));
+      if (i_ld_done_valid && i_ld_done.range_fail)
+        wdw_watch_event(EV_FAULT, int'(i_ld_done.slot),
+                        fault_value(FS_LOAD, int'(i_ld_done.slot), int'(ST_RANGE)));
+      if (i_rev_done_valid && i_rev_done.status != ST_OK)
+        wdw_watch_event(EV_FAULT, int'(i_rev_done.slot),
+                        fault_value(FS_REV, int'(i_rev_done.slot), int'(i_rev_done.status)));
+      if (i_rev_take && i_rev.op == RV_STORE) wdw_watch_event(EV_STORE, int'(i_rev.slot), 0);
+
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (i_ctx_done[s] && !ctx_done_r[s])
+          wdw_watch_event(EV_FAULT, s, fault_value(FS_DONE, s, int'(i_ctx_status[s])));
+        if ((i_job_start_valid && i_job_start.slot == SLOT_W'(s)) || i_ctx_retire[s]) begin
+          ran_r[s]     <= 1'b0;
+          storing_r[s] <= 1'b0;
+        end else begin
+          if (i_ctx_running[s]) ran_r[s] <= 1'b1;
+          if (i_rev_take && i_rev.slot == SLOT_W'(s) && i_rev.op == RV_STORE) storing_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
+
 bind wdw_seq_ctx wdw_cover_watch_ctx #(
     .SLOT(SLOT)
 ) u_cover_watch (
@@ -171,4 +263,24 @@ bind wdw_sched_swap wdw_cover_watch_swap u_cover_watch (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_expiry(o_expiry)
+);
+
+bind wdw_top wdw_cover_watch_fault u_cover_watch_fault (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_job_start_valid(job_start_valid),
+    .i_job_start      (job_start),
+    .i_ctx_loaded     (ctx_loaded_r),
+    .i_ctx_running    (ctx_running),
+    .i_ctx_retire     (ctx_retire),
+    .i_ctx_done       (ctx_done),
+    .i_ctx_status     (ctx_status),
+    .i_ld_done_valid  (ld_done_valid),
+    .i_ld_done        (ld_done),
+    .i_rev_take       (rev_valid && rev_ready),
+    .i_rev            (rev),
+    .i_rev_done_valid (rev_done_valid),
+    .i_rev_done       (rev_done),
+    .i_dma_err_valid  (dma_err_valid),
+    .i_dma_err        (dma_err)
 );

@@ -13,11 +13,21 @@ std::vector<WatchEvent>& event_log() {
 const char* kind_name(int kind) {
   static const char* const names[] = {"start",  "run rise",        "run fall",  "MO_CHINV",  "MO_CHINV end",
                                       "retire", "expiry",          "DMA error", "admit",     "unfinished fall",
-                                      "last rise", "done rise",    "alive"};
-  return kind >= 0 && kind <= EV_ALIVE ? names[kind] : "unknown";
+                                      "last rise", "done rise",    "alive",     "fault",     "result store"};
+  return kind >= 0 && kind <= EV_STORE ? names[kind] : "unknown";
 }
 
 }  // namespace
+
+const char* job_state_name(int state) {
+  static const char* const names[] = {"admission", "loading", "running", "standby", "writing back"};
+  return state >= 0 && state <= kStateWritingBack ? names[state] : "unknown";
+}
+
+const char* fault_source_name(int source) {
+  static const char* const names[] = {"DMA error", "load range check", "reverse converter", "context done"};
+  return source >= 0 && source <= kFoundDone ? names[source] : "unknown";
+}
 
 void Watch::begin() { first_ = event_log().size(); }
 
@@ -58,6 +68,10 @@ void apply_event(std::vector<SlotView>& slots, const WatchEvent& event) {
       slot.resident = false;
       slot.running = false;
       slot.chinv = false;
+      slot.storing = false;
+      break;
+    case EV_STORE:
+      slot.storing = true;
       break;
     default:
       break;

@@ -23,6 +23,8 @@ enum WatchKind {
   EV_LAST_RISE = 10,
   EV_DONE_RISE = 11,
   EV_ALIVE = 12,
+  EV_FAULT = 13,
+  EV_STORE = 14,
 };
 
 // flags of EV_RUN_FALL
@@ -47,6 +49,24 @@ struct WatchEvent {
   uint32_t value;
 };
 
+// where an EV_FAULT was found, and the job state of its slot as cg_fault takes it
+enum FaultSource { kFoundDma = 0, kFoundLoad = 1, kFoundRev = 2, kFoundDone = 3 };
+enum JobState { kStateAdmission = 0, kStateLoading = 1, kStateRunning = 2, kStateStandby = 3, kStateWritingBack = 4 };
+
+struct FaultSeen {
+  int source;
+  int state;
+  int status;  // for kFoundDma 1 on a write and 0 on a read
+};
+
+inline FaultSeen fault_seen(const WatchEvent& event) {
+  return FaultSeen{static_cast<int>(event.value >> 12 & 7), static_cast<int>(event.value >> 8 & 7),
+                   static_cast<int>(event.value & 0xFF)};
+}
+
+const char* job_state_name(int state);
+const char* fault_source_name(int source);
+
 // job of one slot as its EV_START gave it
 struct WatchJob {
   int queue = -1;
@@ -68,6 +88,7 @@ struct SlotView {
   bool ran = false;
   bool chinv = false;  // no macro-instruction taken since the latest MO_CHINV
   bool chinv_taken = false;
+  bool storing = false;  // an RV_STORE of the job has been taken
   uint64_t chinv_cycle = 0;
 };
 
