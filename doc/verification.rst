@@ -261,6 +261,16 @@ test that relies on them fails when they report nothing.
        model, and the booted engine then runs a key setup and a MODEXP.
        Bins ``cg_completion.x_op_cls_status`` of NOT_READY, UNSUPPORTED and
        MALFORMED
+   * - Key checks of the take for every operation and class
+     - ``top_fault_states_completion_keys``
+     - every operation that names a key, at each class that the table lists,
+       ends with KEY_OWNER when it names the C256 MOD key of another tenant
+       and with KEY_INVALID when it names a free granule. KEY_SETUP of a MOD
+       key at each class ends with KEY_OWNER over that key and with
+       KEY_INVALID at handle 100, and KEY_DELETE with KEY_OWNER and
+       KEY_INVALID in the same way. Every status agrees with the model, and
+       the other tenant's key then serves its MODEXP. Bins
+       ``cg_completion.x_op_cls_status`` of KEY_OWNER and KEY_INVALID
    * - ``cg_completion`` bins that cannot happen
      - none
      - KEY_DELETE has no buffers and no operand (Buffers), so it never ends

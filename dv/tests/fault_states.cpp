@@ -426,7 +426,7 @@ WDW_TEST(top_fault_states_completion_take) {
     uint8_t expected;
   };
   std::vector<Case> cases;
-  const uint8_t opcodes[] = {0x7F,         OP_MODEXP, OP_RSA_PUB, OP_RSA_SIGN,    OP_ECDSA_SIGN,
+  const uint8_t opcodes[] = {0x7F,           OP_MODEXP, OP_RSA_PUB, OP_RSA_SIGN,  OP_ECDSA_SIGN,
                              OP_ECDSA_VERIFY, OP_ECDH,   OP_X25519,  OP_KEY_SETUP, OP_KEY_DELETE};
   for (uint8_t opcode : opcodes) {
     for (int class_code = 0; class_code < 8; class_code++) {
@@ -476,6 +476,210 @@ WDW_TEST(top_fault_states_completion_take) {
   expect_status(world.finish(queue), ST_OK);
   world.finish_test();
   print_cycles(bench, "top_fault_states_completion_take");
+}
+
+// The key checks of the take for every operation and listed class that name a key. Another
+// tenant owns the C256 MOD key at granule 0, so naming it ends with KEY_OWNER, and a free granule
+// ends with KEY_INVALID. KEY_SETUP and KEY_DELETE reach KEY_OWNER at granule 0 and KEY_INVALID at
+// a handle above 95 and at a free granule. Each status is checked against the model, and the
+// owner's key then serves a job of its own tenant.
+WDW_TEST(top_fault_states_completion_keys) {
+  World world(bench);
+  world.start();
+  const int owner_queue = 51, queue = 52;
+  world.queue(owner_queue, 0x77, 4);
+  world.queue(queue, 0x78, 16, 4);
+  Tenant owner{owner_queue, 0x77, 0, C256, modulus_of_bits(bench, 256)};
+  world.submit(owner_queue, world.key_setup(KEY_MOD, C256, 0, bn_to_be(owner.modulus.get(), 32)));
+  expect_status(world.finish(owner_queue), ST_OK);
+
+  struct Case {
+    std::string name;
+    Descriptor desc;
+    uint8_t expected;
+  };
+  std::vector<Case> cases;
+  const uint8_t named[] = {OP_MODEXP, OP_RSA_PUB, OP_RSA_SIGN, OP_ECDSA_SIGN, OP_ECDH, OP_X25519};
+  for (int class_code = 0; class_code < 7; class_code++) {
+    for (uint8_t opcode : named) {
+      if (!listed(opcode, class_code, 0)) continue;
+      const std::string name = std::string(opcode_name(opcode)) + " class " + std::to_string(class_code);
+      Descriptor owned = well_formed(world, opcode, class_code, 0);
+      owned.handle = 0;
+      cases.push_back({name + " naming the other tenant's key", owned, ST_KEY_OWNER});
+      Descriptor free = well_formed(world, opcode, class_code, 0);
+      free.handle = 40;
+      cases.push_back({name + " naming a free granule", free, ST_KEY_INVALID});
+    }
+    if (!listed(OP_KEY_SETUP, class_code, KEY_MOD)) continue;
+    const std::string name = "KEY_SETUP MOD class " + std::to_string(class_code);
+    Descriptor over = well_formed(world, OP_KEY_SETUP, class_code, KEY_MOD);
+    over.handle = 0;
+    cases.push_back({name + " over the other tenant's key", over, ST_KEY_OWNER});
+    Descriptor beyond = well_formed(world, OP_KEY_SETUP, class_code, KEY_MOD);
+    beyond.handle = 100;
+    cases.push_back({name + " at handle 100", beyond, ST_KEY_INVALID});
+  }
+  cases.push_back({"KEY_DELETE of the other tenant's key", world.key_delete(0), ST_KEY_OWNER});
+  cases.push_back({"KEY_DELETE of a free granule", world.key_delete(40), ST_KEY_INVALID});
+
+  std::map<uint8_t, int> counts;
+  for (size_t first = 0; first < cases.size(); first += 8) {
+    const size_t last = std::min(cases.size(), first + 8);
+    std::map<uint64_t, const Case*> by_cookie;
+    for (size_t i = first; i < last; i++) {
+      world.submit(queue, cases[i].desc);
+      by_cookie[cases[i].desc.cookie] = &cases[i];
+    }
+    for (const Done& done : world.host.wait_all({queue}, last - first, 100000)) {
+      const Case& entry = *by_cookie.at(done.desc.cookie);
+      if (done.record.status != entry.expected)
+        fail(entry.name + " ended with " + status_name(done.record.status) + ", expected " +
+             status_name(entry.expected));
+      world.check(done);
+      if (done.desc.out_len) expect_untouched(world, done);
+      counts[done.record.status]++;
+    }
+  }
+  std::printf("top_fault_states_completion_keys: %zu descriptors, %d KEY_OWNER, %d KEY_INVALID\n", cases.size(),
+              counts[ST_KEY_OWNER], counts[ST_KEY_INVALID]);
+
+  world.submit(owner_queue, tenant_job(world, owner));
+  expect_status(world.finish(owner_queue), ST_OK);
+  world.finish_test();
+  print_cycles(bench, "top_fault_states_completion_keys");
+}
+
+// Run-time statuses at every class of the operations whose jobs end early or are short: each
+// job ends with DMA_READ from an error on its first input burst, with ABORTED from a queue abort
+// while its operands load, and with RANGE from an operand at or above its modulus. MODEXP with an
+// 8-bit exponent and RSA_PUB also end with OK and with DMA_WRITE from an error on their first
+// output burst, and KEY_SETUP of a MOD key ends with OK, DMA_READ and ABORTED. Every status but
+// ABORTED and every output is checked against the model, and no failed job writes its output.
+WDW_TEST(top_fault_states_completion_run) {
+  World world(bench);
+  world.start();
+  Watch watch;
+  watch.begin();
+  const int queue = 53;
+  world.queue(queue, 0x79, 4);
+
+  // a MOD key of every class and an RSA_PUB key of every RSA class
+  std::map<int, Bn> moduli, public_moduli;
+  std::map<int, int> mod_handles, public_handles;
+  const int granules[7] = {1, 2, 4, 5, 7, 10, 14};
+  int handle = 0;
+  for (int class_code = 0; class_code < 7; class_code++) {
+    if (!listed(OP_MODEXP, class_code, 0)) continue;
+    const size_t b = class_info(class_code).bytes;
+    moduli.emplace(class_code, modulus_of_bits(bench, class_info(class_code).bits));
+    mod_handles[class_code] = handle;
+    world.run(queue, world.key_setup(KEY_MOD, class_code, handle, bn_to_be(moduli.at(class_code).get(), b)), ST_OK);
+    handle += granules[class_code];
+    if (!listed(OP_RSA_PUB, class_code, 0)) continue;
+    public_moduli.emplace(class_code, modulus_of_bits(bench, class_info(class_code).bits));
+    public_handles[class_code] = handle;
+    const Bytes blob = concat({bn_to_be(public_moduli.at(class_code).get(), b), bn_to_be(bn_word(65537).get(), 8)});
+    world.run(queue, world.key_setup(KEY_RSA_PUB, class_code, handle, blob), ST_OK);
+    handle += granules[class_code];
+  }
+
+  enum Fault { kNone, kRead, kWrite, kAbort, kRange };
+  auto make = [&](uint8_t opcode, int class_code, Fault fault) {
+    const size_t b = class_info(class_code).bytes;
+    const bool range = fault == kRange;
+    switch (opcode) {
+      case OP_MODEXP: {
+        const BIGNUM* n = moduli.at(class_code).get();
+        Bn base = range ? bn_copy(n) : bn_random_below(bench.rng, n);
+        return modexp_job(world, class_code, mod_handles.at(class_code), base.get(), bn_word(0xB5).get(), 8);
+      }
+      case OP_RSA_PUB: {
+        const BIGNUM* n = public_moduli.at(class_code).get();
+        Bn x = range ? bn_copy(n) : bn_random_below(bench.rng, n);
+        Descriptor desc = world.job(OP_RSA_PUB, class_code, bn_to_be(x.get(), b), b);
+        desc.handle = static_cast<uint16_t>(public_handles.at(class_code));
+        return desc;
+      }
+      case OP_ECDH: {
+        Point peer = random_point(bench, class_code);
+        Bn scalar = random_scalar(bench, class_code);
+        Bn x = range ? bn_copy(curve_for_class(class_code).p.get()) : bn_copy(peer.x.get());
+        return ecdh_job(world, class_code, scalar.get(), 0, x.get(), peer.y.get());
+      }
+      case OP_ECDSA_SIGN: {
+        Bn d = random_scalar(bench, class_code);
+        Bn nonce = range ? bn_word(0) : random_scalar(bench, class_code);
+        return ecdsa_sign_job(world, class_code, 0, bench.rng.bytes(b), nonce.get(), d.get());
+      }
+      case OP_ECDSA_VERIFY: {
+        Point key = random_point(bench, class_code);
+        Bn x = range ? bn_copy(curve_for_class(class_code).p.get()) : bn_copy(key.x.get());
+        return ecdsa_verify_job(world, class_code, bench.rng.bytes(b), bench.rng.bytes(b), bench.rng.bytes(b), x.get(),
+                                key.y.get());
+      }
+      case OP_X25519: {
+        const Bytes scalar = bench.rng.bytes(32);
+        return x25519_job(world, &scalar, 0, bench.rng.bytes(32));
+      }
+      default: {
+        Bn modulus = modulus_of_bits(bench, class_info(class_code).bits);
+        return world.key_setup(KEY_MOD, class_code, handle, bn_to_be(modulus.get(), b));
+      }
+    }
+  };
+
+  struct Plan {
+    uint8_t opcode;
+    std::vector<Fault> faults;
+  };
+  const std::vector<Plan> plans = {
+      {OP_MODEXP, {kNone, kRead, kWrite, kAbort, kRange}},
+      {OP_RSA_PUB, {kNone, kRead, kWrite, kAbort, kRange}},
+      {OP_ECDH, {kRead, kAbort, kRange}},
+      {OP_ECDSA_SIGN, {kRead, kAbort, kRange}},
+      {OP_ECDSA_VERIFY, {kRead, kAbort, kRange}},
+      {OP_X25519, {kRead, kAbort}},
+      {OP_KEY_SETUP, {kRead, kAbort}},
+  };
+  const uint8_t expected_of[] = {ST_OK, ST_DMA_READ, ST_DMA_WRITE, ST_ABORTED, ST_RANGE};
+  int count = 0;
+  for (const Plan& plan : plans) {
+    for (int class_code = 0; class_code < 7; class_code++) {
+      if (!listed(plan.opcode, class_code, plan.opcode == OP_KEY_SETUP ? KEY_MOD : 0)) continue;
+      for (Fault fault : plan.faults) {
+        Descriptor desc = make(plan.opcode, class_code, fault);
+        if (fault == kRead) bench.axi.faults.push_back(FaultRange{desc.in_addr, desc.in_addr + 16, kRespSlverr, true, false});
+        if (fault == kWrite)
+          bench.axi.faults.push_back(FaultRange{desc.out_addr, desc.out_addr + 16, kRespDecerr, false, true});
+        if (fault == kAbort) {
+          bench.axi.timing.min_latency = 3000;
+          bench.axi.timing.max_latency = 3000;
+        }
+        const size_t mark = watch.size();
+        world.submit(queue, desc);
+        if (fault == kAbort) {
+          wait_event(bench, watch, mark,
+                     [&](const WatchEvent& event) { return event.kind == EV_START && watch_job(event).queue == queue; },
+                     100000, "the start of the job to abort");
+          bench.write(reg::queue(queue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+        }
+        Done done = world.host.wait(queue, 1500000);
+        const std::string what = std::string(opcode_name(plan.opcode)) + " class " + std::to_string(class_code);
+        if (fault != kAbort) world.check(done);
+        if (done.record.status != expected_of[fault])
+          fail(what + " ended with " + status_name(done.record.status) + ", expected " + status_name(expected_of[fault]));
+        if (fault != kNone && fault != kWrite && desc.out_len) expect_untouched(world, done);
+        bench.axi.faults.clear();
+        bench.axi.timing = MemoryTiming();
+        count++;
+      }
+    }
+  }
+  std::printf("top_fault_states_completion_run: %d jobs ended as planned\n", count);
+  watch.expect_present();
+  world.finish_test();
+  print_cycles(bench, "top_fault_states_completion_run");
 }
 
 }  // namespace wdw
