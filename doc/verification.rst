@@ -271,6 +271,18 @@ test that relies on them fails when they report nothing.
        KEY_INVALID in the same way. Every status agrees with the model, and
        the other tenant's key then serves its MODEXP. Bins
        ``cg_completion.x_op_cls_status`` of KEY_OWNER and KEY_INVALID
+   * - Run-time statuses of the short jobs at each class
+     - ``top_fault_states_completion_run``
+     - MODEXP at C256 to C2048, ECDH, ECDSA_SIGN and ECDSA_VERIFY at C256
+       and C384, X25519 and KEY_SETUP of a MOD key at every class end with
+       DMA_READ from an error on the first input burst and with ABORTED from
+       a queue abort while their operands load. All but X25519 and KEY_SETUP
+       end with RANGE from an operand at or above its modulus (a zero nonce
+       for ECDSA_SIGN), and MODEXP with an 8-bit exponent also ends with OK
+       and with DMA_WRITE from an error on the first output burst. Statuses
+       and outputs agree with the model, and no failed job writes its
+       output. MODEXP at C3072 and C4096 and RSA_PUB are left out, because
+       their key setups would take most of the run
    * - ``cg_completion`` bins that cannot happen
      - none
      - KEY_DELETE has no buffers and no operand (Buffers), so it never ends

@@ -173,8 +173,15 @@ void operand_fault_case(Bench& bench, ReadFault fault, int aim, const std::strin
     const std::vector<FaultSeen> found = faults_between(watch, start, retire, slot, source);
     const std::vector<FaultSeen> done = faults_between(watch, start, retire, slot, kFoundDone);
     expect(!found.empty(), std::string("no ") + fault_source_name(source) + " of the victim's slot was seen");
-    for (const FaultSeen& seen : found)
-      if (seen.state == aim && (fault == ReadFault::Range || seen.status == 0)) hits++;
+    for (size_t i = start; i < retire; i++) {
+      const WatchEvent& event = watch.events()[i];
+      if (event.kind != EV_FAULT || event.slot != slot || fault_seen(event).source != source) continue;
+      if (fault_seen(event).state != aim || (fault == ReadFault::DmaError && fault_seen(event).status != 0)) continue;
+      hits++;
+      const size_t resumed = find_event(watch, i, of_slot(EV_RUN_RISE, slot));
+      if (standby) expect(resumed > retire, "the victim ran again after its fault was found in standby");
+      break;
+    }
     std::printf("%s: round %d, slot %d, fault at input byte %llu, %s found in %s, context done in %s\n", name.c_str(),
                 round, slot, static_cast<unsigned long long>(offset), fault_source_name(source),
                 state_list(found).c_str(), state_list(done).c_str());
@@ -550,12 +557,13 @@ WDW_TEST(top_fault_states_completion_keys) {
   print_cycles(bench, "top_fault_states_completion_keys");
 }
 
-// Run-time statuses at every class of the operations whose jobs end early or are short: each
+// Run-time statuses over the classes of the operations whose jobs end early or are short. Each
 // job ends with DMA_READ from an error on its first input burst, with ABORTED from a queue abort
 // while its operands load, and with RANGE from an operand at or above its modulus. MODEXP with an
-// 8-bit exponent and RSA_PUB also end with OK and with DMA_WRITE from an error on their first
-// output burst, and KEY_SETUP of a MOD key ends with OK, DMA_READ and ABORTED. Every status but
-// ABORTED and every output is checked against the model, and no failed job writes its output.
+// 8-bit exponent also ends with OK and with DMA_WRITE from an error on its first output burst, and
+// KEY_SETUP of a MOD key ends with DMA_READ and ABORTED. MODEXP runs at C256 to C2048 only,
+// because the key setups of C3072 and C4096 would take most of the run. Every status but ABORTED
+// and every output is checked against the model, and no failed job writes its output.
 WDW_TEST(top_fault_states_completion_run) {
   World world(bench);
   world.start();
@@ -564,23 +572,16 @@ WDW_TEST(top_fault_states_completion_run) {
   const int queue = 53;
   world.queue(queue, 0x79, 4);
 
-  // a MOD key of every class and an RSA_PUB key of every RSA class
-  std::map<int, Bn> moduli, public_moduli;
-  std::map<int, int> mod_handles, public_handles;
-  const int granules[7] = {1, 2, 4, 5, 7, 10, 14};
+  // a MOD key of each class up to C2048
+  std::map<int, Bn> moduli;
+  std::map<int, int> mod_handles;
+  const int granules[5] = {1, 2, 4, 5, 7};
   int handle = 0;
-  for (int class_code = 0; class_code < 7; class_code++) {
-    if (!listed(OP_MODEXP, class_code, 0)) continue;
+  for (int class_code = 0; class_code <= C2048; class_code++) {
     const size_t b = class_info(class_code).bytes;
     moduli.emplace(class_code, modulus_of_bits(bench, class_info(class_code).bits));
     mod_handles[class_code] = handle;
     world.run(queue, world.key_setup(KEY_MOD, class_code, handle, bn_to_be(moduli.at(class_code).get(), b)), ST_OK);
-    handle += granules[class_code];
-    if (!listed(OP_RSA_PUB, class_code, 0)) continue;
-    public_moduli.emplace(class_code, modulus_of_bits(bench, class_info(class_code).bits));
-    public_handles[class_code] = handle;
-    const Bytes blob = concat({bn_to_be(public_moduli.at(class_code).get(), b), bn_to_be(bn_word(65537).get(), 8)});
-    world.run(queue, world.key_setup(KEY_RSA_PUB, class_code, handle, blob), ST_OK);
     handle += granules[class_code];
   }
 
@@ -593,13 +594,6 @@ WDW_TEST(top_fault_states_completion_run) {
         const BIGNUM* n = moduli.at(class_code).get();
         Bn base = range ? bn_copy(n) : bn_random_below(bench.rng, n);
         return modexp_job(world, class_code, mod_handles.at(class_code), base.get(), bn_word(0xB5).get(), 8);
-      }
-      case OP_RSA_PUB: {
-        const BIGNUM* n = public_moduli.at(class_code).get();
-        Bn x = range ? bn_copy(n) : bn_random_below(bench.rng, n);
-        Descriptor desc = world.job(OP_RSA_PUB, class_code, bn_to_be(x.get(), b), b);
-        desc.handle = static_cast<uint16_t>(public_handles.at(class_code));
-        return desc;
       }
       case OP_ECDH: {
         Point peer = random_point(bench, class_code);
@@ -635,7 +629,6 @@ WDW_TEST(top_fault_states_completion_run) {
   };
   const std::vector<Plan> plans = {
       {OP_MODEXP, {kNone, kRead, kWrite, kAbort, kRange}},
-      {OP_RSA_PUB, {kNone, kRead, kWrite, kAbort, kRange}},
       {OP_ECDH, {kRead, kAbort, kRange}},
       {OP_ECDSA_SIGN, {kRead, kAbort, kRange}},
       {OP_ECDSA_VERIFY, {kRead, kAbort, kRange}},
@@ -647,6 +640,7 @@ WDW_TEST(top_fault_states_completion_run) {
   for (const Plan& plan : plans) {
     for (int class_code = 0; class_code < 7; class_code++) {
       if (!listed(plan.opcode, class_code, plan.opcode == OP_KEY_SETUP ? KEY_MOD : 0)) continue;
+      if (plan.opcode == OP_MODEXP && class_code > C2048) continue;
       for (Fault fault : plan.faults) {
         Descriptor desc = make(plan.opcode, class_code, fault);
         if (fault == kRead) bench.axi.faults.push_back(FaultRange{desc.in_addr, desc.in_addr + 16, kRespSlverr, true, false});
@@ -670,6 +664,8 @@ WDW_TEST(top_fault_states_completion_run) {
         if (done.record.status != expected_of[fault])
           fail(what + " ended with " + status_name(done.record.status) + ", expected " + status_name(expected_of[fault]));
         if (fault != kNone && fault != kWrite && desc.out_len) expect_untouched(world, done);
+        std::printf("top_fault_states_completion_run: %s ended with %s at cycle %llu\n", what.c_str(),
+                    status_name(done.record.status), static_cast<unsigned long long>(bench.cycle()));
         bench.axi.faults.clear();
         bench.axi.timing = MemoryTiming();
         count++;
