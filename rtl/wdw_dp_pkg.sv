@@ -170,6 +170,14 @@ package wdw_dp_pkg;
     logic [WORD_W-1:0] value;
   } dp_ring_t;
 
+  // value held in one ring register
+  typedef struct packed {
+    logic              valid;
+    logic              row;
+    logic [TAG_W-1:0]  tag;
+    logic [WORD_W-1:0] value;
+  } ring_car_t;
+
   // what the ring returns to a lane
   typedef struct packed {
     logic               valid;

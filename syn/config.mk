@@ -49,6 +49,12 @@ ifeq ($(WDW_BLOCK),lane)
   export CORE_ASPECT_RATIO = 1.4
 endif
 
+# A ring segment has about 2,750 ports and 5,400 cells. At 40 % utilization its die edge holds
+# fewer than 1,800 pin positions, so its core is sized for the pins.
+ifeq ($(WDW_BLOCK),ring_seg)
+  export CORE_UTILIZATION = 12
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.

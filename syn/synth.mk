@@ -3,8 +3,8 @@ BUILD ?= build
 SYN_BUILD := $(abspath $(BUILD))/syn
 SYN_CORES ?= 3
 SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr
-PNR_UNITS := lane ring sched dma
-SYN_BLOCKS := $(SYN_UNITS) ram_sp ram_1r1w
+PNR_UNITS := lane ring_seg sched dma
+SYN_BLOCKS := $(SYN_UNITS) ring_seg ram_sp ram_1r1w
 GATE_UNITS := $(patsubst dv/unit/%/gate/tb_gate.v,%,$(wildcard dv/unit/*/gate/tb_gate.v))
 
 syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -1,1 +1,2 @@
+../wdw_ring_seg.sv
 ../wdw_ring.sv

@@ -175,7 +175,7 @@ module tb_chan
       o_rsp_data[seg]    = seg_rsp[seg].data;
       o_rsp_src[seg]     = seg_rsp[seg].src;
       o_alpha_valid[seg] = alpha_done_r[seg];
-      o_alpha[seg]       = u_ring.alpha_r[seg];
+      o_alpha[seg]       = u_ring.seg_alpha[seg];
       o_alpha_b2[seg]    = alpha_b2_r[seg];
       o_lane_write[seg]  = seg_uop_r[seg].valid && seg_uop_r[seg].wr_en;
     end
