@@ -19,6 +19,8 @@ create_clock -name io_clock -period $clk_period
 # corner keeps the 250 ps estimate there.
 #   dma   slow corner not measured, fast corner 147 ps (the earlier routed DMA unit)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
+#   ring_seg  slow corner 186.4 ps, fast corner 115.3 ps (its clock tree after CTS, with
+#         parasitics estimated from placement)
 set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
@@ -27,6 +29,10 @@ switch -- $::env(WDW_BLOCK) {
   lane {
     dict set io_latency WC 280.5
     dict set io_latency BC 160.8
+  }
+  ring_seg {
+    dict set io_latency WC 186.4
+    dict set io_latency BC 115.3
   }
 }
 
