@@ -116,8 +116,6 @@ module wdw_sched
   // slot records
   slot_state_e                             slot_state_r      [SLOTS];
   job_t                                    slot_job_r        [SLOTS];
-  logic        [          15:0]            slot_index_r      [SLOTS];
-  logic        [          63:0]            slot_cookie_r     [SLOTS];
   key_type_e                               slot_key_type_r   [SLOTS];
   logic        [     SLOTS-1:0]            slot_uses_key_r;
   logic        [     SLOTS-1:0]            slot_lock_r;
@@ -160,12 +158,20 @@ module wdw_sched
   logic        [ SLOT_BITS-1:0]            kc_slot_r;
   logic                                    kc_valid_r;
   key_cmd_t                                kc_cmd_r;
+  logic                                    kc_pick_valid;
+  logic                                    kc_pick_bankless;
+  logic        [ SLOT_BITS-1:0]            kc_pick_slot;
+
+  // retirement
+  logic                                    retire_valid;
+  logic        [ SLOT_BITS-1:0]            retire_slot;
 
   // completion queue
   logic                                    cpl_push;
   cpl_req_t                                cpl_push_data;
   logic                                    cpl_space;
   logic                                    cpl_open;
+  logic                                    record_push_r;
 
   // drr
   logic                                    expiry;
@@ -195,6 +201,13 @@ module wdw_sched
     assign weight[q] = i_queue_cfg[q].weight;
     assign enable[q] = i_queue_cfg[q].enable;
   end
+
+  // The head taken is the one its key check described, so the check request serves as its
+  // summary and no second read by queue is made.
+  key_chk_req_t adm_head;
+  logic [RID_W-1:0] adm_rid;
+
+  assign adm_head = o_key_chk;
 
   // bank cells
   logic [CELLS-1:0] cell_busy;
@@ -416,12 +429,16 @@ module wdw_sched
 
   // an RSA_CRT context works in the half class, and each half of a split job on its own pair
   job_t start_job;
+  job_t start_job_r;
   logic [SLOT_BITS-1:0] start_lead;
+  logic [SLOT_BITS-1:0] start_source;
 
   always_comb begin
-    start_lead = start_slot & ~PEER_SLOT_BIT;
-    start_job  = slot_job_r[start_slot];
+    start_lead   = start_slot & ~PEER_SLOT_BIT;
+    start_source = start_slot;
+    start_job    = slot_job_r[start_slot];
     if (slot_split_r[start_lead]) begin
+      start_source       = start_lead;
       start_job          = slot_job_r[start_lead];
       start_job.slot     = SLOT_W'(start_slot);
       start_job.gen      = slot_gen_r[start_slot];
@@ -434,10 +451,92 @@ module wdw_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_job_start_valid <= 1'b0;
-      o_job_start       <= '0;
+      start_job_r       <= '0;
     end else begin
       o_job_start_valid <= start_valid;
-      o_job_start       <= start_job;
+      start_job_r       <= start_job;
+    end
+  end
+
+  // descriptor fields of the slots
+  localparam int unsigned STORE_DEPTH = 64;
+  localparam int unsigned STORE_WORD = 64;
+  localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int unsigned DESC_WORDS = ($bits(slot_desc_t) + STORE_WORD - 1) / STORE_WORD;
+  localparam int unsigned RECORD_WORDS = ($bits(slot_record_t) + STORE_WORD - 1) / STORE_WORD;
+
+  logic                                       desc_write;
+  logic                                       desc_read;
+  logic         [              SLOT_BITS-1:0] desc_read_slot;
+  logic         [  DESC_WORDS*STORE_WORD-1:0] desc_wr_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [  DESC_WORDS*STORE_WORD-1:0] desc_rd_data;
+  logic         [RECORD_WORDS*STORE_WORD-1:0] record_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [RECORD_WORDS*STORE_WORD-1:0] record_wr_data;
+  slot_desc_t                                 slot_desc;
+  slot_record_t                               slot_record;
+  logic                                       record_read;
+  logic                                       kc_take;
+
+  assign desc_write = adm_state_r == ADM_DESC && i_desc_valid && !adm_fail_r && !adm_bankless_r;
+  assign desc_wr_data = (DESC_WORDS * STORE_WORD)'(slot_desc_t
+'{
+          flags: i_desc.flags,
+          exp_bits: i_desc.exp_bits,
+          in_addr: i_desc.in_addr,
+          out_addr: i_desc.out_addr
+      }
+      );
+  assign record_wr_data = (RECORD_WORDS * STORE_WORD)'(slot_record_t
+'{index: i_desc_index, cookie: i_desc.cookie}
+      );
+
+  // a context start reads the fields and a key command the blob address, a start first
+  assign desc_read = start_valid || (kc_take && !kc_pick_bankless);
+  assign desc_read_slot = start_valid ? start_source : kc_pick_slot;
+
+  for (genvar word = 0; word < DESC_WORDS; word++) begin : g_desc_store
+    wdw_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(STORE_WORD)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (desc_write),
+        .i_wr_addr(STORE_ADDR_W'(adm_slot_r)),
+        .i_wr_data(desc_wr_data[word*STORE_WORD+:STORE_WORD]),
+        .i_rd_en  (desc_read),
+        .i_rd_addr(STORE_ADDR_W'(desc_read_slot)),
+        .o_rd_data(desc_rd_data[word*STORE_WORD+:STORE_WORD])
+    );
+  end
+
+  for (genvar word = 0; word < RECORD_WORDS; word++) begin : g_record_store
+    wdw_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(STORE_WORD)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (desc_write),
+        .i_wr_addr(STORE_ADDR_W'(adm_slot_r)),
+        .i_wr_data(record_wr_data[word*STORE_WORD+:STORE_WORD]),
+        .i_rd_en  (record_read),
+        .i_rd_addr(STORE_ADDR_W'(retire_slot)),
+        .o_rd_data(record_rd_data[word*STORE_WORD+:STORE_WORD])
+    );
+  end
+
+  assign slot_desc   = slot_desc_t'(desc_rd_data[$bits(slot_desc_t)-1:0]);
+  assign slot_record = slot_record_t'(record_rd_data[$bits(slot_record_t)-1:0]);
+
+  // the store answers a cycle after the start, and a start-up setup has no descriptor
+  always_comb begin
+    o_job_start = start_job_r;
+    if (!start_job_r.sys) begin
+      o_job_start.flags    = slot_desc.flags;
+      o_job_start.exp_bits = slot_desc.exp_bits;
+      o_job_start.in_addr  = slot_desc.in_addr;
+      o_job_start.out_addr = slot_desc.out_addr;
     end
   end
 
@@ -450,6 +549,7 @@ module wdw_sched
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_push       (cpl_push),
+      .i_pending    (record_push_r),
       .i_push_data  (cpl_push_data),
       .o_space      (cpl_space),
       .o_open       (cpl_open),
@@ -460,8 +560,6 @@ module wdw_sched
   );
 
   // retirement, one slot a cycle
-  logic retire_valid;
-  logic [SLOT_BITS-1:0] retire_slot;
   logic acquire_now;
   logic retire_key_free;
   // the q half of a split sign is flushed in the cycle after its lead
@@ -490,20 +588,40 @@ module wdw_sched
     end
   end
 
+  // The record of a retired job is pushed in the next cycle, when the store has answered. The
+  // buffer counts it as held from the retirement on.
+  logic [QUEUE_W-1:0] record_queue_r;
+  status_e record_status_r;
+
+  assign record_read = retire_valid && !slot_job_r[retire_slot].sys;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_push_r   <= 1'b0;
+      record_queue_r  <= '0;
+      record_status_r <= ST_OK;
+    end else begin
+      record_push_r   <= record_read;
+      record_queue_r  <= slot_job_r[retire_slot].queue;
+      record_status_r <= slot_status_r[retire_slot];
+    end
+  end
+
   // bankless and failed heads share the completion queue behind retirement
   logic bl_push;
   logic adm_push;
 
-  assign bl_push  = bl_cpl_valid && !retire_valid && cpl_space;
-  assign adm_push = adm_state_r == ADM_FAIL && !retire_valid && !bl_push && cpl_space;
-  assign cpl_push = (retire_valid && !slot_job_r[retire_slot].sys) || bl_push || adm_push;
+  assign bl_push = bl_cpl_valid && !retire_valid && !record_push_r && cpl_space;
+  assign adm_push = adm_state_r == ADM_FAIL && !retire_valid && !record_push_r && !bl_push
+      && cpl_space;
+  assign cpl_push = record_push_r || bl_push || adm_push;
 
   always_comb begin
-    if (retire_valid) begin
-      cpl_push_data.queue  = slot_job_r[retire_slot].queue;
-      cpl_push_data.index  = slot_index_r[retire_slot];
-      cpl_push_data.cookie = slot_cookie_r[retire_slot];
-      cpl_push_data.status = slot_status_r[retire_slot];
+    if (record_push_r) begin
+      cpl_push_data.queue  = record_queue_r;
+      cpl_push_data.index  = slot_record.index;
+      cpl_push_data.cookie = slot_record.cookie;
+      cpl_push_data.status = record_status_r;
     end else if (bl_push) begin
       cpl_push_data = bl_cpl;
     end else begin
@@ -537,9 +655,7 @@ module wdw_sched
   // key uses: acquire at admission, release at retirement
   logic acquire_uses;
 
-  assign acquire_uses = uses_key(
-      i_head_info[adm_queue_r].op, i_head_info[adm_queue_r].key_in_buffer
-  );
+  assign acquire_uses = uses_key(adm_head.op, adm_head.key_in_buffer);
   // taken with the head, so an admission dropped with its head acquires nothing
   assign acquire_now = o_admit_valid && adm_kind_r == KIND_ADMIT && !adm_fail_r && acquire_uses;
   assign retire_key_free = !acquire_now;
@@ -551,8 +667,8 @@ module wdw_sched
     end else if (acquire_now) begin
       o_key_use_valid <= 1'b1;
       o_key_use.acquire <= 1'b1;
-      o_key_use.lock <= i_head_info[adm_queue_r].op == OP_RSA_SIGN;
-      o_key_use.handle <= i_head_info[adm_queue_r].key_handle;
+      o_key_use.lock <= adm_head.op == OP_RSA_SIGN;
+      o_key_use.handle <= adm_head.handle;
     end else if (retire_valid && slot_uses_key_r[retire_slot]) begin
       o_key_use_valid <= 1'b1;
       o_key_use.acquire <= 1'b0;
@@ -564,9 +680,6 @@ module wdw_sched
   end
 
   // key commands, one in flight
-  logic kc_pick_valid;
-  logic kc_pick_bankless;
-  logic [SLOT_BITS-1:0] kc_pick_slot;
   key_cmd_t kc_pick;
 
   always_comb begin
@@ -596,9 +709,14 @@ module wdw_sched
       kc_pick.slot = SLOT_W'(kc_pick_slot);
       kc_pick.gen = slot_gen_r[kc_pick_slot];
       kc_pick.rid = slot_job_r[kc_pick_slot].rid;
-      kc_pick.blob_addr = slot_job_r[kc_pick_slot].in_addr;
     end
   end
+
+  // A slot command shares the read of the descriptor store with the context starts and waits a
+  // cycle behind a start. Its blob address arrives from the store a cycle after the take.
+  logic kc_fill_r;
+
+  assign kc_take = !kc_busy_r && kc_pick_valid && (kc_pick_bankless || !start_valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -607,14 +725,17 @@ module wdw_sched
       kc_slot_r     <= '0;
       kc_valid_r    <= 1'b0;
       kc_cmd_r      <= '0;
+      kc_fill_r     <= 1'b0;
     end else begin
-      if (!kc_busy_r && kc_pick_valid) begin
+      kc_fill_r <= kc_take && !kc_pick_bankless && !slot_job_r[kc_pick_slot].sys;
+      if (kc_take) begin
         kc_busy_r     <= 1'b1;
         kc_bankless_r <= kc_pick_bankless;
         kc_slot_r     <= kc_pick_slot;
         kc_valid_r    <= 1'b1;
         kc_cmd_r      <= kc_pick;
       end else begin
+        if (kc_fill_r) kc_cmd_r.blob_addr <= slot_desc.in_addr;
         if (kc_valid_r && i_key_cmd_ready) kc_valid_r <= 1'b0;
         if (i_key_cmd_done_valid) kc_busy_r <= 1'b0;
       end
@@ -622,13 +743,15 @@ module wdw_sched
   end
 
   assign o_key_cmd_valid = kc_valid_r;
-  assign o_key_cmd       = kc_cmd_r;
 
-  logic kc_take;
+  always_comb begin
+    o_key_cmd = kc_cmd_r;
+    if (kc_fill_r) o_key_cmd.blob_addr = slot_desc.in_addr;
+  end
+
   logic kc_done_slot;
   logic kc_done_bankless;
 
-  assign kc_take          = !kc_busy_r && kc_pick_valid;
   assign kc_done_slot     = i_key_cmd_done_valid && kc_busy_r && !kc_bankless_r;
   assign kc_done_bankless = i_key_cmd_done_valid && kc_busy_r && kc_bankless_r;
 
@@ -639,12 +762,12 @@ module wdw_sched
       .i_rst_n      (i_rst_n),
       .i_start      (o_admit_valid && adm_kind_r == KIND_PROBE && adm_bankless_r && !adm_fail_r),
       .i_queue      (adm_queue_r),
-      .i_op         (i_head_info[adm_queue_r].op),
-      .i_key_type   (i_head_info[adm_queue_r].key_type),
-      .i_cls        (i_head_info[adm_queue_r].cls),
-      .i_handle     (i_head_info[adm_queue_r].key_handle),
-      .i_tenant     (i_queue_cfg[adm_queue_r].tenant),
-      .i_rid        (i_queue_cfg[adm_queue_r].rid),
+      .i_op         (adm_head.op),
+      .i_key_type   (adm_head.key_type),
+      .i_cls        (adm_head.cls),
+      .i_handle     (adm_head.handle),
+      .i_tenant     (adm_head.tenant),
+      .i_rid        (adm_rid),
       .i_desc_valid (i_desc_valid),
       .i_desc_addr  (i_desc.in_addr),
       .i_desc_index (i_desc_index),
@@ -664,9 +787,13 @@ module wdw_sched
   // admission
   logic unmark_pending;
   logic [QUEUES-1:0][TENANT_W-1:0] tenant;
+  logic [QUEUES-1:0][RID_W-1:0] rid;
 
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) tenant[q] = i_queue_cfg[q].tenant;
+    for (int q = 0; q < QUEUES; q++) begin
+      tenant[q] = i_queue_cfg[q].tenant;
+      rid[q]    = i_queue_cfg[q].rid;
+    end
   end
 
   wdw_sched_admit #(
@@ -677,6 +804,7 @@ module wdw_sched
       .i_rst_n         (i_rst_n),
       .i_engine_ready  (i_engine_ready),
       .i_tenant        (tenant),
+      .i_rid           (rid),
       .i_head_valid    (i_head_valid),
       .i_head_info     (i_head_info),
       .i_cand_valid    (cand_valid),
@@ -712,6 +840,7 @@ module wdw_sched
       .o_bankless      (adm_bankless_r),
       .o_fail          (adm_fail_r),
       .o_fail_cpl      (adm_cpl),
+      .o_rid           (adm_rid),
       .i_fail_taken    (adm_push),
       .o_took          (took_r),
       .o_held          (held_r),
@@ -722,18 +851,14 @@ module wdw_sched
   logic [SLOT_BITS-1:0] sys_slot;
   logic adm_split;
 
-  assign adm_split = crt_split(
-      i_head_info[adm_queue_r].op, i_head_info[adm_queue_r].cls, i_head_info[adm_queue_r].key_type
-  );
+  assign adm_split = crt_split(adm_head.op, adm_head.cls, adm_head.key_type);
 
-  assign sys_slot = adm_slot_r;
+  assign sys_slot  = adm_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_state_r      <= '{default: SLOT_FREE};
       slot_job_r        <= '{default: job_t'(0)};
-      slot_index_r      <= '{default: '0};
-      slot_cookie_r     <= '{default: '0};
       slot_key_type_r   <= '{default: KT_NONE};
       slot_uses_key_r   <= '0;
       slot_lock_r       <= '0;
@@ -757,16 +882,16 @@ module wdw_sched
         slot_job_r[adm_slot_r].slot       <= SLOT_W'(adm_slot_r);
         slot_job_r[adm_slot_r].gen        <= slot_gen_r[adm_slot_r] + GEN_W'(1);
         slot_job_r[adm_slot_r].seg_mask   <= NUM_SEGS'(adm_mask_r);
-        slot_job_r[adm_slot_r].cls        <= i_head_info[adm_queue_r].cls;
-        slot_job_r[adm_slot_r].op         <= i_head_info[adm_queue_r].op;
+        slot_job_r[adm_slot_r].cls        <= adm_head.cls;
+        slot_job_r[adm_slot_r].op         <= adm_head.op;
         slot_job_r[adm_slot_r].queue      <= QUEUE_W'(adm_queue_r);
-        slot_job_r[adm_slot_r].tenant     <= i_queue_cfg[adm_queue_r].tenant;
-        slot_job_r[adm_slot_r].rid        <= i_queue_cfg[adm_queue_r].rid;
-        slot_job_r[adm_slot_r].key_handle <= i_head_info[adm_queue_r].key_handle;
-        slot_key_type_r[adm_slot_r]       <= i_head_info[adm_queue_r].key_type;
+        slot_job_r[adm_slot_r].tenant     <= adm_head.tenant;
+        slot_job_r[adm_slot_r].rid        <= adm_rid;
+        slot_job_r[adm_slot_r].key_handle <= adm_head.handle;
+        slot_key_type_r[adm_slot_r]       <= adm_head.key_type;
         slot_uses_key_r[adm_slot_r]       <= acquire_uses;
-        slot_lock_r[adm_slot_r]           <= i_head_info[adm_queue_r].op == OP_RSA_SIGN;
-        slot_setup_r[adm_slot_r]          <= i_head_info[adm_queue_r].op == OP_KEY_SETUP;
+        slot_lock_r[adm_slot_r]           <= adm_head.op == OP_RSA_SIGN;
+        slot_setup_r[adm_slot_r]          <= adm_head.op == OP_KEY_SETUP;
         slot_started_r[adm_slot_r]        <= 1'b0;
         slot_stop_r[adm_slot_r]           <= 1'b0;
         slot_fixed_r[adm_slot_r]          <= 1'b0;
@@ -808,13 +933,7 @@ module wdw_sched
       end
 
       // descriptor of an admitted job
-      if (adm_state_r == ADM_DESC && i_desc_valid && !adm_fail_r && !adm_bankless_r) begin
-        slot_index_r[adm_slot_r]        <= i_desc_index;
-        slot_cookie_r[adm_slot_r]       <= i_desc.cookie;
-        slot_job_r[adm_slot_r].flags    <= i_desc.flags;
-        slot_job_r[adm_slot_r].exp_bits <= i_desc.exp_bits;
-        slot_job_r[adm_slot_r].in_addr  <= i_desc.in_addr;
-        slot_job_r[adm_slot_r].out_addr <= i_desc.out_addr;
+      if (desc_write) begin
         if (slot_setup_r[adm_slot_r]) begin
           slot_state_r[adm_slot_r]    <= SLOT_BEGIN;
           slot_cmd_pend_r[adm_slot_r] <= 1'b1;

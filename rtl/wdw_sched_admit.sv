@@ -13,6 +13,7 @@ module wdw_sched_admit
 
     input logic                                  i_engine_ready,
     input logic       [QUEUES-1:0][TENANT_W-1:0] i_tenant,
+    input logic       [QUEUES-1:0][   RID_W-1:0] i_rid,
     input logic       [QUEUES-1:0]               i_head_valid,
     input head_info_t [QUEUES-1:0]               i_head_info,
 
@@ -58,6 +59,7 @@ module wdw_sched_admit
     output logic                        o_bankless,
     output logic                        o_fail,
     output cpl_req_t                    o_fail_cpl,
+    output logic       [     RID_W-1:0] o_rid,
     input  logic                        i_fail_taken,
     output logic       [    QUEUES-1:0] o_took,
     output logic       [    QUEUES-1:0] o_held,
@@ -196,6 +198,7 @@ module wdw_sched_admit
       o_admit_queue    <= '0;
       o_key_chk_valid  <= 1'b0;
       o_key_chk        <= '0;
+      o_rid            <= '0;
       o_sys_req_ready  <= 1'b0;
       probe_pointer_r  <= '0;
       unmark_pointer_r <= '0;
@@ -232,6 +235,7 @@ module wdw_sched_admit
             adm_bankless_r  <= 1'b0;
             o_key_chk_valid <= !committed_r[i_cand_queue];
             o_key_chk       <= check_req;
+            o_rid           <= i_rid[check_queue];
             adm_state_r     <= ADM_CHECK;
           end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
             adm_kind_r <= KIND_PROBE;
@@ -240,6 +244,7 @@ module wdw_sched_admit
             probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
             o_key_chk_valid <= 1'b1;
             o_key_chk <= check_req;
+            o_rid <= i_rid[check_queue];
             adm_state_r <= ADM_CHECK;
           end
           if (i_refilling) adm_settle_r <= 2'(SETTLE_CYCLES);

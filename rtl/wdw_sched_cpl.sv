@@ -10,6 +10,8 @@ module wdw_sched_cpl
     input logic i_rst_n,
 
     input  logic     i_push,
+    // a record decided in the cycle before and pushed in this one
+    input  logic     i_pending,
     input  cpl_req_t i_push_data,
     output logic     o_space,
     output logic     o_open,
@@ -43,8 +45,11 @@ module wdw_sched_cpl
   logic                    out_valid_r;
   logic   [QUEUE_BITS-1:0] out_queue_r;
 
-  assign o_space = count_r < (PTR_W + 1)'(DEPTH);
-  assign o_open  = count_r < (PTR_W + 1)'(DEPTH - RESERVE);
+  logic   [       PTR_W:0] count_held;
+
+  assign count_held = count_r + (PTR_W + 1)'(i_pending);
+  assign o_space    = count_held < (PTR_W + 1)'(DEPTH);
+  assign o_open     = count_held < (PTR_W + 1)'(DEPTH - RESERVE);
 
   // The oldest record whose queue has space is chosen a cycle ahead, and it leaves only if its
   // queue still shows space. Records are appended behind it and no pop moves it in between, so
@@ -189,7 +194,7 @@ module wdw_sched_cpl
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_space)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < (PTR_W + 1)'(DEPTH))
   else $error("wdw_sched_cpl: completion buffer overflow");
 
   a_request_stable :

@@ -15,6 +15,19 @@ package wdw_sched_pkg;
   localparam int unsigned RANK_W = 12;
   localparam int unsigned RANK_SHIFT = 12;
 
+  // descriptor fields of a slot, kept in register files
+  typedef struct packed {
+    logic [7:0]        flags;
+    logic [15:0]       exp_bits;
+    logic [ADDR_W-1:0] in_addr;
+    logic [ADDR_W-1:0] out_addr;
+  } slot_desc_t;
+
+  typedef struct packed {
+    logic [15:0] index;
+    logic [63:0] cookie;
+  } slot_record_t;
+
   // life of a slot
   typedef enum logic [2:0] {
     SLOT_FREE,
