@@ -484,7 +484,7 @@ bind wdw_sched wdw_sched_props #(
     .i_rst_n          (i_rst_n),
     .i_slice_count    (SLICE_W'(u_swap.slice_count_r)),
     .i_slot_wait      (slot_wait_r),
-    .i_slot_job       (slot_job_r),
+    .i_slot_job       (slot_job),
     .i_kc_busy        (kc_busy_r),
     .i_kc_bankless    (kc_bankless_r),
     .i_kc_slot        (kc_slot_r),

@@ -115,7 +115,7 @@ module wdw_sched
 
   // slot records
   slot_state_e                             slot_state_r      [SLOTS];
-  job_t                                    slot_job_r        [SLOTS];
+  slot_job_t                               slot_job_r        [SLOTS];
   key_type_e                               slot_key_type_r   [SLOTS];
   logic        [     SLOTS-1:0]            slot_uses_key_r;
   logic        [     SLOTS-1:0]            slot_lock_r;
@@ -208,6 +208,23 @@ module wdw_sched
   logic [RID_W-1:0] adm_rid;
 
   assign adm_head = o_key_chk;
+
+  // the jobs of the slots as the sequencers take them, without the fields kept in the stores
+  job_t slot_job[SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_job[s]            = '0;
+      slot_job[s].slot       = SLOT_W'(s);
+      slot_job[s].gen        = slot_job_r[s].gen;
+      slot_job[s].seg_mask   = slot_job_r[s].seg_mask;
+      slot_job[s].cls        = slot_job_r[s].cls;
+      slot_job[s].op         = slot_job_r[s].op;
+      slot_job[s].queue      = slot_job_r[s].queue;
+      slot_job[s].key_handle = slot_job_r[s].key_handle;
+      slot_job[s].sys        = slot_job_r[s].sys;
+    end
+  end
 
   // bank cells
   logic [CELLS-1:0] cell_busy;
@@ -436,10 +453,10 @@ module wdw_sched
   always_comb begin
     start_lead   = start_slot & ~PEER_SLOT_BIT;
     start_source = start_slot;
-    start_job    = slot_job_r[start_slot];
+    start_job    = slot_job[start_slot];
     if (slot_split_r[start_lead]) begin
       start_source       = start_lead;
-      start_job          = slot_job_r[start_lead];
+      start_job          = slot_job[start_lead];
       start_job.slot     = SLOT_W'(start_slot);
       start_job.gen      = slot_gen_r[start_slot];
       start_job.seg_mask = start_slot[SLOT_BITS-1] ? 4'b1100 : 4'b0011;
@@ -458,42 +475,56 @@ module wdw_sched
     end
   end
 
-  // descriptor fields of the slots
+  // Descriptor fields, tenant and requester ID of the slots. A tenant job writes them with its
+  // descriptor and a start-up setup at its admission.
   localparam int unsigned STORE_DEPTH = 64;
   localparam int unsigned STORE_WORD = 64;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned DESC_WORDS = ($bits(slot_desc_t) + STORE_WORD - 1) / STORE_WORD;
   localparam int unsigned RECORD_WORDS = ($bits(slot_record_t) + STORE_WORD - 1) / STORE_WORD;
 
-  logic                                       desc_write;
-  logic                                       desc_read;
-  logic         [              SLOT_BITS-1:0] desc_read_slot;
-  logic         [  DESC_WORDS*STORE_WORD-1:0] desc_wr_data;
+  logic desc_write;
+  logic store_write;
+  logic desc_read;
+  logic [SLOT_BITS-1:0] desc_read_slot;
+  slot_desc_t desc_in;
+  slot_record_t record_in;
+  logic [DESC_WORDS*STORE_WORD-1:0] desc_wr_data;
+  logic [RECORD_WORDS*STORE_WORD-1:0] record_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [  DESC_WORDS*STORE_WORD-1:0] desc_rd_data;
-  logic         [RECORD_WORDS*STORE_WORD-1:0] record_rd_data;
+  logic [DESC_WORDS*STORE_WORD-1:0] desc_rd_data;
+  logic [RECORD_WORDS*STORE_WORD-1:0] record_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [RECORD_WORDS*STORE_WORD-1:0] record_wr_data;
-  slot_desc_t                                 slot_desc;
-  slot_record_t                               slot_record;
-  logic                                       record_read;
-  logic                                       kc_take;
+  slot_desc_t slot_desc;
+  slot_record_t slot_record;
+  logic record_read;
+  logic kc_take;
 
-  assign desc_write = adm_state_r == ADM_DESC && i_desc_valid && !adm_fail_r && !adm_bankless_r;
-  assign desc_wr_data = (DESC_WORDS * STORE_WORD)'(slot_desc_t
-'{
-          flags: i_desc.flags,
-          exp_bits: i_desc.exp_bits,
-          in_addr: i_desc.in_addr,
-          out_addr: i_desc.out_addr
-      }
-      );
-  assign record_wr_data = (RECORD_WORDS * STORE_WORD)'(slot_record_t
-'{index: i_desc_index, cookie: i_desc.cookie}
-      );
+  assign desc_write  = adm_state_r == ADM_DESC && i_desc_valid && !adm_fail_r && !adm_bankless_r;
+  assign store_write = desc_write || o_sys_req_ready;
 
-  // a context start reads the fields and a key command the blob address, a start first
-  assign desc_read = start_valid || (kc_take && !kc_pick_bankless);
+  always_comb begin
+    desc_in = '0;
+    if (o_sys_req_ready) begin
+      desc_in.tenant = SYSTEM_TAG;
+      desc_in.rid    = i_global_cfg.sys_rid;
+    end else begin
+      desc_in.tenant   = adm_head.tenant;
+      desc_in.rid      = adm_rid;
+      desc_in.flags    = i_desc.flags;
+      desc_in.exp_bits = i_desc.exp_bits;
+      desc_in.in_addr  = i_desc.in_addr;
+      desc_in.out_addr = i_desc.out_addr;
+    end
+    record_in.index  = i_desc_index;
+    record_in.cookie = i_desc.cookie;
+  end
+
+  assign desc_wr_data   = (DESC_WORDS * STORE_WORD)'(desc_in);
+  assign record_wr_data = (RECORD_WORDS * STORE_WORD)'(record_in);
+
+  // a context start reads the fields and a key command its own, a start first
+  assign desc_read      = start_valid || (kc_take && !kc_pick_bankless);
   assign desc_read_slot = start_valid ? start_source : kc_pick_slot;
 
   for (genvar word = 0; word < DESC_WORDS; word++) begin : g_desc_store
@@ -502,7 +533,7 @@ module wdw_sched
         .WIDTH(STORE_WORD)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (desc_write),
+        .i_wr_en  (store_write),
         .i_wr_addr(STORE_ADDR_W'(adm_slot_r)),
         .i_wr_data(desc_wr_data[word*STORE_WORD+:STORE_WORD]),
         .i_rd_en  (desc_read),
@@ -529,15 +560,15 @@ module wdw_sched
   assign slot_desc   = slot_desc_t'(desc_rd_data[$bits(slot_desc_t)-1:0]);
   assign slot_record = slot_record_t'(record_rd_data[$bits(slot_record_t)-1:0]);
 
-  // the store answers a cycle after the start, and a start-up setup has no descriptor
+  // the store answers in the cycle after the start
   always_comb begin
-    o_job_start = start_job_r;
-    if (!start_job_r.sys) begin
-      o_job_start.flags    = slot_desc.flags;
-      o_job_start.exp_bits = slot_desc.exp_bits;
-      o_job_start.in_addr  = slot_desc.in_addr;
-      o_job_start.out_addr = slot_desc.out_addr;
-    end
+    o_job_start          = start_job_r;
+    o_job_start.tenant   = slot_desc.tenant;
+    o_job_start.rid      = slot_desc.rid;
+    o_job_start.flags    = slot_desc.flags;
+    o_job_start.exp_bits = slot_desc.exp_bits;
+    o_job_start.in_addr  = slot_desc.in_addr;
+    o_job_start.out_addr = slot_desc.out_addr;
   end
 
   // completion queue
@@ -705,15 +736,14 @@ module wdw_sched
       kc_pick.key_type = slot_key_type_r[kc_pick_slot];
       kc_pick.cls = slot_job_r[kc_pick_slot].cls;
       kc_pick.handle = slot_job_r[kc_pick_slot].key_handle;
-      kc_pick.tenant = slot_job_r[kc_pick_slot].tenant;
       kc_pick.slot = SLOT_W'(kc_pick_slot);
       kc_pick.gen = slot_gen_r[kc_pick_slot];
-      kc_pick.rid = slot_job_r[kc_pick_slot].rid;
     end
   end
 
   // A slot command shares the read of the descriptor store with the context starts and waits a
-  // cycle behind a start. Its blob address arrives from the store a cycle after the take.
+  // cycle behind a start. Its tenant, requester ID and blob address arrive from the store in the
+  // cycle after the take.
   logic kc_fill_r;
 
   assign kc_take = !kc_busy_r && kc_pick_valid && (kc_pick_bankless || !start_valid);
@@ -727,7 +757,7 @@ module wdw_sched
       kc_cmd_r      <= '0;
       kc_fill_r     <= 1'b0;
     end else begin
-      kc_fill_r <= kc_take && !kc_pick_bankless && !slot_job_r[kc_pick_slot].sys;
+      kc_fill_r <= kc_take && !kc_pick_bankless;
       if (kc_take) begin
         kc_busy_r     <= 1'b1;
         kc_bankless_r <= kc_pick_bankless;
@@ -735,7 +765,11 @@ module wdw_sched
         kc_valid_r    <= 1'b1;
         kc_cmd_r      <= kc_pick;
       end else begin
-        if (kc_fill_r) kc_cmd_r.blob_addr <= slot_desc.in_addr;
+        if (kc_fill_r) begin
+          kc_cmd_r.tenant    <= slot_desc.tenant;
+          kc_cmd_r.rid       <= slot_desc.rid;
+          kc_cmd_r.blob_addr <= slot_desc.in_addr;
+        end
         if (kc_valid_r && i_key_cmd_ready) kc_valid_r <= 1'b0;
         if (i_key_cmd_done_valid) kc_busy_r <= 1'b0;
       end
@@ -746,7 +780,11 @@ module wdw_sched
 
   always_comb begin
     o_key_cmd = kc_cmd_r;
-    if (kc_fill_r) o_key_cmd.blob_addr = slot_desc.in_addr;
+    if (kc_fill_r) begin
+      o_key_cmd.tenant    = slot_desc.tenant;
+      o_key_cmd.rid       = slot_desc.rid;
+      o_key_cmd.blob_addr = slot_desc.in_addr;
+    end
   end
 
   logic kc_done_slot;
@@ -858,7 +896,7 @@ module wdw_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_state_r      <= '{default: SLOT_FREE};
-      slot_job_r        <= '{default: job_t'(0)};
+      slot_job_r        <= '{default: slot_job_t'(0)};
       slot_key_type_r   <= '{default: KT_NONE};
       slot_uses_key_r   <= '0;
       slot_lock_r       <= '0;
@@ -879,14 +917,11 @@ module wdw_sched
         slot_state_r[adm_slot_r]          <= SLOT_DESC;
         slot_gen_r[adm_slot_r]            <= slot_gen_r[adm_slot_r] + GEN_W'(1);
         slot_job_r[adm_slot_r]            <= '0;
-        slot_job_r[adm_slot_r].slot       <= SLOT_W'(adm_slot_r);
         slot_job_r[adm_slot_r].gen        <= slot_gen_r[adm_slot_r] + GEN_W'(1);
         slot_job_r[adm_slot_r].seg_mask   <= NUM_SEGS'(adm_mask_r);
         slot_job_r[adm_slot_r].cls        <= adm_head.cls;
         slot_job_r[adm_slot_r].op         <= adm_head.op;
         slot_job_r[adm_slot_r].queue      <= QUEUE_W'(adm_queue_r);
-        slot_job_r[adm_slot_r].tenant     <= adm_head.tenant;
-        slot_job_r[adm_slot_r].rid        <= adm_rid;
         slot_job_r[adm_slot_r].key_handle <= adm_head.handle;
         slot_key_type_r[adm_slot_r]       <= adm_head.key_type;
         slot_uses_key_r[adm_slot_r]       <= acquire_uses;
@@ -911,13 +946,10 @@ module wdw_sched
         slot_cmd_pend_r[sys_slot]       <= 1'b1;
         slot_gen_r[sys_slot]            <= slot_gen_r[sys_slot] + GEN_W'(1);
         slot_job_r[sys_slot]            <= '0;
-        slot_job_r[sys_slot].slot       <= SLOT_W'(sys_slot);
         slot_job_r[sys_slot].gen        <= slot_gen_r[sys_slot] + GEN_W'(1);
         slot_job_r[sys_slot].seg_mask   <= NUM_SEGS'(adm_mask_r);
         slot_job_r[sys_slot].cls        <= i_sys_req_cls;
         slot_job_r[sys_slot].op         <= OP_SYS_SETUP;
-        slot_job_r[sys_slot].tenant     <= SYSTEM_TAG;
-        slot_job_r[sys_slot].rid        <= i_global_cfg.sys_rid;
         slot_job_r[sys_slot].key_handle <= i_sys_req_handle;
         slot_job_r[sys_slot].sys        <= 1'b1;
         slot_key_type_r[sys_slot]       <= KT_MOD;

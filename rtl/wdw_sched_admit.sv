@@ -74,7 +74,6 @@ module wdw_sched_admit
   logic       [    QUEUES-1:0] committed_r;
   logic       [    QUEUES-1:0] marked_r;
   logic       [    QUEUES-1:0] unmark_r;
-  logic       [ GRANULE_W-1:0] mark_handle_r    [QUEUES];
   logic       [QUEUE_BITS-1:0] probe_pointer_r;
   logic       [QUEUE_BITS-1:0] unmark_pointer_r;
 
@@ -109,6 +108,9 @@ module wdw_sched_admit
   assign o_took            = took_r;
   assign o_held            = held_r;
   assign o_unmark_pending  = unmark_r != '0;
+
+  // the check request, whose handle a release takes from the key marks
+  key_chk_req_t key_chk_r;
 
   // admission decisions
   logic adm_probe_valid;
@@ -197,7 +199,7 @@ module wdw_sched_admit
       take_r           <= 1'b0;
       o_admit_queue    <= '0;
       o_key_chk_valid  <= 1'b0;
-      o_key_chk        <= '0;
+      key_chk_r        <= '0;
       o_rid            <= '0;
       o_sys_req_ready  <= 1'b0;
       probe_pointer_r  <= '0;
@@ -216,10 +218,9 @@ module wdw_sched_admit
             adm_queue_r      <= unmark_queue;
             unmark_pointer_r <= unmark_queue + QUEUE_BITS'(1);
             o_key_chk_valid  <= 1'b1;
-            o_key_chk        <= '0;
-            o_key_chk.op     <= OP_NONE;
-            o_key_chk.handle <= mark_handle_r[unmark_queue];
-            o_key_chk.tenant <= check_tenant;
+            key_chk_r        <= '0;
+            key_chk_r.op     <= OP_NONE;
+            key_chk_r.tenant <= check_tenant;
             adm_state_r      <= ADM_SETTLE;
           end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
             o_sys_req_ready <= 1'b1;
@@ -234,7 +235,7 @@ module wdw_sched_admit
             adm_mask_r      <= i_cand_mask;
             adm_bankless_r  <= 1'b0;
             o_key_chk_valid <= !committed_r[i_cand_queue];
-            o_key_chk       <= check_req;
+            key_chk_r       <= check_req;
             o_rid           <= i_rid[check_queue];
             adm_state_r     <= ADM_CHECK;
           end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
@@ -243,7 +244,7 @@ module wdw_sched_admit
             adm_bankless_r <= is_bankless(check_head.op, check_head.key_type);
             probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
             o_key_chk_valid <= 1'b1;
-            o_key_chk <= check_req;
+            key_chk_r <= check_req;
             o_rid <= i_rid[check_queue];
             adm_state_r <= ADM_CHECK;
           end
@@ -324,14 +325,13 @@ module wdw_sched_admit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_valid_r  <= '0;
-      took_r        <= '0;
-      held_r        <= '0;
-      probed_r      <= '0;
-      committed_r   <= '0;
-      marked_r      <= '0;
-      unmark_r      <= '0;
-      mark_handle_r <= '{default: '0};
+      head_valid_r <= '0;
+      took_r       <= '0;
+      held_r       <= '0;
+      probed_r     <= '0;
+      committed_r  <= '0;
+      marked_r     <= '0;
+      unmark_r     <= '0;
     end else begin
       head_valid_r <= i_head_valid;
       if (i_key_event) held_r <= '0;
@@ -361,11 +361,35 @@ module wdw_sched_admit
           if (i_key_chk == KCHK_OK) committed_r[adm_queue_r] <= 1'b1;
         end
       end
-      if (marking) begin
-        mark_handle_r[adm_queue_r] <= o_key_chk.handle;
-        if (!head_here) unmark_r[adm_queue_r] <= 1'b1;
-      end
+      if (marking && !head_here) unmark_r[adm_queue_r] <= 1'b1;
     end
+  end
+
+  // The handle a check marked is kept in a register file and read when the mark is released. The
+  // store answers in the cycle the release goes out.
+  localparam int unsigned MARK_DEPTH = 64;
+  localparam int unsigned MARK_WIDTH = 64;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MARK_WIDTH-1:0] mark_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wdw_ram_1r1w #(
+      .DEPTH(MARK_DEPTH),
+      .WIDTH(MARK_WIDTH)
+  ) u_marks (
+      .i_clk    (i_clk),
+      .i_wr_en  (marking),
+      .i_wr_addr($clog2(MARK_DEPTH)'(adm_queue_r)),
+      .i_wr_data(MARK_WIDTH'(key_chk_r.handle)),
+      .i_rd_en  (adm_state_r == ADM_IDLE && unmark_r != '0),
+      .i_rd_addr($clog2(MARK_DEPTH)'(unmark_queue)),
+      .o_rd_data(mark_word)
+  );
+
+  always_comb begin
+    o_key_chk = key_chk_r;
+    if (adm_kind_r == KIND_UNMARK) o_key_chk.handle = mark_word[GRANULE_W-1:0];
   end
 
 `ifndef SYNTHESIS

@@ -55,7 +55,12 @@ module wdw_sched_cpl
   // queue still shows space. Records are appended behind it and no pop moves it in between, so
   // the index stays valid, and a queue that gains space meanwhile waits one cycle.
   logic                  next_valid_r;
-  logic [QUEUE_BITS-1:0] next_queue_r;
+  logic [QUEUE_BITS-1:0] next_queue;
+  // the store is wider than a record
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      2*64-1:0] store_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      2*64-1:0] store_wr_data;
   logic [   STORE_W-1:0] next_store_r;
   logic [     DEPTH-1:0] next_older_r;
 
@@ -76,34 +81,33 @@ module wdw_sched_cpl
     end
   end
 
-  // the queue is read through a decoded index, because an entry read addressed by entry
-  // contents forms a false loop in the formal flow
-  order_t pick_entry;
+  // The store index is read through a decoded index, because an entry read addressed by entry
+  // contents forms a false loop in the formal flow. The queue of the choice comes from the store
+  // with the rest of its record.
+  logic [STORE_W-1:0] pick_store;
 
   always_comb begin
-    pick_entry = '0;
+    pick_store = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (pick_index == PTR_W'(i)) pick_entry |= entry_r[i];
+      if (pick_index == PTR_W'(i)) pick_store |= entry_r[i].store;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_valid_r <= 1'b0;
-      next_queue_r <= '0;
       next_store_r <= '0;
       next_older_r <= '0;
     end else begin
       next_valid_r <= pick_valid && !pop;
-      next_queue_r <= pick_entry.queue_id;
-      next_store_r <= pick_entry.store;
+      next_store_r <= pick_store;
       next_older_r <= (DEPTH'(1) << pick_index) - DEPTH'(1);
     end
   end
 
   // the request register is filled only while empty, so the queue of a record just taken has
   // already dropped its space when the choice is confirmed
-  assign pop             = !out_valid_r && next_valid_r && i_queue_space[next_queue_r];
+  assign pop             = !out_valid_r && next_valid_r && i_queue_space[next_queue];
   assign older_than_pick = next_older_r;
   assign count_after_pop = count_r - (PTR_W + 1)'(pop);
 
@@ -138,13 +142,8 @@ module wdw_sched_cpl
     end
   end
 
-  // the store is wider than a record
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*64-1:0] store_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2*64-1:0] store_wr_data;
-
-  assign store_wr_data = (2 * 64)'({i_push_data.index, i_push_data.cookie, i_push_data.status});
+  assign store_wr_data = (2 * 64)'(i_push_data);
+  assign next_queue    = QUEUE_BITS'(store_rd_data[PAYLOAD_W+:QUEUE_W]);
 
   for (genvar half = 0; half < 2; half++) begin : g_store
     wdw_ram_1r1w #(
@@ -156,7 +155,7 @@ module wdw_sched_cpl
         .i_wr_addr(free_index),
         .i_wr_data(store_wr_data[half*64+:64]),
         .i_rd_en  (pick_valid),
-        .i_rd_addr(pick_entry.store),
+        .i_rd_addr(pick_store),
         .o_rd_data(store_rd_data[half*64+:64])
     );
   end
@@ -180,7 +179,7 @@ module wdw_sched_cpl
 
   // the store answers the choice of the cycle before, which is the one a pop confirms
   always_ff @(posedge i_clk) begin
-    if (pop) out_queue_r <= next_queue_r;
+    if (pop) out_queue_r <= next_queue;
   end
 
   logic [PAYLOAD_W-1:0] out_payload_r;
@@ -218,7 +217,7 @@ module wdw_sched_cpl
   for (genvar i = 0; i < DEPTH; i++) begin : g_order
     a_queue_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pop && older_than_pick[i] |-> entry_r[i].queue_id != next_queue_r)
+        pop && older_than_pick[i] |-> entry_r[i].queue_id != next_queue)
     else $error("wdw_sched_cpl: completion overtook an older one of its queue");
   end
 `endif

@@ -66,25 +66,28 @@ module wdw_sched_drr
   localparam logic signed [DEFICIT_BITS-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_BITS - 1) {1'b1}}};
   localparam logic signed [DEFICIT_BITS-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_BITS - 1) {1'b0}}};
 
+  localparam int unsigned PRODUCT_W = 32;
+
   // sums are wide enough for a deficit and a 32-bit amount at any deficit width
   localparam int unsigned SUM_BITS = (DEFICIT_BITS > CHARGE_W ? DEFICIT_BITS : CHARGE_W) + 1;
 
+  // a sum fits when its bits above the deficit's sign all equal that sign
   function automatic logic signed [DEFICIT_BITS-1:0] saturate(logic signed [SUM_BITS-1:0] value);
-    if (value > SUM_BITS'(DEFICIT_MAX)) return DEFICIT_MAX;
-    if (value < SUM_BITS'(DEFICIT_MIN)) return DEFICIT_MIN;
-    return value[DEFICIT_BITS-1:0];
+    logic [SUM_BITS-DEFICIT_BITS:0] upper;
+    upper = value[SUM_BITS-1:DEFICIT_BITS-1];
+    if (upper == '0 || upper == '1) return value[DEFICIT_BITS-1:0];
+    return value[SUM_BITS-1] ? DEFICIT_MIN : DEFICIT_MAX;
   endfunction
 
   // coarse deficit for ordering jobs that are not eligible
   function automatic logic signed [RANK_W-1:0] deficit_rank(
       logic signed [DEFICIT_BITS-1:0] deficit);
     logic signed [DEFICIT_BITS-1:0] scaled;
+    logic [DEFICIT_BITS-RANK_W:0] upper;
     scaled = deficit >>> RANK_SHIFT;
-    if (scaled > DEFICIT_BITS'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
-      return {1'b0, {(RANK_W - 1) {1'b1}}};
-    if (scaled < -DEFICIT_BITS'(signed'({1'b0, {(RANK_W - 1) {1'b1}}})))
-      return {1'b1, {(RANK_W - 1) {1'b0}}};
-    return scaled[RANK_W-1:0];
+    upper  = scaled[DEFICIT_BITS-1:RANK_W-1];
+    if (upper == '0 || upper == '1) return scaled[RANK_W-1:0];
+    return scaled[DEFICIT_BITS-1] ? {1'b1, {(RANK_W - 1) {1'b0}}} : {1'b0, {(RANK_W - 1) {1'b1}}};
   endfunction
 
   logic [QUEUES-1:0] positive;
@@ -105,7 +108,8 @@ module wdw_sched_drr
   logic [REFILL_GROUP_W-1:0] sweep_group_r;
   logic product_valid_r;
   logic [REFILL_GROUP_W-1:0] product_group_r;
-  logic [QUEUES_PER_GROUP-1:0][31:0] product_r;
+  logic [QUEUES_PER_GROUP-1:0][PRODUCT_W-1:0] product_r;
+  logic quantum_settled;
   logic refill_start;
   logic charge_stage_r;
   logic [QUEUE_BITS-1:0] charge_queue_r;
@@ -313,7 +317,7 @@ module wdw_sched_drr
 
   assign resident_positive = |(i_resident & positive);
   assign refill_start = !sweep_r && !i_hold && !i_charge_valid && !charge_stage_r && (|backlogged) && elig_r == '0
-                     && (|waiting_open || !resident_positive);
+                     && (|waiting_open || !resident_positive) && quantum_settled;
 
   // refill sweep, eight queues a cycle
   always_ff @(posedge i_clk) begin
@@ -322,13 +326,9 @@ module wdw_sched_drr
       sweep_group_r   <= '0;
       product_valid_r <= 1'b0;
       product_group_r <= '0;
-      product_r       <= '0;
     end else begin
       product_valid_r <= sweep_r;
       product_group_r <= sweep_group_r;
-      for (int i = 0; i < QUEUES_PER_GROUP; i++) begin
-        product_r[i] <= i_weight[sweep_group_r*QUEUES_PER_GROUP+i] * i_quantum;
-      end
       if (refill_start) begin
         sweep_r       <= 1'b1;
         sweep_group_r <= '0;
@@ -336,6 +336,42 @@ module wdw_sched_drr
         sweep_group_r <= sweep_group_r + REFILL_GROUP_W'(1);
         if (sweep_group_r == REFILL_GROUP_W'(REFILL_GROUPS - 1)) sweep_r <= 1'b0;
       end
+    end
+  end
+
+  // WEIGHT x QUANTUM is the sum of four partial products of two weight bits each, chosen from
+  // 0, 1, 2 and 3 times the quantum. The quantum and its triple are registered, and a refill
+  // waits for them after a write to QUANTUM.
+  logic [23:0] quantum_r;
+  logic [25:0] quantum_triple_r;
+
+  always_ff @(posedge i_clk) begin
+    quantum_r        <= i_quantum;
+    quantum_triple_r <= 26'(i_quantum) + {1'b0, i_quantum, 1'b0};
+  end
+
+  assign quantum_settled = quantum_r == i_quantum;
+
+  function automatic logic [PRODUCT_W-1:0] weight_product(logic [7:0] weight);
+    logic [PRODUCT_W-1:0] sum;
+    sum = '0;
+    for (int digit = 0; digit < 4; digit++) begin
+      logic [25:0] part;
+      case (weight[2*digit+:2])
+        2'd0:    part = '0;
+        2'd1:    part = 26'(quantum_r);
+        2'd2:    part = {1'b0, quantum_r, 1'b0};
+        default: part = quantum_triple_r;
+      endcase
+      sum = sum + (PRODUCT_W'(part) << (2 * digit));
+    end
+    return sum;
+  endfunction
+
+  // products are used only in the cycle after their sweep step, so they need no reset
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < QUEUES_PER_GROUP; i++) begin
+      product_r[i] <= weight_product(i_weight[sweep_group_r*QUEUES_PER_GROUP+i]);
     end
   end
 
@@ -457,31 +493,48 @@ module wdw_sched_drr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_group_r    <= '0;
-      written_r       <= '0;
-      written_group_r <= '0;
-      written_value_r <= '0;
+      read_group_r <= '0;
+      written_r    <= '0;
     end else begin
       if (read_en) read_group_r <= read_group;
-      written_r       <= write_en;
-      written_group_r <= write_group;
-      written_value_r <= write_value;
+      written_r <= write_en;
     end
   end
 
-  // charges and refill steps share one adder per bank
+  // the written value counts only with its flag, so it needs no reset
+  always_ff @(posedge i_clk) begin
+    written_group_r <= write_group;
+    written_value_r <= write_value;
+  end
+
+  // Charges and refill steps share one adder per bank. The flags of a refill step come from its
+  // group, and those of a charge from its one queue.
+  logic [REFILL_GROUPS-1:0][BANKS-1:0] cleared_groups;
+  logic [REFILL_GROUPS-1:0][BANKS-1:0] backlogged_groups;
+  logic [REFILL_GROUPS-1:0][BANKS-1:0] positive_groups;
+  logic [BANKS-1:0] step_cleared;
+  logic [BANKS-1:0] step_backlogged;
+  logic [BANKS-1:0] step_positive;
+  logic charge_cleared;
+
+  assign cleared_groups    = cleared_r;
+  assign backlogged_groups = backlogged;
+  assign positive_groups   = positive_r;
+  assign step_cleared      = cleared_groups[product_group_r];
+  assign step_backlogged   = backlogged_groups[product_group_r];
+  assign step_positive     = positive_groups[product_group_r];
+  assign charge_cleared    = cleared_r[charge_queue_r];
+
   always_comb begin
     write_group = product_valid_r ? product_group_r : group_of(charge_queue_r);
     for (int b = 0; b < BANKS; b++) begin
-      logic [QUEUE_BITS-1:0] queue;
       logic signed [DEFICIT_BITS-1:0] current;
       logic signed [SUM_BITS-1:0] addend;
-      queue = product_valid_r ? QUEUE_BITS'(int'(product_group_r) * BANKS + b) : charge_queue_r;
-      current = cleared_r[queue] ? '0 : signed'(stored[b]);
+      current = (product_valid_r ? step_cleared[b] : charge_cleared) ? '0 : signed'(stored[b]);
       addend = product_valid_r ? SUM_BITS'(signed'({1'b0, product_r[b]}))
                                : -SUM_BITS'(signed'({1'b0, charge_amount_r}));
       write_en[b] = product_valid_r || (charge_stage_r && bank_of(charge_queue_r) == b);
-      if (product_valid_r && !backlogged[queue]) write_value[b] = positive_r[queue] ? '0 : current;
+      if (product_valid_r && !step_backlogged[b]) write_value[b] = step_positive[b] ? '0 : current;
       else write_value[b] = saturate(SUM_BITS'(current) + addend);
     end
   end

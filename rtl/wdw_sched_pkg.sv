@@ -15,12 +15,25 @@ package wdw_sched_pkg;
   localparam int unsigned RANK_W = 12;
   localparam int unsigned RANK_SHIFT = 12;
 
+  // fields of a job kept in flops in the slot records
+  typedef struct packed {
+    logic [GEN_W-1:0]     gen;
+    logic [NUM_SEGS-1:0]  seg_mask;
+    cls_e                 cls;
+    op_e                  op;
+    logic [QUEUE_W-1:0]   queue;
+    logic [GRANULE_W-1:0] key_handle;
+    logic                 sys;
+  } slot_job_t;
+
   // descriptor fields of a slot, kept in register files
   typedef struct packed {
-    logic [7:0]        flags;
-    logic [15:0]       exp_bits;
-    logic [ADDR_W-1:0] in_addr;
-    logic [ADDR_W-1:0] out_addr;
+    logic [TENANT_W-1:0] tenant;
+    logic [RID_W-1:0]    rid;
+    logic [7:0]          flags;
+    logic [15:0]         exp_bits;
+    logic [ADDR_W-1:0]   in_addr;
+    logic [ADDR_W-1:0]   out_addr;
   } slot_desc_t;
 
   typedef struct packed {

@@ -131,7 +131,7 @@ module wdw_sched_swap
     end
   end
 
-  // rank order of every pair of slots, ties to the lower slot
+  // rank order of every pair of slots, ties to the lower slot, compared once per pair
   logic [SLOTS-1:0][SLOTS-1:0] ahead_r;
 
   always_ff @(posedge i_clk) begin
@@ -139,9 +139,10 @@ module wdw_sched_swap
       ahead_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        for (int o = 0; o < SLOTS; o++) begin
-          ahead_r[s][o] <= $signed(i_rank[s]) > $signed(i_rank[o]) ||
-              (i_rank[s] == i_rank[o] && s < o);
+        ahead_r[s][s] <= 1'b0;
+        for (int o = s + 1; o < SLOTS; o++) begin
+          ahead_r[s][o] <= $signed(i_rank[s]) >= $signed(i_rank[o]);
+          ahead_r[o][s] <= $signed(i_rank[s]) < $signed(i_rank[o]);
         end
       end
     end
