@@ -220,7 +220,7 @@ module wdw_sched
       slot_job[s].seg_mask   = slot_job_r[s].seg_mask;
       slot_job[s].cls        = slot_job_r[s].cls;
       slot_job[s].op         = slot_job_r[s].op;
-      slot_job[s].queue      = slot_job_r[s].queue;
+      slot_job[s].queue      = slot_job_r[s].queue_id;
       slot_job[s].key_handle = slot_job_r[s].key_handle;
       slot_job[s].sys        = slot_job_r[s].sys;
     end
@@ -242,7 +242,7 @@ module wdw_sched
     resident  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_cells[s] = CELLS'(mask_cells(slot_job_r[s].seg_mask, s[0]));
-      slot_queue[s] = QUEUE_BITS'(slot_job_r[s].queue);
+      slot_queue[s] = QUEUE_BITS'(slot_job_r[s].queue_id);
       if (slot_state_r[s] != SLOT_FREE) begin
         cell_busy |= slot_cells[s];
         for (int c = 0; c < CELLS; c++) begin
@@ -327,7 +327,7 @@ module wdw_sched
       .i_charge_valid (charge_valid),
       .o_charge_ready (charge_ready),
       .o_charge_idle  (charge_idle),
-      .i_charge_queue (QUEUE_BITS'(slot_job_r[charge_slot].queue)),
+      .i_charge_queue (QUEUE_BITS'(slot_job_r[charge_slot].queue_id)),
       .i_charge_amount(charge_amount),
       .i_hold         (adm_state_r != ADM_IDLE || expiry),
       .i_admit_valid  (o_admit_valid && adm_kind_r == KIND_ADMIT),
@@ -633,7 +633,7 @@ module wdw_sched
       record_status_r <= ST_OK;
     end else begin
       record_push_r   <= record_read;
-      record_queue_r  <= slot_job_r[retire_slot].queue;
+      record_queue_r  <= slot_job_r[retire_slot].queue_id;
       record_status_r <= slot_status_r[retire_slot];
     end
   end
@@ -921,7 +921,7 @@ module wdw_sched
         slot_job_r[adm_slot_r].seg_mask   <= NUM_SEGS'(adm_mask_r);
         slot_job_r[adm_slot_r].cls        <= adm_head.cls;
         slot_job_r[adm_slot_r].op         <= adm_head.op;
-        slot_job_r[adm_slot_r].queue      <= QUEUE_W'(adm_queue_r);
+        slot_job_r[adm_slot_r].queue_id   <= QUEUE_W'(adm_queue_r);
         slot_job_r[adm_slot_r].key_handle <= adm_head.handle;
         slot_key_type_r[adm_slot_r]       <= adm_head.key_type;
         slot_uses_key_r[adm_slot_r]       <= acquire_uses;
@@ -1119,7 +1119,7 @@ module wdw_sched
       for (int seg = 0; seg < SEGS; seg++) begin
         if (swap_run[s] && !slot_job_r[s].sys && slot_job_r[s].seg_mask[seg]) begin
           dbg_valid[seg] = 1'b1;
-          dbg_queue[seg] = QUEUE_BITS'(slot_job_r[s].queue);
+          dbg_queue[seg] = QUEUE_BITS'(slot_job_r[s].queue_id);
         end
       end
     end
@@ -1253,7 +1253,7 @@ module wdw_sched
       $error(
           "wdw_sched: slot %0d of queue %0d waited %0d cycles against %0d (claimed %0d after %0d)",
           s,
-          slot_job_r[s].queue,
+          slot_job_r[s].queue_id,
           bw_count_r[s],
           bw_slice_r[s] + bw_latency_r[s] + WAIT_SWAP_CYCLES,
           holding[s],

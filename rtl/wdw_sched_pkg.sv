@@ -21,7 +21,7 @@ package wdw_sched_pkg;
     logic [NUM_SEGS-1:0]  seg_mask;
     cls_e                 cls;
     op_e                  op;
-    logic [QUEUE_W-1:0]   queue;
+    logic [QUEUE_W-1:0]   queue_id;
     logic [GRANULE_W-1:0] key_handle;
     logic                 sys;
   } slot_job_t;
