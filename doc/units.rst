@@ -338,9 +338,11 @@ themselves are in register files, described below.
      - fwd, rev, keys
      - the slot retires, drop its state
 
-Admission handles one head at a time, and one read of the head summaries
-and tenants serves the release of a mark, the candidate and the probe. A head
-is first probed with a key check. A head whose key is locked, or a KEY_SETUP
+Admission handles one head at a time, and one read of the head summaries,
+tenants and requester IDs serves the release of a mark, the candidate and the
+probe. The key check request that this read builds also describes the head
+when it is taken, so the slot record is filled from it without a second read
+by queue. A head is first probed with a key check. A head whose key is locked, or a KEY_SETUP
 or KEY_DELETE that waits for the use count, is marked held and left out of the pointer, the
 reservation and the refill until a key is released. A head that fails its
 check is taken and completed with KEY_OWNER or KEY_INVALID. The DRR unit
@@ -354,7 +356,11 @@ class whose most overdrawn resident queue has the highest coarse deficit
 (three-stage tournament, ties to the lower slot) and admits nothing else
 into it. After each admission or refill the admission waits three cycles so
 that the flags it changed have settled. A refill adds WEIGHT x QUANTUM to
-every backlogged queue in a sweep of eight queues per cycle. A queue is
+every backlogged queue in a sweep of eight queues per cycle. Each product is
+the sum of four partial products, one for each two bits of the weight, chosen
+from 0, 1, 2 and 3 times the quantum. The quantum and its triple are
+registered, so a refill starts only when they match QUANTUM, one cycle after a
+write to it. A queue is
 backlogged while it has a waiting head or a job that has not finished its
 program. A finished job waiting in ``SLOT_FINISH`` or ``SLOT_RETIRE`` does
 not count, so the queue earns no credit while the record waits, and the
@@ -402,7 +408,7 @@ A slot passes through the states below.
    * - ``SLOT_RETIRE``
      - flush sent, waiting for ``i_ctx_free`` and for the last charge to be handed over
 
-The completion buffer holds 40 records in flops, oldest first. Each cycle it
+The completion buffer holds 40 records, oldest first. Each cycle it
 chooses the oldest record whose queue shows ``i_cpl_space``, and one cycle
 later the record moves to the request register if its queue still shows
 space. A record never passes an older record of its own queue. Fetch takes
@@ -413,7 +419,9 @@ CPL_HEAD backwards: while more than 32 records are held, a finished job
 retires only if its queue shows space, and otherwise stays in its slot.
 
 Retirement takes one slot per cycle. It pulses ``o_ctx_retire`` and
-``o_flush_valid``, releases the key use and pushes the completion record.
+``o_flush_valid``, releases the key use and pushes the completion record in
+the next cycle, when the record store has answered. The buffer counts that
+record as held from the retirement on.
 Start-up setups push no record and answer ``o_sys_done`` instead. KEY_DELETE
 and the KEY_SETUP of EC_PRIV and X25519_PRIV keys need no bank. They go
 through ``wdw_sched_bankless``, which sends the key command (the blob read
@@ -466,12 +474,27 @@ hold the port). Ranks only order jobs that are not eligible and choose the
 reserved set, and a new job waits for its descriptor and context load before
 it can run, so the bounded wait does not depend on them.
 
-The completion buffer keeps the rest of each record in a register file
-(two fakeregfile_64x64). The scheduler is synthesized on its own by make
-synth-sched. The split by module below comes from the same flow with
-``SYNTH_HIERARCHICAL=1``, which keeps the module boundaries and so counts a
-few thousand cells more than the flat run. Before is the unit with its
-deficits and queue ranks in flops, after is the unit as described here.
+The slot records keep in flops only what the scheduler reads every cycle or
+at admission (state, queue, class, operation, segments, generation, key handle
+and flags). The descriptor fields, tenant and requester ID of each slot are in
+a store of three fakeregfile_64x64, written with the descriptor (or at the
+admission of a start-up setup) and read at a context start or a key command.
+A key command that would read in the cycle of a context start waits one
+cycle, and its tenant, requester ID and blob address come from the store in
+the cycle after the take. Index and cookie are in two more register files,
+read at retirement. The handle that a key check marked is kept for each queue
+in one register file and read when the mark is released.
+
+The completion buffer keeps the queue and the rest of each record in a
+register file (two fakeregfile_64x64), and its order entries hold the queue
+and the store index.
+
+The scheduler is synthesized on its own by make synth-sched. The split by
+module below comes from the same flow with ``SYNTH_HIERARCHICAL=1``, which
+keeps the module boundaries and so counts more cells than the flat run (the
+small ``wdw_sched_bankless`` is merged into ``wdw_sched`` there). Before is the
+unit of commit 9acfd41, with whole slot records and the key marks in flops and
+the products formed bit by bit, and after is the unit as described here.
 
 .. list-table::
    :header-rows: 1
@@ -482,33 +505,29 @@ deficits and queue ranks in flops, after is the unit as described here.
      - Cells before
      - Cells after
    * - ``wdw_sched``
-     - slot records, lookups by the queue of each slot, retirement, key commands
-     - 33,330
-     - 28,716
+     - slot records, lookups by the queue of each slot, retirement, key commands, bankless jobs
+     - 30,779
+     - 11,833
    * - ``wdw_sched_drr``
      - deficits and ranks, eligibility, 64-way picks, reservation, refill with eight weight x quantum products
-     - 40,395
-     - 27,930
+     - 27,568
+     - 25,636
    * - ``wdw_sched_admit``
-     - admission steps, per-queue head flags and key marks, probe and release picks
-     - 15,157
-     - 10,845
+     - admission steps, per-queue head flags, probe and release picks
+     - 10,267
+     - 9,635
    * - ``wdw_sched_cpl``
      - completion buffer, 40 entries with a queue lookup each
-     - 9,053
-     - 9,247
+     - 8,866
+     - 8,834
    * - ``wdw_sched_swap``
      - slice timer, hand-over, lane-cycle accounts
-     - 5,326
-     - 5,197
-   * - ``wdw_sched_bankless``
-     - jobs that run in the key store alone
-     - 1,089
-     - 1,089
+     - 5,413
+     - 5,057
    * - sum of the modules
      -
-     - 104,354
-     - 83,044
+     - 82,913
+     - 61,027
 
 .. list-table::
    :header-rows: 1
@@ -518,24 +537,17 @@ deficits and queue ranks in flops, after is the unit as described here.
      - Before
      - After
    * - cells
-     - 100,226
-     - 75,056
+     - 74,914
+     - 57,467
    * - RAM macros
-     - 2
      - 10
-   * - area (um2)
-     - 12,574
-     - 11,497
+     - 16
    * - worst setup slack at 320 MHz
-     - +690 ps
-     - +829 ps
+     - +795 ps
+     - +571 ps
 
-The unit is still above the 60,000 cells that one layout run can route on
-the build machine, so it is not laid out. Its largest parts are now the
-eight weight x quantum products of the refill, the slot records with the
-64-way reads of the head summary and queue configuration at admission, the
-per-queue head flags and key marks of admission, and the queue lookup of each
-completion buffer entry.
+The unit is below the 60,000 cells that one layout run can route on the
+build machine. It has not been laid out with make pnr-sched.
 
 Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
