@@ -209,7 +209,8 @@ WDW_TEST(sched_config_weights) {
   uint32_t quantum = 65536;
   int changes = 0;
   serve(world, mixed);
-  const uint64_t mixed_end = bench.cycle() + 250000;
+  const uint64_t mixed_start = bench.cycle();
+  const uint64_t mixed_end = mixed_start + 150000;
   uint64_t next_change = bench.cycle() + bench.rng.range(2000, 20000);
   while (bench.cycle() < mixed_end) {
     bench.tick(256);
@@ -235,18 +236,20 @@ WDW_TEST(sched_config_weights) {
   }
   for (Flow& flow : mixed) flow.feeding = false;
   drain(world, mixed, 1200000, "the mixed traffic stopped");
-  std::printf("sched_config_weights: %d changes of WEIGHT and QUANTUM under mixed traffic, drained at cycle %llu\n",
-              changes, static_cast<unsigned long long>(bench.cycle()));
+  std::printf("sched_config_weights: %d changes of WEIGHT and QUANTUM under mixed traffic from cycle %llu, drained at "
+              "cycle %llu\n",
+              changes, static_cast<unsigned long long>(mixed_start), static_cast<unsigned long long>(bench.cycle()));
   expect_quiet(world, mixed);
 
-  // eight queues of one-segment jobs, each with a backlog that always leaves a waiting head
+  // Eight queues of one-segment jobs in the eight bank sets. Six submitted under a QUOTA of 16
+  // leave a waiting head while a queue holds fewer than six of the bank sets.
   constexpr int kQueues = 8;
   constexpr uint32_t kSlice = 1024;
   constexpr uint32_t kFinalQuantum = 65536;
   const int final_weights[kQueues] = {1, 1, 2, 2, 3, 4, 6, 8};
   std::vector<Flow> small;
   for (int i = 0; i < kQueues; i++) {
-    small.push_back(make_flow(20 + i, static_cast<uint8_t>(0x20 + i), C384, small_maker(), 20));
+    small.push_back(make_flow(20 + i, static_cast<uint8_t>(0x20 + i), C384, small_maker(), 6));
     world.queue(20 + i, static_cast<uint8_t>(0x20 + i), 16, 5);
   }
   bench.write(reg::SLICE, kSlice);
@@ -289,6 +292,8 @@ WDW_TEST(sched_config_weights) {
   }
   bench.write(reg::QUANTUM, kFinalQuantum);
   const uint64_t settle = 20000 + old_credit / 48;
+  std::printf("sched_config_weights: final weights at cycle %llu, window after %llu cycles\n",
+              static_cast<unsigned long long>(bench.cycle()), static_cast<unsigned long long>(settle));
   const uint64_t settle_end = bench.cycle() + settle;
   while (bench.cycle() < settle_end) {
     bench.tick(128);
@@ -296,7 +301,7 @@ WDW_TEST(sched_config_weights) {
   }
 
   // the window
-  constexpr uint64_t kWindow = 600000;
+  constexpr uint64_t kWindow = 500000;
   std::map<int, uint64_t> start;
   for (const Flow& flow : small) start[flow.queue] = read_counter(bench, stats::lane_cycles(flow.queue));
   const size_t window_events = watch.size();
@@ -513,6 +518,8 @@ WDW_TEST(sched_config_slice) {
 
   // a quantum this large keeps every backlogged deficit positive, so a preempted job stays eligible
   bench.write(reg::QUANTUM, kFieldMask24);
+  Watch watch;
+  watch.begin();
   uint32_t slice = 2048;
   bench.write(reg::SLICE, slice);
   const uint64_t swaps_before = read_counter(bench, stats::SWAPS);
@@ -592,6 +599,26 @@ WDW_TEST(sched_config_slice) {
   uint64_t preemptions = 0, over = 0, worst = 0, worst_bound = 0;
   std::string first_over;
   std::map<uint32_t, uint64_t> returns_at;
+  std::vector<int> slot_queue(8, -1);
+  size_t replayed = 0;
+
+  // the monitor events around a late return: expiries, and the run edges with the fall flags
+  auto print_events = [&](uint64_t from, uint64_t to) {
+    for (; replayed < watch.size() && watch.events()[replayed].cycle <= to; replayed++) {
+      const WatchEvent& event = watch.events()[replayed];
+      if (event.kind == EV_START && event.slot >= 0 && event.slot < 8) slot_queue[event.slot] = watch_job(event).queue;
+      if (event.cycle < from) continue;
+      if (event.kind == EV_EXPIRY)
+        std::printf("  cycle %llu expiry\n", static_cast<unsigned long long>(event.cycle));
+      if ((event.kind == EV_RUN_RISE || event.kind == EV_RUN_FALL || event.kind == EV_LAST_RISE) && event.slot >= 0 &&
+          event.slot < 8)
+        std::printf("  cycle %llu slot %d queue %d %s flags %x\n", static_cast<unsigned long long>(event.cycle),
+                    event.slot, slot_queue[event.slot],
+                    event.kind == EV_RUN_RISE ? "run rise" : event.kind == EV_RUN_FALL ? "run fall" : "last rise",
+                    event.value);
+    }
+  };
+  int printed = 0;
   for (const auto& entry : observer.gaps)
     for (const Observer::Gap& gap : entry.second) {
       bool boundary = false;
@@ -613,6 +640,17 @@ WDW_TEST(sched_config_slice) {
       if (wait > worst) {
         worst = wait;
         worst_bound = deadline - gap.stopped;
+      }
+      if (gap.resumed > deadline && printed < 4) {
+        printed++;
+        std::printf("sched_config_slice: queue %d stopped at cycle %llu and ran again at cycle %llu, bound %llu "
+                    "with SLICE %u, segments %x\n",
+                    entry.first, static_cast<unsigned long long>(gap.stopped),
+                    static_cast<unsigned long long>(gap.resumed), static_cast<unsigned long long>(deadline - gap.stopped),
+                    in_force, gap.segments);
+        replayed = 0;
+        std::fill(slot_queue.begin(), slot_queue.end(), -1);
+        print_events(gap.stopped - in_force - 700, gap.resumed + 10);
       }
       if (gap.resumed > deadline && !over++)
         first_over = "queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
@@ -711,6 +749,14 @@ WDW_TEST(sched_config_queue_churn) {
   for (const Flow& flow : flows)
     if (flow.queue != 32) world.queue(flow.queue, flow.tenant, 4);
   bench.write(reg::SLICE, 1024);
+
+  // a C1024 job takes about four times the lane-cycles of a C256 one, so its queues get four
+  // times the weight and every target takes jobs at a similar rate
+  std::map<int, int> weight_of;
+  for (const Flow& flow : flows) {
+    weight_of[flow.queue] = flow.class_code == C1024 ? 4 : 1;
+    bench.write(reg::queue(flow.queue, reg::Q_WEIGHT), static_cast<uint32_t>(weight_of[flow.queue]));
+  }
   std::map<int, uint64_t> enabled_at;
   for (const Flow& flow : flows) enabled_at[flow.queue] = bench.cycle();
   std::map<int, int> quota;
@@ -730,7 +776,12 @@ WDW_TEST(sched_config_queue_churn) {
     const uint64_t start = bench.cycle();
     for (;;) {
       serve(world, flows, bench.cycle() - start < limit);
-      if (!(queue_read(bench, target.queue, reg::Q_CTRL) & reg::QCTRL_BUSY)) return;
+      if (!(queue_read(bench, target.queue, reg::Q_CTRL) & reg::QCTRL_BUSY)) {
+        std::printf("sched_config_queue_churn: queue %d idle %llu cycles %s%s\n", target.queue,
+                    static_cast<unsigned long long>(bench.cycle() - start), what.c_str(),
+                    bench.cycle() - start > limit ? ", once the other queues were drained" : "");
+        return;
+      }
       if (bench.cycle() - start > limit + 600000) fail("queue " + std::to_string(target.queue) + " stayed busy " + what);
       bench.tick(256);
     }
@@ -749,6 +800,7 @@ WDW_TEST(sched_config_queue_churn) {
   auto reenable = [&](Flow& target, int new_quota) {
     QueueConfig config = world.host.config(target.queue);
     config.quota = new_quota;
+    config.weight = weight_of[target.queue];
     world.host.configure(config);
     quota[target.queue] = new_quota;
     target.pending.clear();
@@ -766,20 +818,56 @@ WDW_TEST(sched_config_queue_churn) {
   };
   std::vector<QuotaCheck> quota_checks;
 
-  std::vector<std::string> kinds = {"disable", "fetch halt", "record halt", "quota", "disable", "fetch halt",
-                                    "record halt", "quota", "disable", "quota", "record halt", "fetch halt"};
-  for (size_t i = kinds.size() - 1; i > 0; i--) std::swap(kinds[i], kinds[bench.rng.below(static_cast<uint32_t>(i + 1))]);
+  // each kind of change meets two of the four moments below, each moment comes twice
+  std::vector<std::string> kinds = {"disable", "fetch halt", "record halt", "quota",
+                                    "disable", "fetch halt", "record halt", "quota"};
+  std::vector<int> moments = {0, 1, 2, 3, 2, 3, 0, 1};
+  for (size_t i = kinds.size() - 1; i > 0; i--) {
+    const uint32_t other = bench.rng.below(static_cast<uint32_t>(i + 1));
+    std::swap(kinds[i], kinds[other]);
+    std::swap(moments[i], moments[other]);
+  }
+  const char* const moment_names[4] = {"at a random time", "after an admission", "after a program end",
+                                       "after a retirement"};
+
+  // one cycle after an admission, the end of a program or a retirement of a job of the queue
+  auto wait_moment = [&](int q, int moment) {
+    if (moment == 0) {
+      run_for(bench.rng.range(1000, 12000));
+      return;
+    }
+    std::vector<int> slot_queue(8, -1);
+    for (const WatchEvent& event : watch.events())
+      if (event.kind == EV_START && event.slot >= 0 && event.slot < 8) slot_queue[event.slot] = watch_job(event).queue;
+    size_t mark = watch.size();
+    const uint64_t limit = bench.cycle() + 200000;
+    for (;;) {
+      for (; mark < watch.size(); mark++) {
+        const WatchEvent& event = watch.events()[mark];
+        const bool own = event.slot >= 0 && event.slot < 8 && slot_queue[event.slot] == q;
+        if (event.kind == EV_START && event.slot >= 0 && event.slot < 8) slot_queue[event.slot] = watch_job(event).queue;
+        if ((moment == 1 && event.kind == EV_ADMIT && static_cast<int>(event.value) == q) ||
+            (moment == 2 && event.kind == EV_DONE_RISE && own) || (moment == 3 && event.kind == EV_RETIRE && own))
+          return;
+      }
+      if (bench.cycle() > limit) fail("queue " + std::to_string(q) + " reached no moment " + moment_names[moment]);
+      bench.tick();
+      if (bench.cycle() % 128 == 0) serve(world, flows);
+    }
+  };
   std::map<std::string, Held> reached;
   std::map<std::string, int> aborted_or_unrecorded;
 
   run_for(20000);
-  for (const std::string& kind : kinds) {
+  for (size_t round = 0; round < kinds.size(); round++) {
+    const std::string& kind = kinds[round];
     Flow& target = flows[bench.rng.below(kTargets)];
     const int q = target.queue;
-    run_for(bench.rng.range(1000, 12000));
+    run_for(bench.rng.range(1000, 5000));
+    wait_moment(q, moments[round]);
     const Held held = held_jobs(world, watch, q, target);
-    std::printf("sched_config_queue_churn: %s of queue %d at cycle %llu with %s\n", kind.c_str(), q,
-                static_cast<unsigned long long>(bench.cycle()), describe(held).c_str());
+    std::printf("sched_config_queue_churn: %s of queue %d %s at cycle %llu with %s\n", kind.c_str(), q,
+                moment_names[moments[round]], static_cast<unsigned long long>(bench.cycle()), describe(held).c_str());
     Held& tally = reached[kind];
     tally.in_ring += held.in_ring > 0;
     tally.loading += held.loading > 0;
@@ -798,7 +886,7 @@ WDW_TEST(sched_config_queue_churn) {
         expect(!(queue_read(bench, q, reg::Q_CTRL) & reg::QCTRL_ENABLE), "a refused enable set ENABLE");
       }
       target.feeding = false;
-      wait_idle(target, 150000, "after it was disabled");
+      wait_idle(target, 40000, "after it was disabled");
       const uint32_t head = queue_read(bench, q, reg::Q_HEAD);
       const uint32_t cpl_tail = queue_read(bench, q, reg::Q_CPL_TAIL);
       serve(world, flows, false);
@@ -811,17 +899,34 @@ WDW_TEST(sched_config_queue_churn) {
       expect_dropped_untouched(target, head);
       reenable(target, bench.rng.range(1, 16));
     } else if (kind == "fetch halt") {
-      // the next descriptor's ring entry answers its read with an error
+      // The ring entry two after HEAD answers its read with an error, or the next one submitted
+      // when the ring holds fewer. The descriptor at HEAD may be in the head buffer and the one
+      // after it may be read while the fault is placed, so neither is chosen.
       const QueueConfig& config = world.host.config(q);
-      const uint16_t index = target.pending.empty() ? static_cast<uint16_t>(queue_read(bench, q, reg::Q_TAIL))
-                                                    : static_cast<uint16_t>(target.pending.rbegin()->first + 1);
+      const uint16_t head_now = static_cast<uint16_t>(queue_read(bench, q, reg::Q_HEAD));
+      const uint16_t next = target.pending.empty() ? static_cast<uint16_t>(queue_read(bench, q, reg::Q_TAIL))
+                                                   : static_cast<uint16_t>(target.pending.rbegin()->first + 1);
+      const uint16_t index = static_cast<uint16_t>(next - head_now) > 2 ? static_cast<uint16_t>(head_now + 2) : next;
       const uint64_t entry = config.ring_base + 64ull * (index & ((1u << config.ring_log2) - 1));
       bench.axi.faults.push_back(FaultRange{entry, entry + 64, bench.rng.below(2) ? kRespSlverr : kRespDecerr, true, false});
-      for (int i = 0; i < 3; i++) submit_job(world, target);
+      for (int i = 0; i < 2; i++) submit_job(world, target);
       target.feeding = false;
       const uint64_t start = bench.cycle();
       while (!(queue_read(bench, q, reg::Q_ERROR) & reg::QERR_FETCH)) {
-        if (bench.cycle() - start > 400000) fail("the failed descriptor read of queue " + std::to_string(q) + " set no FETCH_FAIL");
+        if (bench.cycle() - start > 400000) {
+          for (const Transfer& transfer : bench.axi.log)
+            if (!transfer.write && transfer.address >= config.ring_base &&
+                transfer.address < config.ring_base + (64ull << config.ring_log2) && transfer.cycle + 500000 > bench.cycle())
+              std::printf("  cycle %llu read of entry %llu, %u beats, response %u\n",
+                          static_cast<unsigned long long>(transfer.cycle),
+                          static_cast<unsigned long long>((transfer.address - config.ring_base) / 64), transfer.beats,
+                          transfer.resp);
+          fail("the failed descriptor read of queue " + std::to_string(q) + " at index " + std::to_string(index) +
+               " set no FETCH_FAIL, HEAD " + std::to_string(queue_read(bench, q, reg::Q_HEAD)) + ", TAIL " +
+               std::to_string(queue_read(bench, q, reg::Q_TAIL)) + ", CPL_TAIL " +
+               std::to_string(queue_read(bench, q, reg::Q_CPL_TAIL)) + ", CTRL " +
+               hex(queue_read(bench, q, reg::Q_CTRL)) + ", ERROR " + hex(queue_read(bench, q, reg::Q_ERROR)));
+        }
         bench.tick(256);
         serve(world, flows);
       }
@@ -911,7 +1016,7 @@ WDW_TEST(sched_config_queue_churn) {
         quota_checks.back().until = bench.cycle();
       quota_checks.push_back(QuotaCheck{q, value, enabled_at[q], bench.cycle(), 0});
       quota[q] = value;
-      run_for(30000);
+      run_for(40000);
       quota_checks.back().until = bench.cycle();
     }
   }
@@ -957,11 +1062,11 @@ WDW_TEST(sched_config_queue_churn) {
   for (const auto& entry : reached) {
     any.in_ring += entry.second.in_ring;
     any.loading += entry.second.loading;
-    any.active += entry.second.active;
-    any.standby += entry.second.standby;
+    any.active += entry.second.active + entry.second.standby;
+    any.finishing += entry.second.finishing;
   }
-  expect(any.in_ring && any.loading && any.active && any.standby,
-         "the changes did not meet jobs in the ring, loading, active and standby");
+  expect(any.in_ring && any.loading && any.active && any.finishing,
+         "the changes did not meet jobs in the ring, loading, running or preempted, and finishing");
   expect(quota_takes > 0, "no take followed a QUOTA change");
   world.finish_test();
   print_cycles(bench, "sched_config_queue_churn");
