@@ -101,7 +101,12 @@ bool take_record(World& world, Flow& flow, Done& done) {
 void serve(World& world, std::vector<Flow>& flows, bool feed = true) {
   for (Flow& flow : flows) {
     Done done;
-    while (take_record(world, flow, done)) world.check(done);
+    while (take_record(world, flow, done)) {
+      world.check(done);
+      if (done.desc.opcode != OP_KEY_SETUP) continue;
+      expect_status(done, ST_OK);
+      for (Flow& other : flows) other.feeding |= other.tenant == flow.tenant;
+    }
     while (feed && flow.feeding && flow.budget != 0 && static_cast<int>(flow.pending.size()) < flow.depth)
       submit_job(world, flow);
   }
@@ -180,15 +185,10 @@ WDW_TEST(sched_config_weights) {
   const Curve& p256 = curve_for_class(C256);
   const Curve& p384 = curve_for_class(C384);
 
-  // mixed traffic, own keys set up first
+  // mixed traffic of eight tenants; queue 9 shares the C1024 key of queue 3's tenant
+  Bn n1024 = modulus_of_bits(bench, 1024);
+  Bn n2048 = modulus_of_bits(bench, 2048);
   std::vector<Flow> mixed;
-  world.queue(3, 0x13, 4);
-  world.queue(4, 0x14, 4);
-  world.queue(9, 0x19, 4);
-  Bn n1024 = own_modulus(world, 3, C1024, 0);
-  Bn n2048 = own_modulus(world, 4, C2048, 10);
-  Bn n1536 = own_modulus(world, 9, C1536, 30);
-  for (int q : {3, 4, 9}) expect_status(world.finish(q, 1500000), ST_OK);
   mixed.push_back(make_flow(1, 0x11, C256, modexp_maker(C256, 89, p256.p.get()), 3));
   mixed.push_back(make_flow(2, 0x12, C384, modexp_maker(C384, 91, p384.p.get()), 3));
   mixed.push_back(make_flow(3, 0x13, C1024, modexp_maker(C1024, 0, n1024.get()), 2));
@@ -197,9 +197,18 @@ WDW_TEST(sched_config_weights) {
   mixed.push_back(make_flow(6, 0x16, C256, x25519_maker(), 1, 1));
   mixed.push_back(make_flow(7, 0x17, C256, modexp_maker(C256, 90, p256.n.get()), 3));
   mixed.push_back(make_flow(8, 0x18, C384, modexp_maker(C384, 93, p384.n.get()), 3));
-  mixed.push_back(make_flow(9, 0x19, C1536, modexp_maker(C1536, 30, n1536.get()), 2));
-  for (const Flow& flow : mixed)
-    if (flow.queue != 3 && flow.queue != 4 && flow.queue != 9) world.queue(flow.queue, flow.tenant, 4);
+  mixed.push_back(make_flow(9, 0x13, C1024, modexp_maker(C1024, 0, n1024.get()), 2));
+  for (const Flow& flow : mixed) world.queue(flow.queue, flow.tenant, 4);
+
+  // the own keys are set up under the traffic of the others, whose jobs need none
+  auto setup = [&](Flow& flow, int class_code, int handle, const BIGNUM* modulus) {
+    const Descriptor desc =
+        world.key_setup(KEY_MOD, class_code, handle, bn_to_be(modulus, class_info(class_code).bytes));
+    flow.pending[world.submit(flow.queue, desc)] = desc;
+  };
+  setup(mixed[2], C1024, 0, n1024.get());
+  setup(mixed[3], C2048, 10, n2048.get());
+  for (Flow& flow : mixed) flow.feeding = flow.tenant != 0x13 && flow.tenant != 0x14;
 
   // WEIGHT and QUANTUM rewritten at random times, the edges of both fields included
   const std::vector<uint32_t> weight_values = {1, 255, 0, 256, 2, 128};
@@ -210,11 +219,13 @@ WDW_TEST(sched_config_weights) {
   int changes = 0;
   serve(world, mixed);
   const uint64_t mixed_start = bench.cycle();
-  const uint64_t mixed_end = mixed_start + 150000;
+  uint64_t mixed_end = 0;
   uint64_t next_change = bench.cycle() + bench.rng.range(2000, 20000);
-  while (bench.cycle() < mixed_end) {
+  while (!mixed_end || bench.cycle() < mixed_end) {
     bench.tick(256);
     serve(world, mixed);
+    if (!mixed_end && mixed[2].feeding && mixed[3].feeding) mixed_end = bench.cycle() + 150000;
+    if (bench.cycle() - mixed_start > 1000000) fail("the key setups of queues 3 and 4 did not end");
     if (bench.cycle() < next_change) continue;
     next_change = bench.cycle() + bench.rng.range(5000, 25000);
     const size_t pick = changes < 12 ? static_cast<size_t>(changes / 2) : bench.rng.below(6);
@@ -236,9 +247,10 @@ WDW_TEST(sched_config_weights) {
   }
   for (Flow& flow : mixed) flow.feeding = false;
   drain(world, mixed, 1200000, "the mixed traffic stopped");
-  std::printf("sched_config_weights: %d changes of WEIGHT and QUANTUM under mixed traffic from cycle %llu, drained at "
-              "cycle %llu\n",
-              changes, static_cast<unsigned long long>(mixed_start), static_cast<unsigned long long>(bench.cycle()));
+  std::printf("sched_config_weights: %d changes of WEIGHT and QUANTUM under mixed traffic from cycle %llu, keys set up "
+              "by cycle %llu, drained at cycle %llu\n",
+              changes, static_cast<unsigned long long>(mixed_start), static_cast<unsigned long long>(mixed_end - 150000),
+              static_cast<unsigned long long>(bench.cycle()));
   expect_quiet(world, mixed);
 
   // Eight queues of one-segment jobs in the eight bank sets. Six submitted under a QUOTA of 16
@@ -598,7 +610,7 @@ WDW_TEST(sched_config_slice) {
   // new bound counted from the cycle the write was answered.
   uint64_t preemptions = 0, over = 0, worst = 0, worst_bound = 0;
   std::string first_over;
-  std::map<uint32_t, uint64_t> returns_at;
+  std::map<uint32_t, uint64_t> returns_at, over_at;
   std::vector<int> slot_queue(8, -1);
   size_t replayed = 0;
 
@@ -652,6 +664,7 @@ WDW_TEST(sched_config_slice) {
         std::fill(slot_queue.begin(), slot_queue.end(), -1);
         print_events(gap.stopped - in_force - 700, gap.resumed + 10);
       }
+      if (gap.resumed > deadline) over_at[in_force]++;
       if (gap.resumed > deadline && !over++)
         first_over = "queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
                      " and ran again at cycle " + std::to_string(gap.resumed) + ", " +
@@ -665,8 +678,8 @@ WDW_TEST(sched_config_slice) {
               static_cast<unsigned long long>(worst), static_cast<unsigned long long>(worst_bound),
               static_cast<unsigned long long>(swaps));
   for (const auto& entry : returns_at)
-    std::printf("sched_config_slice: SLICE %u in force at %llu stops\n", entry.first,
-                static_cast<unsigned long long>(entry.second));
+    std::printf("sched_config_slice: SLICE %u in force at %llu stops, %llu returns over the bound\n", entry.first,
+                static_cast<unsigned long long>(entry.second), static_cast<unsigned long long>(over_at[entry.first]));
   if (over) fail(first_over + ", the first of " + std::to_string(over) + " returns over the bound");
   expect(returns_at.count(256) && returns_at[256] > 0, "no preempted job returned while SLICE was 256");
   expect(swaps == preemptions, "SWAPS counted " + std::to_string(swaps) + " but the observation outputs show " +
@@ -687,22 +700,30 @@ struct Held {
   int awaiting_record = 0;
 };
 
-Held held_jobs(World& world, const Watch& watch, int queue, const Flow& flow) {
+// A job is loading from its admission to its first run, active while it runs, standby while
+// preempted, and finishing from the end of its program to its retirement.
+Held held_jobs(World& world, const Watch& watch, int queue, const Flow& flow, uint64_t enabled) {
   std::vector<SlotView> slots(8);
   std::vector<bool> done(8, false);
+  int admitted = 0, started = 0;
   for (const WatchEvent& event : watch.events()) {
     apply_event(slots, event);
+    if (event.kind == EV_ADMIT && static_cast<int>(event.value) == queue && event.cycle >= enabled) admitted++;
     if (event.slot < 0 || event.slot >= 8) continue;
-    if (event.kind == EV_START) done[event.slot] = false;
+    if (event.kind == EV_START) {
+      done[event.slot] = false;
+      started += watch_job(event).queue == queue && event.cycle >= enabled;
+    }
     if (event.kind == EV_DONE_RISE) done[event.slot] = true;
   }
   Held held;
-  int resident = 0;
+  held.loading = std::max(0, admitted - started);
+  int resident = held.loading;
   for (size_t s = 0; s < slots.size(); s++) {
     if (!slots[s].resident || slots[s].job.queue != queue || slots[s].job.sys) continue;
     resident++;
-    if (slots[s].running) held.active++;
-    else if (done[s]) held.finishing++;
+    if (done[s]) held.finishing++;
+    else if (slots[s].running) held.active++;
     else if (slots[s].ran) held.standby++;
     else held.loading++;
   }
@@ -779,7 +800,7 @@ WDW_TEST(sched_config_queue_churn) {
       if (!(queue_read(bench, target.queue, reg::Q_CTRL) & reg::QCTRL_BUSY)) {
         std::printf("sched_config_queue_churn: queue %d idle %llu cycles %s%s\n", target.queue,
                     static_cast<unsigned long long>(bench.cycle() - start), what.c_str(),
-                    bench.cycle() - start > limit ? ", once the other queues were drained" : "");
+                    limit && bench.cycle() - start > limit ? ", once the other queues were drained" : "");
         return;
       }
       if (bench.cycle() - start > limit + 600000) fail("queue " + std::to_string(target.queue) + " stayed busy " + what);
@@ -865,7 +886,7 @@ WDW_TEST(sched_config_queue_churn) {
     const int q = target.queue;
     run_for(bench.rng.range(1000, 5000));
     wait_moment(q, moments[round]);
-    const Held held = held_jobs(world, watch, q, target);
+    const Held held = held_jobs(world, watch, q, target, enabled_at[q]);
     std::printf("sched_config_queue_churn: %s of queue %d %s at cycle %llu with %s\n", kind.c_str(), q,
                 moment_names[moments[round]], static_cast<unsigned long long>(bench.cycle()), describe(held).c_str());
     Held& tally = reached[kind];
@@ -878,8 +899,8 @@ WDW_TEST(sched_config_queue_churn) {
 
     if (kind == "disable") {
       bench.write(reg::queue(q, reg::Q_CTRL), 0);
-      // a job still running its program keeps BUSY high, so enabling again must be refused
-      if (held.loading + held.active + held.standby > 0) {
+      // a job that is loading or preempted keeps BUSY high, so enabling again must be refused
+      if (held.loading + held.standby > 0) {
         uint8_t resp = 0;
         bench.write(reg::queue(q, reg::Q_CTRL), reg::QCTRL_ENABLE, &resp);
         expect(resp == kRespSlverr, "enabling busy queue " + std::to_string(q) + " was answered " + std::to_string(resp));
