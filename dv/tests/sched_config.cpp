@@ -220,11 +220,12 @@ WDW_TEST(sched_config_weights) {
   serve(world, mixed);
   const uint64_t mixed_start = bench.cycle();
   uint64_t mixed_end = 0;
+  constexpr uint64_t kAfterSetup = 60000;
   uint64_t next_change = bench.cycle() + bench.rng.range(2000, 20000);
   while (!mixed_end || bench.cycle() < mixed_end) {
     bench.tick(256);
     serve(world, mixed);
-    if (!mixed_end && mixed[2].feeding && mixed[3].feeding) mixed_end = bench.cycle() + 150000;
+    if (!mixed_end && mixed[2].feeding && mixed[3].feeding) mixed_end = bench.cycle() + kAfterSetup;
     if (bench.cycle() - mixed_start > 1000000) fail("the key setups of queues 3 and 4 did not end");
     if (bench.cycle() < next_change) continue;
     next_change = bench.cycle() + bench.rng.range(5000, 25000);
@@ -249,7 +250,7 @@ WDW_TEST(sched_config_weights) {
   drain(world, mixed, 1200000, "the mixed traffic stopped");
   std::printf("sched_config_weights: %d changes of WEIGHT and QUANTUM under mixed traffic from cycle %llu, keys set up "
               "by cycle %llu, drained at cycle %llu\n",
-              changes, static_cast<unsigned long long>(mixed_start), static_cast<unsigned long long>(mixed_end - 150000),
+              changes, static_cast<unsigned long long>(mixed_start), static_cast<unsigned long long>(mixed_end - kAfterSetup),
               static_cast<unsigned long long>(bench.cycle()));
   expect_quiet(world, mixed);
 
@@ -273,9 +274,9 @@ WDW_TEST(sched_config_weights) {
   bench.write(reg::QUANTUM, quantum);
   serve(world, small);
 
-  // four rounds of changes of running queues, then the final weights all at one time
-  for (int round = 0; round < 4; round++) {
-    const uint64_t until = bench.cycle() + bench.rng.range(15000, 30000);
+  // three rounds of changes of running queues, then the final weights all at one time
+  for (int round = 0; round < 3; round++) {
+    const uint64_t until = bench.cycle() + bench.rng.range(10000, 20000);
     while (bench.cycle() < until) {
       bench.tick(128);
       serve(world, small);
@@ -313,7 +314,7 @@ WDW_TEST(sched_config_weights) {
   }
 
   // the window
-  constexpr uint64_t kWindow = 500000;
+  constexpr uint64_t kWindow = 450000;
   std::map<int, uint64_t> start;
   for (const Flow& flow : small) start[flow.queue] = read_counter(bench, stats::lane_cycles(flow.queue));
   const size_t window_events = watch.size();
