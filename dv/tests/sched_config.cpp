@@ -185,7 +185,7 @@ WDW_TEST(sched_config_weights) {
   const Curve& p256 = curve_for_class(C256);
   const Curve& p384 = curve_for_class(C384);
 
-  // mixed traffic of eight tenants; queue 9 shares the C1024 key of queue 3's tenant
+  // mixed traffic of eight tenants, queue 9 sharing the C1024 key of queue 3's tenant
   Bn n1024 = modulus_of_bits(bench, 1024);
   Bn n2048 = modulus_of_bits(bench, 2048);
   std::vector<Flow> mixed;
@@ -1033,7 +1033,8 @@ WDW_TEST(sched_config_queue_churn) {
       const int value = static_cast<int>(values[bench.rng.below(5)]);
       expect_write(bench, reg::queue(q, reg::Q_QUOTA), static_cast<uint32_t>(value), 0, static_cast<uint32_t>(value),
                    "QUOTA of queue " + std::to_string(q));
-      target.depth = value + 3;
+      // the 16-entry ring must hold every job not yet taken, or TAIL would be a host error
+      target.depth = std::min(value + 3, 12);
       if (!quota_checks.empty() && quota_checks.back().queue == q && quota_checks.back().until == 0)
         quota_checks.back().until = bench.cycle();
       quota_checks.push_back(QuotaCheck{q, value, enabled_at[q], bench.cycle(), 0});
