@@ -1039,7 +1039,16 @@ WDW_TEST(sched_config_queue_churn) {
         quota_checks.back().until = bench.cycle();
       quota_checks.push_back(QuotaCheck{q, value, enabled_at[q], bench.cycle(), 0});
       quota[q] = value;
-      run_for(40000);
+      // until the queue has taken two jobs under the new QUOTA
+      const size_t mark = watch.size();
+      const uint64_t limit = bench.cycle() + 300000;
+      int admits = 0;
+      for (size_t seen = mark; admits < 2;) {
+        run_for(2048);
+        for (; seen < watch.size(); seen++)
+          admits += watch.events()[seen].kind == EV_ADMIT && static_cast<int>(watch.events()[seen].value) == q;
+        if (bench.cycle() > limit) fail("queue " + std::to_string(q) + " took no two jobs under its new QUOTA");
+      }
       quota_checks.back().until = bench.cycle();
     }
   }
