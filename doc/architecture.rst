@@ -296,9 +296,9 @@ working area of its own that it serves between word passes of other jobs by
 round robin. The lanes then build R2 by a Horner loop over the bits of A
 (t = 2t + a_i A, with an MM by A every 16 steps), using masked additions
 because A is secret for a private prime, and R3 = MM(R2, R2). For an RSA_CRT
-key, setup is planned to also form the Montgomery form of qinv and the first
-blinding pair of each half from entropy words with a Fermat inversion. That
-part is not built. At start-up the engine runs the same key setup on the
+key, setup also forms the Montgomery form of qinv and the first blinding pair
+of each half from entropy words, with B = r^(p-2) from a ladder over the
+Fermat exponent. At start-up the engine runs the same key setup on the
 P-256 and P-384 primes and group orders and on 2^255 - 19, whose values are
 constants of the design.
 
@@ -333,11 +333,11 @@ matches its own check of SLICE + 828 + 56, because its sequencer model drains
 up to 20 cycles past the MM latency.
 
 The drain of a displaced job waits for every macro-instruction that the MM
-engine has accepted, not only for multiplications. MO_CHINV takes 442 cycles
-at C256 and 447 at C1024, so a job claimed while a displaced job's MO_CHINV
-is in flight waits past the bound, and the assertion fails at the top level
-(see the known issues). The sequencer must park or restart an accepted
-MO_CHINV at a drain to keep the bound.
+engine has accepted, not only for multiplications. The sequencer therefore
+hands a channel inversion to the engine as eight MO_CHINV steps, each shorter
+than an MM, and parks the steps not yet accepted at a drain. A drain that
+issues the final PMUL of a program can last L_MM plus that PMUL, which the
+bound does not allow for (see the known issues).
 
 wdw_sched and its submodules take the queue count (``QUEUES``) and the
 segment count (``SEGS``) as parameters, 64 and 4 in the product. With
@@ -409,6 +409,18 @@ Memories
      - 2
      - 64 x 128 each
      - two 1R1W 64 x 64 register files each
+   * - scheduler deficits
+     - 1
+     - 64 deficits of 64 bits, eight per refill group
+     - eight 1R1W 64 x 64 register files, eight rows used
+   * - scheduler completion buffer
+     - 1
+     - 40 records of 128 bits
+     - two 1R1W 64 x 64 register files
+   * - statistics counters
+     - 2
+     - 64 and 128 counters of 48 bits
+     - one 1R1W register file of 64 bits per word each
 
 Budgets
 -------

@@ -449,7 +449,8 @@ Programs
 
 The figures below are macro-instruction counts (each CHINV step counted),
 MM counts, and cycles from job start to done with the job alone, measured by
-the sequencer testbench (dv/unit/seq, make test) against its engine model. The model starts
+the sequencer testbench (dv/unit/seq, make test) against its engine model on
+the RTL of commit 9acfd41. The model starts
 independent MMs 28, 36 or 172 cycles apart with latencies of 92, 100 or 185
 cycles (C256, C384, larger classes), and gives each CHINV step 70 cycles and
 every other macro-instruction 8. For C384 and for C1536 and above these are
@@ -469,15 +470,15 @@ once. A second draw, forced by an entropy value equal to p, added 305 cycles.
    * - key setup C256 / C384
      - 802 / 1,194
      - 17 / 25
-     - 6,796 / 10,179
+     - 6,796 / 10,177
    * - key setup C1024 / C1536 / C2048
      - 3,154 / 4,722 / 6,290
      - 65 / 97 / 129
-     - 30,433 / 45,271 / 59,904
+     - 30,433 / 45,281 / 59,907
    * - key setup C3072 / C4096
      - 9,426 / 12,562
      - 193 / 257
-     - 89,408 / 118,906
+     - 89,408 / 118,899
    * - RSA_CRT key setup, one C1024 half
      - 6,431
      - 2,244
@@ -493,15 +494,15 @@ once. A second draw, forced by an entropy value equal to p, added 305 cycles.
    * - ECDSA verify P-256 / P-384
      - 41,922 / 62,967
      - 14,679 / 22,156
-     - 508,179 / 951,222
+     - 507,880 / 950,971
    * - MODEXP, 64-bit exponent, C256 / C1024
      - 130
      - 105
-     - 9,602 / 20,780
+     - 9,602 / 20,783
    * - RSA public C2048
      - 130
      - 105
-     - 20,180
+     - 20,172
    * - X25519
      - 5,631
      - 3,063

@@ -28,31 +28,37 @@ Targets
      - at most 300,000, halves concurrent on 32-lane halves
      - met
      - ``make test``, ``top_rsa2048_sign_cycles``
-     - 5f6aa40
+     - 9acfd41
    * - P-256 ECDSA sign on one segment, doorbell to completion record
      - 370,533 cycles
      - at most 450,000
      - met
      - ``make test``, ``top_p256_sign_cycles``
-     - 5f6aa40
+     - 9acfd41
    * - four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone
      - 0.62 %
      - at most 5 %
      - met
      - ``make test``, ``top_p256_sign_x4``
-     - 5f6aa40
-   * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 1.8 % on seed 1 and up to 10.9 % on seeds 2 and 4 to 8, and 10.1 % in ``top_fairness_small`` seed 1, see `Fair share`_
+     - 9acfd41
+   * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level, seed 1
+     - worst error 1.8 % in ``top_fairness`` and 10.1 % in ``top_fairness_small``, see `Fair share`_
      - within 5 % of the weight share
      - missed, a stated limit
-     - ``make test`` and ``make test-long``, ``top_fairness`` and ``top_fairness_small``
+     - ``make test``, ``top_fairness`` and ``top_fairness_small``
+     - 9acfd41
+   * - the same share, ``top_fairness`` seeds 2 to 8
+     - met on seed 3, missed on the others by up to 10.9 %, see `Fair share`_
+     - within 5 % of the weight share
+     - missed, a stated limit
+     - ``make test-long``, ``top_fairness``
      - 5f6aa40
    * - wait of a preempted job from leaving its segments to running again
      - worst 2,369 cycles against a bound of 2,394, none of 182 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
      - met
      - ``make test``, ``top_bounded_wait``
-     - 5f6aa40
+     - 9acfd41
    * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
      - +478 ps, see `Synthesis`_
      - 0 ps or more
@@ -262,8 +268,8 @@ of each running context and recorded these shares in a85339d.
 
 At the top level, ``top_fairness`` and ``top_fairness_small`` run the same mix
 through descriptors, DMA and the engine, and read each share from the
-Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
-``make test-long``.
+Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
+``top_fairness`` in ``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -274,103 +280,100 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - Queue 52 (2)
      - Queue 53 (4)
      - Verdict
+     - Measured by
      - Commit
-   * - ``top_fairness`` 1
-     - 0.1286
-     - 0.1119
-     - 0.2409
-     - 0.5187
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 2
-     - 0.1103
-     - 0.1341
-     - 0.2441
-     - 0.5115
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 3
-     - 0.1110
-     - 0.1223
-     - 0.2449
-     - 0.5218
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 4
-     - 0.1148
-     - 0.1308
-     - 0.2408
-     - 0.5136
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 5
-     - 0.1206
-     - 0.1242
-     - 0.2539
-     - 0.5013
-     - met
-     - e3f4534
-   * - ``top_fairness`` 6
-     - 0.1080
-     - 0.1292
-     - 0.2569
-     - 0.5059
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 7
-     - 0.1176
-     - 0.1218
-     - 0.2380
-     - 0.5227
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 8
-     - 0.1338
-     - 0.1345
-     - 0.2348
-     - 0.4969
-     - missed
-     - e3f4534
-   * - ``top_fairness_small`` 1
-     - 0.1252
-     - 0.1257
-     - 0.2423
-     - 0.5067
-     - met
-     - 3448d14
    * - ``top_fairness`` 1
      - 0.1273
      - 0.1253
      - 0.2495
      - 0.4980
      - met
-     - 5f6aa40
+     - ``make test``
+     - 9acfd41
    * - ``top_fairness_small`` 1
      - 0.1234
      - 0.1376
      - 0.2571
      - 0.4818
      - missed
+     - ``make test``
+     - 9acfd41
+   * - ``top_fairness`` 2
+     - 0.1213
+     - 0.1114
+     - 0.2492
+     - 0.5181
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 3
+     - 0.1201
+     - 0.1197
+     - 0.2404
+     - 0.5198
+     - met
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 4
+     - 0.1345
+     - 0.1236
+     - 0.2421
+     - 0.4998
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 5
+     - 0.1206
+     - 0.1335
+     - 0.2471
+     - 0.4989
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 6
+     - 0.1238
+     - 0.1145
+     - 0.2544
+     - 0.5073
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 7
+     - 0.1257
+     - 0.1169
+     - 0.2444
+     - 0.5130
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 8
+     - 0.1379
+     - 0.1196
+     - 0.2438
+     - 0.4987
+     - missed
+     - ``make test-long``
      - 5f6aa40
 
-The misses are a limit
-of two resident jobs per segment, which the architecture document explains in
-section Fair-share bound. The drain, admission and fetch changes of 5f6aa40
-moved seed 1 of ``top_fairness`` inside the figure and seed 1 of
-``top_fairness_small`` outside it. On that design seeds 2 to 8 of
-``top_fairness``, run one by one with the binary of ``make test``, meet the
-figure on seed 3 and miss it on the others, by up to 10.9 % (the known-issues
-list gives their shares).
+The misses are a limit of two resident jobs per segment, which the
+architecture document explains in section Fair-share bound. Seed 1 of both
+tests gave the same shares on 9acfd41 as on 5f6aa40. Seeds 2 to 8 were run one
+by one with the binary of ``make test`` on 5f6aa40 and have not been run on
+9acfd41, whose RTL differs from 5f6aa40 only in how the admission builds its
+key check. On the design of e3f4534, before the drain, admission and fetch
+changes of 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to
+13.6 %, and ``top_fairness_small`` seed 1 met the figure on 3448d14. The
+known-issues list gives those shares.
 
-The top level misses by more than the scheduler testbench for two reasons. A
-C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
-active cycles on seed 1, read by a copy of the test that sampled the scheduler
-in every cycle), against a mean of 1.92 million in the testbench, so one job is
-15 % of a weight-1 share instead of 12 %. The weight-4 queue also takes 0.5115
-to 0.5227 on seeds 1 to 4 and 7, and its deficit rises far above WEIGHT * QUANTUM,
-because it gathers refills while it holds its QUOTA of 4 and so has no waiting
-head. The deficits therefore spread over about twice the range that they take
-in the testbench. The jobs of a queue count against
+The top level misses by more than the scheduler testbench for two reasons,
+which a copy of the test that sampled the scheduler in every cycle showed on
+the design of e3f4534. A C2048 job at the top level is charged about 2.35
+million lane-cycles (36,700 active cycles on seed 1), against a mean of 1.92
+million in the testbench, so one job is 15 % of a weight-1 share instead of
+12 %. The deficit of the weight-4 queue also rises far above
+WEIGHT * QUANTUM, because it gathers refills while it holds its QUOTA of 4 and
+so has no waiting head. The deficits therefore spread over about twice the
+range that they take in the testbench. The jobs of a queue count against
 QUOTA while they load their operands over DMA and while they finish their
 reverse conversion, result writes and completion record, which take far
 longer at the top level than in the testbench. The known-issues list gives
@@ -384,7 +387,8 @@ every preempted job on the observation outputs from the cycle it leaves its
 segments to the cycle it runs again, and compares the wait with
 SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
 in between. The worst return took 2,369 cycles (queue 57) against a bound of
-2,394, and none of 182 returns was over its bound (5f6aa40). On e3f4534 the
+2,394, and none of 182 returns was over its bound, on 5f6aa40 and again on
+9acfd41. On e3f4534 the
 worst return took 2,396 cycles against 2,266, because a drain waited for a
 whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
 steps that are each shorter than an MM. The assertion ``a_bounded_wait``
