@@ -206,7 +206,8 @@ requirement allows 5 % of each.
 The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 ``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
 35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
-of each running context and recorded these shares in a85339d.
+of each running context, and gave these shares on 9acfd41, the same as on
+a85339d for the seeds recorded there. Seeds 4 and 5 are the small variant.
 
 .. list-table::
    :header-rows: 1
@@ -236,16 +237,16 @@ of each running context and recorded these shares in a85339d.
      - 0.4904
      - missed
    * - 4 (small)
-     - met
-     - met
-     - met
-     - met
+     - 0.1242
+     - 0.1235
+     - 0.2464
+     - 0.5059
      - met
    * - 5 (small)
-     - met
-     - met
-     - met
-     - met
+     - 0.1244
+     - 0.1194
+     - 0.2492
+     - 0.5070
      - met
    * - 6
      - 0.1256

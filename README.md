@@ -51,10 +51,10 @@ over two bases of primes 2^32 - c with basis extension on a segmentable ring, as
 
 ## Release
 
-This tree is the current state of development and is not a release. Its
-failing tests, missed targets and features not yet built are listed in
-`dv/tests/known_issues.txt`, one line and a reason each, and the results below
-show which targets are met.
+This tree is not a release. Release 1.0 needs `make acceptance` and
+`make test-long`, each run whole on the released commit, and neither has been
+run whole on this tree. Its failing tests, missed targets and features not yet
+built are listed in `dv/tests/known_issues.txt`, one line and a reason each.
 
 ## Building and testing
 
@@ -90,8 +90,7 @@ case, and every target measured in cycles. `make test-long` holds the repeats:
 `top_fairness` and `stats_mixed` on seeds 2 to 8, second keys, sizes and edge
 moduli of an operation, further error and abort placements, the constant-time
 comparisons other than `x25519_constant_time`, the figures that no target
-states, and the reduced build of every operation. `make test-long` has not been
-run as a whole on the current RTL.
+states, and the reduced build of every operation.
 
 `make pnr` runs the stock OpenROAD flow on the lane, the ring, the scheduler and
 the DMA unit one at a time, from one config and SDC, because the full design is
