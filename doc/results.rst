@@ -105,6 +105,10 @@ otherwise. No requirement states these figures.
      - 552,024 and 1,114,341
      - ``make test-long``, ``key_setup_rsa_crt``
      - 3448d14
+   * - RSA_CRT key setup at 2048 bits, before the sign of the same test
+     - 552,674
+     - ``make test``, ``top_rsa2048_sign_cycles``
+     - 9acfd41
    * - RSA_CRT key setup at 4096 bits
      - 3,058,158
      - ``make test-long``, ``rsa_sign_4096``
@@ -118,9 +122,13 @@ otherwise. No requirement states these figures.
      - ``make test-long``, ``measure_ecdh``
      - 639f522
    * - 4096-bit operand, binary to residues (plan about 2,100)
-     - 2,070
+     - 2,067
      - ``make test``, ``dv/unit/fwd``
-     - f3b22d9
+     - 9acfd41
+   * - boot-table load, full build and build without C4096
+     - 87,590 for 70,005 constant words and 79,009 for 36,078
+     - ``make test``, ``dv/unit/fwd``
+     - 9acfd41
    * - reverse conversion and store at 256, 2048 and 4096 bits
      - 135, 2,590 and 9,239
      - ``make test``, ``dv/unit/rev``
@@ -136,7 +144,8 @@ Montgomery multiplication
 
 The latency runs from acceptance of an MM by the engine to its last result
 write, and the interval is the spacing of independent MMs. Both are measured
-by ``dv/unit/chan`` in ``make test`` (f3b22d9). The plan columns are the
+by ``dv/unit/chan`` in ``make test``, on f3b22d9 and with the same figures on
+9acfd41. The plan columns are the
 estimates of the architecture document, section Budgets, from which the
 RSA-2048 and P-256 sign targets were planned. Both sign targets are met at the
 measured figures, so the estimates are not targets of their own.
@@ -394,7 +403,8 @@ worst return took 2,396 cycles against 2,266, because a drain waited for a
 whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
 steps that are each shorter than an MM. The assertion ``a_bounded_wait``
 checks every eligible or claimed slot against the same bound in every
-top-level test, and no test of ``make test`` stops on it on 5f6aa40.
+top-level test. No test of ``make test`` stopped on it on 5f6aa40, and none of
+the top-level runs of 9acfd41 listed in `Runs on 9acfd41`_ did.
 
 Acceptance
 ----------

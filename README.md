@@ -99,27 +99,29 @@ far past 40,000 cells. The full design is synthesized and timed by `make synth`.
 ## Results
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
-and test that measured it. The measurement details, the commit of each figure
-and the figures that no target states are in `doc/results.rst`.
+and test that measured it. Those marked 9acfd41 were measured on the RTL of
+this tree, and the others on the earlier commit given. The measurement
+details and the figures that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment | 370,533 cycles | at most 450,000 | `make test`, `top_p256_sign_cycles` |
-| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level | worst error 1.8 % on seed 1; seeds 1 and 3 meet and seeds 2 and 4 to 8 miss by up to 10.9 %, a stated limit | within 5 % | `make test`, `top_fairness` |
-| fair share of the same mix, scheduler testbench | worst error 6.2 % (seeds 2, 3 and 8 miss), missed, a stated limit | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| fair share with one weight-1 queue of C256 jobs only | worst error 10.1 %, missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
-| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
-| acceptance, 24 keys per signing operation and size | 110 of 120 keys run on an earlier RTL, all passed | all 120 pass | `make acceptance` |
-| worst setup slack of the full design at 320 MHz, slow corner | +478 ps on an earlier RTL | 0 or more | `make synth` |
-| scheduler size for layout | 74,914 cells, +795 ps setup slack, above the 60,000 cells one layout can route here | at most about 60,000 cells | `make synth-sched` |
-| layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC (sign-off step rerun on the routed layout) | no negative slack | `make pnr-lane` |
-| layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed | no negative slack | `make pnr-dma` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent (9acfd41) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment | 370,533 cycles (9acfd41) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
+| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (9acfd41) | at most 5 % | `make test`, `top_p256_sign_x4` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 1.8 %, met (9acfd41) | within 5 % | `make test`, `top_fairness` |
+| the same, seeds 2 to 8 | met on seed 3, missed on the others by up to 10.9 %, a stated limit (5f6aa40) | within 5 % | `make test-long`, `top_fairness` |
+| the same with one weight-1 queue of C256 jobs only | worst error 10.1 %, missed, a case of the same limit (9acfd41) | within 5 % | `make test`, `top_fairness_small` |
+| the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (9acfd41) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met (9acfd41) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
+| acceptance, 24 keys per signing operation and size | 110 of 120 keys run, all passed (3d5a359) | all 120 pass | `make acceptance` |
+| worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
+| scheduler synthesis | 74,914 cells and +795 ps setup slack (5f6aa40), above the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
+| layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
+| layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed (e3f4534) | no negative slack | `make pnr-dma` |
 | line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction, bounded wait and admission progress undecided | proved | `make formal` |
-| one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved) | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| `.ci/run` on two cores | 49.5 minutes (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | under 75 minutes, limit 120 | `.ci/run` on a clean clone pinned to two cores |
+| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction (9acfd41), bounded wait and admission progress undecided | proved | `make formal` |
+| one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved), last run whole on fa3feb6 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
+| CI time on two cores | 49.5 minutes (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
