@@ -559,13 +559,11 @@ not depend on the key. Each ladder starts with ``bits_rewind``, a bit reset
 that also empties the bit buffer, because the buffer holds 4096 bits a job
 and a C4096 half streams 4160.
 
-Measured by the top-level test ``key_setup_rsa_crt`` (make test), from the
-TAIL write to the completion record with the job alone: RSA-2048 key setup
-555,501 cycles, RSA-3072 1,119,419 cycles and RSA-4096 3,071,652 cycles.
-These figures were taken before ``MODULUS_MMK``, ``SQUARE_M1`` and
-``BLIND_STEP`` became subroutines, a change that added 2 cycles to a C1024
-half in dv/unit/seq (427,919 to 427,921), and before CHINV was issued in
-steps, which added 490 more (428,411).
+An RSA_CRT key setup takes, from the TAIL write to the completion record with
+the job alone, 552,674 cycles at 2048 bits (``top_rsa2048_sign_cycles``,
+make test, 9acfd41), 1,114,341 cycles at 3072 bits (``key_setup_rsa_crt``,
+make test-long, 3448d14) and 3,058,158 cycles at 4096 bits
+(``rsa_sign_4096``, make test-long, 3448d14).
 
 For C4096 the single context runs both halves from the same two tables: the
 p half, a macro that waits until the p half's stores have read their
@@ -784,17 +782,19 @@ Not built
 
 * Fermat inversion is plain square-and-multiply, with no addition chain.
 
-The programs pass dv/unit/seq against its engine model. At the top level a
-P-256 ECDSA sign takes 370,370 cycles from the TAIL write to the completion
-record with a memory latency of 100 cycles, measured by the test
-``top_p256_sign_cycles`` of ``make test``. Of these, 176 cycles come from the
-full-width beta and its zero test, which replaced one plus 64 bits of
-entropy. Four such signs from four queues
-on the four segments at once each took at most 0.62 percent longer than one
-alone (test ``top_p256_sign_x4`` of ``make test``), because the shared units
-serve a sign only at its start and end. With a memory latency of 20 cycles a
-P-256 sign took 373,446 cycles, the same for every key, digest and nonce tried
-(test ``ecdsa_constant_time_p256`` of ``make test-long``), before the MM engine
-released an MM's hazards with its last write. A P-384 sign takes 658,615 cycles
-in the same way (test ``ecdsa_constant_time_p384`` of ``make test-long``). Top-level tests that still fail are listed with their reasons in
+Measured cycles
+---------------
+
+The programs pass dv/unit/seq against its engine model (make test,
+9acfd41). At the top level a P-256 ECDSA sign takes 370,533 cycles from the
+TAIL write to the completion record with a memory latency of 100 cycles,
+measured by the test ``top_p256_sign_cycles`` of ``make test`` on 9acfd41.
+Four such signs from four queues on the four segments at once each took at
+most 0.62 percent longer than one alone (test ``top_p256_sign_x4`` of
+``make test``, 9acfd41), because the shared units serve a sign only at its
+start and end. With a memory latency of 20 cycles a P-384 sign took 658,615
+cycles, the same for every key, digest and nonce tried (test
+``ecdsa_constant_time_p384`` of ``make test-long``, 639f522). The results
+document gives the other operation latencies with the commit of each.
+Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.

@@ -129,10 +129,14 @@ otherwise. No requirement states these figures.
      - 87,590 for 70,005 constant words and 79,009 for 36,078
      - ``make test``, ``dv/unit/fwd``
      - 9acfd41
-   * - reverse conversion and store at 256, 2048 and 4096 bits
-     - 135, 2,590 and 9,239
+   * - reverse conversion and store at 256, 2048 and 4096 bits, every input ready
+     - 136, 2,594 and 9,236
      - ``make test``, ``dv/unit/rev``
-     - f3b22d9
+     - 9acfd41
+   * - M1 mod N in wdw_rev at 256, 2048 and 4096 bits
+     - 1,595, 37,938 and 145,443
+     - ``make test``, ``dv/unit/rev``
+     - 9acfd41
 
 The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
 and ``rsa_constant_time_4096``) passed when run one by one with the binary of
