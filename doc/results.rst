@@ -795,3 +795,153 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
    * - ring, synthesized (``make gate-ring``)
      - passed
      - ring RTL of e3f4534
+
+Runs on 9acfd41
+---------------
+
+The runs below were made on the RTL of commit 9acfd41, the RTL of this tree.
+The top-level tests ran with seed 1 one by one from a full build made by
+``dv/run_tests.sh`` without the profile-guided compile, each from the boot
+snapshot where its list line allows it. Their cycles are those of the whole
+run, the boot included. No run stopped on an assertion. The unit testbenches
+ran with their own scripts and the proofs with ``make formal-<proof>``.
+``make test`` and ``make test-long`` were not run whole, and the build
+without the 4096 class and X25519 was not built at the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top-level test, seed 1
+     - Make target
+     - Verdict
+     - Cycles
+   * - ``top_bounded_wait``
+     - ``make test``
+     - passed
+     - 783,832
+   * - ``top_fairness``
+     - ``make test``
+     - passed
+     - 2,882,257
+   * - ``top_fairness_small``
+     - ``make test``
+     - failed, known (``top_fairness_small``)
+     - 2,710,889
+   * - ``top_p256_sign_cycles``
+     - ``make test``
+     - passed
+     - 506,572
+   * - ``top_p256_sign_x4``
+     - ``make test``
+     - passed
+     - 881,009
+   * - ``top_rsa2048_sign_cycles``
+     - ``make test``
+     - passed
+     - 935,443
+   * - ``top_admission_large``
+     - ``make test``
+     - passed
+     - 490,097
+   * - ``top_abort_loading``
+     - ``make test``
+     - passed
+     - 864,736
+   * - ``top_range_reuse``
+     - ``make test``
+     - passed
+     - 864,736
+   * - ``ecdsa_p256``
+     - ``make test``
+     - passed
+     - 507,915
+   * - ``ecdsa_p384``
+     - ``make test``
+     - passed
+     - 796,698
+   * - ``modexp_keys``
+     - ``make test``
+     - passed
+     - 603,101
+   * - ``reset_mid_traffic``
+     - ``make test``
+     - passed
+     - 42,949
+   * - ``axuser_requester``
+     - ``make test``
+     - passed
+     - 148,714
+   * - ``top_refill_idle_bank``
+     - ``make test``
+     - passed
+     - 478,158
+   * - ``rsa_sign_preempted``
+     - ``make test``
+     - passed
+     - 1,291,507
+   * - ``top_expiry_chinv``
+     - ``make test``
+     - passed
+     - 426,349
+   * - ``top_preempt_last_mm_aimed``
+     - ``make test``
+     - passed
+     - 607,153
+   * - ``top_stuck_queue``
+     - ``make test``
+     - passed
+     - 916,584
+   * - ``completion_ring_full``
+     - ``make test``
+     - passed
+     - 22,863
+   * - ``quota_limits_outstanding``
+     - ``make test``
+     - passed
+     - 208,401
+   * - ``top_disable_admission``
+     - ``make test``
+     - passed
+     - 917,503
+   * - ``top_halt_admission``
+     - ``make test``
+     - passed
+     - 709,069
+   * - ``top_modexp_c3072``
+     - ``make test``
+     - passed
+     - 870,570
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit testbench or proof
+     - Make target
+     - Verdict
+   * - dv/unit/chan
+     - ``make test``
+     - passed
+   * - dv/unit/dma
+     - ``make test``
+     - passed
+   * - dv/unit/fwd
+     - ``make test``
+     - passed, with and without C4096
+   * - dv/unit/rev
+     - ``make test``
+     - passed
+   * - dv/unit/sched
+     - ``make test``
+     - passed, every case but fairness
+   * - dv/unit/sched_fairness
+     - ``make test``
+     - failed on seeds 2, 3 and 8, known (``unit/sched_fairness``)
+   * - dv/unit/seq
+     - ``make test``
+     - passed
+   * - ``banks``
+     - ``make formal``
+     - passed, k-induction at length 4
+   * - ``segments``
+     - ``make formal``
+     - passed, k-induction at length 4
