@@ -426,8 +426,8 @@ Budgets
 -------
 
 The planned limits of the MM engine are listed beside the values measured by
-dv/unit/chan (make test, 9acfd41). The bounded wait in the interface document uses the
-measured latencies as L_MM. The measured intervals exceed the plan in every
+dv/unit/chan (make test, 9acfd41). The bounded wait in the interface document
+uses the measured latencies as L_MM. The measured intervals exceed the plan in every
 class, and the measured latency exceeds the limit for C384, C1536 and C3072.
 
 .. list-table::

@@ -467,8 +467,9 @@ empty environment apart from PATH and CI=true, pinned to two cores
 minutes: 32.8 for lint, elab, the four proofs and ``make test`` (94 passed,
 0 failed, 2 known, with lint, elab and the proofs done after 6.5 minutes beside
 the test builds), and 16.7 for ``make mutants`` (44 passed and 1 failed,
-mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level runs
-took 1,953 CPU seconds.
+mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level
+runs took 1,953 CPU seconds. ``.ci/run`` calls ``make ci``, and the run misses
+the requirement's aim of half an hour. ``.ci/run`` has not been run on 9acfd41.
 
 Earlier, ``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
 (``taskset -c 0,1``) with an empty HOME while a layout ran on the other six
@@ -492,7 +493,7 @@ e3f4534.
    * - ``make mutants``, run alone in the same clone
      - 32.6 minutes, 61 CPU minutes for 44 mutants
    * - total
-     - 102.1 minutes, against an aim of 90 and a CI limit of 120
+     - 102.1 minutes, against the requirement's aim of half an hour
    * - top-level simulation speed, full build with the profile-guided compile, after the restored boot
      - 8,740 cycles per CPU second
 
