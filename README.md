@@ -121,7 +121,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction (9acfd41), bounded wait and admission progress undecided | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved), last run whole on fa3feb6 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI time on two cores | 49.5 minutes (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| CI time on two cores | 49.5 minutes, missed (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
