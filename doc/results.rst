@@ -93,7 +93,7 @@ otherwise. No requirement states these figures.
      - Cycles
      - Measured by
      - Commit
-   * - RSA-4096 CRT sign
+   * - RSA-4096 CRT sign, memory latency 20
      - 1,614,087 for both keys run. Measured before the MM engine released an MM's hazards with its last write, which made every other sign in this document 1 to 2 % faster
      - ``make test-long``, ``rsa_constant_time_4096``
      - 4cde570
@@ -101,7 +101,7 @@ otherwise. No requirement states these figures.
      - 658,615, the same for every key, digest and nonce run
      - ``make test-long``, ``ecdsa_constant_time_p384``
      - 639f522
-   * - RSA_CRT key setup at 2048 and 3072 bits
+   * - RSA_CRT key setup at 2048 and 3072 bits, the memory model's default timing
      - 552,024 and 1,114,341
      - ``make test-long``, ``key_setup_rsa_crt``
      - 3448d14
@@ -113,14 +113,14 @@ otherwise. No requirement states these figures.
      - 3,058,158
      - ``make test-long``, ``rsa_sign_4096``
      - 3448d14
-   * - P-256 ECDH
-     - 272,599
+   * - P-256 ECDH, memory latency 20, the same for a random scalar and n - 1
+     - 272,762
      - ``make test-long``, ``measure_ecdh``
-     - 639f522
-   * - P-384 ECDH
-     - 510,624
+     - 9acfd41
+   * - P-384 ECDH, memory latency 20, the same for a random scalar and n - 1
+     - 510,787
      - ``make test-long``, ``measure_ecdh``
-     - 639f522
+     - 9acfd41
    * - 4096-bit operand, binary to residues (plan about 2,100)
      - 2,067
      - ``make test``, ``dv/unit/fwd``
@@ -442,7 +442,7 @@ of a kind took the same number of cycles from issue to completion.
      - 557,767
      - 3d5a359
      - 3448d14
-   * - RSA-4096 CRT sign
+   * - RSA-4096 CRT sign, memory latency 20
      - 14 of 24 run, 14 passed (keys 00 to 13)
      - 1,614,087
      - 3d5a359
