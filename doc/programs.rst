@@ -561,9 +561,11 @@ and a C4096 half streams 4160.
 
 An RSA_CRT key setup takes, from the TAIL write to the completion record with
 the job alone, 552,674 cycles at 2048 bits (``top_rsa2048_sign_cycles``,
-make test, 9acfd41), 1,114,341 cycles at 3072 bits (``key_setup_rsa_crt``,
-make test-long, 3448d14) and 3,058,158 cycles at 4096 bits
-(``rsa_sign_4096``, make test-long, 3448d14).
+make test, 9acfd41), 1,114,539 cycles at 3072 bits (``key_setup_rsa_crt``,
+make test-long, 9acfd41) and 3,058,158 cycles at 4096 bits
+(``rsa_sign_4096``, make test-long, 3448d14). The first test has a memory
+latency of 100 cycles. With the memory model's default timing,
+``key_setup_rsa_crt`` gave 552,233 cycles at 2048 bits.
 
 For C4096 the single context runs both halves from the same two tables: the
 p half, a macro that waits until the p half's stores have read their

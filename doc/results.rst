@@ -102,9 +102,9 @@ otherwise. No requirement states these figures.
      - ``make test-long``, ``ecdsa_constant_time_p384``
      - 639f522
    * - RSA_CRT key setup at 2048 and 3072 bits, the memory model's default timing
-     - 552,024 and 1,114,341
+     - 552,233 and 1,114,539
      - ``make test-long``, ``key_setup_rsa_crt``
-     - 3448d14
+     - 9acfd41
    * - RSA_CRT key setup at 2048 bits, before the sign of the same test
      - 552,674
      - ``make test``, ``top_rsa2048_sign_cycles``
