@@ -49,7 +49,7 @@ in the results document, section Runs on 9acfd41.
      - high
      - every request carries slot and generation, a job retires only with nothing outstanding, beats of a dead generation are dropped, and fwd and rev state is flushed
      - dv/unit/dma ``dead generation``, ``top_abort_loading`` (SLVERR on the first operand burst of a C2048 job that loads beside another tenant's running job, with 300 to 700 cycles of read latency, then a third tenant's job in its bank), ``top_abort_loading_abort`` (the same with a queue abort while loading), ``top_range_reuse`` and ``top_range_reuse_exponent`` (a RANGE failure of the base or the exponent while loading)
-     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) not run.
+     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) were not run.
 
    * - DR-4
      - a C1024 job on segments 0 and 1 needs segment 0's input to take segment 1's last lane, which the ring could not do, so no 32-lane ring existed and the C2048 and C3072 CRT halves could not run
@@ -70,14 +70,14 @@ in the results document, section Runs on 9acfd41.
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
      - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` (Garner's step), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
-     - dv/unit/rev, dv/unit/fwd, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) not run.
+     - dv/unit/rev, dv/unit/fwd, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass. ``key_setup_rsa_crt`` (``make test-long``) passes. ``rsa_sign_2048`` (``make test-long``) was not run.
 
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
      - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and n - 2) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
-     - dv/unit/chan passes. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) not run.
+     - dv/unit/chan passes. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) were not run.
 
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products
@@ -112,7 +112,7 @@ in the results document, section Runs on 9acfd41.
      - high
      - once a half starts writing its pair back, both members are stored before an abort or error takes effect, and the key lock is released only after that
      - ``top_rsa_sign_abort_pair`` (aborts and a DMA_WRITE error near the end of a sign, then further signs with the key, which verify)
-     - ``top_rsa_sign_abort_pair`` (``make test-long``) not run. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
+     - ``top_rsa_sign_abort_pair`` (``make test-long``) was not run. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
 
    * - DR-13
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory
@@ -133,14 +133,14 @@ in the results document, section Runs on 9acfd41.
      - medium
      - a head whose key is locked, or a key setup or delete waiting for the use count, is left out of the pointer, the reservation and the refill test until the key is released
      - dv/unit/sched ``lock``, ``top_rsa_sign_same_key``
-     - ``lock`` passes. ``top_rsa_sign_same_key`` (``make test-long``) not run.
+     - ``lock`` passes. ``top_rsa_sign_same_key`` (``make test-long``) was not run.
 
    * - DR-16
      - one tenant's key setup held the shared reverse converter for over 100,000 cycles
      - medium
      - key-setup reduction has its own working area in wdw_rev, which serves other jobs between word passes by round robin
      - dv/unit/rev ``overlap_and_write_error`` (M1 mod N beside conversions of other slots), ``top_key_setup_concurrent``
-     - ``overlap_and_write_error`` passes. ``top_key_setup_concurrent`` (``make test-long``) not run.
+     - ``overlap_and_write_error`` passes. ``top_key_setup_concurrent`` (``make test-long``) was not run.
 
    * - DR-17
      - charging only at departure let a long-running job overrun its share

@@ -912,6 +912,14 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test``
      - passed
      - 870,570
+   * - ``measure_ecdh``
+     - ``make test-long``
+     - passed
+     - 1,702,976
+   * - ``key_setup_rsa_crt``
+     - ``make test-long``
+     - passed
+     - 2,356,136
 
 .. list-table::
    :header-rows: 1
