@@ -794,9 +794,9 @@ measured by the test ``top_p256_sign_cycles`` of ``make test`` on 9acfd41.
 Four such signs from four queues on the four segments at once each took at
 most 0.62 percent longer than one alone (test ``top_p256_sign_x4`` of
 ``make test``, 9acfd41), because the shared units serve a sign only at its
-start and end. With a memory latency of 20 cycles a P-384 sign took 658,615
+start and end. With a memory latency of 20 cycles a P-384 sign took 658,778
 cycles, the same for every key, digest and nonce tried (test
-``ecdsa_constant_time_p384`` of ``make test-long``, 639f522). The results
+``ecdsa_constant_time_p384`` of ``make test-long``, 9acfd41). The results
 document gives the other operation latencies with the commit of each.
 Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.

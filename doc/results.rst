@@ -97,10 +97,10 @@ otherwise. No requirement states these figures.
      - 1,614,087 for both keys run. Measured before the MM engine released an MM's hazards with its last write, which made every other sign in this document 1 to 2 % faster
      - ``make test-long``, ``rsa_constant_time_4096``
      - 4cde570
-   * - P-384 ECDSA sign, issue to completion with fixed memory latency
-     - 658,615, the same for every key, digest and nonce run
+   * - P-384 ECDSA sign, memory latency 20
+     - 658,778, the same for every key, digest and nonce run
      - ``make test-long``, ``ecdsa_constant_time_p384``
-     - 639f522
+     - 9acfd41
    * - RSA_CRT key setup at 2048 and 3072 bits, the memory model's default timing
      - 552,233 and 1,114,539
      - ``make test-long``, ``key_setup_rsa_crt``
@@ -920,6 +920,10 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 2,356,136
+   * - ``ecdsa_constant_time_p384``
+     - ``make test-long``
+     - passed
+     - 1,454,027
 
 .. list-table::
    :header-rows: 1
