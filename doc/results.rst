@@ -109,7 +109,7 @@ otherwise. No requirement states these figures.
      - 552,674
      - ``make test``, ``top_rsa2048_sign_cycles``
      - 9acfd41
-   * - RSA_CRT key setup at 4096 bits
+   * - RSA_CRT key setup at 4096 bits, the memory model's default timing
      - 3,058,158
      - ``make test-long``, ``rsa_sign_4096``
      - 3448d14
