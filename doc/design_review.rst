@@ -49,7 +49,7 @@ in the results document, section Runs on 9acfd41.
      - high
      - every request carries slot and generation, a job retires only with nothing outstanding, beats of a dead generation are dropped, and fwd and rev state is flushed
      - dv/unit/dma ``dead generation``, ``top_abort_loading`` (SLVERR on the first operand burst of a C2048 job that loads beside another tenant's running job, with 300 to 700 cycles of read latency, then a third tenant's job in its bank), ``top_abort_loading_abort`` (the same with a queue abort while loading), ``top_range_reuse`` and ``top_range_reuse_exponent`` (a RANGE failure of the base or the exponent while loading)
-     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) were not run.
+     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) pass.
 
    * - DR-4
      - a C1024 job on segments 0 and 1 needs segment 0's input to take segment 1's last lane, which the ring could not do, so no 32-lane ring existed and the C2048 and C3072 CRT halves could not run
@@ -133,7 +133,7 @@ in the results document, section Runs on 9acfd41.
      - medium
      - a head whose key is locked, or a key setup or delete waiting for the use count, is left out of the pointer, the reservation and the refill test until the key is released
      - dv/unit/sched ``lock``, ``top_rsa_sign_same_key``
-     - ``lock`` passes. ``top_rsa_sign_same_key`` (``make test-long``) was not run.
+     - ``lock`` passes. ``top_rsa_sign_same_key`` (``make test-long``) passes.
 
    * - DR-16
      - one tenant's key setup held the shared reverse converter for over 100,000 cycles

@@ -924,6 +924,18 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 1,454,027
+   * - ``top_abort_loading_abort``
+     - ``make test-long``
+     - passed
+     - 866,045
+   * - ``top_range_reuse_exponent``
+     - ``make test-long``
+     - passed
+     - 885,468
+   * - ``top_rsa_sign_same_key``
+     - ``make test-long``
+     - passed
+     - 1,728,132
 
 .. list-table::
    :header-rows: 1
