@@ -140,8 +140,9 @@ otherwise. No requirement states these figures.
 
 The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
 and ``rsa_constant_time_4096``) passed when run one by one with the binary of
-``make test``, 9.51 million cycles each (4cde570). ``make test-long`` has not
-been run as a whole on the current design.
+``make test``, 9.51 million cycles each (4cde570). Each takes more than 20 CPU
+minutes, and neither was run on 9acfd41, nor was ``rsa_sign_4096``.
+``make test-long`` has not been run as a whole on 9acfd41.
 
 Montgomery multiplication
 -------------------------
