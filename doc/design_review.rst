@@ -140,7 +140,7 @@ in the results document, section Runs on 9acfd41.
      - medium
      - key-setup reduction has its own working area in wdw_rev, which serves other jobs between word passes by round robin
      - dv/unit/rev ``overlap_and_write_error`` (M1 mod N beside conversions of other slots), ``top_key_setup_concurrent``
-     - ``overlap_and_write_error`` passes. ``top_key_setup_concurrent`` (``make test-long``) was not run.
+     - ``overlap_and_write_error`` passes. ``top_key_setup_concurrent`` (``make test-long``) passes.
 
    * - DR-17
      - charging only at departure let a long-running job overrun its share

@@ -937,6 +937,10 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 1,728,132
+   * - ``top_key_setup_concurrent``
+     - ``make test-long``
+     - passed
+     - 2,242,816
 
 .. list-table::
    :header-rows: 1
