@@ -77,7 +77,7 @@ in the results document, section Runs on 9acfd41.
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
      - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and n - 2) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
-     - dv/unit/chan passes. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) were not run.
+     - dv/unit/chan passes. ``rsa_sign_edges_2048`` (``make test-long``) passes. ``rsa_sign_2048`` (``make test-long``) was not run.
 
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products

@@ -941,6 +941,10 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 2,242,816
+   * - ``rsa_sign_edges_2048``
+     - ``make test-long``
+     - passed
+     - 1,736,025
 
 .. list-table::
    :header-rows: 1
