@@ -100,7 +100,7 @@ far past 40,000 cells. The full design is synthesized and timed by `make synth`.
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
 and test that measured it. Those marked 9acfd41 were measured on the RTL of
-this tree, and the others on the earlier commit given. The measurement
+this tree, and the others on the earlier commit or RTL given. The measurement
 details and the figures that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
@@ -118,8 +118,8 @@ details and the figures that no target states are in `doc/results.rst`.
 | scheduler synthesis | 74,914 cells and +795 ps setup slack (5f6aa40), above the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed (e3f4534) | no negative slack | `make pnr-dma` |
-| line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction (9acfd41), bounded wait and admission progress undecided | proved | `make formal` |
+| line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made, on an earlier RTL | 90 % | `make coverage` |
+| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction (9acfd41), bounded wait and admission progress undecided on an earlier RTL and not run on 9acfd41 | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved), last run whole on fa3feb6 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 49.5 minutes, missed (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
