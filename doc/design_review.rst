@@ -112,7 +112,7 @@ in the results document, section Runs on 9acfd41.
      - high
      - once a half starts writing its pair back, both members are stored before an abort or error takes effect, and the key lock is released only after that
      - ``top_rsa_sign_abort_pair`` (aborts and a DMA_WRITE error near the end of a sign, then further signs with the key, which verify)
-     - ``top_rsa_sign_abort_pair`` (``make test-long``) was not run. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
+     - ``top_rsa_sign_abort_pair`` (``make test-long``) passes. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
 
    * - DR-13
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory

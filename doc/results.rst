@@ -945,6 +945,10 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 1,736,025
+   * - ``top_rsa_sign_abort_pair``
+     - ``make test-long``
+     - passed
+     - 1,672,556
 
 .. list-table::
    :header-rows: 1
