@@ -70,14 +70,14 @@ in the results document, section Runs on 9acfd41.
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
      - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` (Garner's step), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
-     - dv/unit/rev, dv/unit/fwd, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass. ``key_setup_rsa_crt`` (``make test-long``) passes. ``rsa_sign_2048`` (``make test-long``) was not run.
+     - dv/unit/rev, dv/unit/fwd, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) pass.
 
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
      - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and n - 2) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
-     - dv/unit/chan passes. ``rsa_sign_edges_2048`` (``make test-long``) passes. ``rsa_sign_2048`` (``make test-long``) was not run.
+     - dv/unit/chan passes. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) pass.
 
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products

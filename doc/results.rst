@@ -949,6 +949,10 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 1,672,556
+   * - ``rsa_sign_2048``
+     - ``make test-long``
+     - passed
+     - 1,985,188
 
 .. list-table::
    :header-rows: 1
