@@ -296,9 +296,9 @@ working area of its own that it serves between word passes of other jobs by
 round robin. The lanes then build R2 by a Horner loop over the bits of A
 (t = 2t + a_i A, with an MM by A every 16 steps), using masked additions
 because A is secret for a private prime, and R3 = MM(R2, R2). For an RSA_CRT
-key, setup is planned to also form the Montgomery form of qinv and the first
-blinding pair of each half from entropy words with a Fermat inversion. That
-part is not built. At start-up the engine runs the same key setup on the
+key, setup also forms the Montgomery form of qinv and the first blinding pair
+of each half from entropy words, with B = r^(p-2) from a ladder over the
+Fermat exponent. At start-up the engine runs the same key setup on the
 P-256 and P-384 primes and group orders and on 2^255 - 19, whose values are
 constants of the design.
 
@@ -333,11 +333,11 @@ matches its own check of SLICE + 828 + 56, because its sequencer model drains
 up to 20 cycles past the MM latency.
 
 The drain of a displaced job waits for every macro-instruction that the MM
-engine has accepted, not only for multiplications. MO_CHINV takes 442 cycles
-at C256 and 447 at C1024, so a job claimed while a displaced job's MO_CHINV
-is in flight waits past the bound, and the assertion fails at the top level
-(see the known issues). The sequencer must park or restart an accepted
-MO_CHINV at a drain to keep the bound.
+engine has accepted, not only for multiplications. The sequencer therefore
+hands a channel inversion to the engine as eight MO_CHINV steps, each shorter
+than an MM, and parks the steps not yet accepted at a drain. A drain that
+issues the final PMUL of a program can last L_MM plus that PMUL, which the
+bound does not allow for (see the known issues).
 
 wdw_sched and its submodules take the queue count (``QUEUES``) and the
 segment count (``SEGS``) as parameters, 64 and 4 in the product. With
@@ -409,13 +409,25 @@ Memories
      - 2
      - 64 x 128 each
      - two 1R1W 64 x 64 register files each
+   * - scheduler deficits
+     - 1
+     - 64 deficits of 64 bits, eight per refill group
+     - eight 1R1W 64 x 64 register files, eight rows used
+   * - scheduler completion buffer
+     - 1
+     - 40 records of 128 bits
+     - two 1R1W 64 x 64 register files
+   * - statistics counters
+     - 2
+     - 64 and 128 counters of 48 bits
+     - one 1R1W register file of 64 bits per word each
 
 Budgets
 -------
 
 The planned limits of the MM engine are listed beside the values measured by
-dv/unit/chan (make test). The bounded wait in the interface document uses the
-measured latencies as L_MM. The measured intervals exceed the plan in every
+dv/unit/chan (make test, 9acfd41). The bounded wait in the interface document
+uses the measured latencies as L_MM. The measured intervals exceed the plan in every
 class, and the measured latency exceeds the limit for C384, C1536 and C3072.
 
 .. list-table::
@@ -469,17 +481,17 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - Target
      - Status
    * - RSA-2048 CRT sign, at most 300,000 cycles
-     - 246,920 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
+     - met. 246,920 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_rsa2048_sign_cycles`` (make test, 9acfd41). The halves run at the same time, with 1,262 and 1,265 MMs at the C1024 latency of 178 cycles
    * - P-256 ECDSA sign on one segment, at most 450,000 cycles
-     - 370,533 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_p256_sign_cycles`` (make test)
+     - met. 370,533 cycles from the TAIL write to the completion record with a memory latency of 100 cycles, measured by ``top_p256_sign_cycles`` (make test, 9acfd41)
    * - four concurrent P-256 signs, each at most 5% slower
-     - the slowest of four signs from four queues on the four segments took 0.62% longer than one sign alone, measured by ``top_p256_sign_x4`` (make test). Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
+     - met. The slowest of four signs from four queues on the four segments took 0.62% longer than one sign alone, measured by ``top_p256_sign_x4`` (make test, 9acfd41). Only wdw_fwd, wdw_rev, wdw_dma and wdw_keys are shared between the signs
    * - bounded wait
      - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048) saw no return of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain issues a program's final macro-instruction only when the engine finishes it within one MM, which the assertion ``a_drain_within_mm`` checks for every drain, and ``top_bounded_wait_final_pmul`` aims two expiries at the last MM of a C4096 job
    * - fair share within 5% over 2 million cycles
-     - missed, a stated limit of two resident jobs per segment (see below). ``top_fairness`` (make test, seed 1) meets it with a worst error of 1.8%, and ``top_fairness_small`` (make test, seed 1) misses it by 10.1%. On an earlier design ``top_fairness`` missed on seeds 1 to 4 and 6 to 8 by up to 13.6%. dv/unit/sched_fairness (make test) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
+     - missed, a stated limit of two resident jobs per segment (see below). On 9acfd41 ``top_fairness`` (make test, seed 1) meets it with a worst error of 1.8%, and ``top_fairness_small`` (make test, seed 1) misses it by 10.1%. Seeds 2 to 8 of ``top_fairness`` (make test-long) met it on seed 3 and missed it by up to 10.9% on the others on 5f6aa40, and have not been run on 9acfd41. dv/unit/sched_fairness (make test, 9acfd41) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
    * - 320 MHz in ASAP7 at the slow corner
-     - met before placement. The full design has a worst setup slack of +478 ps (make synth). The lane's layout (make pnr-lane) meets every check at both corners with its measured clock arrivals in the SDC. The DMA unit's layout missed hold at the fast corner by 40.0 ps on its output ports under the earlier SDC. The ring and the scheduler have not been laid out
+     - met before placement on an earlier RTL. The full design had a worst setup slack of +478 ps (make synth, bf8f80f). The lane's layout (make pnr-lane, lane RTL of e3f4534) meets every check at both corners with its measured clock arrivals in the SDC. The DMA unit's layout (make pnr-dma, e3f4534) missed hold at the fast corner by 40.0 ps on its output ports under the earlier SDC. The ring and the scheduler have not been laid out
 
 Fair-share bound
 ~~~~~~~~~~~~~~~~

@@ -449,7 +449,8 @@ Programs
 
 The figures below are macro-instruction counts (each CHINV step counted),
 MM counts, and cycles from job start to done with the job alone, measured by
-the sequencer testbench (dv/unit/seq, make test) against its engine model. The model starts
+the sequencer testbench (dv/unit/seq, make test) against its engine model on
+the RTL of commit 9acfd41. The model starts
 independent MMs 28, 36 or 172 cycles apart with latencies of 92, 100 or 185
 cycles (C256, C384, larger classes), and gives each CHINV step 70 cycles and
 every other macro-instruction 8. For C384 and for C1536 and above these are
@@ -469,15 +470,15 @@ once. A second draw, forced by an entropy value equal to p, added 305 cycles.
    * - key setup C256 / C384
      - 802 / 1,194
      - 17 / 25
-     - 6,796 / 10,179
+     - 6,796 / 10,177
    * - key setup C1024 / C1536 / C2048
      - 3,154 / 4,722 / 6,290
      - 65 / 97 / 129
-     - 30,433 / 45,271 / 59,904
+     - 30,433 / 45,281 / 59,907
    * - key setup C3072 / C4096
      - 9,426 / 12,562
      - 193 / 257
-     - 89,408 / 118,906
+     - 89,408 / 118,899
    * - RSA_CRT key setup, one C1024 half
      - 6,431
      - 2,244
@@ -493,15 +494,15 @@ once. A second draw, forced by an entropy value equal to p, added 305 cycles.
    * - ECDSA verify P-256 / P-384
      - 41,922 / 62,967
      - 14,679 / 22,156
-     - 508,179 / 951,222
+     - 507,880 / 950,971
    * - MODEXP, 64-bit exponent, C256 / C1024
      - 130
      - 105
-     - 9,602 / 20,780
+     - 9,602 / 20,783
    * - RSA public C2048
      - 130
      - 105
-     - 20,180
+     - 20,172
    * - X25519
      - 5,631
      - 3,063
@@ -558,13 +559,13 @@ not depend on the key. Each ladder starts with ``bits_rewind``, a bit reset
 that also empties the bit buffer, because the buffer holds 4096 bits a job
 and a C4096 half streams 4160.
 
-Measured by the top-level test ``key_setup_rsa_crt`` (make test), from the
-TAIL write to the completion record with the job alone: RSA-2048 key setup
-555,501 cycles, RSA-3072 1,119,419 cycles and RSA-4096 3,071,652 cycles.
-These figures were taken before ``MODULUS_MMK``, ``SQUARE_M1`` and
-``BLIND_STEP`` became subroutines, a change that added 2 cycles to a C1024
-half in dv/unit/seq (427,919 to 427,921), and before CHINV was issued in
-steps, which added 490 more (428,411).
+An RSA_CRT key setup takes, from the TAIL write to the completion record with
+the job alone, 552,674 cycles at 2048 bits (``top_rsa2048_sign_cycles``,
+make test, 9acfd41), 1,114,539 cycles at 3072 bits (``key_setup_rsa_crt``,
+make test-long, 9acfd41) and 3,058,158 cycles at 4096 bits
+(``rsa_sign_4096``, make test-long, 3448d14). The first test has a memory
+latency of 100 cycles. With the memory model's default timing,
+``key_setup_rsa_crt`` gave 552,233 cycles at 2048 bits.
 
 For C4096 the single context runs both halves from the same two tables: the
 p half, a macro that waits until the p half's stores have read their
@@ -783,17 +784,19 @@ Not built
 
 * Fermat inversion is plain square-and-multiply, with no addition chain.
 
-The programs pass dv/unit/seq against its engine model. At the top level a
-P-256 ECDSA sign takes 370,370 cycles from the TAIL write to the completion
-record with a memory latency of 100 cycles, measured by the test
-``top_p256_sign_cycles`` of ``make test``. Of these, 176 cycles come from the
-full-width beta and its zero test, which replaced one plus 64 bits of
-entropy. Four such signs from four queues
-on the four segments at once each took at most 0.62 percent longer than one
-alone (test ``top_p256_sign_x4`` of ``make test``), because the shared units
-serve a sign only at its start and end. With a memory latency of 20 cycles a
-P-256 sign took 373,446 cycles, the same for every key, digest and nonce tried
-(test ``ecdsa_constant_time_p256`` of ``make test-long``), before the MM engine
-released an MM's hazards with its last write. A P-384 sign takes 658,615 cycles
-in the same way (test ``ecdsa_constant_time_p384`` of ``make test-long``). Top-level tests that still fail are listed with their reasons in
+Measured cycles
+---------------
+
+The programs pass dv/unit/seq against its engine model (make test,
+9acfd41). At the top level a P-256 ECDSA sign takes 370,533 cycles from the
+TAIL write to the completion record with a memory latency of 100 cycles,
+measured by the test ``top_p256_sign_cycles`` of ``make test`` on 9acfd41.
+Four such signs from four queues on the four segments at once each took at
+most 0.62 percent longer than one alone (test ``top_p256_sign_x4`` of
+``make test``, 9acfd41), because the shared units serve a sign only at its
+start and end. With a memory latency of 20 cycles a P-384 sign took 658,778
+cycles, the same for every key, digest and nonce tried (test
+``ecdsa_constant_time_p384`` of ``make test-long``, 9acfd41). The results
+document gives the other operation latencies with the commit of each.
+Top-level tests that still fail are listed with their reasons in
 ``dv/tests/known_issues.txt``.

@@ -28,31 +28,37 @@ Targets
      - at most 300,000, halves concurrent on 32-lane halves
      - met
      - ``make test``, ``top_rsa2048_sign_cycles``
-     - 5f6aa40
+     - 9acfd41
    * - P-256 ECDSA sign on one segment, doorbell to completion record
      - 370,533 cycles
      - at most 450,000
      - met
      - ``make test``, ``top_p256_sign_cycles``
-     - 5f6aa40
+     - 9acfd41
    * - four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone
      - 0.62 %
      - at most 5 %
      - met
      - ``make test``, ``top_p256_sign_x4``
-     - 5f6aa40
-   * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level
-     - worst error 1.8 % on seed 1 and up to 10.9 % on seeds 2 and 4 to 8, and 10.1 % in ``top_fairness_small`` seed 1, see `Fair share`_
+     - 9acfd41
+   * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level, seed 1
+     - worst error 1.8 % in ``top_fairness`` and 10.1 % in ``top_fairness_small``, see `Fair share`_
      - within 5 % of the weight share
      - missed, a stated limit
-     - ``make test`` and ``make test-long``, ``top_fairness`` and ``top_fairness_small``
+     - ``make test``, ``top_fairness`` and ``top_fairness_small``
+     - 9acfd41
+   * - the same share, ``top_fairness`` seeds 2 to 8
+     - met on seed 3, missed on the others by up to 10.9 %, see `Fair share`_
+     - within 5 % of the weight share
+     - missed, a stated limit
+     - ``make test-long``, ``top_fairness``
      - 5f6aa40
    * - wait of a preempted job from leaving its segments to running again
      - worst 2,369 cycles against a bound of 2,394, none of 182 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
      - met
      - ``make test``, ``top_bounded_wait``
-     - 5f6aa40
+     - 9acfd41
    * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
      - +478 ps, see `Synthesis`_
      - 0 ps or more
@@ -87,50 +93,64 @@ otherwise. No requirement states these figures.
      - Cycles
      - Measured by
      - Commit
-   * - RSA-4096 CRT sign
+   * - RSA-4096 CRT sign, memory latency 20
      - 1,614,087 for both keys run. Measured before the MM engine released an MM's hazards with its last write, which made every other sign in this document 1 to 2 % faster
      - ``make test-long``, ``rsa_constant_time_4096``
      - 4cde570
-   * - P-384 ECDSA sign, issue to completion with fixed memory latency
-     - 658,615, the same for every key, digest and nonce run
+   * - P-384 ECDSA sign, memory latency 20
+     - 658,778, the same for every key, digest and nonce run
      - ``make test-long``, ``ecdsa_constant_time_p384``
-     - 639f522
-   * - RSA_CRT key setup at 2048 and 3072 bits
-     - 552,024 and 1,114,341
+     - 9acfd41
+   * - RSA_CRT key setup at 2048 and 3072 bits, the memory model's default timing
+     - 552,233 and 1,114,539
      - ``make test-long``, ``key_setup_rsa_crt``
-     - 3448d14
-   * - RSA_CRT key setup at 4096 bits
+     - 9acfd41
+   * - RSA_CRT key setup at 2048 bits, before the sign of the same test
+     - 552,674
+     - ``make test``, ``top_rsa2048_sign_cycles``
+     - 9acfd41
+   * - RSA_CRT key setup at 4096 bits, the memory model's default timing
      - 3,058,158
      - ``make test-long``, ``rsa_sign_4096``
      - 3448d14
-   * - P-256 ECDH
-     - 272,599
+   * - P-256 ECDH, memory latency 20, the same for a random scalar and n - 1
+     - 272,762
      - ``make test-long``, ``measure_ecdh``
-     - 639f522
-   * - P-384 ECDH
-     - 510,624
+     - 9acfd41
+   * - P-384 ECDH, memory latency 20, the same for a random scalar and n - 1
+     - 510,787
      - ``make test-long``, ``measure_ecdh``
-     - 639f522
+     - 9acfd41
    * - 4096-bit operand, binary to residues (plan about 2,100)
-     - 2,070
+     - 2,067
      - ``make test``, ``dv/unit/fwd``
-     - f3b22d9
-   * - reverse conversion and store at 256, 2048 and 4096 bits
-     - 135, 2,590 and 9,239
+     - 9acfd41
+   * - boot-table load, full build and build without C4096
+     - 87,590 for 70,005 constant words and 79,009 for 36,078
+     - ``make test``, ``dv/unit/fwd``
+     - 9acfd41
+   * - reverse conversion and store at 256, 2048 and 4096 bits, every input ready
+     - 136, 2,594 and 9,236
      - ``make test``, ``dv/unit/rev``
-     - f3b22d9
+     - 9acfd41
+   * - M1 mod N in wdw_rev at 256, 2048 and 4096 bits
+     - 1,595, 37,938 and 145,443
+     - ``make test``, ``dv/unit/rev``
+     - 9acfd41
 
 The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
 and ``rsa_constant_time_4096``) passed when run one by one with the binary of
-``make test``, 9.51 million cycles each (4cde570). ``make test-long`` has not
-been run as a whole on the current design.
+``make test``, 9.51 million cycles each (4cde570). Each takes more than 20 CPU
+minutes, and neither was run on 9acfd41, nor was ``rsa_sign_4096``.
+``make test-long`` has not been run as a whole on 9acfd41.
 
 Montgomery multiplication
 -------------------------
 
 The latency runs from acceptance of an MM by the engine to its last result
 write, and the interval is the spacing of independent MMs. Both are measured
-by ``dv/unit/chan`` in ``make test`` (f3b22d9). The plan columns are the
+by ``dv/unit/chan`` in ``make test``, on f3b22d9 and with the same figures on
+9acfd41. The plan columns are the
 estimates of the architecture document, section Budgets, from which the
 RSA-2048 and P-256 sign targets were planned. Both sign targets are met at the
 measured figures, so the estimates are not targets of their own.
@@ -200,7 +220,8 @@ requirement allows 5 % of each.
 The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 ``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
 35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
-of each running context and recorded these shares in a85339d.
+of each running context, and gave these shares on 9acfd41, the same as on
+a85339d for the seeds recorded there. Seeds 4 and 5 are the small variant.
 
 .. list-table::
    :header-rows: 1
@@ -230,16 +251,16 @@ of each running context and recorded these shares in a85339d.
      - 0.4904
      - missed
    * - 4 (small)
-     - met
-     - met
-     - met
-     - met
+     - 0.1242
+     - 0.1235
+     - 0.2464
+     - 0.5059
      - met
    * - 5 (small)
-     - met
-     - met
-     - met
-     - met
+     - 0.1244
+     - 0.1194
+     - 0.2492
+     - 0.5070
      - met
    * - 6
      - 0.1256
@@ -262,8 +283,8 @@ of each running context and recorded these shares in a85339d.
 
 At the top level, ``top_fairness`` and ``top_fairness_small`` run the same mix
 through descriptors, DMA and the engine, and read each share from the
-Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
-``make test-long``.
+Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
+``top_fairness`` in ``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -274,103 +295,100 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 in
      - Queue 52 (2)
      - Queue 53 (4)
      - Verdict
+     - Measured by
      - Commit
-   * - ``top_fairness`` 1
-     - 0.1286
-     - 0.1119
-     - 0.2409
-     - 0.5187
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 2
-     - 0.1103
-     - 0.1341
-     - 0.2441
-     - 0.5115
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 3
-     - 0.1110
-     - 0.1223
-     - 0.2449
-     - 0.5218
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 4
-     - 0.1148
-     - 0.1308
-     - 0.2408
-     - 0.5136
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 5
-     - 0.1206
-     - 0.1242
-     - 0.2539
-     - 0.5013
-     - met
-     - e3f4534
-   * - ``top_fairness`` 6
-     - 0.1080
-     - 0.1292
-     - 0.2569
-     - 0.5059
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 7
-     - 0.1176
-     - 0.1218
-     - 0.2380
-     - 0.5227
-     - missed
-     - e3f4534
-   * - ``top_fairness`` 8
-     - 0.1338
-     - 0.1345
-     - 0.2348
-     - 0.4969
-     - missed
-     - e3f4534
-   * - ``top_fairness_small`` 1
-     - 0.1252
-     - 0.1257
-     - 0.2423
-     - 0.5067
-     - met
-     - 3448d14
    * - ``top_fairness`` 1
      - 0.1273
      - 0.1253
      - 0.2495
      - 0.4980
      - met
-     - 5f6aa40
+     - ``make test``
+     - 9acfd41
    * - ``top_fairness_small`` 1
      - 0.1234
      - 0.1376
      - 0.2571
      - 0.4818
      - missed
+     - ``make test``
+     - 9acfd41
+   * - ``top_fairness`` 2
+     - 0.1213
+     - 0.1114
+     - 0.2492
+     - 0.5181
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 3
+     - 0.1201
+     - 0.1197
+     - 0.2404
+     - 0.5198
+     - met
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 4
+     - 0.1345
+     - 0.1236
+     - 0.2421
+     - 0.4998
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 5
+     - 0.1206
+     - 0.1335
+     - 0.2471
+     - 0.4989
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 6
+     - 0.1238
+     - 0.1145
+     - 0.2544
+     - 0.5073
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 7
+     - 0.1257
+     - 0.1169
+     - 0.2444
+     - 0.5130
+     - missed
+     - ``make test-long``
+     - 5f6aa40
+   * - ``top_fairness`` 8
+     - 0.1379
+     - 0.1196
+     - 0.2438
+     - 0.4987
+     - missed
+     - ``make test-long``
      - 5f6aa40
 
-The misses are a limit
-of two resident jobs per segment, which the architecture document explains in
-section Fair-share bound. The drain, admission and fetch changes of 5f6aa40
-moved seed 1 of ``top_fairness`` inside the figure and seed 1 of
-``top_fairness_small`` outside it. On that design seeds 2 to 8 of
-``top_fairness``, run one by one with the binary of ``make test``, meet the
-figure on seed 3 and miss it on the others, by up to 10.9 % (the known-issues
-list gives their shares).
+The misses are a limit of two resident jobs per segment, which the
+architecture document explains in section Fair-share bound. Seed 1 of both
+tests gave the same shares on 9acfd41 as on 5f6aa40. Seeds 2 to 8 were run one
+by one with the binary of ``make test`` on 5f6aa40 and have not been run on
+9acfd41, whose RTL differs from 5f6aa40 only in how the admission builds its
+key check. On the design of e3f4534, before the drain, admission and fetch
+changes of 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to
+13.6 %, and ``top_fairness_small`` seed 1 met the figure on 3448d14. The
+known-issues list gives those shares.
 
-The top level misses by more than the scheduler testbench for two reasons. A
-C2048 job at the top level is charged about 2.35 million lane-cycles (36,700
-active cycles on seed 1, read by a copy of the test that sampled the scheduler
-in every cycle), against a mean of 1.92 million in the testbench, so one job is
-15 % of a weight-1 share instead of 12 %. The weight-4 queue also takes 0.5115
-to 0.5227 on seeds 1 to 4 and 7, and its deficit rises far above WEIGHT * QUANTUM,
-because it gathers refills while it holds its QUOTA of 4 and so has no waiting
-head. The deficits therefore spread over about twice the range that they take
-in the testbench. The jobs of a queue count against
+The top level misses by more than the scheduler testbench for two reasons,
+which a copy of the test that sampled the scheduler in every cycle showed on
+the design of e3f4534. A C2048 job at the top level is charged about 2.35
+million lane-cycles (36,700 active cycles on seed 1), against a mean of 1.92
+million in the testbench, so one job is 15 % of a weight-1 share instead of
+12 %. The deficit of the weight-4 queue also rises far above
+WEIGHT * QUANTUM, because it gathers refills while it holds its QUOTA of 4 and
+so has no waiting head. The deficits therefore spread over about twice the
+range that they take in the testbench. The jobs of a queue count against
 QUOTA while they load their operands over DMA and while they finish their
 reverse conversion, result writes and completion record, which take far
 longer at the top level than in the testbench. The known-issues list gives
@@ -384,12 +402,14 @@ every preempted job on the observation outputs from the cycle it leaves its
 segments to the cycle it runs again, and compares the wait with
 SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
 in between. The worst return took 2,369 cycles (queue 57) against a bound of
-2,394, and none of 182 returns was over its bound (5f6aa40). On e3f4534 the
+2,394, and none of 182 returns was over its bound, on 5f6aa40 and again on
+9acfd41. On e3f4534 the
 worst return took 2,396 cycles against 2,266, because a drain waited for a
 whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
 steps that are each shorter than an MM. The assertion ``a_bounded_wait``
 checks every eligible or claimed slot against the same bound in every
-top-level test, and no test of ``make test`` stops on it on 5f6aa40.
+top-level test. No test of ``make test`` stopped on it on 5f6aa40, and none of
+the top-level runs of 9acfd41 listed in `Runs on 9acfd41`_ did.
 
 Acceptance
 ----------
@@ -423,7 +443,7 @@ of a kind took the same number of cycles from issue to completion.
      - 557,767
      - 3d5a359
      - 3448d14
-   * - RSA-4096 CRT sign
+   * - RSA-4096 CRT sign, memory latency 20
      - 14 of 24 run, 14 passed (keys 00 to 13)
      - 1,614,087
      - 3d5a359
@@ -448,8 +468,9 @@ empty environment apart from PATH and CI=true, pinned to two cores
 minutes: 32.8 for lint, elab, the four proofs and ``make test`` (94 passed,
 0 failed, 2 known, with lint, elab and the proofs done after 6.5 minutes beside
 the test builds), and 16.7 for ``make mutants`` (44 passed and 1 failed,
-mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level runs
-took 1,953 CPU seconds.
+mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level
+runs took 1,953 CPU seconds. ``.ci/run`` calls ``make ci``, and the run misses
+the requirement's aim of half an hour. ``.ci/run`` has not been run on 9acfd41.
 
 Earlier, ``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
 (``taskset -c 0,1``) with an empty HOME while a layout ran on the other six
@@ -473,7 +494,7 @@ e3f4534.
    * - ``make mutants``, run alone in the same clone
      - 32.6 minutes, 61 CPU minutes for 44 mutants
    * - total
-     - 102.1 minutes, against an aim of 90 and a CI limit of 120
+     - 102.1 minutes, against the requirement's aim of half an hour
    * - top-level simulation speed, full build with the profile-guided compile, after the restored boot
      - 8,740 cycles per CPU second
 
@@ -776,3 +797,193 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
    * - ring, synthesized (``make gate-ring``)
      - passed
      - ring RTL of e3f4534
+
+Runs on 9acfd41
+---------------
+
+The runs below were made on the RTL of commit 9acfd41, the RTL of this tree.
+The top-level tests ran with seed 1 one by one from a full build made by
+``dv/run_tests.sh`` without the profile-guided compile, each from the boot
+snapshot where its list line allows it. Their cycles are those of the whole
+run, the boot included. No run stopped on an assertion. The unit testbenches
+ran with their own scripts and the proofs with ``make formal-<proof>``.
+``make test`` and ``make test-long`` were not run whole, and the build
+without the 4096 class and X25519 was not built at the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top-level test, seed 1
+     - Make target
+     - Verdict
+     - Cycles
+   * - ``top_bounded_wait``
+     - ``make test``
+     - passed
+     - 783,832
+   * - ``top_fairness``
+     - ``make test``
+     - passed
+     - 2,882,257
+   * - ``top_fairness_small``
+     - ``make test``
+     - failed, known (``top_fairness_small``)
+     - 2,710,889
+   * - ``top_p256_sign_cycles``
+     - ``make test``
+     - passed
+     - 506,572
+   * - ``top_p256_sign_x4``
+     - ``make test``
+     - passed
+     - 881,009
+   * - ``top_rsa2048_sign_cycles``
+     - ``make test``
+     - passed
+     - 935,443
+   * - ``top_admission_large``
+     - ``make test``
+     - passed
+     - 490,097
+   * - ``top_abort_loading``
+     - ``make test``
+     - passed
+     - 864,736
+   * - ``top_range_reuse``
+     - ``make test``
+     - passed
+     - 864,736
+   * - ``ecdsa_p256``
+     - ``make test``
+     - passed
+     - 507,915
+   * - ``ecdsa_p384``
+     - ``make test``
+     - passed
+     - 796,698
+   * - ``modexp_keys``
+     - ``make test``
+     - passed
+     - 603,101
+   * - ``reset_mid_traffic``
+     - ``make test``
+     - passed
+     - 42,949
+   * - ``axuser_requester``
+     - ``make test``
+     - passed
+     - 148,714
+   * - ``top_refill_idle_bank``
+     - ``make test``
+     - passed
+     - 478,158
+   * - ``rsa_sign_preempted``
+     - ``make test``
+     - passed
+     - 1,291,507
+   * - ``top_expiry_chinv``
+     - ``make test``
+     - passed
+     - 426,349
+   * - ``top_preempt_last_mm_aimed``
+     - ``make test``
+     - passed
+     - 607,153
+   * - ``top_stuck_queue``
+     - ``make test``
+     - passed
+     - 916,584
+   * - ``completion_ring_full``
+     - ``make test``
+     - passed
+     - 22,863
+   * - ``quota_limits_outstanding``
+     - ``make test``
+     - passed
+     - 208,401
+   * - ``top_disable_admission``
+     - ``make test``
+     - passed
+     - 917,503
+   * - ``top_halt_admission``
+     - ``make test``
+     - passed
+     - 709,069
+   * - ``top_modexp_c3072``
+     - ``make test``
+     - passed
+     - 870,570
+   * - ``measure_ecdh``
+     - ``make test-long``
+     - passed
+     - 1,702,976
+   * - ``key_setup_rsa_crt``
+     - ``make test-long``
+     - passed
+     - 2,356,136
+   * - ``ecdsa_constant_time_p384``
+     - ``make test-long``
+     - passed
+     - 1,454,027
+   * - ``top_abort_loading_abort``
+     - ``make test-long``
+     - passed
+     - 866,045
+   * - ``top_range_reuse_exponent``
+     - ``make test-long``
+     - passed
+     - 885,468
+   * - ``top_rsa_sign_same_key``
+     - ``make test-long``
+     - passed
+     - 1,728,132
+   * - ``top_key_setup_concurrent``
+     - ``make test-long``
+     - passed
+     - 2,242,816
+   * - ``rsa_sign_edges_2048``
+     - ``make test-long``
+     - passed
+     - 1,736,025
+   * - ``top_rsa_sign_abort_pair``
+     - ``make test-long``
+     - passed
+     - 1,672,556
+   * - ``rsa_sign_2048``
+     - ``make test-long``
+     - passed
+     - 1,985,188
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit testbench or proof
+     - Make target
+     - Verdict
+   * - dv/unit/chan
+     - ``make test``
+     - passed
+   * - dv/unit/dma
+     - ``make test``
+     - passed
+   * - dv/unit/fwd
+     - ``make test``
+     - passed, with and without C4096
+   * - dv/unit/rev
+     - ``make test``
+     - passed
+   * - dv/unit/sched
+     - ``make test``
+     - passed, every case but fairness
+   * - dv/unit/sched_fairness
+     - ``make test``
+     - failed on seeds 2, 3 and 8, known (``unit/sched_fairness``)
+   * - dv/unit/seq
+     - ``make test``
+     - passed
+   * - ``banks``
+     - ``make formal``
+     - passed, k-induction at length 4
+   * - ``segments``
+     - ``make formal``
+     - passed, k-induction at length 4
