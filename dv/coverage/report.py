@@ -88,7 +88,6 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--data", required=True)
     parser.add_argument("--results", required=True)
-    parser.add_argument("--not-run", required=True)
     args = parser.parse_args()
     here = os.path.join(args.root, "dv/coverage")
 
@@ -133,7 +132,7 @@ def main():
         return None
 
     failed = False
-    print("Line coverage per unit (covered lines over lines, after the listed exclusions)")
+    print("Line and branch coverage per unit (after the listed exclusions)")
     print()
     print(f"{'unit':12} {'lines':>7} {'excluded':>8} {'covered':>8} {'line %':>7} "
           f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8}")
@@ -156,15 +155,22 @@ def main():
             else:
                 uncovered.append((unit, path, number, reason))
         percent = 100.0 * covered / total if total else 0.0
-        branch_total = len(branches[unit])
-        branch_hit = sum(1 for count in branches[unit].values() if count)
+        branch_total = branch_hit = 0
+        for (path, line, _, _), count in branches[unit].items():
+            reason = reason_of(path, int(line))
+            if count == 0 and reason and reason[0] in EXCLUDED_KINDS:
+                continue
+            branch_total += 1
+            if count:
+                branch_hit += 1
+        branch_percent = 100.0 * branch_hit / max(branch_total, 1)
         toggle_total = len(toggles[unit])
         toggle_hit = sum(1 for count in toggles[unit].values() if count)
-        mark = "" if percent >= TARGET else "  under target"
-        if unit in UNITS and percent < TARGET:
+        mark = "" if percent >= TARGET and branch_percent >= TARGET else "  under target"
+        if unit in UNITS and mark:
             failed = True
         print(f"{unit:12} {total:7} {excluded:8} {covered:8} {percent:7.1f} "
-              f"{branch_total:9} {100.0 * branch_hit / max(branch_total, 1):8.1f} "
+              f"{branch_total:9} {branch_percent:8.1f} "
               f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f}{mark}")
 
     # uncovered lines in runs of consecutive lines
@@ -222,9 +228,6 @@ def main():
     with open(args.results) as results:
         for line in results:
             print(line.rstrip())
-    with open(args.not_run) as skipped:
-        for line in skipped:
-            print(f"not run: {line.strip()} (listed for the reduced build only)")
 
     print()
     print("FAIL coverage" if failed else "PASS coverage")

@@ -10,56 +10,101 @@ jobs=${2:-2}
 list=${WDW_LIST:-$root/dv/tests/list.txt}
 failed=0
 
-rm -rf "$out/data" "$out/runs" "$out/unit"
+rm -rf "$out/data" "$out/runs" "$out/unit" "$out/top/reduced"
 mkdir -p "$out/data/top" "$out/runs" "$out/unit"
 
-# top-level runs of the full build, each booted from reset
-bash "$root/dv/coverage/build_top.sh" "$out/top" "$jobs" || exit 1
+# one line per run: cycles build test seed
 awk '
   { sub(/#.*/, "") }
   NF == 0 { next }
   {
-    seeds = "1"; full = 0; builds = 0
+    seeds = "1"; builds = ""; cycles = 0
     for (i = 2; i <= NF; i++) {
-      if ($i == "full") full = 1
-      if ($i == "full" || $i == "reduced") builds = 1
+      if ($i == "full" || $i == "reduced") builds = builds " " $i
       if ($i ~ /^seeds=/) { seeds = substr($i, 7); gsub(/,/, " ", seeds) }
+      if ($i ~ /^cycles=/) cycles = substr($i, 8)
     }
-    if (!full && builds) { print "reduced " $1 > "/dev/stderr"; next }
-    n = split(seeds, seed_list, " ")
-    for (s = 1; s <= n; s++) print $1, seed_list[s]
-  }' "$list" >"$out/runs.txt" 2>"$out/not_run.txt" || { echo "FAIL $list does not parse"; exit 1; }
+    if (builds == "") builds = " full"
+    n = split(builds, build_list, " ")
+    m = split(seeds, seed_list, " ")
+    for (b = 1; b <= n; b++)
+      for (s = 1; s <= m; s++) print cycles, build_list[b], $1, seed_list[s]
+  }' "$list" | sort -k1,1n -s >"$out/runs.txt" || { echo "FAIL $list does not parse"; exit 1; }
 
-run_one() {
-  local out=$1 test=$2 seed=$3
-  local log=$out/runs/$test.$seed.log
-  local dir=$out/data/top/$test.$seed
-  mkdir -p "$dir"
-  TIMEFORMAT="cpu %U"
-  { time WDW_COVERAGE_DIR=$dir timeout 7200 "$out/top/full/wdw_sim" --test "$test" --seed "$seed" \
-    >"$log" 2>&1; } 2>"$log.time"
-  local line
-  line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
-  ls "$dir"/*.dat >/dev/null 2>&1 || line="NODATA $test seed=$seed: ${line:-no result line}"
-  echo "${line:-FAIL $test seed=$seed: no result line}; $(grep -E '^cycles ' "$log" | tail -n 1 | cut -d, -f1); $(cat "$log.time")"
-}
-export -f run_one
-xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out" <"$out/runs.txt" >"$out/results.txt"
+# Every coverage run boots from reset, because Verilator refuses --savable together with
+# coverage counters, so the boot snapshots of the test build cannot be used here.
+cat >"$out/run_one.sh" <<'SCRIPT'
+#!/usr/bin/env bash
+out=$1 build=$2 test=$3 seed=$4
+log=$out/runs/$build.$test.$seed.log
+dir=$out/data/top/$build.$test.$seed
+mkdir -p "$dir"
+TIMEFORMAT="cpu %U"
+status=0
+{ time WDW_COVERAGE_DIR=$dir timeout 7200 "$out/top/$build/wdw_sim" --test "$test" --seed "$seed" \
+  >"$log" 2>&1; } 2>"$log.time" || status=$?
+line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
+[ "$status" -ne 0 ] && [ "${line%% *}" = PASS ] && line="FAIL $test seed=$seed: exit status $status after its PASS line"
+ls "$dir"/*.dat >/dev/null 2>&1 || line="NODATA $test seed=$seed: ${line:-no result line}"
+echo "${line:-FAIL $test seed=$seed: no result line}; $build build; $(grep -E '^cycles ' "$log" | tail -n 1 | cut -d, -f1); $(cat "$log.time")" \
+  >"$out/runs/$build.$test.$seed.result"
+SCRIPT
 
 # unit testbenches, through the coverage wrapper of verilator
-for dir in "$root"/dv/unit/*/; do
-  [ -f "$dir/run.sh" ] || continue
-  name=$(basename "$dir")
-  mkdir -p "$out/data/unit/$name"
-  if PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_DIR=$out/data/unit/$name \
-    bash "$dir/run.sh" "$out/unit/$name" >"$out/unit/$name.log" 2>&1; then
-    verdict=PASS
-  else
-    verdict=FAIL
-  fi
-  ls "$out/data/unit/$name"/*.dat >/dev/null 2>&1 || verdict=NODATA
-  echo "$verdict unit/$name"
-done >>"$out/results.txt"
+cat >"$out/unit_one.sh" <<'SCRIPT'
+#!/usr/bin/env bash
+root=$1 out=$2 name=$3
+mkdir -p "$out/data/unit/$name"
+TIMEFORMAT="cpu %U"
+if { time PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_DIR=$out/data/unit/$name \
+  bash "$root/dv/unit/$name/run.sh" "$out/unit/$name" >"$out/unit/$name.log" 2>&1; } 2>"$out/unit/$name.time"; then
+  verdict=PASS
+else
+  verdict=FAIL
+fi
+ls "$out/data/unit/$name"/*.dat >/dev/null 2>&1 || verdict=NODATA
+echo "$verdict unit/$name; $(cat "$out/unit/$name.time")" >"$out/unit/$name.result"
+SCRIPT
+
+# The full model is built first, on every job. The reduced model then builds on one job
+# beside the unit testbenches and the full runs. The runs start shortest first, so that a run
+# cut short has covered the most tests.
+# WDW_COVERAGE_REUSE=1 keeps a full model already built in BUILD_DIR/top.
+if [ "${WDW_COVERAGE_REUSE:-0}" = 1 ] && [ -x "$out/top/full/wdw_sim" ]; then
+  echo "reusing $out/top/full/wdw_sim"
+else
+  bash "$root/dv/coverage/build_top.sh" "$out/top" "$jobs" full || exit 1
+fi
+builds=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
+{
+  echo "all:"
+  for build in $builds; do
+    [ "$build" = full ] && continue
+    echo "$out/top/$build/wdw_sim:"
+    echo "	bash $root/dv/coverage/build_top.sh $out/top 1 $build"
+  done
+  for dir in "$root"/dv/unit/*/; do
+    [ -f "$dir/run.sh" ] || continue
+    name=$(basename "$dir")
+    echo "$out/unit/$name.result:"
+    echo "	bash $out/unit_one.sh $root $out $name"
+    echo "all: $out/unit/$name.result"
+  done
+  while read -r cycles build test seed; do
+    target=$out/runs/$build.$test.$seed.result
+    [ "$build" = full ] && echo "$target:" || echo "$target: $out/top/$build/wdw_sim"
+    echo "	bash $out/run_one.sh $out $build $test $seed"
+    echo "all: $target"
+  done <"$out/runs.txt"
+} >"$out/schedule.mk"
+make -s -k -j "$jobs" -f "$out/schedule.mk" all
+
+# a run whose build failed is reported as not run
+while read -r cycles build test seed; do
+  [ -f "$out/runs/$build.$test.$seed.result" ] ||
+    echo "NODATA $test seed=$seed: not run, its build failed; $build build" >"$out/runs/$build.$test.$seed.result"
+done <"$out/runs.txt"
+cat "$out"/runs/*.result "$out"/unit/*.result >"$out/results.txt"
 
 if grep -q '^NODATA' "$out/results.txt"; then
   grep '^NODATA' "$out/results.txt"
@@ -71,7 +116,7 @@ xargs verilator_coverage --write "$out/coverage.dat" <"$out/data.txt" >"$out/mer
   { tail -n 20 "$out/merge.log"; echo "FAIL coverage merge"; exit 1; }
 
 python3 "$root/dv/coverage/report.py" --root "$root" --data "$out/coverage.dat" \
-  --results "$out/results.txt" --not-run "$out/not_run.txt" >"$out/report.txt"
+  --results "$out/results.txt" >"$out/report.txt"
 report_rc=$?
 cat "$out/report.txt"
 [ "$report_rc" -eq 0 ] && [ "$failed" -eq 0 ]
