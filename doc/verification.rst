@@ -12,30 +12,34 @@ the target.
 Running it
 ----------
 
-``make coverage`` runs the top-level list ``dv/tests/list.txt`` and every
-unit testbench in ``dv/unit``, then writes the report to
-``$(BUILD)/coverage/report.txt`` and prints it. ``WDW_LIST`` names another
-top-level list, for example ``dv/coverage/short_list.txt``. The build uses
-``JOBS`` cores.
+``make coverage`` runs the top-level list ``dv/tests/list.txt`` in both
+builds, as the list assigns its tests, and every unit testbench in
+``dv/unit``, then writes the report to ``$(BUILD)/coverage/report.txt`` and
+prints it. ``WDW_LIST`` names another top-level list, for example
+``dv/coverage/short_list.txt``. The schedule uses ``JOBS`` cores. The full
+model is built first on all of them. The reduced model is then built on one
+job beside the unit testbenches and the runs, and the runs start shortest
+first, so that a schedule cut short has covered the most tests.
 
 The target fails when a unit testbench or a top-level run leaves no data file,
 when a unit has no coverage data, or when a unit covers less than 90% of its
-lines once its listed exclusions are taken out. A failing test still counts
+lines or of its branches once its listed exclusions are taken out. A branch
+point on an excluded line is excluded with it. A failing test still counts
 its coverage, and its verdict is printed in the report.
-
-Only the full build (``WDW_HAS_4096=1``, ``WDW_HAS_X25519=1``) is measured.
-Lines that only the reduced build elaborates have no coverage points in it.
-Runs listed for the reduced build alone are reported as not run.
 
 Note that the coverage build differs from the test build in three ways:
 
-* Verilator refuses ``--savable`` with coverage, so every test boots from
-  reset instead of from a boot snapshot, and a test that restores a saved model
-  (``top_rsa_sign_abort_pair``) fails in this build.
+* Verilator 5.052 refuses ``--savable`` together with any coverage option
+  ("--coverage and --savable not supported together"), so every test boots
+  from reset instead of from a boot snapshot, and a test that restores a
+  saved model (``top_rsa_sign_abort_pair``) fails in this build. A boot takes
+  about 136,000 cycles.
 * The top level has no toggle coverage, because it makes the generated model
   2.5 times larger (186 MB of C++ against 74 MB) and slows its compile by as
   much. Toggle figures come from the unit testbenches.
-* The model is compiled with ``-O1`` and without profile feedback.
+* The full model is compiled as the profiled test build is, at ``-O1`` with
+  the branch profile of one P-256 sign (``top_p256_sign_cycles``). The reduced
+  model is compiled at ``-O1`` without a profile.
 
 Units and lines
 ---------------
@@ -83,8 +87,8 @@ The ``set_open`` arms for two and four segments read 0 although
 ``rsa_pub_2048`` places jobs that need all four segments. The cause is not
 known, so they stay counted as well.
 
-No line is listed as other-build. Only the full build is measured, and the
-lines that only the reduced build elaborates have no coverage points in it.
+A line that only one build elaborates has coverage points in that build's
+runs alone, and the merged data counts it once.
 
 Covergroups
 -----------
