@@ -69,6 +69,18 @@ def line_set(text):
     return lines
 
 
+# a case item whose statement is a return, on which Verilator 5.052 records no hit
+RETURN_ITEM = re.compile(r"^\s*[^/]*[^:]:\s*return\b")
+
+
+def source_line(root, path, number, cache={}):
+    if path not in cache:
+        with open(os.path.join(root, path)) as text:
+            cache[path] = text.read().split("\n")
+    lines = cache[path]
+    return lines[number - 1] if number <= len(lines) else ""
+
+
 def read_reasons(path, fields):
     reasons = []
     with open(path) as text:
@@ -135,7 +147,7 @@ def main():
     print("Line and branch coverage per unit (after the listed exclusions)")
     print()
     print(f"{'unit':12} {'lines':>7} {'excluded':>8} {'covered':>8} {'line %':>7} "
-          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8}")
+          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8} {'return items':>12}")
     uncovered = []
     groups = UNITS + sorted(set(lines) - set(UNITS))
     for unit in groups:
@@ -143,7 +155,7 @@ def main():
             print(f"{unit:12} no coverage data")
             failed = True
             continue
-        total = excluded = covered = 0
+        total = excluded = covered = returns = 0
         for (path, number), count in sorted(lines[unit].items()):
             reason = reason_of(path, number)
             if count == 0 and reason and reason[0] in EXCLUDED_KINDS:
@@ -154,6 +166,8 @@ def main():
                 covered += 1
             else:
                 uncovered.append((unit, path, number, reason))
+                if RETURN_ITEM.match(source_line(args.root, path, number)):
+                    returns += 1
         percent = 100.0 * covered / total if total else 0.0
         branch_total = branch_hit = 0
         for (path, line, _, _), count in branches[unit].items():
@@ -171,7 +185,7 @@ def main():
             failed = True
         print(f"{unit:12} {total:7} {excluded:8} {covered:8} {percent:7.1f} "
               f"{branch_total:9} {branch_percent:8.1f} "
-              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f}{mark}")
+              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f} {returns:12}{mark}")
 
     # uncovered lines in runs of consecutive lines
     print()
@@ -194,6 +208,8 @@ def main():
         print(f"{path}:{span} {text}")
     print()
     print(f"{unlisted} uncovered lines have no listed reason")
+    print("return items counts the uncovered lines that are case items whose statement is a return,")
+    print("on which Verilator records no hit, so they stay uncovered whatever runs")
 
     # covergroup bins
     holes = read_reasons(os.path.join(here, "holes.txt"), 2)
