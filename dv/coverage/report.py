@@ -71,6 +71,8 @@ def line_set(text):
 
 # a case item whose statement is a return, on which Verilator 5.052 records no hit
 RETURN_ITEM = re.compile(r"^\s*[^/]*[^:]:\s*return\b")
+# an if whose statement is a return, whose branch point Verilator 5.052 never counts either
+RETURN_IF = re.compile(r"^\s*(else\s+)?if\s*\(.*\)\s*(return\b|$)")
 
 
 def source_line(root, path, number, cache={}):
@@ -147,7 +149,8 @@ def main():
     print("Line and branch coverage per unit (after the listed exclusions)")
     print()
     print(f"{'unit':12} {'lines':>7} {'excluded':>8} {'covered':>8} {'line %':>7} "
-          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8} {'return items':>12}")
+          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8} {'return lines':>12} "
+          f"{'return branches':>15}")
     uncovered = []
     groups = UNITS + sorted(set(lines) - set(UNITS))
     for unit in groups:
@@ -169,7 +172,7 @@ def main():
                 if RETURN_ITEM.match(source_line(args.root, path, number)):
                     returns += 1
         percent = 100.0 * covered / total if total else 0.0
-        branch_total = branch_hit = 0
+        branch_total = branch_hit = branch_returns = 0
         for (path, line, _, _), count in branches[unit].items():
             reason = reason_of(path, int(line))
             if count == 0 and reason and reason[0] in EXCLUDED_KINDS:
@@ -177,6 +180,12 @@ def main():
             branch_total += 1
             if count:
                 branch_hit += 1
+            else:
+                text = source_line(args.root, path, int(line))
+                following = source_line(args.root, path, int(line) + 1)
+                if RETURN_IF.match(text) and (re.search(r"\breturn\b", text) or
+                                              re.match(r"^\s*return\b", following)):
+                    branch_returns += 1
         branch_percent = 100.0 * branch_hit / max(branch_total, 1)
         toggle_total = len(toggles[unit])
         toggle_hit = sum(1 for count in toggles[unit].values() if count)
@@ -185,7 +194,8 @@ def main():
             failed = True
         print(f"{unit:12} {total:7} {excluded:8} {covered:8} {percent:7.1f} "
               f"{branch_total:9} {branch_percent:8.1f} "
-              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f} {returns:12}{mark}")
+              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f} {returns:12} "
+              f"{branch_returns:15}{mark}")
 
     # uncovered lines in runs of consecutive lines
     print()
@@ -208,8 +218,8 @@ def main():
         print(f"{path}:{span} {text}")
     print()
     print(f"{unlisted} uncovered lines have no listed reason")
-    print("return items counts the uncovered lines that are case items whose statement is a return,")
-    print("on which Verilator records no hit, so they stay uncovered whatever runs")
+    print("return lines and return branches count the uncovered case items and if branches whose")
+    print("statement is a return, on which Verilator records no hit, so they stay uncovered whatever runs")
 
     # covergroup bins
     holes = read_reasons(os.path.join(here, "holes.txt"), 2)
