@@ -75,15 +75,16 @@ three kinds and its reason:
      - the line is reachable and no run of the list executes it, and the reason
        names the test that is missing
 
-Note that Verilator records no hit on a ``case`` item whose statement is a
-``return``, although the function runs. All 181 such items in the RTL read 0,
-including those of ``channel_position`` in ``wdw_lane_pkg``, which runs more
-than a billion times in the runs. Some other functions with runtime callers
+Note that Verilator 5.052 records no hit on a ``case`` item whose statement
+is a ``return``, nor on the branch of an ``if`` whose statement is a
+``return``, although the function runs. This holds with and without its
+optimizations (``-O0``, ``-fno-inline-funcs``), and an item that assigns a
+result variable is counted normally. Some other functions with runtime callers
 (``cls_bytes``, ``cls_channels``, ``decode_opcode``) also record no hit in
 their bodies. These lines stay counted as missing-test, and their reason
-begins with "no test is missing" and gives the number of calls where it is
-known. A ``case`` item that assigns a result variable is counted normally.
-The ``set_open`` arms for two and four segments read 0 although
+begins with "no test is missing". The report counts the uncovered ``return``
+items and ``if`` branches of each unit in its columns Return lines and Return
+branches. The ``set_open`` arms for two and four segments read 0 although
 ``rsa_pub_2048`` places jobs that need all four segments. The cause is not
 known, so they stay counted as well.
 
