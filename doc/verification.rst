@@ -215,25 +215,25 @@ test that relies on them fails when they report nothing.
 Results
 -------
 
-The figures below come from one coverage model of the full build and the
-steps of ``make coverage`` (``dv/coverage/run.sh``) run one at a time: the
-top-level runs listed under Runs, taken from ``dv/coverage/short_list.txt``,
-and the unit testbenches ``csr``, ``dma``, ``fetch``, ``fwd``, ``keys``,
-``rev`` and ``sched``. Their data files were merged with
+The figures below come from the scripts of ``make coverage`` on the RTL and
+testbenches of commit 1b785b9, whose RTL is that of 9acfd41: the full model
+built by ``dv/coverage/build_top.sh``, and the unit testbenches and top-level
+runs listed under Runs, each run by the scripts that ``dv/coverage/run.sh``
+writes, two at a time. Their data files were merged with
 ``verilator_coverage --write``, and the table was produced by
-``dv/coverage/report.py`` on that merged file with the exclusions as
-committed. ``make coverage`` itself was not run to its end. The rest of the
-short list, the whole ``dv/tests/list.txt``, the unit testbenches ``chan``,
-``sched_fairness`` and ``seq`` and the reduced build were not run, so every
-figure is a lower bound. The target fails in ``wdw_keys`` and ``wdw_seq``. The
-packages are marked under target in the report but are not held to it. Lines
-is the number of counted lines, and Excluded the number of uncovered lines
-listed as unreachable. The reasons were found by reading the sources that
-``verilator_coverage --annotate`` writes from the same merged file.
+``dv/coverage/report.py`` on that merged file with the exclusions of
+this revision. ``make coverage`` was not run to its end. The schedule was
+reordered by hand to run the unit testbenches first and then the runs that
+the open holes and the ``wdw_seq`` lines need, and it was stopped after
+59 of the 80 runs of the full build. The other runs of
+``dv/tests/list.txt`` in the full build, the reduced model and its
+7 runs did not run, so every figure that the top level adds to is
+a lower bound. Lines is the number of counted lines, and Excluded the number
+of uncovered lines listed as unreachable.
 
 .. list-table:: Line, branch and toggle coverage per unit
    :header-rows: 1
-   :widths: 16 12 12 12 12 12 12
+   :widths: 16 10 10 10 10 10 12 12
 
    * - Unit
      - Lines
@@ -241,287 +241,521 @@ listed as unreachable. The reasons were found by reading the sources that
      - Line %
      - Branch %
      - Toggle %
-     - Source
+     - Return lines
+     - Return branches
    * - wdw_csr
      - 174
      - 3
      - 100.0
      - 100.0
-     - 93.1
-     - unit testbench and top level
+     - 93.4
+     - 0
+     - 0
    * - wdw_fetch
-     - 193
-     - 2
+     - 197
+     - 1
+     - 99.5
      - 100.0
-     - 100.0
-     - 75.5
-     - unit testbench and top level
+     - 76.9
+     - 0
+     - 0
    * - wdw_dma
      - 126
      - 0
      - 100.0
      - 100.0
      - 84.1
-     - unit testbench and top level
-   * - wdw_sched
-     - 447
      - 0
-     - 91.5
-     - 88.3
-     - 16.0
-     - unit testbench and top level
+     - 0
+   * - wdw_sched
+     - 507
+     - 0
+     - 95.9
+     - 94.2
+     - 42.0
+     - 20
+     - 9
    * - wdw_keys
      - 491
-     - 6
-     - 81.1
-     - 80.5
-     - 66.0
-     - unit testbench and top level
+     - 0
+     - 84.1
+     - 89.8
+     - 75.2
+     - 68
+     - 12
    * - wdw_fwd
      - 296
      - 6
      - 97.3
-     - 99.0
+     - 100.0
      - 86.0
-     - unit testbench and top level
+     - 8
+     - 0
    * - wdw_lane
-     - 546
+     - 554
      - 1
      - 98.9
-     - 95.4
-     - not measured
-     - top level
+     - 98.9
+     - 90.3
+     - 6
+     - 1
    * - wdw_ring
      - 62
      - 0
      - 95.2
      - 100.0
-     - not measured
-     - top level
+     - 95.4
+     - 3
+     - 0
    * - wdw_seq
-     - 367
-     - 227
-     - 88.3
-     - 77.5
-     - not measured
-     - top level
+     - 375
+     - 224
+     - 95.7
+     - 82.9
+     - 82.9
+     - 12
+     - 44
    * - wdw_rev
      - 586
      - 7
      - 92.7
-     - 98.3
+     - 98.6
      - 85.7
-     - unit testbench and top level
+     - 32
+     - 0
    * - memories
      - 3
      - 0
      - 100.0
      - 100.0
      - 100.0
-     - unit testbench and top level
+     - 0
+     - 0
    * - packages
      - 141
      - 19
-     - 63.1
+     - 67.4
      - 66.7
      - not measured
-     - top level
-   * - wdw_top
-     - 34
-     - 0
-     - 100.0
-     - 100.0
-     - not measured
-     - top level
-
-Every uncovered line has a listed reason. The counted uncovered lines split as
-follows:
-
-.. list-table:: Counted uncovered lines per unit
-   :header-rows: 1
-   :widths: 20 20 20 40
-
-   * - Unit
-     - Test missing
-     - Not recorded
-     - Missing tests
-   * - wdw_sched
-     - 18
-     - 20
-     - queue abort of a key-setup head holding a key mark, key setup or delete
-       of a key in use, RSA_SIGN
-   * - wdw_keys
-     - 15
-     - 78
-     - key-setup handle above granule 95, key setup over a key still busy,
-       DMA error on a key blob, bad key blobs (``key_setup_rsa_crt_bad``)
-   * - wdw_fwd
-     - 0
-     - 8
-     -
-   * - wdw_lane
-     - 0
-     - 6
-     -
-   * - wdw_ring
-     - 0
-     - 3
-     -
-   * - wdw_seq
-     - 35
-     - 8
-     - RSA_SIGN (``rsa_sign_2048``), RSA_CRT key setup with a q half and at
-       C4096 (``key_setup_rsa_crt``)
-   * - wdw_rev
-     - 11
      - 32
-     - key setup and job finishing together, abort during a forward-port
-       stream, a stream that ends mid-beat
-   * - packages
+     - 2
+   * - wdw_top
+     - 61
      - 0
-     - 52
-     -
+     - 100.0
+     - 95.2
+     - not measured
+     - 0
+     - 2
 
-Not recorded means a line of a function whose callers run, which reads 0 in
-this Verilator build as described under Units and lines. The missing tests of ``wdw_seq`` are all on
-the RSA_SIGN and RSA_CRT paths. The ``seq`` unit testbench, read but not run,
-has no RSA_SIGN job and runs its RSA_CRT key-setup halves at C1024 in the p
-context of segment 0 only, so it reaches none of these lines. Of the 227
-excluded lines of ``wdw_seq``, 224 are the instruction builders of
-``wdw_prog_pkg``, which only build the program ROM at elaboration.
 
-Of the 1,134 covergroup bins, 119 are hit, 697 are holes with a
-reason in ``dv/coverage/holes.txt`` and 318 are holes that no run above
-reaches. The open holes of ``cg_fault`` and ``cg_preempt`` are listed below.
-The open holes of ``cg_completion`` are mostly operations and statuses of the
-tests that were not run, and ``$(BUILD)/coverage/report.txt`` lists each of
-them. No test has yet been written for a hole.
+The target fails in ``wdw_keys`` (lines and branches) and in the branches of
+``wdw_seq``. The report lists 21 uncovered lines without a reason, in
+``wdw_fetch_cpl``, ``wdw_sched_drr`` and ``wdw_sched_pkg``, whose listed
+reasons no longer match their line numbers or which the runs that did not
+complete would reach. They have not been worked through. The packages are marked under target in the report but are not
+held to it.
 
-* ``cg_fault.x_kind_state.abort_x_loading``
-* ``cg_fault.x_kind_state.abort_x_writing_back``
-* ``cg_fault.x_kind_state.dma_read_x_admission``
-* ``cg_fault.x_kind_state.dma_read_x_running``
-* ``cg_fault.x_kind_state.dma_read_x_standby``
-* ``cg_fault.x_kind_state.dma_read_x_writing_back``
-* ``cg_fault.x_kind_state.key_invalid_x_loading``
-* ``cg_fault.x_kind_state.key_invalid_x_running``
-* ``cg_fault.x_kind_state.key_invalid_x_standby``
-* ``cg_fault.x_kind_state.key_invalid_x_writing_back``
-* ``cg_fault.x_kind_state.point_invalid_x_loading``
-* ``cg_fault.x_kind_state.point_invalid_x_standby``
-* ``cg_fault.x_kind_state.point_invalid_x_writing_back``
-* ``cg_fault.x_kind_state.range_x_standby``
-* ``cg_fault.x_kind_state.range_x_writing_back``
-* ``cg_preempt.cp_position.last``
+All 78 uncovered lines of ``wdw_keys`` lie in functions that return from a
+``case`` (``needed_type``, ``half_cls``, ``key_granules``, ``comp_words``,
+``fermat_base``, ``comp_base``, ``field_comp``, ``blob_bytes`` and
+``low_words``, and the RSA_CRT branch of ``vec_base``): 68 are ``return``
+items and the others open an inner ``case`` whose items return. The keys
+testbench alone gives the same 413 covered lines, and so does its merge with
+the C4096 RSA_CRT key setup, so no test can raise the figure. It can reach the
+target only once these functions assign a result variable in each item, which
+is an RTL change that has not been made. Of its 23 uncovered branch points, 12 are
+``if`` branches that return (``sys_word``, ``field_comp``) and one is the
+RSA_CRT branch of ``vec_base``, which returns as well. Five are waits for the
+key RAM grant in ``wdw_keys_cmd``, which the runs above never withheld at
+those states. The other five (a failed system key setup, a use count at
+either limit, a flush of the key sequence and the last-word test of a
+sequence read) have not been worked through.
 
-Note that ``top_preempt_last_mm`` is among the runs, and in it no preemption
-met the last multiplication of a job.
+``wdw_seq`` meets the line target. Of its 48 uncovered branch points, 44 are
+``if`` branches that return (``fetch``, ``entry_pc``, ``job_entry_pc``,
+``const_exp_bit``, ``rename``). The case ``cover_key_setup_rsa_crt_c4096``
+(``dv/tests/cover_cases.cpp``) runs the C4096 RSA_CRT key setup, which
+covers ``mac``, ``other_half``, ``crt_pass`` and the p to q swaps of
+``wdw_seq_ctx``. The q to p and dq to dp swaps of
+a q context are not reached by the RSA_SIGN runs either.
+
+Of the 1,134 covergroup bins, 153 are hit,
+722 are holes with a reason or a case in ``dv/coverage/holes.txt``
+and 259 are holes that no run above reaches. The ``cg_fault`` holes
+of a DMA read error, a point failure and a range failure in running or
+standby name the ``top_fault_states`` cases, which are not part of this
+tree's list, and a DMA read error or a range failure in writing back stay
+open. The ``cg_completion`` holes without a listed reason have not been
+worked through, because most of them belong to runs that did not complete.
+``$(BUILD)/coverage/report.txt`` lists every hole.
 
 Runs
 ~~~~
 
-.. list-table:: Top-level runs of the coverage model (seed 1)
+.. list-table:: Unit testbenches
    :header-rows: 1
-   :widths: 40 15 20 20
+   :widths: 40 20 20
+
+   * - Testbench
+     - Verdict
+     - CPU seconds
+   * - ``chan``
+     - PASS
+     - 508
+   * - ``csr``
+     - PASS
+     - 54
+   * - ``dma``
+     - PASS
+     - 27
+   * - ``fetch``
+     - PASS
+     - 202
+   * - ``fwd``
+     - PASS
+     - 84
+   * - ``keys``
+     - PASS
+     - 38
+   * - ``rev``
+     - PASS
+     - 46
+   * - ``sched``
+     - PASS
+     - 278
+   * - ``sched_fairness``
+     - FAIL
+     - 1,295
+   * - ``seq``
+     - PASS
+     - 304
+
+.. list-table:: Top-level runs of the full coverage model (seed 1)
+   :header-rows: 1
+   :widths: 34 12 18 14 22
 
    * - Test
      - Verdict
      - Cycles
      - CPU seconds
-   * - ``irq_enable_w1c``
+     - Cycles per CPU second
+   * - ``abort_during_write_back``
      - PASS
-     - 12,890
-     - 4
-   * - ``desc_unsupported``
-     - PASS
-     - 13,576
-     - 5
-   * - ``dma_fetch_error``
-     - PASS
-     - 15,177
-     - 7
-   * - ``desc_malformed``
-     - PASS
-     - 15,982
-     - 7
-   * - ``reg_readwrite``
-     - PASS
-     - 3,880
-     - 2
-   * - ``dma_completion_write_error``
-     - PASS
-     - 16,063
-     - 7
-   * - ``ecdh_range``
-     - PASS
-     - 139,871
-     - 57
-   * - ``ecdh_scalar_edges``
-     - PASS
-     - 138,736
-     - 51
-   * - ``completion_ring_full``
-     - PASS
-     - 18,849
-     - 5
+     - 408,394
+     - 26
+     - 15,893
    * - ``axil_backpressure``
      - PASS
      - 7,628
-     - 3
-   * - ``quota_limits_outstanding``
+     - 1
+     - 7,674
+   * - ``axuser_requester``
      - PASS
-     - 25,234
-     - 12
-   * - ``ecdsa_verify_p384``
-     - PASS
-     - 153,202
-     - 52
-   * - ``modexp_basic``
-     - PASS
-     - 165,577
-     - 47
-   * - ``reset_mid_traffic``
-     - PASS
-     - 42,949
+     - 148,714
      - 10
-   * - ``x25519``
-     - PASS
-     - 294,964
-     - 88
+     - 15,448
    * - ``boot_errors``
      - PASS
      - 221,597
-     - 63
-   * - ``stats_mixed``
+     - 15
+     - 15,138
+   * - ``boot_sequence``
      - PASS
-     - 383,509
-     - 115
-   * - ``rsa_pub_2048``
+     - 137,554
+     - 11
+     - 13,056
+   * - ``completion_phase_wrap``
      - PASS
-     - 389,673
-     - 119
+     - 13,675
+     - 1
+     - 10,870
+   * - ``completion_ring_full``
+     - PASS
+     - 22,863
+     - 2
+     - 13,882
+   * - ``cover_key_setup_rsa_crt_c4096``
+     - PASS
+     - 3,196,882
+     - 322
+     - 9,916
+   * - ``desc_malformed``
+     - PASS
+     - 15,982
+     - 1
+     - 12,847
+   * - ``desc_unsupported``
+     - PASS
+     - 13,576
+     - 1
+     - 9,859
+   * - ``dma_completion_write_error``
+     - PASS
+     - 16,063
+     - 1
+     - 11,881
+   * - ``dma_fetch_error``
+     - PASS
+     - 15,177
+     - 2
+     - 8,266
+   * - ``doorbell_many_queues``
+     - PASS
+     - 24,263
+     - 2
+     - 13,562
+   * - ``ecdh_dma_errors``
+     - PASS
+     - 410,028
+     - 34
+     - 12,211
+   * - ``ecdh_key_deleted``
+     - PASS
+     - 410,661
+     - 33
+     - 12,598
    * - ``ecdh_key_owner``
      - PASS
-     - 409,818
-     - 126
+     - 409,887
+     - 29
+     - 14,284
+   * - ``ecdh_p256_buffer``
+     - PASS
+     - 408,432
+     - 26
+     - 15,910
+   * - ``ecdh_p384_slot``
+     - PASS
+     - 646,827
+     - 49
+     - 13,213
+   * - ``ecdh_point_invalid``
+     - PASS
+     - 419,323
+     - 35
+     - 11,913
+   * - ``ecdh_range``
+     - PASS
+     - 139,871
+     - 11
+     - 12,310
+   * - ``ecdh_scalar_edges``
+     - PASS
+     - 138,736
+     - 10
+     - 14,202
+   * - ``ecdsa_dma_errors``
+     - PASS
+     - 507,184
+     - 44
+     - 11,602
+   * - ``ecdsa_p256``
+     - PASS
+     - 507,915
+     - 39
+     - 12,945
+   * - ``ecdsa_verify_p384``
+     - PASS
+     - 153,235
+     - 10
+     - 14,961
+   * - ``irq_enable_w1c``
+     - PASS
+     - 12,890
+     - 1
+     - 8,663
+   * - ``key_setup_dropped_claim``
+     - PASS
+     - 694,554
+     - 76
+     - 9,150
+   * - ``key_setup_errors``
+     - PASS
+     - 159,571
+     - 12
+     - 13,743
+   * - ``key_setup_under_change``
+     - PASS
+     - 364,647
+     - 24
+     - 15,069
+   * - ``key_setup_zero_residue``
+     - PASS
+     - 354,930
+     - 31
+     - 11,605
+   * - ``model_selfcheck``
+     - PASS
+     - 0
+     - 2
+     - 0
+   * - ``modexp_basic``
+     - PASS
+     - 166,782
+     - 14
+     - 11,916
+   * - ``modexp_keys``
+     - PASS
+     - 603,101
+     - 59
+     - 10,248
+   * - ``not_ready_before_boot``
+     - PASS
+     - 12,715
+     - 1
+     - 10,614
+   * - ``queue_abort``
+     - PASS
+     - 681,563
+     - 53
+     - 12,967
+   * - ``quota_limits_outstanding``
+     - PASS
+     - 208,401
+     - 17
+     - 12,503
+   * - ``reg_readwrite``
+     - PASS
+     - 3,880
+     - 1
+     - 6,424
+   * - ``reg_reset_values``
+     - PASS
+     - 7,547
+     - 1
+     - 9,364
+   * - ``reg_unmapped_slverr``
+     - PASS
+     - 520
+     - 0
+     - 1,121
+   * - ``reset_mid_traffic``
+     - PASS
+     - 42,949
+     - 4
+     - 11,533
+   * - ``rsa_pub_2048``
+     - PASS
+     - 389,991
+     - 37
+     - 10,413
+   * - ``rsa_sign_key_checks``
+     - PASS
+     - 906,250
+     - 80
+     - 11,295
+   * - ``rsa_sign_preempted``
+     - PASS
+     - 1,291,507
+     - 123
+     - 10,527
+   * - ``stats_jobs``
+     - PASS
+     - 475,998
+     - 49
+     - 9,768
+   * - ``stats_mixed``
+     - PASS
+     - 405,680
+     - 30
+     - 13,468
+   * - ``stats_records``
+     - PASS
+     - 32,482
+     - 3
+     - 11,903
+   * - ``stats_reset_values``
+     - PASS
+     - 15,739
+     - 2
+     - 9,591
+   * - ``stats_startup_charge``
+     - PASS
+     - 160,637
+     - 11
+     - 14,232
+   * - ``top_abort_loading``
+     - PASS
+     - 864,736
+     - 79
+     - 10,899
+   * - ``top_admission_large``
+     - PASS
+     - 490,097
+     - 42
+     - 11,687
+   * - ``top_dma_error_preempted``
+     - PASS
+     - 602,888
+     - 55
+     - 11,036
+   * - ``top_expiry_chinv``
+     - PASS
+     - 426,349
+     - 32
+     - 13,233
+   * - ``top_p256_sign_cycles``
+     - PASS
+     - 506,572
+     - 41
+     - 12,401
    * - ``top_preempt_last_mm``
      - PASS
-     - 666,895
-     - 189
-   * - ``top_abort_preempted``
+     - 669,124
+     - 66
+     - 10,201
+   * - ``top_preempt_last_mm_aimed``
      - PASS
-     - 756,918
-     - 222
+     - 607,153
+     - 51
+     - 11,976
+   * - ``top_refill_idle_bank``
+     - PASS
+     - 478,158
+     - 44
+     - 10,890
+   * - ``top_rsa2048_sign_cycles``
+     - PASS
+     - 935,443
+     - 86
+     - 10,854
+   * - ``x25519``
+     - PASS
+     - 295,161
+     - 19
+     - 15,234
+   * - ``x25519_rfc7748``
+     - PASS
+     - 614,377
+     - 44
+     - 13,875
+   * - ``x25519_u_edges``
+     - PASS
+     - 614,316
+     - 51
+     - 12,088
 
-``ecdh_dma_errors`` and ``top_abort_loading`` were started and stopped before
-their end, and their runs left no data.
+Not run in the full build: ``reset_during_jobs``, ``top_halt_admission``, ``top_range_reuse``, ``top_reset_both_banks``, ``x25519_constant_time``, ``ecdsa_p384``, ``ecdsa_sign_edges_p256``, ``top_modexp_c3072``, ``top_disable_admission``, ``top_p256_sign_x4``, ``top_abort_preempted``, ``x25519_low_order``, ``top_stuck_queue``, ``key_setup_rsa_crt_bad``, ``top_bounded_wait``, ``ecdsa_verify_p256``, ``top_modexp_edges``, ``top_isolation``, ``top_modexp_edges_c4096``, ``top_fairness_small``, ``top_fairness``.
+Not run, with the reduced model: ``model_selfcheck``, ``desc_unsupported``, ``reg_reset_values``, ``rsa_sign_4096``, ``top_modexp_edges_c4096``, ``x25519``, ``top_modexp_c3072``.
 
 Cost
 ~~~~
 
-The coverage model of the top level took 18 CPU minutes to build. It
-simulates about 3,260 cycles per CPU second, against about 9,530 for the
-profile-guided test build, because it counts lines and has no profile
-feedback. The
-whole top-level list (100 million cycles in 112 runs) would take about
-9 CPU hours, so ``make coverage`` is not part of CI.
+The full model took about 40 minutes to build on two jobs of the shared
+machine, including the instrumented compile and its training run. Its CPU
+time was not recorded. A boot takes 135,538 cycles, which every coverage run
+spends before its test starts, because Verilator refuses ``--savable``
+together with coverage. The key setups of a test are part of its own cycles.
+
+The profiled model simulated between 9,150 and 13,875 cycles per CPU
+second in the runs of more than 500,000 cycles above (11,516 over all runs,
+including process start and the boot). The model of the earlier results,
+compiled at ``-O1`` without a profile, simulated about 3,260 cycles per CPU
+second on an earlier tree, and ``ecdh_range``, the same test at the same
+cycle count, took 57 CPU seconds there against 11 here. At 10,000
+cycles per CPU second the 80 runs of the full build (41.7 million cycles after
+their starts by the list's ``cycles=`` fields, and 10.8 million more for their
+boots) would take about 1.5 CPU hours, and the unit testbenches above took
+2,837 CPU seconds, of which ``sched_fairness`` took 1,295. ``make coverage``
+is not part of CI.
