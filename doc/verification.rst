@@ -362,7 +362,7 @@ All 78 uncovered lines of ``wdw_keys`` lie in functions that return from a
 ``low_words``, and the RSA_CRT branch of ``vec_base``): 68 are ``return``
 items and the others open an inner ``case`` whose items return. The keys
 testbench alone gives the same 413 covered lines, and so does its merge with
-the C4096 RSA_CRT key setup, so no test can raise the figure. It can reach the
+every run above, so no test can raise the figure. It can reach the
 target only once these functions assign a result variable in each item, which
 is an RTL change that has not been made. Of its 23 uncovered branch points, 12 are
 ``if`` branches that return (``sys_word``, ``field_comp``) and one is the
@@ -386,7 +386,8 @@ and 259 are holes that no run above reaches. The ``cg_fault`` holes
 of a DMA read error, a point failure and a range failure in running or
 standby name the ``top_fault_states`` cases, which are not part of this
 tree's list, and a DMA read error or a range failure in writing back stay
-open. The ``cg_completion`` holes without a listed reason have not been
+open. ``top_abort_loading`` passes without an abort that meets its job while
+it loads, so abort x loading is open as well. The ``cg_completion`` holes without a listed reason have not been
 worked through, because most of them belong to runs that did not complete.
 ``$(BUILD)/coverage/report.txt`` lists every hole.
 
