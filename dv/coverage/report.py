@@ -69,6 +69,20 @@ def line_set(text):
     return lines
 
 
+# a case item whose statement is a return, on which Verilator 5.052 records no hit
+RETURN_ITEM = re.compile(r"^\s*[^/]*[^:]:\s*return\b")
+# an if whose statement is a return, whose branch point Verilator 5.052 never counts either
+RETURN_IF = re.compile(r"^\s*(else\s+)?if\s*\(.*\)\s*(return\b|$)")
+
+
+def source_line(root, path, number, cache={}):
+    if path not in cache:
+        with open(os.path.join(root, path)) as text:
+            cache[path] = text.read().split("\n")
+    lines = cache[path]
+    return lines[number - 1] if number <= len(lines) else ""
+
+
 def read_reasons(path, fields):
     reasons = []
     with open(path) as text:
@@ -88,7 +102,6 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--data", required=True)
     parser.add_argument("--results", required=True)
-    parser.add_argument("--not-run", required=True)
     args = parser.parse_args()
     here = os.path.join(args.root, "dv/coverage")
 
@@ -133,10 +146,11 @@ def main():
         return None
 
     failed = False
-    print("Line coverage per unit (covered lines over lines, after the listed exclusions)")
+    print("Line and branch coverage per unit (after the listed exclusions)")
     print()
     print(f"{'unit':12} {'lines':>7} {'excluded':>8} {'covered':>8} {'line %':>7} "
-          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8}")
+          f"{'branches':>9} {'branch %':>8} {'toggles':>8} {'toggle %':>8} {'return lines':>12} "
+          f"{'return branches':>15}")
     uncovered = []
     groups = UNITS + sorted(set(lines) - set(UNITS))
     for unit in groups:
@@ -144,7 +158,7 @@ def main():
             print(f"{unit:12} no coverage data")
             failed = True
             continue
-        total = excluded = covered = 0
+        total = excluded = covered = returns = 0
         for (path, number), count in sorted(lines[unit].items()):
             reason = reason_of(path, number)
             if count == 0 and reason and reason[0] in EXCLUDED_KINDS:
@@ -155,17 +169,33 @@ def main():
                 covered += 1
             else:
                 uncovered.append((unit, path, number, reason))
+                if RETURN_ITEM.match(source_line(args.root, path, number)):
+                    returns += 1
         percent = 100.0 * covered / total if total else 0.0
-        branch_total = len(branches[unit])
-        branch_hit = sum(1 for count in branches[unit].values() if count)
+        branch_total = branch_hit = branch_returns = 0
+        for (path, line, _, _), count in branches[unit].items():
+            reason = reason_of(path, int(line))
+            if count == 0 and reason and reason[0] in EXCLUDED_KINDS:
+                continue
+            branch_total += 1
+            if count:
+                branch_hit += 1
+            else:
+                text = source_line(args.root, path, int(line))
+                following = source_line(args.root, path, int(line) + 1)
+                if RETURN_IF.match(text) and (re.search(r"\breturn\b", text) or
+                                              re.match(r"^\s*return\b", following)):
+                    branch_returns += 1
+        branch_percent = 100.0 * branch_hit / max(branch_total, 1)
         toggle_total = len(toggles[unit])
         toggle_hit = sum(1 for count in toggles[unit].values() if count)
-        mark = "" if percent >= TARGET else "  under target"
-        if unit in UNITS and percent < TARGET:
+        mark = "" if percent >= TARGET and branch_percent >= TARGET else "  under target"
+        if unit in UNITS and mark:
             failed = True
         print(f"{unit:12} {total:7} {excluded:8} {covered:8} {percent:7.1f} "
-              f"{branch_total:9} {100.0 * branch_hit / max(branch_total, 1):8.1f} "
-              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f}{mark}")
+              f"{branch_total:9} {branch_percent:8.1f} "
+              f"{toggle_total:8} {100.0 * toggle_hit / max(toggle_total, 1):8.1f} {returns:12} "
+              f"{branch_returns:15}{mark}")
 
     # uncovered lines in runs of consecutive lines
     print()
@@ -188,6 +218,8 @@ def main():
         print(f"{path}:{span} {text}")
     print()
     print(f"{unlisted} uncovered lines have no listed reason")
+    print("return lines and return branches count the uncovered case items and if branches whose")
+    print("statement is a return, on which Verilator records no hit, so they stay uncovered whatever runs")
 
     # covergroup bins
     holes = read_reasons(os.path.join(here, "holes.txt"), 2)
@@ -222,9 +254,6 @@ def main():
     with open(args.results) as results:
         for line in results:
             print(line.rstrip())
-    with open(args.not_run) as skipped:
-        for line in skipped:
-            print(f"not run: {line.strip()} (listed for the reduced build only)")
 
     print()
     print("FAIL coverage" if failed else "PASS coverage")
