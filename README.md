@@ -72,12 +72,12 @@ builds, the full default and the build without the 4096 class and X25519.
 | `make ci` | lint, elab and the proofs beside test, then mutants | yes |
 | `make test-long` | the top-level runs of `dv/tests/list_long.txt` | no |
 | `make acceptance` | 24 OpenSSL keys for each signing operation and size, one run per key | no |
-| `make coverage` | line, branch and toggle coverage against 90 percent of lines per unit (`doc/verification.rst`) | no |
-| `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | yes, a proof that the known-issues list names may fail |
-| `make mutant-proofs` | the eqy proofs of surviving mutants that are equivalent | no |
+| `make coverage` | line, branch and toggle coverage against 90 percent of lines and branches per unit (`doc/verification.rst`) | no |
+| `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | yes |
+| `make mutant-proofs` | the proofs of surviving mutants that are equivalent (eqy, and SymbiYosys for mutant 35) | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
-| `make pnr`, `make pnr-<unit>` | layout of the lane, the ring, the scheduler and the DMA unit, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane and ring) | no |
+| `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler and the DMA unit, unit by unit, with the gate-level check of each routed netlist | no |
+| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring and ring segment) | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
 when lint, elab, test or mutants fails, or a proof that the known-issues list
@@ -92,8 +92,8 @@ moduli of an operation, further error and abort placements, the constant-time
 comparisons other than `x25519_constant_time`, the figures that no target
 states, and the reduced build of every operation.
 
-`make pnr` runs the stock OpenROAD flow on the lane, the ring, the scheduler and
-the DMA unit one at a time, from one config and SDC, because the full design is
+`make pnr` runs the stock OpenROAD flow on the lane, a ring segment, the
+scheduler and the DMA unit one at a time, from one config and SDC, because the full design is
 far past 40,000 cells. The full design is synthesized and timed by `make synth`.
 
 ## Results
