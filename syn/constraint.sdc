@@ -19,8 +19,7 @@ create_clock -name io_clock -period $clk_period
 # corner keeps the 250 ps estimate there.
 #   dma   slow corner not measured, fast corner 147 ps (the earlier routed DMA unit)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
-#   ring_seg  slow corner 186.4 ps, fast corner 115.3 ps (its clock tree after CTS, with
-#         parasitics estimated from placement)
+#   ring_seg  slow corner 150.7 ps, fast corner 82.7 ps (make pnr-ring_seg)
 set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
@@ -31,8 +30,8 @@ switch -- $::env(WDW_BLOCK) {
     dict set io_latency BC 160.8
   }
   ring_seg {
-    dict set io_latency WC 186.4
-    dict set io_latency BC 115.3
+    dict set io_latency WC 150.7
+    dict set io_latency BC 82.7
   }
 }
 
