@@ -645,10 +645,13 @@ wdw_fwd and passes through logic of wdw_rev and wdw_seq on the way.
 Layout
 ------
 
-``make pnr`` runs the stock OpenROAD flow on the lane, the ring, the scheduler
-and the DMA unit one at a time, from the config and SDC of synthesis, because
-the full design is far past 40,000 cells. The ring unit is ``wdw_ring``, which
-holds all four segments. ``make pnr-<unit>`` places and routes one unit, times
+``make pnr`` runs the stock OpenROAD flow on the lane, a ring segment, the
+scheduler and the DMA unit one at a time, from the config and SDC of
+synthesis, because the full design is far past 40,000 cells. The ring unit
+``wdw_ring`` holds four ``wdw_ring_seg`` and the return registers of the
+joined rings, and the segment is laid out on its own (``make pnr-ring_seg``),
+because the whole ring has 10,605 ports, more than the edge of a die sized
+for its cells can hold. ``make pnr-<unit>`` places and routes one unit, times
 it at both corners with the parasitics extracted from its routing, reads the
 resulting report with ``syn/report.py`` and runs the gate-level check on the
 routed netlist. ``syn/report.py`` prints cells, macros, area, utilization, the
@@ -764,9 +767,51 @@ where it arrived at 230 ps against a required 270 ps, while the unit's own
 clock tree reached its flops in about 147 ps at that corner. The SDC now gives
 the DMA unit 147 ps at the fast corner. A second layout of the DMA unit with
 it stopped in global placement when the process that ran it ended, and has
-not been run again. The ring has
-not been laid out, and the scheduler (see `Synthesis`_) is above the 60,000
-cells that one layout can route in the memory of the build machine.
+not been run again.
+
+A ring segment has about 2,750 ports and is placed at 12 % core utilization,
+so that its die edge holds its pins at the default pitch on M4 and M5. Its
+first layout was timed with the insertion delay of its tree after CTS
+(186.4 ps slow, 115.3 ps fast, estimated from placement). The routed tree
+reached its flops at a mean of 150.7 ps (slow) and 82.7 ps (fast), and these
+figures are in the SDC, with which the sign-off step was run again on the same
+routed layout.
+
+.. list-table:: Ring segment after routing (``make pnr-ring_seg``, ``syn/report.py``, ring RTL of 73c1984)
+   :header-rows: 1
+
+   * - Quantity
+     - With the tree after CTS
+     - With the routed tree arrivals
+   * - standard cells, with tap, tie, hold and buffer cells
+     - 9,158
+     - 9,158
+   * - cell area
+     - 998.6 um2
+     - 998.6 um2
+   * - utilization
+     - 17.5 %
+     - 17.5 %
+   * - worst setup slack, slow and fast corner
+     - +1,040.3 ps and +1,327.4 ps
+     - +1,040.3 ps and +1,327.4 ps
+   * - worst hold slack, slow and fast corner
+     - +96.9 ps and +33.7 ps
+     - +75.8 ps and +33.7 ps
+   * - clock arrival at flops, slow corner (minimum, mean, maximum)
+     - 136.0, 150.7 and 170.1 ps
+     - the same layout
+   * - clock arrival at flops, fast corner (minimum, mean, maximum)
+     - 71.3, 82.7 and 96.9 ps
+     - the same layout
+   * - nets routed
+     - all
+     - all
+   * - DRC violations after detailed routing
+     - 0
+     - 0
+
+The gate-level check passed on the routed netlist of the segment.
 
 Gate-level check
 ----------------
@@ -775,7 +820,7 @@ Gate-level check
 named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. The testbench is
 ``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
-it. The DMA unit, the lane and the ring have one, and each drives the reset
+it. The DMA unit, the lane, the ring and the ring segment have one, and each drives the reset
 checker of ``dv/common/gate_reset_check.v``. It checks that no ready or valid
 output is asserted after the first clock of reset and that every control
 output is known in each of the 64 cycles after reset. For the DMA unit WLAST
@@ -797,6 +842,9 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
    * - ring, synthesized (``make gate-ring``)
      - passed
      - ring RTL of e3f4534
+   * - ring segment, routed (``make pnr-ring_seg``)
+     - passed
+     - ring RTL of 73c1984
 
 Runs on 9acfd41
 ---------------
