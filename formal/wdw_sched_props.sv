@@ -10,6 +10,8 @@ module wdw_sched_props
     parameter int unsigned WAIT_BITS = 16,
     parameter int unsigned ADMIT_BOUND = 512,
     parameter int unsigned ADMIT_TURN = 24,
+    // cycles from a take to its descriptor in the harness and the testbench
+    parameter int unsigned DESC_CYCLES = 2,
     // verilator lint_off UNUSEDPARAM
     parameter int unsigned DRAIN_MAX = 3,
     // verilator lint_on UNUSEDPARAM
@@ -75,6 +77,7 @@ module wdw_sched_props
     input logic                        i_engine_ready,
     input logic                        i_sys_req_valid,
     input logic                        i_unmark_pending,
+    input logic                        i_bankless_idle,
 
     // heads
     input logic       [    QUEUES-1:0]            i_head_valid,
@@ -439,6 +442,22 @@ module wdw_sched_props
     end
   end
 
+  // A failed head waits in ADM_FAIL behind the completion pushes of retirement and of the bankless
+  // unit. Each retirement holds the push for two cycles, its own and that of its record, and
+  // leaves its slot retiring or free, while the bankless unit pushes once and is then idle.
+  logic [$clog2(SLOTS+1)-1:0] slots_retired;
+  logic fail_wait_ok;
+
+  always_comb begin
+    slots_retired = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (i_slot_state[s] == SLOT_RETIRE || i_slot_state[s] == SLOT_FREE) slots_retired++;
+    end
+    fail_wait_ok = (i_adm_state != ADM_DESC || i_adm_take || admit_wait_r < 10'(DESC_CYCLES))
+        && (i_adm_state != ADM_FAIL || admit_wait_r <= 10'(DESC_CYCLES) + 10'(2 * slots_retired)
+            + 10'(i_bankless_idle));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_res_valid || !i_res_eligible || (i_res_cells & i_cell_busy) != '0
         || i_admit_valid || admit_blocked) begin
@@ -504,6 +523,7 @@ module wdw_sched_props
       assert (!i_res_valid || (i_res_cells != '0 && i_res_pointer == i_res_queue));
       assert (res_shape);
       assert (!reserved_taken);
+      assert (fail_wait_ok);
       assert (admit_wait_r < 10'(ADMIT_TURN));
       assert (admit_wait_r < 10'(ADMIT_BOUND));
 `endif
@@ -588,6 +608,10 @@ module wdw_sched_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserved_taken)
   else $error("wdw_sched_props: admission into a set reserved by another queue");
 
+  a_failed_head_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_wait_ok)
+  else $error("wdw_sched_props: failed head waited past its completion pushes");
+
   a_reserved_taken_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_wait_r < 10'(ADMIT_TURN))
   else $error("wdw_sched_props: reserved set free and its head not taken");
@@ -661,6 +685,7 @@ bind wdw_sched wdw_sched_props #(
     .i_engine_ready   (i_engine_ready),
     .i_sys_req_valid  (i_sys_req_valid),
     .i_unmark_pending (unmark_pending),
+    .i_bankless_idle  (bl_idle),
     .i_head_valid     (i_head_valid),
     .i_head_info      (i_head_info),
     .i_took           (took_r),
