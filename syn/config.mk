@@ -55,6 +55,12 @@ ifeq ($(WDW_BLOCK),ring_seg)
   export CORE_UTILIZATION = 12
 endif
 
+# The scheduler has 16,123 ports, the heads and configuration of 64 queues among them, and needs
+# a die edge of about 1,550 um for them at the default pin pitch.
+ifeq ($(WDW_BLOCK),sched)
+  export CORE_UTILIZATION = 7
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.
