@@ -179,3 +179,10 @@ section Runs on 9acfd41.
      - the scheduler leaves such a head out of the pointer, the reservation and the refill until a new probe answers it
      - dv/unit/sched ``stale_wait``, the proof ``admit``
      - pass
+
+   * - DR-23
+     - the interface specification promised that a job swapped out at an expiry returns within SLICE + L_MM + 40 cycles of its departure on the observation port, which no schedule meets when SLICE is shorter than an MM and the swap, because the incoming job starts only after the displaced job's drain and then holds the segments until the next expiry and its own drain (``sched_config_slice`` saw 616 cycles at SLICE 256 against 602)
+     - medium
+     - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
+     - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
+     - pass

@@ -1330,8 +1330,12 @@ to 9 more when a refill is in progress. The
 incoming job is charged from that decision, before the displaced job has
 drained. On the observation port, a job that leaves its segments at an expiry
 and stays eligible has its bits fall in the cycle after that decision and rise
-again no later than SLICE + L_MM + 40 cycles later, with L_MM of the largest
-class that ran on its segments in between.
+again no later than SLICE + 2 x L_MM + 40 cycles later, with L_MM of the
+largest class that ran on its segments in between. The job becomes eligible
+again only when its own drain has ended, up to one L_MM after the decision,
+and the bounded wait counts from then. When SLICE is shorter than an MM and
+the swap, the incoming job can start only after the next expiry, so no
+schedule returns the displaced job within SLICE + L_MM + 40 of its departure.
 
 .. list-table:: Montgomery-multiplication latency L_MM (``make test``, ``dv/unit/chan``)
    :header-rows: 1

@@ -605,7 +605,8 @@ WDW_TEST(sched_config_slice) {
     }
   }
 
-  // The bound is SLICE + L_MM + 40 from the stop, with the SLICE in force then. A raise takes
+  // The bound is SLICE + 2 L_MM + 40 from the stop, with the SLICE in force then: the job's own
+  // drain comes before it is eligible again (interface specification, Slices and swaps). A raise takes
   // effect at the next expiry, so for a stop after its write begins the new value is used. A cut
   // ends a longer slice SLICE cycles after the write, so a wait that spans one also ends by the
   // new bound counted from the cycle the write was answered.
@@ -639,7 +640,7 @@ WDW_TEST(sched_config_slice) {
       if (boundary) continue;
       preemptions++;
       const int largest = gap.largest < 0 ? class_of.at(entry.first) : gap.largest;
-      const uint64_t tail = mm_latency(largest) + kSwapCycles;
+      const uint64_t tail = 2 * mm_latency(largest) + kSwapCycles;
       uint32_t in_force = 2048;
       for (const SliceWrite& write : writes)
         if (write.issued <= gap.stopped)
