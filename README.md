@@ -108,19 +108,20 @@ details and the figures that no target states are in `doc/results.rst`.
 | RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent (9acfd41) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
 | P-256 ECDSA sign on one segment | 370,533 cycles (9acfd41) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (9acfd41) | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 1.8 %, met (9acfd41) | within 5 % | `make test`, `top_fairness` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190), missed, a stated limit; 1.8 % before the scheduler moved its descriptor fields into register files (9acfd41) | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seed 3, missed on the others by up to 10.9 %, a stated limit (5f6aa40) | within 5 % | `make test-long`, `top_fairness` |
 | the same with one weight-1 queue of C256 jobs only | worst error 10.1 %, missed, a case of the same limit (9acfd41) | within 5 % | `make test`, `top_fairness_small` |
 | the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (9acfd41) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met (9acfd41) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 110 of 120 keys run, all passed (3d5a359) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
-| scheduler synthesis | 74,914 cells and +795 ps setup slack (5f6aa40), above the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
+| scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack, below the 60,000 cells that one layout can route on the build machine (2a01456) | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed (e3f4534) | no negative slack | `make pnr-dma` |
-| line coverage per unit | wdw_keys 84.1 % on a partial run, capped by case items that Verilator does not count, and no whole run made, on an earlier RTL | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | exclusive bank ownership and all-or-none segments proved by k-induction (9acfd41), bounded wait and admission progress undecided on an earlier RTL and not run on 9acfd41 | proved | `make formal` |
-| one-line RTL faults | 45 faults: 41 killed, 3 proved equivalent, 1 waived (mutant 35, not proved), last run whole on fa3feb6 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
+| layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
+| line and branch coverage per unit | 9 of 10 units at 90 % of lines or more and wdw_keys at 84.1 %; wdw_keys (89.8 %) and wdw_seq (82.9 %) under 90 % of branches, their missed points almost all return statements that Verilator does not count; 59 of 80 full-build runs and every unit testbench made (1b785b9) | 90 % | `make coverage` |
+| scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
+| one-line RTL faults | 45 faults: 41 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 49.5 minutes, missed (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
