@@ -31,14 +31,14 @@ section Runs on 9acfd41.
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
      - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy) and the assertion ``a_admission_progress`` of wdw_sched in every simulation, ``top_fairness`` (see DR-9), and the admission proof ``admit`` of ``make formal`` at two segments and four queues, also as SVA
-     - ``reservation`` and ``top_admission_large`` pass, and ``a_admission_progress`` stopped no run. ``top_fairness`` seed 1 passes. Its seeds 2 to 8 (``make test-long``) were not run, and on 5f6aa40 all but seed 3 missed the share, a known failure (``top_fairness``). ``admit`` was not run, and is a known failure (``formal/admit``), undecided with its base case passing at depth 12
+     - ``reservation`` and ``top_admission_large`` pass, and ``a_admission_progress`` stopped no run. ``top_fairness`` is a known failure (``top_fairness``): seed 1 misses by 11.3 % since the scheduler's descriptor fields moved into register files, and on 5f6aa40 all seeds but 1 and 3 missed. ``admit`` passes by k-induction at depth 18
 
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
      - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, and the all-or-none proof ``segments`` of ``make formal`` at two segments and four queues, also as SVA in ``formal/wdw_sched_props.sv``
-     - ``mixed`` and ``top_bounded_wait`` pass, ``a_bounded_wait`` stopped no run, and ``segments`` passes by k-induction at length 4. The bounded-wait proof ``wait`` was not run, and is a known failure (``formal/wait``), undecided
+     - ``mixed`` and ``top_bounded_wait`` pass, ``a_bounded_wait`` stopped no run, and ``segments`` passes by k-induction at length 4. The bounded-wait proof ``wait`` passes on the swap unit at depth 40
 
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
@@ -87,14 +87,14 @@ section Runs on 9acfd41.
      - medium
      - the charge is lanes times the cycles the job is active
      - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` (seed 1 in ``make test``, seeds 2 to 8 in ``make test-long``) and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs)
-     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``) on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` seed 1 passes. Its seeds 2 to 8 (``make test-long``) were not run, and on 5f6aa40 all but seed 3 missed the share, a known failure (``top_fairness``)
+     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``) on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` is a known failure (``top_fairness``), seed 1 missing by 11.3 % on this tree
 
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
      - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4``, which print their figures beside the targets, ``top_bounded_wait`` and ``top_fairness``
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles``, ``top_p256_sign_x4`` and ``top_bounded_wait`` pass and meet their targets, and ``top_fairness`` seed 1 passes. ``top_fairness`` is a known failure on other seeds (see DR-9)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles``, ``top_p256_sign_x4`` and ``top_bounded_wait`` pass and meet their targets. ``top_fairness`` is a known failure (see DR-9)
 
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
@@ -143,7 +143,7 @@ section Runs on 9acfd41.
      - medium
      - every active job is charged at each slice expiry before eligibility and refill are evaluated, and a reservation picks the bank set whose queue is least overdrawn
      - dv/unit/sched_fairness, ``top_fairness``
-     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``, see DR-9). ``top_fairness`` seed 1 passes, and the test is a known failure on other seeds (see DR-9)
+     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``, see DR-9). ``top_fairness`` is a known failure (see DR-9)
 
    * - DR-18
      - a drain waited for every macro-instruction the MM engine had accepted, and MO_CHINV took 442 to 447 cycles, so a claimed job waited far past SLICE + L_MM + 40
