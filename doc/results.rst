@@ -540,7 +540,7 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - 10,403
      - +571 ps
      - ``make synth-sched``
-     - 2a01456
+     - c519f84
    * - wdw_dma
      - 27,791
      - 4
