@@ -765,9 +765,43 @@ Its worst fast-corner hold path ran from a flop of the write side
 (``o_axi_awuser[4]``) through a hold buffer and the output buffer to its port,
 where it arrived at 230 ps against a required 270 ps, while the unit's own
 clock tree reached its flops in about 147 ps at that corner. The SDC now gives
-the DMA unit 147 ps at the fast corner. A second layout of the DMA unit with
-it stopped in global placement when the process that ran it ended, and has
-not been run again.
+the DMA unit 147 ps at the fast corner, and the second layout was made with
+it. Its flow steps, which time the slow corner's figure, are those of the
+first layout, and it gives the same cells, area and setup slack. At sign-off
+every output port meets hold at both corners (the path above has +63.0 ps),
+and its routed tree reached its flops at a mean of 262.2 ps (slow) and
+146.7 ps (fast), which the SDC now holds. The sign-off step run again with
+them gives the same result. The unit misses fast-corner hold by 7.8 ps
+(total -122.9 ps) on the write-data pins of a read-buffer register file: the
+data leaves a flop clocked at 145.0 ps and reaches the macro at 214.0 ps,
+while the macro's clock pin, on its own branch of the tree with a 93 ps wire,
+arrives at 171.8 ps and the macro model asks 50 ps of hold. The flow repairs
+hold with the parasitics estimated before detailed routing, and the routed
+wires moved this path by the 7.8 ps. The next layout would repair hold with a
+margin (``HOLD_SLACK_MARGIN``) that covers that difference. Detailed routing
+took about two hours on two threads beside other runs.
+
+.. list-table:: DMA unit, second layout (``make pnr-dma``, ``syn/report.py``, DMA RTL of 9acfd41)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells and RAM macros
+     - 29,287 and 4
+   * - worst setup slack, slow and fast corner
+     - +1,135.5 ps and +1,348.5 ps
+   * - worst hold slack, slow and fast corner
+     - +88.8 ps and -7.8 ps (missed)
+   * - total negative hold slack, fast corner
+     - -122.9 ps
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 224.3, 262.2 and 272.4 ps
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 142.5, 146.7 and 180.8 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
 
 A ring segment has about 2,750 ports and is placed at 12 % core utilization,
 so that its die edge holds its pins at the default pitch on M4 and M5. Its

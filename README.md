@@ -117,7 +117,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack, below the 60,000 cells that one layout can route on the build machine (c519f84) | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
-| layout of the DMA unit | all nets routed, 0 DRC, fast-corner hold slack -40.0 ps on an earlier SDC, missed (e3f4534) | no negative slack | `make pnr-dma` |
+| layout of the DMA unit | all nets routed, 0 DRC, setup met, fast-corner hold slack -7.8 ps on register-file write data, missed after two layouts (DMA RTL of 9acfd41) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
 | line and branch coverage per unit | 9 of 10 units at 90 % of lines or more and wdw_keys at 84.1 %; wdw_keys (89.8 %) and wdw_seq (82.9 %) under 90 % of branches, their missed points almost all return statements that Verilator does not count; 59 of 80 full-build runs and every unit testbench made (1b785b9) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
