@@ -640,7 +640,9 @@ WDW_TEST(sched_config_slice) {
       if (boundary) continue;
       preemptions++;
       const int largest = gap.largest < 0 ? class_of.at(entry.first) : gap.largest;
-      const uint64_t tail = 2 * mm_latency(largest) + kSwapCycles;
+      // the job's own drain runs on its segments after the stop, so its class counts as run there
+      const uint64_t mm = std::max(mm_latency(largest), mm_latency(class_of.at(entry.first)));
+      const uint64_t tail = 2 * mm + kSwapCycles;
       uint32_t in_force = 2048;
       for (const SliceWrite& write : writes)
         if (write.issued <= gap.stopped)
