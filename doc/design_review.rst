@@ -185,4 +185,4 @@ section Runs on 9acfd41.
      - medium
      - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
      - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
-     - pass
+     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass, and ``sched_config_slice`` passes on seeds 2 and 3. Seed 1 is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, not traced
