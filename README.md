@@ -115,7 +115,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met (9acfd41) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 110 of 120 keys run, all passed (3d5a359) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
-| scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack, below the 60,000 cells that one layout can route on the build machine (c519f84) | no target stated | `make synth-sched` |
+| scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack (c519f84), and 58,218 cells on the merged tree with the admission fixes (synthesis step of `make pnr-sched`, 8c5de7a), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup met, fast-corner hold slack -7.8 ps on register-file write data, missed after two layouts (DMA RTL of 9acfd41) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
