@@ -11,7 +11,7 @@ bind wdw_top wdw_cover u_cover (
     .i_admit_push     (u_sched.adm_push),
     .i_admit_queue    (u_sched.adm_queue_r),
     .i_head_info      (u_sched.i_head_info),
-    .i_slot_job       (u_sched.slot_job_r),
+    .i_slot_job       (u_sched.slot_job),
     .i_slot_state     (u_sched.slot_state_r),
     .i_key_done_valid (u_sched.kc_done_slot),
     .i_key_done_slot  (u_sched.kc_slot_r),
