@@ -42,11 +42,11 @@ Targets
      - ``make test``, ``top_p256_sign_x4``
      - 9acfd41
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level, seed 1
-     - worst error 11.3 % in ``top_fairness`` (1.8 % on 9acfd41, before the scheduler's register-file change) and 10.1 % in ``top_fairness_small``, see `Fair share`_
+     - worst error 11.3 % in ``top_fairness`` (1.8 % on 9acfd41, before the scheduler's register-file change) and 12.9 % in ``top_fairness_small`` (10.1 % on 9acfd41), see `Fair share`_
      - within 5 % of the weight share
      - missed, a stated limit
      - ``make test``, ``top_fairness`` and ``top_fairness_small``
-     - 2a01456 and 9acfd41
+     - 0a3ed3f and 9acfd41
    * - the same share, ``top_fairness`` seeds 2 to 8
      - met on seed 3, missed on the others by up to 10.9 %, see `Fair share`_
      - within 5 % of the weight share
