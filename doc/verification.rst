@@ -311,23 +311,19 @@ test that relies on them fails when they report nothing.
 Results
 -------
 
-The figures below come from the scripts of ``make coverage`` on the RTL and
-testbenches of commit 1b785b9, whose RTL is that of 9acfd41: the full model
-built by ``dv/coverage/build_top.sh``, and the unit testbenches and top-level
-runs listed under Runs, each run by the scripts that ``dv/coverage/run.sh``
-writes, two at a time. Their data files were merged with
-``verilator_coverage --write``, and the table was produced by
-``dv/coverage/report.py`` on that merged file with the exclusions of
-this revision. ``make coverage`` was not run to its end. The schedule was
-reordered by hand to run the unit testbenches first and then the runs that
-the open holes and the ``wdw_seq`` lines need, and it was stopped after
-59 of the 80 runs of the full build. The other runs of
-``dv/tests/list.txt`` in the full build, the reduced model and its
-7 runs did not run, so every figure that the top level adds to is
-a lower bound. Lines is the number of counted lines, and Excluded the number
-of uncovered lines listed as unreachable.
+The figures below come from one whole run of ``make coverage`` (four jobs)
+on the RTL and testbenches of commit 0a3ed3f, the tree that ``.ci/run``
+measured, with the coverage bind of the next commit: every run of
+``dv/tests/list.txt`` in the full and the reduced model and every unit
+testbench. Four runs fail as in ``make test`` and are known (``top_fairness``,
+``top_fairness_small``, ``sched_config_slice`` seed 1 and
+``unit/sched_fairness``), and their data is counted. The data files were
+merged with ``verilator_coverage --write``, and the table was produced by
+``dv/coverage/report.py`` with the exclusions of this revision. Lines is the
+number of counted lines, and Excluded the number of uncovered lines listed
+as unreachable or reached only in another build.
 
-.. list-table:: Line, branch and toggle coverage per unit
+.. list-table:: Line, branch and toggle coverage per unit (``make coverage``, 0a3ed3f)
    :header-rows: 1
    :widths: 16 10 10 10 10 10 12 12
 
@@ -348,9 +344,9 @@ of uncovered lines listed as unreachable.
      - 0
      - 0
    * - wdw_fetch
-     - 197
-     - 1
-     - 99.5
+     - 196
+     - 2
+     - 100.0
      - 100.0
      - 76.9
      - 0
@@ -364,18 +360,18 @@ of uncovered lines listed as unreachable.
      - 0
      - 0
    * - wdw_sched
-     - 507
-     - 0
-     - 95.9
-     - 94.2
-     - 42.0
+     - 560
+     - 1
+     - 96.4
+     - 94.6
+     - 40.2
      - 20
-     - 9
+     - 8
    * - wdw_keys
      - 491
      - 0
      - 84.1
-     - 89.8
+     - 90.3
      - 75.2
      - 68
      - 12
@@ -388,26 +384,26 @@ of uncovered lines listed as unreachable.
      - 8
      - 0
    * - wdw_lane
-     - 554
+     - 559
      - 1
+     - 98.0
      - 98.9
-     - 98.9
-     - 90.3
-     - 6
+     - 90.2
+     - 11
      - 1
    * - wdw_ring
-     - 62
+     - 69
      - 0
-     - 95.2
      - 100.0
-     - 95.4
-     - 3
+     - 100.0
+     - 98.7
+     - 0
      - 0
    * - wdw_seq
-     - 375
+     - 379
      - 224
-     - 95.7
-     - 82.9
+     - 95.8
+     - 83.3
      - 82.9
      - 12
      - 44
@@ -445,12 +441,13 @@ of uncovered lines listed as unreachable.
      - 2
 
 
-The target fails in ``wdw_keys`` (lines and branches) and in the branches of
-``wdw_seq``. The report lists 21 uncovered lines without a reason, in
-``wdw_fetch_cpl``, ``wdw_sched_drr`` and ``wdw_sched_pkg``, whose listed
-reasons no longer match their line numbers or which the runs that did not
-complete would reach. They have not been worked through. The packages are marked under target in the report but are not
-held to it.
+The target fails in the lines of ``wdw_keys`` and the branches of
+``wdw_seq``. Every uncovered line has a reason in
+``dv/coverage/exclusions.txt``, and all but a few of the missed points of
+these two units are return statements, which Verilator 5.052 does not count.
+The packages are marked under target in the report but are not held to it.
+266 of the 1,134 covergroup bins are hit, and the cg_completion holes have
+not all been given a case or a reason.
 
 All 78 uncovered lines of ``wdw_keys`` lie in functions that return from a
 ``case`` (``needed_type``, ``half_cls``, ``key_granules``, ``comp_words``,
