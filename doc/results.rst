@@ -462,7 +462,17 @@ of a kind took the same number of cycles from issue to completion.
 CI time and simulation speed
 ----------------------------
 
-``.ci/run`` of commit fa3feb6 ran on a clean clone with an empty HOME, an
+``.ci/run`` of commit 0a3ed3f ran on a clean clone with an empty HOME, an
+empty environment apart from PATH and CI=true, pinned to two cores
+(``taskset -c 0,1``) while the other six cores ran two layouts, a coverage
+run and test reruns. It passed in 62.8 minutes (3,766 seconds): about 48.8
+for lint, elab, the four proofs and ``make test`` (104 passed, 0 failed,
+4 known; formal banks, wait, segments and admit PASS), and about 14 for
+``make mutants`` (45 passed, 0 failed). The 97 top-level runs took 2,996 CPU
+seconds. It meets the 75-minute budget of the CI limit on two cores and
+misses the requirement's aim of half an hour.
+
+Before that, ``.ci/run`` of commit fa3feb6 ran on a clean clone with an empty HOME, an
 empty environment apart from PATH and CI=true, pinned to two cores
 (``taskset -c 0,1``) while the other six cores ran other builds. It took 49.5
 minutes: 32.8 for lint, elab, the four proofs and ``make test`` (94 passed,
@@ -470,7 +480,7 @@ minutes: 32.8 for lint, elab, the four proofs and ``make test`` (94 passed,
 the test builds), and 16.7 for ``make mutants`` (44 passed and 1 failed,
 mutant 35, which dv/mutants.tsv now waives with its reason). The 86 top-level
 runs took 1,953 CPU seconds. ``.ci/run`` calls ``make ci``, and the run misses
-the requirement's aim of half an hour. ``.ci/run`` has not been run on 9acfd41.
+the requirement's aim of half an hour.
 
 Earlier, ``.ci/run`` was run on a clean clone of commit fc7f23b, pinned to two cores
 (``taskset -c 0,1``) with an empty HOME while a layout ran on the other six

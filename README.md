@@ -122,7 +122,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI time on two cores | 49.5 minutes, missed (fa3feb6): 32.8 for lint, elab, the proofs and `make test`, 16.7 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
