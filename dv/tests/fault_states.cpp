@@ -1,5 +1,4 @@
 #include <cstdio>
-#include <functional>
 
 #include "support.h"
 #include "traffic.h"
@@ -28,39 +27,6 @@ Descriptor tenant_job(World& world, const Tenant& tenant) {
   Bn base = bn_random_below(world.bench.rng, tenant.modulus.get());
   Bn exponent = bn_word(world.bench.rng.next() | (1ull << 63));
   return modexp_job(world, tenant.class_code, tenant.handle, base.get(), exponent.get(), 64);
-}
-
-using Match = std::function<bool(const WatchEvent&)>;
-
-size_t find_event(const Watch& watch, size_t from, const Match& match) {
-  const std::vector<WatchEvent>& events = watch.events();
-  for (size_t i = from; i < events.size(); i++)
-    if (match(events[i])) return i;
-  return events.size();
-}
-
-size_t wait_event(Bench& bench, const Watch& watch, size_t from, const Match& match, uint64_t limit,
-                  const std::string& what) {
-  size_t found = find_event(watch, from, match);
-  const uint64_t end = bench.cycle() + limit;
-  while (found == watch.size()) {
-    if (bench.cycle() >= end) fail("timeout waiting for " + what);
-    const size_t seen = watch.size();
-    bench.tick(1);
-    found = find_event(watch, seen, match);
-  }
-  return found;
-}
-
-Match started_for(int queue, int op) {
-  return [queue, op](const WatchEvent& event) {
-    return event.kind == EV_START && watch_job(event).queue == queue && watch_job(event).op == op &&
-           !watch_job(event).sys;
-  };
-}
-
-Match of_slot(int kind, int slot) {
-  return [kind, slot](const WatchEvent& event) { return event.kind == kind && event.slot == slot; };
 }
 
 // the faults of one source that the monitor saw for a slot between two event indices

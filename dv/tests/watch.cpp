@@ -91,6 +91,37 @@ std::string Watch::describe(const WatchEvent& event) const {
          std::to_string(event.cycle) + " value " + hex(event.value);
 }
 
+size_t find_event(const Watch& watch, size_t from, const Match& match) {
+  const std::vector<WatchEvent>& events = watch.events();
+  for (size_t i = from; i < events.size(); i++)
+    if (match(events[i])) return i;
+  return events.size();
+}
+
+size_t wait_event(Bench& bench, const Watch& watch, size_t from, const Match& match, uint64_t limit,
+                  const std::string& what) {
+  size_t found = find_event(watch, from, match);
+  const uint64_t end = bench.cycle() + limit;
+  while (found == watch.size()) {
+    if (bench.cycle() >= end) fail("timeout waiting for " + what);
+    const size_t seen = watch.size();
+    bench.tick(1);
+    found = find_event(watch, seen, match);
+  }
+  return found;
+}
+
+Match started_for(int queue, int op) {
+  return [queue, op](const WatchEvent& event) {
+    return event.kind == EV_START && watch_job(event).queue == queue && watch_job(event).op == op &&
+           !watch_job(event).sys;
+  };
+}
+
+Match of_slot(int kind, int slot) {
+  return [kind, slot](const WatchEvent& event) { return event.kind == kind && event.slot == slot; };
+}
+
 }  // namespace wdw
 
 extern "C" void wdw_watch_event(int kind, int slot, int value) {

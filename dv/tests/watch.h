@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -118,5 +119,20 @@ class Watch {
  private:
   size_t first_ = 0;
 };
+
+// searches of the event log
+using Match = std::function<bool(const WatchEvent&)>;
+
+// index of the first event from index from on that matches, or the log size when there is none
+size_t find_event(const Watch& watch, size_t from, const Match& match);
+
+// runs the bench until an event from index from on matches, and fails after limit cycles
+size_t wait_event(Bench& bench, const Watch& watch, size_t from, const Match& match, uint64_t limit,
+                  const std::string& what);
+
+// a start of a tenant job of the queue with the internal operation code
+Match started_for(int queue, int op);
+
+Match of_slot(int kind, int slot);
 
 }  // namespace wdw
