@@ -39,8 +39,9 @@
 
 #define WDW_BUILD_HAS_4096      (1u << 0)
 #define WDW_BUILD_HAS_X25519    (1u << 1)
-#define WDW_BUILD_QUEUES_SHIFT  8
-#define WDW_BUILD_QUEUES_MASK   (0xFFu << WDW_BUILD_QUEUES_SHIFT)
+#define WDW_BUILD_QUEUES_MINUS_ONE_SHIFT 8
+#define WDW_BUILD_QUEUES_MINUS_ONE_MASK  (0xFFu << WDW_BUILD_QUEUES_MINUS_ONE_SHIFT)
+#define WDW_BUILD_RESET         0x00003F03u
 
 #define WDW_CTRL_ENABLE         (1u << 0)
 
@@ -50,6 +51,7 @@
 #define WDW_STATUS_READY         (1u << 3)
 #define WDW_STATUS_BOOT_ERROR    (1u << 4)
 #define WDW_STATUS_SYSKEY_ERROR  (1u << 5)
+#define WDW_STATUS_RESET         WDW_STATUS_SCRUBBING
 
 #define WDW_BOOT_BASE_LO_MASK   0xFFFFFFF0u
 #define WDW_BOOT_CTRL_START     (1u << 0)
@@ -97,14 +99,21 @@
 #define WDW_RING_SIZE_MASK      0x0000000Fu
 #define WDW_RING_SIZE_MIN       2u
 #define WDW_RING_SIZE_MAX       12u
+#define WDW_RING_SIZE_RESET     2u
+#define WDW_CPL_SIZE_MASK       0x0000000Fu
+#define WDW_CPL_SIZE_MIN        2u
+#define WDW_CPL_SIZE_MAX        12u
+#define WDW_CPL_SIZE_RESET      2u
 #define WDW_INDEX_MASK          0x0000FFFFu
 
 #define WDW_WEIGHT_MASK         0x000000FFu
 #define WDW_WEIGHT_MIN          1u
 #define WDW_WEIGHT_MAX          255u
+#define WDW_WEIGHT_RESET        1u
 #define WDW_QUOTA_MASK          0x0000001Fu
 #define WDW_QUOTA_MIN           1u
 #define WDW_QUOTA_MAX           16u
+#define WDW_QUOTA_RESET         16u
 
 #define WDW_TENANT_ID_SHIFT     0
 #define WDW_TENANT_ID_MASK      (0xFFu << WDW_TENANT_ID_SHIFT)
@@ -117,8 +126,8 @@
 #define WDW_Q_CTRL_IRQ_EN       (1u << 2)
 #define WDW_Q_CTRL_BUSY         (1u << 3)
 
-#define WDW_Q_IRQ_CPL           (1u << 0)
-#define WDW_Q_IRQ_ERROR         (1u << 1)
+#define WDW_Q_IRQ_STATUS_CPL    (1u << 0)
+#define WDW_Q_IRQ_STATUS_ERROR  (1u << 1)
 
 #define WDW_Q_ERROR_CPL_WRITE_FAIL (1u << 0)
 #define WDW_Q_ERROR_FETCH_FAIL     (1u << 1)
@@ -127,6 +136,9 @@
 #define WDW_BOOT_TABLE_WORDS    70012u
 #define WDW_BOOT_TABLE_BYTES    280048u
 #define WDW_BOOT_PARAM_WORD     0x0200000Au
+#define WDW_BOOT_PARAM_T_MASK   0x0000001Fu
+#define WDW_BOOT_PARAM_B2_OFFSET_SHIFT 16
+#define WDW_BOOT_PARAM_B2_OFFSET_MASK  (0xFFFFu << WDW_BOOT_PARAM_B2_OFFSET_SHIFT)
 #define WDW_BOOT_T              10u
 #define WDW_BOOT_B2_OFFSET      512u
 #define WDW_NUM_PRIMES          258u
