@@ -481,6 +481,10 @@ WDW_TEST(reg_queue_effects) {
   const uint64_t second = config.ring_base + 64;
   world.submit(q, world.key_delete(0));
   bench.wait_until([&] { return queue_reads(second, second + 64) > 0; }, 1000, "the second descriptor read");
+  expect_write(bench, address(reg::Q_CTRL), reg::QCTRL_ENABLE, kOkay, "queue 63 CTRL while enabled and busy");
+  expect_read(bench, address(reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_BUSY, "queue 63 CTRL while busy");
+  expect_write(bench, address(reg::Q_QUOTA), 5, kOkay, "queue 63 QUOTA while busy");
+  expect_read(bench, address(reg::Q_QUOTA), 5, "queue 63 QUOTA");
   expect_write(bench, address(reg::Q_CTRL), 0, kOkay, "queue 63 CTRL");
   expect_read(bench, address(reg::Q_CTRL), reg::QCTRL_BUSY, "queue 63 CTRL with a descriptor read in flight");
   expect_write(bench, address(reg::Q_RING_SIZE), 3, kSlverr, "queue 63 RING_SIZE while busy");
@@ -508,8 +512,13 @@ WDW_TEST(reg_queue_effects) {
   expect_read(bench, address(reg::Q_IRQ_STATUS), reg::QIRQ_ERROR, "queue 63 IRQ_STATUS after a failed read");
   expect_write(bench, address(reg::Q_ERROR), 0, kOkay, "queue 63 ERROR");
   expect_read(bench, address(reg::Q_ERROR), reg::QERR_FETCH, "queue 63 ERROR after a write of 0");
+  expect_write(bench, address(reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_IRQ_EN, kOkay, "queue 63 CTRL");
+  bench.tick(4);
+  expect(bench.irq() == 1ull << 63, "o_irq reads " + hex(bench.irq()) + " with queue 63 IRQ_EN and ERROR set");
   expect_write(bench, address(reg::Q_IRQ_STATUS), reg::QIRQ_ERROR, kOkay, "queue 63 IRQ_STATUS");
   expect_read(bench, address(reg::Q_IRQ_STATUS), 0, "queue 63 IRQ_STATUS after a write of ERROR");
+  bench.tick(4);
+  expect(bench.irq() == 0, "o_irq[63] stays high after IRQ_STATUS.ERROR was cleared");
   expect_read(bench, address(reg::Q_HEAD), 0, "queue 63 HEAD after a failed read");
   size_t failed_reads = 0;
   for (const Transfer& transfer : bench.axi.log) failed_reads += !transfer.write && transfer.resp != kRespOkay;
