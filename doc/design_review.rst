@@ -8,13 +8,18 @@ a failing case, with its severity, the fix now in the architecture and the
 interface document, the tests, assertions and proofs that cover it, and their
 verdict on this tree.
 
-The verdicts are those of the known-issues list on this tree. A test of
-``make test`` that the list does not name passes in ``.ci/run``, and a named
-one is a known failure with the reason the list gives. ``make ci`` runs the
-four proofs of ``make formal``, and all four pass. A run outside
-``make test`` gives the commit it ran on, and ``make test-long`` has not been
-run whole on this tree. The runs are listed in the results document,
-section Runs on 9acfd41.
+The verdicts are those of the RTL of this tree, which is also the RTL of
+commit 0a3ed3f. ``.ci/run`` passed on 0a3ed3f. It ran ``make elab`` and the
+four proofs of ``make formal``, which all passed, and ``make test``, in which
+every unit testbench and top-level test passed or is named in the
+known-issues list. A named test is a known failure with the reason the list
+gives. ``make test-long`` has not been run whole on this RTL. Where a row
+names one of its tests, the verdict is that of a run of the test alone, with
+seed 1, from the full build that ``make test-long`` made on ba2a0d3, or the row
+says that the test was not run on this RTL.
+The earlier runs on 9acfd41 are listed in the results document, section Runs
+on 9acfd41. The RTL of 9acfd41 is older than this tree's in the scheduler,
+the drain of a program's last macro-instruction and the ring.
 
 .. list-table::
    :header-rows: 1
@@ -31,158 +36,158 @@ section Runs on 9acfd41.
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
      - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy) and the assertion ``a_admission_progress`` of wdw_sched in every simulation, ``top_fairness`` (see DR-9), and the admission proof ``admit`` of ``make formal`` at two segments and four queues, also as SVA
-     - ``reservation`` and ``top_admission_large`` pass, and ``a_admission_progress`` stopped no run. ``top_fairness`` is a known failure (``top_fairness``): seed 1 misses by 11.3 % since the scheduler's descriptor fields moved into register files, and on 5f6aa40 all seeds but 1 and 3 missed. ``admit`` passes by k-induction at depth 18
+     - ``reservation`` and ``top_admission_large`` pass in ``make test``, and ``a_admission_progress`` stopped no run of it. ``top_fairness`` is a known failure (``top_fairness``): seed 1 misses by 11.3 % since the scheduler's descriptor fields moved into register files, seeds 2 to 8 (``make test-long``) were not run on this RTL, and on 5f6aa40 all seeds but 1 and 3 missed. ``admit`` passes in ``make formal`` by k-induction at depth 18
 
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
      - high
      - swaps are decided per job. A standby job takes all its segments at one expiry, a job losing one segment leaves all of them, and an idle segment starts any ready standby job
      - dv/unit/sched ``mixed``, ``top_bounded_wait`` (every job of one, two and four segments runs on all of its segments or on none, seen on the observation outputs), the assertion ``a_bounded_wait`` of wdw_sched, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, and the all-or-none proof ``segments`` of ``make formal`` at two segments and four queues, also as SVA in ``formal/wdw_sched_props.sv``
-     - ``mixed`` and ``top_bounded_wait`` pass, ``a_bounded_wait`` stopped no run, and ``segments`` passes by k-induction at length 4. The bounded-wait proof ``wait`` passes on the swap unit at depth 40
+     - ``mixed`` and ``top_bounded_wait`` pass in ``make test``, and ``a_bounded_wait`` stopped no run of it. ``segments`` passes in ``make formal`` by k-induction at length 4, and so does the bounded-wait proof ``wait`` on the swap unit at depth 40
 
    * - DR-3
      - a preempted RSA public job has four operand bursts in flight and the first returns SLVERR. The job retires, another tenant's job takes the bank, and the three late bursts land in its operand. The same follows an abort or a RANGE failure during loading
      - high
      - every request carries slot and generation, a job retires only with nothing outstanding, beats of a dead generation are dropped, and fwd and rev state is flushed
      - dv/unit/dma ``dead generation``, ``top_abort_loading`` (SLVERR on the first operand burst of a C2048 job that loads beside another tenant's running job, with 300 to 700 cycles of read latency, then a third tenant's job in its bank), ``top_abort_loading_abort`` (the same with a queue abort while loading), ``top_range_reuse`` and ``top_range_reuse_exponent`` (a RANGE failure of the base or the exponent while loading)
-     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) pass.
+     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass in ``make test``. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) pass on this RTL, run alone
 
    * - DR-4
      - a C1024 job on segments 0 and 1 needs segment 0's input to take segment 1's last lane, which the ring could not do, so no 32-lane ring existed and the C2048 and C3072 CRT halves could not run
      - high
      - the inputs of segments 0 and 2 get a three-way multiplexer (own, partner through a registered return path, previous)
      - dv/unit/chan, in all four configurations
-     - dv/unit/chan passes in all four configurations
+     - dv/unit/chan passes in all four configurations in ``make test``
 
    * - DR-5
      - lane 0 holds two channels in C1024 to C3072, so its rows and constants take 1,070 words, above the 1,024 words planned for the build without C4096
      - high
      - 2,048-word constant slices in both builds and an elaboration-time assertion of the worst lane's need
      - ``make elab`` of both builds, which runs the elaboration-time check of the slice size, and ``top_modexp_c3072`` in both builds
-     - ``top_modexp_c3072`` passes in the full build. ``make elab`` and the reduced build of ``top_modexp_c3072`` were not run (both passed in ``.ci/run`` on fa3feb6)
+     - ``make elab`` passes in both builds, and ``top_modexp_c3072`` passes in both builds in ``make test``
 
    * - DR-6
      - Garner's step needs s_q on the p half, ECDSA needs r = x mod n, and key setup needs A = M1 mod N in a bank, but wdw_rev could only send to DMA and to the bit buffers, and could not read binary n, p and q
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
-     - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` (Garner's step), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
-     - dv/unit/rev, dv/unit/fwd, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) pass.
+     - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` and ``top_rsa2048_sign_cycles`` (Garner's step, after an RSA_CRT key setup on the engine), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
+     - dv/unit/rev, dv/unit/fwd, ``top_rsa2048_sign_cycles``, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass in ``make test``. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) pass on this RTL, run alone
 
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
-     - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and n - 2) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
-     - dv/unit/chan passes. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) pass.
+     - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and 0) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
+     - dv/unit/chan passes in ``make test``. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) pass on this RTL, run alone
 
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products
      - high
      - offset of exactly 1 on the B1-to-B2 sum, so alpha1 is alpha or alpha + 1, and N is added in B2, so U is in [0, 3N)
      - dv/unit/chan, with Q = 1, Q = M1 - 1 and adversarial xi vectors against BIGNUM
-     - dv/unit/chan passes
+     - dv/unit/chan passes in ``make test``
 
    * - DR-9
      - with overlapped MMs a P-256 ladder uses about 27 cycles per MM and a 2048-bit exponentiation about 309, so a fixed per-MM charge overcharges ECDSA 3.4 times and a weight-1 queue of 256-bit jobs gets 11.6% instead of 12.5%
      - medium
      - the charge is lanes times the cycles the job is active
      - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` (seed 1 in ``make test``, seeds 2 to 8 in ``make test-long``) and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs)
-     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``) on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` is a known failure (``top_fairness``), seed 1 missing by 11.3 % on this tree
+     - dv/unit/sched_fairness is a known failure of ``make test`` (``unit/sched_fairness``). Run alone on this RTL, it misses on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included, each seed with the shares it gave on 9acfd41. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` is a known failure (``top_fairness``), seed 1 missing by 11.3 % on this RTL, and its seeds 2 to 8 (``make test-long``) were not run on this RTL
 
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
      - medium
      - make test measures the RSA-2048 sign, one and four P-256 signs, fairness and the bounded wait in parallel runs. The 24-key acceptance is a separate target
      - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles`` and ``top_p256_sign_x4``, which print their figures beside the targets, ``top_bounded_wait`` and ``top_fairness``
-     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles``, ``top_p256_sign_x4`` and ``top_bounded_wait`` pass and meet their targets. ``top_fairness`` is a known failure (see DR-9)
+     - ``top_rsa2048_sign_cycles``, ``top_p256_sign_cycles``, ``top_p256_sign_x4`` and ``top_bounded_wait`` pass in ``make test``, and each fails when its figure misses its target. ``top_fairness`` is a known failure (see DR-9)
 
    * - DR-11
      - the engine alone is reset in mid-traffic while the interconnect still holds read data and write responses, which then meet the first new transfers
      - low
      - the interconnect and memory must be reset with the engine (integration rule)
      - ``reset_mid_traffic``, with the memory model reset too and an access in the first cycle after reset
-     - ``reset_mid_traffic`` passes
+     - ``reset_mid_traffic`` passes in ``make test``
 
    * - DR-12
      - an abort or a DMA_WRITE error during the blinding-pair write-back of an RSA CRT sign leaves A updated and B stale, so later signatures are wrong mod p and leak q
      - high
      - once a half starts writing its pair back, both members are stored before an abort or error takes effect, and the key lock is released only after that
      - ``top_rsa_sign_abort_pair`` (aborts and a DMA_WRITE error near the end of a sign, then further signs with the key, which verify)
-     - ``top_rsa_sign_abort_pair`` (``make test-long``) passes. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
+     - ``top_rsa_sign_abort_pair`` (``make test-long``) passes on this RTL, run alone. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
 
    * - DR-13
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory
      - high
      - AxUSER carries the queue's requester ID (TENANT bits 31:16, written only while the queue is idle) on every descriptor, operand, result, key-blob and completion transfer, and SYS_RID on boot-table reads. The IOMMU translates by it
      - ``axuser_requester``
-     - ``axuser_requester`` passes
+     - ``axuser_requester`` passes in ``make test``
 
    * - DR-14
      - one running job with a positive deficit blocked the refill, so a new tenant waited while a bank was idle
      - medium
      - when a waiting head fits into free banks and no waiting head has a positive deficit, every backlogged queue is refilled, whatever the deficits of resident jobs, and a new job is placed on segments that hold no job when it fits there
      - dv/unit/sched ``late_joiners``, ``top_refill_idle_bank``
-     - ``late_joiners`` and ``top_refill_idle_bank`` pass
+     - ``late_joiners`` and ``top_refill_idle_bank`` pass in ``make test``
 
    * - DR-15
      - a second sign on a locked RSA_CRT key stopped the admission pointer and shut other queues out
      - medium
      - a head whose key is locked, or a key setup or delete waiting for the use count, is left out of the pointer, the reservation and the refill test until the key is released
      - dv/unit/sched ``lock``, ``top_rsa_sign_same_key``
-     - ``lock`` passes. ``top_rsa_sign_same_key`` (``make test-long``) passes.
+     - ``lock`` passes in ``make test``. ``top_rsa_sign_same_key`` (``make test-long``) passes on this RTL, run alone
 
    * - DR-16
      - one tenant's key setup held the shared reverse converter for over 100,000 cycles
      - medium
      - key-setup reduction has its own working area in wdw_rev, which serves other jobs between word passes by round robin
      - dv/unit/rev ``overlap_and_write_error`` (M1 mod N beside conversions of other slots), ``top_key_setup_concurrent``
-     - ``overlap_and_write_error`` passes. ``top_key_setup_concurrent`` (``make test-long``) passes.
+     - ``overlap_and_write_error`` passes in ``make test``. ``top_key_setup_concurrent`` (``make test-long``) passes on this RTL, run alone
 
    * - DR-17
      - charging only at departure let a long-running job overrun its share
      - medium
      - every active job is charged at each slice expiry before eligibility and refill are evaluated, and a reservation picks the bank set whose queue is least overdrawn
      - dv/unit/sched_fairness, ``top_fairness``
-     - dv/unit/sched_fairness is a known failure (``unit/sched_fairness``, see DR-9). ``top_fairness`` is a known failure (see DR-9)
+     - dv/unit/sched_fairness and ``top_fairness`` are known failures of ``make test`` (``unit/sched_fairness`` and ``top_fairness``, see DR-9)
 
    * - DR-18
      - a drain waited for every macro-instruction the MM engine had accepted, and MO_CHINV took 442 to 447 cycles, so a claimed job waited far past SLICE + L_MM + 40
      - high
      - the sequencer hands CHINV to the engine in eight steps, each shorter than an MM, and parks the steps left at a drain
      - ``rsa_sign_preempted``, ``top_admission_large``, ``top_expiry_chinv`` (an expiry while a curve job and a key setup each have a CHINV in flight), the assertion ``a_prog_within_mm`` of wdw_mme
-     - ``rsa_sign_preempted``, ``top_admission_large`` and ``top_expiry_chinv`` pass, and ``a_prog_within_mm`` stopped no run
+     - ``rsa_sign_preempted``, ``top_admission_large`` and ``top_expiry_chinv`` pass in ``make test``, and ``a_prog_within_mm`` stopped no run of it
 
    * - DR-19
      - a job left its segments on its last multiplication while its final PMUL waited in the core's register, so the PMUL was parked and the job ran again a whole job later
      - medium
      - a drain issues the program's final instruction when the engine finishes it within one MM and parks it otherwise, a job ends only once the engine has taken that instruction, and ``a_no_run_after_last`` checks that a context whose drain issued it never runs again
      - dv/unit/seq, ``top_preempt_last_mm_aimed``, ``top_bounded_wait_final_pmul``, the assertion ``a_drain_within_mm`` of wdw_seq_core
-     - pass
+     - dv/unit/seq, ``top_preempt_last_mm_aimed`` and ``top_bounded_wait_final_pmul`` pass in ``make test``, and ``a_drain_within_mm`` and ``a_no_run_after_last`` stopped no run of it
 
    * - DR-20
      - a tenant that stopped draining its completion rings kept finished jobs in their slots, so other tenants received 0.32 of their lane-cycles
      - high
      - fetch takes a descriptor only while its completion ring has room for the record, so every finished job retires at once
      - dv/unit/fetch, ``top_stuck_queue``, ``completion_ring_full``, ``quota_limits_outstanding``
-     - ``top_stuck_queue``, ``completion_ring_full`` and ``quota_limits_outstanding`` pass. dv/unit/fetch was not run (it passed in ``.ci/run`` on fa3feb6)
+     - dv/unit/fetch, ``top_stuck_queue``, ``completion_ring_full`` and ``quota_limits_outstanding`` pass in ``make test``
 
    * - DR-21
      - a head dropped by a queue disable or halt while it was admitted, or an admission whose bank set was reserved by another queue while it was in flight, completed anyway and could land in a set reserved for another queue
      - high
      - the scheduler drops such an admission with its bank set and releases any key mark, and takes a candidate only if its head was valid in the cycle before
      - dv/unit/sched ``dropped_heads`` and ``reserved_in_flight``, ``top_disable_admission``, ``top_halt_admission``, the proofs ``banks`` and ``admit`` with heads that may fall in any cycle
-     - pass
+     - ``dropped_heads``, ``reserved_in_flight``, ``top_disable_admission`` and ``top_halt_admission`` pass in ``make test``, and ``banks`` and ``admit`` pass in ``make formal``
 
    * - DR-22
      - a key release in the cycle a key check was sent or answered left a head answered WAIT unheld and checked again with its reservation, so releases in every check window could keep a free reserved set waiting past the admission bound
      - medium
      - the scheduler leaves such a head out of the pointer, the reservation and the refill until a new probe answers it
      - dv/unit/sched ``stale_wait``, the proof ``admit``
-     - pass
+     - ``stale_wait`` passes in ``make test``, and ``admit`` passes in ``make formal``
 
    * - DR-23
      - the interface specification promised that a job swapped out at an expiry returns within SLICE + L_MM + 40 cycles of its departure on the observation port, which no schedule meets when SLICE is shorter than an MM and the swap, because the incoming job starts only after the displaced job's drain and then holds the segments until the next expiry and its own drain (``sched_config_slice`` saw 616 cycles at SLICE 256 against 602)
      - medium
      - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
      - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
-     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass, and ``sched_config_slice`` passes on seeds 2 and 3. Seed 1 is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, not traced
+     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` seed 1, the seed of ``make test``, is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, which is not traced. Seeds 2 and 3 pass on this RTL, run alone
