@@ -13,10 +13,9 @@ commit 0a3ed3f. ``.ci/run`` passed on 0a3ed3f. It ran ``make elab`` and the
 four proofs of ``make formal``, which all passed, and ``make test``, in which
 every unit testbench and top-level test passed or is named in the
 known-issues list. A named test is a known failure with the reason the list
-gives. ``make test-long`` has not been run whole on this RTL. Where a row
-names one of its tests, the verdict is that of a run of the test alone, with
-seed 1, from the full build that ``make test-long`` made on ba2a0d3, or the row
-says that the test was not run on this RTL.
+gives. ``make test-long`` ran whole on ba2a0d3, whose RTL is this tree's: 49
+runs passed, none failed, and ``top_fairness`` seeds 2, 4 and 7 missed as
+known. Where a row names one of its tests, the verdict is that of this run.
 The earlier runs on 9acfd41 are listed in the results document, section Runs
 on 9acfd41. The RTL of 9acfd41 is older than this tree's in the scheduler,
 the drain of a program's last macro-instruction and the ring.
@@ -36,7 +35,7 @@ the drain of a program's last macro-instruction and the ring.
      - high
      - admission follows the DRR pointer and reserves the bank set the head needs. Residents of a reserved set run even with a non-positive deficit. RSA-4096 halves run one after the other in one bank set. Admission bound stated
      - dv/unit/sched ``reservation`` (a reserved set that stays empty for 512 cycles fails the run), ``top_admission_large`` (a C2048 job beside four queues of C256 jobs that keep every bank busy) and the assertion ``a_admission_progress`` of wdw_sched in every simulation, ``top_fairness`` (see DR-9), and the admission proof ``admit`` of ``make formal`` at two segments and four queues, also as SVA
-     - ``reservation`` and ``top_admission_large`` pass in ``make test``, and ``a_admission_progress`` stopped no run of it. ``top_fairness`` is a known failure (``top_fairness``): seed 1 misses by 11.3 % since the scheduler's descriptor fields moved into register files, seeds 2 to 8 (``make test-long``) were not run on this RTL, and on 5f6aa40 all seeds but 1 and 3 missed. ``admit`` passes in ``make formal`` by k-induction at depth 18
+     - ``reservation`` and ``top_admission_large`` pass in ``make test``, and ``a_admission_progress`` stopped no run of it. ``top_fairness`` is a known failure (``top_fairness``): seed 1 misses by 11.3 % since the scheduler's descriptor fields moved into register files, of seeds 2 to 8 (``make test-long``) seeds 2, 4 and 7 miss and seeds 3, 5, 6 and 8 meet the figure. ``admit`` passes in ``make formal`` by k-induction at depth 18
 
    * - DR-2
      - a C1024 job on segments 0 and 1 with a ready C256 job in segment 0's other bank and a loading job in segment 1's. Per-segment swaps put the two segments out of phase, and the C1024 job never holds both
@@ -50,7 +49,7 @@ the drain of a program's last macro-instruction and the ring.
      - high
      - every request carries slot and generation, a job retires only with nothing outstanding, beats of a dead generation are dropped, and fwd and rev state is flushed
      - dv/unit/dma ``dead generation``, ``top_abort_loading`` (SLVERR on the first operand burst of a C2048 job that loads beside another tenant's running job, with 300 to 700 cycles of read latency, then a third tenant's job in its bank), ``top_abort_loading_abort`` (the same with a queue abort while loading), ``top_range_reuse`` and ``top_range_reuse_exponent`` (a RANGE failure of the base or the exponent while loading)
-     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass in ``make test``. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) pass on this RTL, run alone
+     - ``dead generation``, ``top_abort_loading`` and ``top_range_reuse`` pass in ``make test``. ``top_abort_loading_abort`` and ``top_range_reuse_exponent`` (``make test-long``) pass on this RTL
 
    * - DR-4
      - a C1024 job on segments 0 and 1 needs segment 0's input to take segment 1's last lane, which the ring could not do, so no 32-lane ring existed and the C2048 and C3072 CRT halves could not run
@@ -71,14 +70,14 @@ the drain of a program's last macro-instruction and the ring.
      - high
      - wdw_rev output enters wdw_fwd tagged with its job, a load-from-rev instruction takes it, and wdw_rev reads binary key components from wdw_keys
      - dv/unit/rev and dv/unit/fwd (binary streams into wdw_fwd, key-store reads), ``rsa_sign_2048`` and ``top_rsa2048_sign_cycles`` (Garner's step, after an RSA_CRT key setup on the engine), ``ecdsa_p256`` and ``ecdsa_p384`` (r = x mod n), ``key_setup_rsa_crt`` and ``modexp_keys`` (constants derived on the engine), all checked against OpenSSL
-     - dv/unit/rev, dv/unit/fwd, ``top_rsa2048_sign_cycles``, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass in ``make test``. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) pass on this RTL, run alone
+     - dv/unit/rev, dv/unit/fwd, ``top_rsa2048_sign_cycles``, ``ecdsa_p256``, ``ecdsa_p384`` and ``modexp_keys`` pass in ``make test``. ``rsa_sign_2048`` and ``key_setup_rsa_crt`` (``make test-long``) pass on this RTL
 
    * - DR-7
      - the p half of RSA-2048 computes MM(m, R2) with m near 2^2048. The product exceeds M1 M2, U leaves the range of B2 and the signature is wrong
      - high
      - input rule a b < M1 N. The program takes m with MM(m, 1) and then an MM by R3 = M1^3 mod N, which key setup stores
      - dv/unit/chan (products at and just inside a b < M1 N), ``rsa_sign_2048`` (m = n - 1 and 0) and ``rsa_sign_edges_2048`` (m = n - 1 with the largest 2048-bit modulus)
-     - dv/unit/chan passes in ``make test``. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) pass on this RTL, run alone
+     - dv/unit/chan passes in ``make test``. ``rsa_sign_2048`` and ``rsa_sign_edges_2048`` (``make test-long``) pass on this RTL
 
    * - DR-8
      - with no offset the truncated B1-to-B2 sum gives alpha - 1 or alpha, about one MM in four, and adding 1 alone makes U negative for small products
@@ -92,7 +91,7 @@ the drain of a program's last macro-instruction and the ring.
      - medium
      - the charge is lanes times the cycles the job is active
      - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` (seed 1 in ``make test``, seeds 2 to 8 in ``make test-long``) and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs)
-     - dv/unit/sched_fairness is a known failure of ``make test`` (``unit/sched_fairness``). Run alone on this RTL, it misses on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included, each seed with the shares it gave on 9acfd41. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` is a known failure (``top_fairness``), seed 1 missing by 11.3 % on this RTL, and its seeds 2 to 8 (``make test-long``) were not run on this RTL
+     - dv/unit/sched_fairness is a known failure of ``make test`` (``unit/sched_fairness``). Run alone on this RTL, it misses on seeds 2, 3 and 8 and passes on the others, the small seeds 4 and 5 included, each seed with the shares it gave on 9acfd41. ``top_fairness_small`` seed 1 is a known failure (``top_fairness_small``). Both are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound, and ``target:fair_share``). ``top_fairness`` is a known failure (``top_fairness``), seed 1 missing by 11.3 % on this RTL, and of its seeds 2 to 8 (``make test-long``) seeds 2, 4 and 7 miss, by up to 15.8 %
 
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles
@@ -113,7 +112,7 @@ the drain of a program's last macro-instruction and the ring.
      - high
      - once a half starts writing its pair back, both members are stored before an abort or error takes effect, and the key lock is released only after that
      - ``top_rsa_sign_abort_pair`` (aborts and a DMA_WRITE error near the end of a sign, then further signs with the key, which verify)
-     - ``top_rsa_sign_abort_pair`` (``make test-long``) passes on this RTL, run alone. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
+     - ``top_rsa_sign_abort_pair`` (``make test-long``) passes on this RTL. No abort of that test is known to land inside the write-back itself (``weakness:rsa_abort_window``)
 
    * - DR-13
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory
@@ -134,14 +133,14 @@ the drain of a program's last macro-instruction and the ring.
      - medium
      - a head whose key is locked, or a key setup or delete waiting for the use count, is left out of the pointer, the reservation and the refill test until the key is released
      - dv/unit/sched ``lock``, ``top_rsa_sign_same_key``
-     - ``lock`` passes in ``make test``. ``top_rsa_sign_same_key`` (``make test-long``) passes on this RTL, run alone
+     - ``lock`` passes in ``make test``. ``top_rsa_sign_same_key`` (``make test-long``) passes on this RTL
 
    * - DR-16
      - one tenant's key setup held the shared reverse converter for over 100,000 cycles
      - medium
      - key-setup reduction has its own working area in wdw_rev, which serves other jobs between word passes by round robin
      - dv/unit/rev ``overlap_and_write_error`` (M1 mod N beside conversions of other slots), ``top_key_setup_concurrent``
-     - ``overlap_and_write_error`` passes in ``make test``. ``top_key_setup_concurrent`` (``make test-long``) passes on this RTL, run alone
+     - ``overlap_and_write_error`` passes in ``make test``. ``top_key_setup_concurrent`` (``make test-long``) passes on this RTL
 
    * - DR-17
      - charging only at departure let a long-running job overrun its share
@@ -190,4 +189,4 @@ the drain of a program's last macro-instruction and the ring.
      - medium
      - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
      - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
-     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` seed 1, the seed of ``make test``, is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, which is not traced. Seeds 2 and 3 pass on this RTL, run alone
+     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` seed 1, the seed of ``make test``, is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, which is not traced. Seeds 2 and 3 pass on this RTL
