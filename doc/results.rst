@@ -24,29 +24,29 @@ Targets
      - Measured by
      - Commit
    * - RSA-2048 CRT sign, doorbell to completion record
-     - 246,920 cycles, with SEG_BUSY counting 246,670 cycles on all four segments, so the two halves run together
+     - 246,921 cycles, with SEG_BUSY counting 246,670 cycles on all four segments, so the two halves run together
      - at most 300,000, halves concurrent on 32-lane halves
      - met
      - ``make test``, ``top_rsa2048_sign_cycles``
-     - 9acfd41
+     - ba2a0d3
    * - P-256 ECDSA sign on one segment, doorbell to completion record
-     - 370,533 cycles
+     - 370,534 cycles
      - at most 450,000
      - met
      - ``make test``, ``top_p256_sign_cycles``
-     - 9acfd41
+     - ba2a0d3
    * - four P-256 ECDSA signs from four queues at once, slowdown of the slowest against one sign alone
-     - 0.62 %
+     - 0.62 % (372,820 cycles against 370,534 alone)
      - at most 5 %
      - met
      - ``make test``, ``top_p256_sign_x4``
-     - 9acfd41
+     - ba2a0d3
    * - share of lane-cycles of four queues with weights 1:1:2:4 over 2,000,000 cycles, top level, seed 1
-     - worst error 11.3 % in ``top_fairness`` (1.8 % on 9acfd41, before the scheduler's register-file change) and 12.9 % in ``top_fairness_small`` (10.1 % on 9acfd41), see `Fair share`_
+     - worst error 11.3 % in ``top_fairness`` and 12.9 % in ``top_fairness_small``, both on queue 51, see `Fair share`_. On 9acfd41, before the scheduler's register-file change, they were 1.8 % and 10.1 %
      - within 5 % of the weight share
      - missed, a stated limit
      - ``make test``, ``top_fairness`` and ``top_fairness_small``
-     - 0a3ed3f and 9acfd41
+     - ba2a0d3
    * - the same share, ``top_fairness`` seeds 2 to 8
      - met on seed 3, missed on the others by up to 10.9 %, see `Fair share`_
      - within 5 % of the weight share
@@ -54,11 +54,11 @@ Targets
      - ``make test-long``, ``top_fairness``
      - 5f6aa40
    * - wait of a preempted job from leaving its segments to running again
-     - worst 2,369 cycles against a bound of 2,394, none of 182 returns over the bound, see `Bounded wait`_
+     - worst 2,369 cycles against a bound of 2,394, none of 181 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
      - met
      - ``make test``, ``top_bounded_wait``
-     - 9acfd41
+     - ba2a0d3
    * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
      - +478 ps, see `Synthesis`_
      - 0 ps or more
@@ -106,9 +106,9 @@ otherwise. No requirement states these figures.
      - ``make test-long``, ``key_setup_rsa_crt``
      - 9acfd41
    * - RSA_CRT key setup at 2048 bits, before the sign of the same test
-     - 552,674
+     - 552,675
      - ``make test``, ``top_rsa2048_sign_cycles``
-     - 9acfd41
+     - ba2a0d3
    * - RSA_CRT key setup at 4096 bits, the memory model's default timing
      - 3,058,158
      - ``make test-long``, ``rsa_sign_4096``
@@ -124,19 +124,19 @@ otherwise. No requirement states these figures.
    * - 4096-bit operand, binary to residues (plan about 2,100)
      - 2,067
      - ``make test``, ``dv/unit/fwd``
-     - 9acfd41
+     - ba2a0d3
    * - boot-table load, full build and build without C4096
      - 87,590 for 70,005 constant words and 79,009 for 36,078
      - ``make test``, ``dv/unit/fwd``
-     - 9acfd41
+     - ba2a0d3
    * - reverse conversion and store at 256, 2048 and 4096 bits, every input ready
      - 136, 2,594 and 9,236
      - ``make test``, ``dv/unit/rev``
-     - 9acfd41
+     - ba2a0d3
    * - M1 mod N in wdw_rev at 256, 2048 and 4096 bits
      - 1,595, 37,938 and 145,443
      - ``make test``, ``dv/unit/rev``
-     - 9acfd41
+     - ba2a0d3
 
 The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
 and ``rsa_constant_time_4096``) passed when run one by one with the binary of
@@ -150,7 +150,7 @@ Montgomery multiplication
 The latency runs from acceptance of an MM by the engine to its last result
 write, and the interval is the spacing of independent MMs. Both are measured
 by ``dv/unit/chan`` in ``make test``, on f3b22d9 and with the same figures on
-9acfd41. The plan columns are the
+9acfd41 and ba2a0d3. The plan columns are the
 estimates of the architecture document, section Budgets, from which the
 RSA-2048 and P-256 sign targets were planned. Both sign targets are met at the
 measured figures, so the estimates are not targets of their own.
@@ -220,8 +220,8 @@ requirement allows 5 % of each.
 The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 ``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
 35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
-of each running context, and gave these shares on 9acfd41, the same as on
-a85339d for the seeds recorded there. Seeds 4 and 5 are the small variant.
+of each running context, and gave these shares on ba2a0d3, the same as on
+9acfd41, and on a85339d for the seeds recorded there. Seeds 4 and 5 are the small variant.
 
 .. list-table::
    :header-rows: 1
@@ -298,21 +298,21 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
      - Measured by
      - Commit
    * - ``top_fairness`` 1
-     - 0.1273
-     - 0.1253
-     - 0.2495
-     - 0.4980
-     - met
-     - ``make test``
-     - 9acfd41
-   * - ``top_fairness_small`` 1
-     - 0.1234
-     - 0.1376
-     - 0.2571
-     - 0.4818
+     - 0.1290
+     - 0.1109
+     - 0.2412
+     - 0.5190
      - missed
      - ``make test``
-     - 9acfd41
+     - ba2a0d3
+   * - ``top_fairness_small`` 1
+     - 0.1243
+     - 0.1089
+     - 0.2513
+     - 0.5155
+     - missed
+     - ``make test``
+     - ba2a0d3
    * - ``top_fairness`` 2
      - 0.1213
      - 0.1114
@@ -371,11 +371,15 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
      - 5f6aa40
 
 The misses are a limit of two resident jobs per segment, which the
-architecture document explains in section Fair-share bound. Seed 1 of both
-tests gave the same shares on 9acfd41 as on 5f6aa40. Seeds 2 to 8 were run one
-by one with the binary of ``make test`` on 5f6aa40 and have not been run on
-9acfd41, whose RTL differs from 5f6aa40 only in how the admission builds its
-key check. On the design of e3f4534, before the drain, admission and fetch
+architecture document explains in section Fair-share bound. On ba2a0d3 seed 1
+of ``top_fairness`` misses by 11.3 % (queue 51) and ``top_fairness_small`` by
+12.9 % (queue 51, the C2048 work of a weight-1 queue). They gave the same shares
+in the ``.ci/run`` of 0a3ed3f. On 9acfd41 and 5f6aa40, before the scheduler
+moved its descriptor fields into register files, seed 1 of ``top_fairness``
+met the figure (0.1273, 0.1253, 0.2495 and 0.4980, worst error 1.8 %) and
+``top_fairness_small`` missed it by 10.1 % (0.1234, 0.1376, 0.2571 and
+0.4818). Seeds 2 to 8 were run one by one with the binary of ``make test`` on
+5f6aa40 and have not been run on a later RTL in this record. On the design of e3f4534, before the drain, admission and fetch
 changes of 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to
 13.6 %, and ``top_fairness_small`` seed 1 met the figure on 3448d14. The
 known-issues list gives those shares.
@@ -401,15 +405,15 @@ Bounded wait
 every preempted job on the observation outputs from the cycle it leaves its
 segments to the cycle it runs again, and compares the wait with
 SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
-in between. The worst return took 2,369 cycles (queue 57) against a bound of
-2,394, and none of 182 returns was over its bound, on 5f6aa40 and again on
-9acfd41. On e3f4534 the
+in between. On ba2a0d3 the worst return took 2,369 cycles (queue 57) against a
+bound of 2,394, and none of 181 returns was over its bound. On 5f6aa40 and
+9acfd41 it gave the same worst return, of 182. On e3f4534 the
 worst return took 2,396 cycles against 2,266, because a drain waited for a
 whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
 steps that are each shorter than an MM. The assertion ``a_bounded_wait``
 checks every eligible or claimed slot against the same bound in every
 top-level test. No test of ``make test`` stopped on it on 5f6aa40, and none of
-the top-level runs of 9acfd41 listed in `Runs on 9acfd41`_ did.
+the top-level runs listed in `Runs on ba2a0d3`_ and `Runs on 9acfd41`_ did.
 
 Acceptance
 ----------
@@ -893,7 +897,9 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
 Runs on 9acfd41
 ---------------
 
-The runs below were made on the RTL of commit 9acfd41, the RTL of this tree.
+The runs below were made on the RTL of commit 9acfd41, before the scheduler's
+register-file change, the split of the ring into segment modules and the
+drain and admission fixes of ba2a0d3.
 The top-level tests ran with seed 1 one by one from a full build made by
 ``dv/run_tests.sh`` without the profile-guided compile, each from the boot
 snapshot where its list line allows it. Their cycles are those of the whole

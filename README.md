@@ -99,20 +99,20 @@ far past 40,000 cells. The full design is synthesized and timed by `make synth`.
 ## Results
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
-and test that measured it. Those marked 9acfd41 were measured on the RTL of
+and test that measured it. Those marked ba2a0d3 were measured on the RTL of
 this tree, and the others on the earlier commit or RTL given. The measurement
 details and the figures that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 246,920 cycles, halves concurrent (9acfd41) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment | 370,533 cycles (9acfd41) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
-| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (9acfd41) | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190, 0a3ed3f), missed, a stated limit; 1.8 % on 9acfd41, before the scheduler moved its descriptor fields into register files | within 5 % | `make test`, `top_fairness` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,921 cycles, halves concurrent (ba2a0d3) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment | 370,534 cycles (ba2a0d3) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
+| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (ba2a0d3) | at most 5 % | `make test`, `top_p256_sign_x4` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190, ba2a0d3), missed, a stated limit; 1.8 % on 9acfd41, before the scheduler moved its descriptor fields into register files | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seed 3, missed on the others by up to 10.9 %, a stated limit (5f6aa40) | within 5 % | `make test-long`, `top_fairness` |
-| the same with one weight-1 queue of C256 jobs only | worst error 12.9 %, missed, a case of the same limit (0a3ed3f; 10.1 % on 9acfd41) | within 5 % | `make test`, `top_fairness_small` |
-| the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (9acfd41) | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 182 returns over the bound, met (9acfd41) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
+| the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
+| the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 110 of 120 keys run, all passed (3d5a359) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack (c519f84), and 58,218 cells on the merged tree with the admission fixes (synthesis step of `make pnr-sched`, 8c5de7a), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
