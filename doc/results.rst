@@ -373,16 +373,17 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
 The misses are a limit of two resident jobs per segment, which the
 architecture document explains in section Fair-share bound. On ba2a0d3 seed 1
 of ``top_fairness`` misses by 11.3 % (queue 51) and ``top_fairness_small`` by
-12.9 % (queue 51, the C2048 work of a weight-1 queue). They gave the same shares
-in the ``.ci/run`` of 0a3ed3f. On 9acfd41 and 5f6aa40, before the scheduler
-moved its descriptor fields into register files, seed 1 of ``top_fairness``
-met the figure (0.1273, 0.1253, 0.2495 and 0.4980, worst error 1.8 %) and
-``top_fairness_small`` missed it by 10.1 % (0.1234, 0.1376, 0.2571 and
-0.4818). Seeds 2 to 8 were run one by one with the binary of ``make test`` on
-5f6aa40 and have not been run on a later RTL in this record. On the design of e3f4534, before the drain, admission and fetch
-changes of 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to
-13.6 %, and ``top_fairness_small`` seed 1 met the figure on 3448d14. The
-known-issues list gives those shares.
+12.9 % (queue 51, the C2048 work of a weight-1 queue), with the shares that
+both gave on 0a3ed3f, whose RTL is the same. On 9acfd41 and 5f6aa40, before
+the scheduler moved its descriptor fields into register files, seed 1 of
+``top_fairness`` met the figure (0.1273, 0.1253, 0.2495 and 0.4980, worst
+error 1.8 %) and ``top_fairness_small`` missed it by 10.1 % (0.1234, 0.1376,
+0.2571 and 0.4818). Seeds 2 to 8 were run one by one with the binary of
+``make test`` on 5f6aa40 and have not been run on a later RTL in this record.
+On the design of e3f4534, before the drain, admission and fetch changes of
+5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to 13.6 %,
+and ``top_fairness_small`` seed 1 met the figure on 3448d14. The known-issues
+list gives those shares.
 
 The top level misses by more than the scheduler testbench for two reasons,
 which a copy of the test that sampled the scheduler in every cycle showed on
@@ -406,14 +407,15 @@ every preempted job on the observation outputs from the cycle it leaves its
 segments to the cycle it runs again, and compares the wait with
 SLICE + L_MM + 40, where L_MM is that of the largest class run on its segments
 in between. On ba2a0d3 the worst return took 2,369 cycles (queue 57) against a
-bound of 2,394, and none of 181 returns was over its bound. On 5f6aa40 and
-9acfd41 it gave the same worst return, of 182. On e3f4534 the
-worst return took 2,396 cycles against 2,266, because a drain waited for a
-whole MO_CHINV of a displaced job. The sequencer now issues CHINV in eight
-steps that are each shorter than an MM. The assertion ``a_bounded_wait``
-checks every eligible or claimed slot against the same bound in every
-top-level test. No test of ``make test`` stopped on it on 5f6aa40, and none of
-the top-level runs listed in `Runs on ba2a0d3`_ and `Runs on 9acfd41`_ did.
+bound of 2,394, none of 181 returns was over its bound, and the SWAPS counter
+counted the same 181 preemptions. On 5f6aa40 and 9acfd41 the worst return was
+the same, of 182. On e3f4534 the worst return took 2,396 cycles against 2,266,
+because a drain waited for a whole MO_CHINV of a displaced job. The sequencer
+now issues CHINV in eight steps that are each shorter than an MM. The
+assertion ``a_bounded_wait`` checks every eligible or claimed slot against the
+same bound in every top-level test. No test of ``make test`` stopped on it on
+5f6aa40, and none of the top-level runs listed in `Runs on ba2a0d3`_ and
+`Runs on 9acfd41`_ did.
 
 Acceptance
 ----------
@@ -893,6 +895,149 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
    * - ring segment, routed (``make pnr-ring_seg``)
      - passed
      - ring RTL of 73c1984
+
+Runs on ba2a0d3
+---------------
+
+The runs below were made on the RTL of commit ba2a0d3, the RTL of this tree
+and the same as that of 0a3ed3f. The top-level tests ran with seed 1, two at a
+time, with the full build that ``make test-long`` makes with the
+profile-guided compile, run from a folder of its own with ``WDW_CASES`` naming
+``dv/tests/cases``. The first six tests below, which measure the figures of
+`Targets`_, booted the engine themselves. The others started from a boot
+snapshot of the same binary where the state at ``World::start`` allowed it,
+which ``reset_mid_traffic`` and ``completion_ring_full`` did not. A restored
+run follows the cycles of a booted one, and ``top_p256_sign_cycles`` gave the
+same cycles and end state both ways. Cycles are those of the whole run, the
+boot included. No run stopped on an assertion. The unit testbenches ran with
+their own scripts. ``make test`` and ``make test-long`` were not run whole,
+and neither were the top-level tests of ``make test`` that are not listed, the
+build without the 4096 class and X25519, or the unit testbenches of the DMA
+unit, the scheduler's other cases, the sequencer, the lane, the ring and its
+segment, the CSR block, the fetch unit and the key store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top-level test, seed 1
+     - Make target
+     - Verdict
+     - Cycles
+   * - ``top_bounded_wait``
+     - ``make test``
+     - passed
+     - 781,767
+   * - ``top_fairness``
+     - ``make test``
+     - failed, known (``top_fairness``)
+     - 2,890,236
+   * - ``top_fairness_small``
+     - ``make test``
+     - failed, known (``top_fairness_small``)
+     - 2,809,038
+   * - ``top_p256_sign_cycles``
+     - ``make test``
+     - passed
+     - 506,573
+   * - ``top_p256_sign_x4``
+     - ``make test``
+     - passed
+     - 881,011
+   * - ``top_rsa2048_sign_cycles``
+     - ``make test``
+     - passed
+     - 935,445
+   * - ``top_admission_large``
+     - ``make test``
+     - passed
+     - 479,844
+   * - ``top_abort_loading``
+     - ``make test``
+     - passed
+     - 865,629
+   * - ``top_range_reuse``
+     - ``make test``
+     - passed
+     - 865,605
+   * - ``ecdsa_p256``
+     - ``make test``
+     - passed
+     - 507,935
+   * - ``ecdsa_p384``
+     - ``make test``
+     - passed
+     - 796,615
+   * - ``modexp_keys``
+     - ``make test``
+     - passed
+     - 627,990
+   * - ``reset_mid_traffic``
+     - ``make test``
+     - passed
+     - 42,949
+   * - ``axuser_requester``
+     - ``make test``
+     - passed
+     - 147,814
+   * - ``top_refill_idle_bank``
+     - ``make test``
+     - passed
+     - 478,186
+   * - ``rsa_sign_preempted``
+     - ``make test``
+     - passed
+     - 1,291,566
+   * - ``top_expiry_chinv``
+     - ``make test``
+     - passed
+     - 426,350
+   * - ``top_preempt_last_mm_aimed``
+     - ``make test``
+     - passed
+     - 607,156
+   * - ``top_stuck_queue``
+     - ``make test``
+     - passed
+     - 926,586
+   * - ``completion_ring_full``
+     - ``make test``
+     - passed
+     - 22,863
+   * - ``quota_limits_outstanding``
+     - ``make test``
+     - passed
+     - 208,384
+   * - ``top_disable_admission``
+     - ``make test``
+     - passed
+     - 917,504
+   * - ``top_halt_admission``
+     - ``make test``
+     - passed
+     - 709,070
+   * - ``top_modexp_c3072``
+     - ``make test``
+     - passed
+     - 870,572
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit testbench
+     - Make target
+     - Verdict
+   * - dv/unit/chan
+     - ``make test``
+     - passed
+   * - dv/unit/fwd
+     - ``make test``
+     - passed, with and without C4096
+   * - dv/unit/rev
+     - ``make test``
+     - passed
+   * - dv/unit/sched_fairness
+     - ``make test``
+     - failed on seeds 2, 3 and 8, known (``unit/sched_fairness``)
 
 Runs on 9acfd41
 ---------------
