@@ -150,9 +150,9 @@ Montgomery multiplication
 The latency runs from acceptance of an MM by the engine to its last result
 write, and the interval is the spacing of independent MMs. Both are measured
 by ``dv/unit/chan`` in ``make test``, on f3b22d9 and with the same figures on
-9acfd41 and ba2a0d3. The plan columns are the
-estimates of the architecture document, section Budgets, from which the
-RSA-2048 and P-256 sign targets were planned. Both sign targets are met at the
+9acfd41 and ba2a0d3. The plan columns are the estimates of the architecture
+document, section Budgets, from which the RSA-2048 and P-256 sign targets
+were planned. Both sign targets are met at the
 measured figures, so the estimates are not targets of their own.
 
 .. list-table::
@@ -221,7 +221,8 @@ The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 ``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
 35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
 of each running context, and gave these shares on ba2a0d3, the same as on
-9acfd41, and on a85339d for the seeds recorded there. Seeds 4 and 5 are the small variant.
+9acfd41, and on a85339d for the seeds recorded there. Seeds 4 and 5 are the
+small variant.
 
 .. list-table::
    :header-rows: 1
