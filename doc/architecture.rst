@@ -489,7 +489,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - bounded wait
      - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048, ba2a0d3) saw none of 181 returns of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain issues a program's final macro-instruction only when the engine finishes it within one MM, which the assertion ``a_drain_within_mm`` checks for every drain, and ``top_bounded_wait_final_pmul`` aims two expiries at the last MM of a C4096 job
    * - fair share within 5% over 2 million cycles
-     - missed, a stated limit of two resident jobs per segment (see below). On ba2a0d3 ``top_fairness`` (make test, seed 1) misses it by 11.3% and ``top_fairness_small`` (make test, seed 1) by 12.9%, where on 9acfd41 they gave 1.8% (met) and 10.1%. Seeds 2 to 8 of ``top_fairness`` (make test-long) met it on seed 3 and missed it by up to 10.9% on the others on 5f6aa40, and have not been run on a later RTL. dv/unit/sched_fairness (make test, ba2a0d3) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
+     - missed, a stated limit of two resident jobs per segment (see below). On ba2a0d3 ``top_fairness`` (make test, seed 1) misses it by 11.3% and ``top_fairness_small`` (make test, seed 1) by 12.9%, where on 9acfd41 they gave 1.8% (met) and 10.1%. Seeds 2 to 8 of ``top_fairness`` (make test-long, ba2a0d3) meet it on seeds 3, 5, 6 and 8 and miss it on seeds 2, 4 and 7, by up to 15.8%. dv/unit/sched_fairness (make test, ba2a0d3) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
    * - 320 MHz in ASAP7 at the slow corner
      - met before placement on an earlier RTL. The full design had a worst setup slack of +478 ps (make synth, bf8f80f). The lane's layout (make pnr-lane, lane RTL of e3f4534) meets every check at both corners with its measured clock arrivals in the SDC. The DMA unit's layout (make pnr-dma, e3f4534) missed hold at the fast corner by 40.0 ps on its output ports under the earlier SDC. The ring and the scheduler have not been laid out
 

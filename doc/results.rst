@@ -48,11 +48,11 @@ Targets
      - ``make test``, ``top_fairness`` and ``top_fairness_small``
      - ba2a0d3
    * - the same share, ``top_fairness`` seeds 2 to 8
-     - met on seed 3, missed on the others by up to 10.9 %, see `Fair share`_
+     - met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 % (queue 50 on seed 7), see `Fair share`_
      - within 5 % of the weight share
      - missed, a stated limit
      - ``make test-long``, ``top_fairness``
-     - 5f6aa40
+     - ba2a0d3
    * - wait of a preempted job from leaving its segments to running again
      - worst 2,369 cycles against a bound of 2,394, none of 181 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
@@ -315,61 +315,61 @@ Q_LANE_CYCLES registers. Seed 1 runs in ``make test`` and seeds 2 to 8 of
      - ``make test``
      - ba2a0d3
    * - ``top_fairness`` 2
-     - 0.1213
-     - 0.1114
-     - 0.2492
-     - 0.5181
+     - 0.1383
+     - 0.1065
+     - 0.2508
+     - 0.5044
      - missed
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 3
-     - 0.1201
-     - 0.1197
-     - 0.2404
-     - 0.5198
+     - 0.1311
+     - 0.1256
+     - 0.2496
+     - 0.4937
      - met
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 4
-     - 0.1345
-     - 0.1236
-     - 0.2421
-     - 0.4998
+     - 0.1211
+     - 0.1342
+     - 0.2484
+     - 0.4963
      - missed
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 5
-     - 0.1206
-     - 0.1335
-     - 0.2471
-     - 0.4989
-     - missed
+     - 0.1225
+     - 0.1265
+     - 0.2506
+     - 0.5004
+     - met
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 6
-     - 0.1238
-     - 0.1145
-     - 0.2544
-     - 0.5073
-     - missed
+     - 0.1229
+     - 0.1254
+     - 0.2494
+     - 0.5023
+     - met
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 7
-     - 0.1257
-     - 0.1169
-     - 0.2444
-     - 0.5130
+     - 0.1053
+     - 0.1376
+     - 0.2634
+     - 0.4938
      - missed
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
    * - ``top_fairness`` 8
-     - 0.1379
-     - 0.1196
-     - 0.2438
-     - 0.4987
-     - missed
+     - 0.1289
+     - 0.1249
+     - 0.2385
+     - 0.5076
+     - met
      - ``make test-long``
-     - 5f6aa40
+     - ba2a0d3
 
 The misses are a limit of two resident jobs per segment, which the
 architecture document explains in section Fair-share bound. On ba2a0d3 seed 1
@@ -379,8 +379,10 @@ both gave on 0a3ed3f, whose RTL is the same. On 9acfd41 and 5f6aa40, before
 the scheduler moved its descriptor fields into register files, seed 1 of
 ``top_fairness`` met the figure (0.1273, 0.1253, 0.2495 and 0.4980, worst
 error 1.8 %) and ``top_fairness_small`` missed it by 10.1 % (0.1234, 0.1376,
-0.2571 and 0.4818). Seeds 2 to 8 were run one by one with the binary of
-``make test`` on 5f6aa40 and have not been run on a later RTL in this record.
+0.2571 and 0.4818). Seeds 2 to 8 ran in the whole ``make test-long`` of
+ba2a0d3: seeds 3, 5, 6 and 8 met the figure and seeds 2, 4 and 7 missed it,
+by 14.8 %, 7.4 % and 15.8 %. On 5f6aa40, run one by one with the binary of
+``make test``, only seed 3 of them met it, by up to 10.9 % on the others.
 On the design of e3f4534, before the drain, admission and fetch changes of
 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to 13.6 %,
 and ``top_fairness_small`` seed 1 met the figure on 3448d14. The known-issues
