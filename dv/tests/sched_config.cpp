@@ -500,7 +500,8 @@ struct SliceWrite {
 }  // namespace
 
 // SLICE raised and lowered at random times under traffic of seven tenants, one job per queue
-// at a time, and every return of a preempted job checked against the bound of the SLICE in force
+// at a time, and the wait of every preempted job from its eligibility checked against the bound
+// of the SLICE in force
 WDW_TEST(sched_config_slice) {
   World world(bench);
   world.start();
@@ -605,16 +606,38 @@ WDW_TEST(sched_config_slice) {
     }
   }
 
-  // The bound is SLICE + 2 L_MM + 40 from the stop, with the SLICE in force then: the job's own
-  // drain comes before it is eligible again (interface specification, Slices and swaps). A raise takes
-  // effect at the next expiry, so for a stop after its write begins the new value is used. A cut
-  // ends a longer slice SLICE cycles after the write, so a wait that spans one also ends by the
-  // new bound counted from the cycle the write was answered.
-  uint64_t preemptions = 0, over = 0, worst = 0, worst_bound = 0;
+  // The wait is counted from the cycle the job is eligible again, as the bounded-wait monitor
+  // reports it, because a preempted job is not eligible while its own drain runs or while the
+  // operands of its next instruction are missing (interface specification, Slices and swaps).
+  // Its bound is SLICE + L_MM + 40, with the SLICE the timer was loaded with at the last expiry
+  // before that cycle, so a raise that lands at an expiry inside the drain counts. A cut ends
+  // the slice under way SLICE cycles after its write.
+  watch.expect_present();
+  std::vector<uint64_t> expiries;
+  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> eligible_waits;
+  std::vector<int> slot_queue(8, -1);
+  for (size_t i = 0; i < watch.size(); i++) {
+    const WatchEvent& event = watch.events()[i];
+    const bool in_slots = event.slot >= 0 && event.slot < 8;
+    if (event.kind == EV_START && in_slots) slot_queue[event.slot] = watch_job(event).queue;
+    if (i < watch.first()) continue;
+    // monitor events are sampled one cycle before the observer sees the outputs
+    if (event.kind == EV_EXPIRY) expiries.push_back(event.cycle + 1);
+    if (event.kind == EV_WAIT_END && in_slots && slot_queue[event.slot] >= 0)
+      eligible_waits[slot_queue[event.slot]].push_back({event.cycle + 1, event.value});
+  }
+  auto slice_at = [&](uint64_t cycle) {
+    uint32_t value = 2048;
+    for (const SliceWrite& write : writes)
+      if (write.issued <= cycle) value = write.answered <= cycle ? write.after : std::max(write.before, write.after);
+    return value;
+  };
+
+  uint64_t preemptions = 0, never_eligible = 0, over = 0, worst = 0, worst_bound = 0;
   std::string first_over;
   std::map<uint32_t, uint64_t> returns_at, over_at;
-  std::vector<int> slot_queue(8, -1);
   size_t replayed = 0;
+  std::fill(slot_queue.begin(), slot_queue.end(), -1);
 
   // the monitor events around a late return: expiries, and the run edges with the fall flags
   auto print_events = [&](uint64_t from, uint64_t to) {
@@ -639,50 +662,65 @@ WDW_TEST(sched_config_slice) {
       for (uint64_t cycle : records[entry.first]) boundary |= gap.stopped <= cycle && cycle <= gap.resumed;
       if (boundary) continue;
       preemptions++;
+
+      // a return with no eligible wait came while the job was not eligible, so no bound applies
+      uint64_t eligible = 0;
+      bool found = false;
+      for (const auto& wait : eligible_waits[entry.first])
+        if (wait.first + 1 >= gap.resumed && wait.first <= gap.resumed + 1) {
+          eligible = wait.first - wait.second;
+          found = true;
+        }
+      if (!found) {
+        never_eligible++;
+        continue;
+      }
+      if (eligible + 1 < gap.stopped)
+        fail("queue " + std::to_string(entry.first) + " was eligible from cycle " + std::to_string(eligible) +
+             " but ran until cycle " + std::to_string(gap.stopped));
+
       const int largest = gap.largest < 0 ? class_of.at(entry.first) : gap.largest;
-      // the job's own drain runs on its segments after the stop, so its class counts as run there
-      const uint64_t mm = std::max(mm_latency(largest), mm_latency(class_of.at(entry.first)));
-      const uint64_t tail = 2 * mm + kSwapCycles;
-      uint32_t in_force = 2048;
+      uint64_t loaded = 0;
+      for (uint64_t cycle : expiries)
+        if (cycle <= eligible) loaded = cycle;
+      const uint32_t in_force = slice_at(loaded ? loaded : eligible);
+      uint64_t deadline = eligible + wait_bound(in_force, largest);
       for (const SliceWrite& write : writes)
-        if (write.issued <= gap.stopped)
-          in_force = write.answered <= gap.stopped ? write.after : std::max(write.before, write.after);
-      uint64_t deadline = gap.stopped + in_force + tail;
-      for (const SliceWrite& write : writes)
-        if (write.answered > gap.stopped && write.issued < deadline && write.after < in_force)
-          deadline = std::min(deadline, write.answered + write.after + tail);
+        if (write.answered > loaded && write.issued < deadline && write.after < in_force)
+          deadline = std::min(deadline, std::max(write.answered, eligible) + wait_bound(write.after, largest));
       returns_at[in_force]++;
-      const uint64_t wait = gap.resumed - gap.stopped;
+      const uint64_t wait = gap.resumed - eligible;
       if (wait > worst) {
         worst = wait;
-        worst_bound = deadline - gap.stopped;
+        worst_bound = deadline - eligible;
       }
       if (gap.resumed > deadline && printed < 4) {
         printed++;
-        std::printf("sched_config_slice: queue %d stopped at cycle %llu and ran again at cycle %llu, bound %llu "
-                    "with SLICE %u, segments %x\n",
+        std::printf("sched_config_slice: queue %d stopped at cycle %llu, eligible from cycle %llu, ran again at cycle "
+                    "%llu, bound %llu with SLICE %u, segments %x\n",
                     entry.first, static_cast<unsigned long long>(gap.stopped),
-                    static_cast<unsigned long long>(gap.resumed), static_cast<unsigned long long>(deadline - gap.stopped),
-                    in_force, gap.segments);
+                    static_cast<unsigned long long>(eligible), static_cast<unsigned long long>(gap.resumed),
+                    static_cast<unsigned long long>(deadline - eligible), in_force, gap.segments);
         replayed = 0;
         std::fill(slot_queue.begin(), slot_queue.end(), -1);
         print_events(gap.stopped - in_force - 700, gap.resumed + 10);
       }
       if (gap.resumed > deadline) over_at[in_force]++;
       if (gap.resumed > deadline && !over++)
-        first_over = "queue " + std::to_string(entry.first) + " stopped at cycle " + std::to_string(gap.stopped) +
+        first_over = "queue " + std::to_string(entry.first) + " eligible from cycle " + std::to_string(eligible) +
                      " and ran again at cycle " + std::to_string(gap.resumed) + ", " +
                      std::to_string(gap.resumed - deadline) + " cycles past its bound with SLICE " +
                      std::to_string(in_force);
     }
   const uint64_t swaps = read_counter(bench, stats::SWAPS) - swaps_before;
-  std::printf("sched_config_slice: %zu SLICE writes, %llu returns of preempted jobs, %llu over the bound, longest "
-              "wait %llu cycles against %llu, SWAPS %llu\n",
-              writes.size(), static_cast<unsigned long long>(preemptions), static_cast<unsigned long long>(over),
+  std::printf("sched_config_slice: %zu SLICE writes, %llu returns of preempted jobs, %llu of them not eligible before "
+              "they ran, %llu over the bound, longest wait %llu cycles against %llu, SWAPS %llu\n",
+              writes.size(), static_cast<unsigned long long>(preemptions),
+              static_cast<unsigned long long>(never_eligible), static_cast<unsigned long long>(over),
               static_cast<unsigned long long>(worst), static_cast<unsigned long long>(worst_bound),
               static_cast<unsigned long long>(swaps));
   for (const auto& entry : returns_at)
-    std::printf("sched_config_slice: SLICE %u in force at %llu stops, %llu returns over the bound\n", entry.first,
+    std::printf("sched_config_slice: SLICE %u in force at %llu eligible waits, %llu over the bound\n", entry.first,
                 static_cast<unsigned long long>(entry.second), static_cast<unsigned long long>(over_at[entry.first]));
   if (over) fail(first_over + ", the first of " + std::to_string(over) + " returns over the bound");
   expect(returns_at.count(256) && returns_at[256] > 0, "no preempted job returned while SLICE was 256");
