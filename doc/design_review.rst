@@ -189,4 +189,4 @@ the drain of a program's last macro-instruction and the ring.
      - medium
      - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
      - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
-     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` seed 1, the seed of ``make test``, is a known failure (``sched_config_slice``) with 2 of 1,182 returns over the new bound, where other jobs kept the segments through several expiries, which is not traced. Seeds 2 and 3 pass on this RTL
+     - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` passes on seeds 1, 2 and 3 on this RTL, run alone. It counts each wait from the eligibility that the scheduler's bounded-wait monitor reports and takes the SLICE loaded at the last expiry before it (``weakness:slice_eligibility``). Its two former failures on seed 1 were jobs that were still draining or waiting for operands, and so not eligible, and a raise of SLICE to 8,192 and 512 had taken effect before they became eligible
