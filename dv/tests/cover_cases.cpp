@@ -1,6 +1,9 @@
 #include <cstdio>
+#include <functional>
 
+#include "support.h"
 #include "traffic.h"
+#include "watch.h"
 
 namespace wdw {
 namespace {
@@ -27,7 +30,215 @@ Bytes seeded_crt_blob(Bench& bench, int bits) {
                  bn_to_be(dp.get(), half), bn_to_be(dq.get(), half), bn_to_be(qinv.get(), half)});
 }
 
+enum class Fault { None, Read, Write, Abort, Range };
+
+uint8_t status_of(Fault fault) {
+  switch (fault) {
+    case Fault::Read: return ST_DMA_READ;
+    case Fault::Write: return ST_DMA_WRITE;
+    case Fault::Abort: return ST_ABORTED;
+    case Fault::Range: return ST_RANGE;
+    default: return ST_OK;
+  }
+}
+
+// a started engine with its event monitors on and one queue of a tenant of its own
+struct FaultQueue {
+  FaultQueue(Bench& bench, int index, uint8_t tenant) : world(bench), queue(index) {
+    world.start();
+    watch.begin();
+    world.queue(queue, tenant, 4);
+  }
+
+  // One job after another, each ending with the status of its fault. A read or write error
+  // answers the first beat of the buffer. The abort is written at the job's start while every
+  // read takes 3,000 cycles, so it meets the job as its operands load.
+  void series(const std::string& what, const std::vector<Fault>& faults, const std::function<Descriptor(bool range)>& make,
+              uint64_t limit) {
+    Bench& bench = world.bench;
+    for (Fault fault : faults) {
+      Descriptor desc = make(fault == Fault::Range);
+      if (fault == Fault::Read)
+        bench.axi.faults.push_back(FaultRange{desc.in_addr, desc.in_addr + 16, kRespDecerr, true, false});
+      if (fault == Fault::Write)
+        bench.axi.faults.push_back(FaultRange{desc.out_addr, desc.out_addr + 16, kRespSlverr, false, true});
+      if (fault == Fault::Abort) bench.axi.timing.min_latency = bench.axi.timing.max_latency = 3000;
+
+      const size_t mark = watch.size();
+      world.submit(queue, desc);
+      if (fault == Fault::Abort) {
+        const int q = queue;
+        wait_event(bench, watch, mark,
+                   [q](const WatchEvent& event) { return event.kind == EV_START && watch_job(event).queue == q; },
+                   limit, "the start of the " + what + " to abort");
+        bench.write(reg::queue(queue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+      }
+      Done done = world.host.wait(queue, limit);
+
+      // the model cannot place an abort, so only the untouched output is checked then
+      if (fault == Fault::Abort)
+        expect(world.output_of(desc) == world.guard[desc.out_addr], what + " wrote its output after an abort");
+      else
+        world.check(done);
+      if (done.record.status != status_of(fault))
+        fail(what + " ended with " + status_name(done.record.status) + ", expected " + status_name(status_of(fault)));
+      std::printf("  %s ended with %s at cycle %llu\n", what.c_str(), status_name(done.record.status),
+                  static_cast<unsigned long long>(bench.cycle()));
+      bench.axi.faults.clear();
+      bench.axi.timing = MemoryTiming();
+    }
+  }
+
+  void finish(const std::string& name) {
+    watch.expect_present();
+    world.finish_test();
+    print_cycles(world.bench, name);
+  }
+
+  World world;
+  Watch watch;
+  int queue;
+};
+
+Bytes rsa_pub_key_blob(const BIGNUM* n, size_t b) { return concat({bn_to_be(n, b), bn_to_be(bn_word(65537).get(), 8)}); }
+
+Descriptor rsa_pub_job(World& world, int class_code, int handle, const BIGNUM* n, bool range) {
+  const size_t b = class_info(class_code).bytes;
+  Bn x = range ? bn_copy(n) : bn_random_below(world.bench.rng, n);
+  Descriptor desc = world.job(OP_RSA_PUB, class_code, bn_to_be(x.get(), b), b);
+  desc.handle = static_cast<uint16_t>(handle);
+  return desc;
+}
+
+// MODEXP and RSA_PUB of the large classes, which only OK and RANGE reach elsewhere
+void large_class_faults(Bench& bench, int class_code, const std::string& name) {
+  FaultQueue run(bench, 45, 0x7A);
+  World& world = run.world;
+  const int bits = class_info(class_code).bits;
+  const size_t b = class_info(class_code).bytes;
+  const uint64_t limit = 6000000;
+  bench.watchdog = 12000000;
+
+  Bn modulus = modulus_of_bits(bench, bits), n = modulus_of_bits(bench, bits);
+  world.run(run.queue, world.key_setup(KEY_MOD, class_code, 0, bn_to_be(modulus.get(), b)), ST_OK, limit);
+  world.run(run.queue, world.key_setup(KEY_RSA_PUB, class_code, 20, rsa_pub_key_blob(n.get(), b)), ST_OK, limit);
+  std::printf("%s: both keys set up at cycle %llu\n", name.c_str(), static_cast<unsigned long long>(bench.cycle()));
+
+  const std::string label = "C" + std::to_string(bits);
+  run.series("MODEXP " + label, {Fault::Read, Fault::Write, Fault::Abort, Fault::Range},
+             [&](bool range) {
+               Bn base = range ? bn_copy(modulus.get()) : bn_random_below(bench.rng, modulus.get());
+               return modexp_job(world, class_code, 0, base.get(), bn_word(0xB5).get(), 8);
+             }, limit);
+  run.series("RSA_PUB " + label, {Fault::None, Fault::Read, Fault::Write, Fault::Abort, Fault::Range},
+             [&](bool range) { return rsa_pub_job(world, class_code, 20, n.get(), range); }, limit);
+  run.finish(name);
+}
+
+// RSA_SIGN of one class with each fault, on a case key of the class
+void rsa_sign_faults(Bench& bench, int class_code, const std::vector<Fault>& faults, const std::string& name) {
+  FaultQueue run(bench, 44, 0x7E);
+  World& world = run.world;
+  const size_t b = class_info(class_code).bytes;
+  const uint64_t limit = 4000000;
+  bench.watchdog = 16000000;
+
+  RsaKey key = case_rsa_key(class_code, 2);
+  world.run(run.queue, world.key_setup(KEY_RSA_CRT, class_code, 50, rsa_crt_blob(key, b)), ST_OK, limit);
+  std::printf("%s: key set up at cycle %llu\n", name.c_str(), static_cast<unsigned long long>(bench.cycle()));
+  run.series("RSA_SIGN C" + std::to_string(class_info(class_code).bits), faults,
+             [&](bool range) {
+               Bn m = range ? bn_copy(key.n.get()) : bn_random_below(bench.rng, key.n.get());
+               Descriptor desc = world.job(OP_RSA_SIGN, class_code, bn_to_be(m.get(), b), b);
+               desc.handle = 50;
+               return desc;
+             }, limit);
+  run.finish(name);
+}
+
 }  // namespace
+
+// RSA_PUB at C2048 ends with DMA_READ, DMA_WRITE and ABORTED, and the key then serves a job
+// that the model checks.
+WDW_TEST(cover_rsa_pub_faults) {
+  FaultQueue run(bench, 46, 0x7B);
+  World& world = run.world;
+  Bn n = modulus_of_bits(bench, 2048);
+  world.run(run.queue, world.key_setup(KEY_RSA_PUB, C2048, 0, rsa_pub_key_blob(n.get(), 256)), ST_OK);
+  run.series("RSA_PUB C2048", {Fault::Read, Fault::Write, Fault::Abort, Fault::None},
+             [&](bool range) { return rsa_pub_job(world, C2048, 0, n.get(), range); }, 1500000);
+  run.finish("cover_rsa_pub_faults");
+}
+
+// Output write errors of the curve operations that the DMA tests run at C256 only, and an
+// ECDSA_SIGN on P-384 whose digest z = -r d makes s zero. The four jobs run side by side on
+// queues of their own, and each is checked against the model.
+WDW_TEST(cover_curve_statuses) {
+  World world(bench);
+  world.start();
+  const int queues[] = {47, 48, 49, 50};
+  for (int i = 0; i < 4; i++) world.queue(queues[i], static_cast<uint8_t>(0x7C + i), 4);
+
+  const Curve& curve = curve_for_class(C384);
+  const BIGNUM* order = curve.n.get();
+  Point peer = random_point(bench, C384);
+  Bn scalar = random_scalar(bench, C384), d = random_scalar(bench, C384), k = random_scalar(bench, C384);
+  const Bytes x25519_scalar = bench.rng.bytes(32);
+
+  std::vector<Descriptor> jobs = {
+      ecdh_job(world, C384, scalar.get(), 0, peer.x.get(), peer.y.get()),
+      ecdsa_sign_job(world, C384, 0, bench.rng.bytes(48), k.get(), d.get()),
+      x25519_job(world, &x25519_scalar, 0, bench.rng.bytes(32)),
+  };
+  for (const Descriptor& desc : jobs)
+    bench.axi.faults.push_back(FaultRange{desc.out_addr, desc.out_addr + 16, kRespDecerr, false, true});
+
+  // r = x(kG) mod n, so z = n - r d mod n leaves z + r d = 0
+  Bn r = bn_new(), rd = bn_new(), z = bn_new();
+  BN_nnmod(r.get(), scalar_mult(curve, k.get(), generator(curve)).x.get(), order, bn_ctx());
+  BN_mod_mul(rd.get(), r.get(), d.get(), order, bn_ctx());
+  BN_mod_sub(z.get(), order, rd.get(), order, bn_ctx());
+  jobs.push_back(ecdsa_sign_job(world, C384, 0, bn_to_be(z.get(), 48), k.get(), d.get()));
+
+  std::map<uint64_t, uint8_t> expected;
+  for (int i = 0; i < 4; i++) {
+    world.submit(queues[i], jobs[i]);
+    expected[jobs[i].cookie] = i < 3 ? ST_DMA_WRITE : ST_RESULT_ZERO;
+  }
+  for (const Done& done : world.host.wait_all({queues[0], queues[1], queues[2], queues[3]}, 4, 3000000)) {
+    world.check(done);
+    expect_status(done, expected.at(done.desc.cookie));
+    std::printf("  %s on queue %d ended with %s at cycle %llu\n", opcode_name(done.desc.opcode), done.queue,
+                status_name(done.record.status), static_cast<unsigned long long>(bench.cycle()));
+  }
+  bench.axi.faults.clear();
+  world.finish_test();
+  print_cycles(bench, "cover_curve_statuses");
+}
+
+// RSA_PUB at C4096 before boot, which waits for boot in the full build and is refused without
+// WDW_HAS_4096
+WDW_TEST(cover_rsa_pub_left_out) {
+  World world(bench);
+  world.start(false);
+  world.queue(46, 0x7B, 4);
+  world.run(46, world.job(OP_RSA_PUB, C4096, bench.rng.bytes(512), 512), kHas4096 ? ST_NOT_READY : ST_UNSUPPORTED);
+  world.finish_test();
+}
+
+WDW_TEST(cover_large_faults_c3072) { large_class_faults(bench, C3072, "cover_large_faults_c3072"); }
+
+WDW_TEST(cover_large_faults_c4096) { large_class_faults(bench, C4096, "cover_large_faults_c4096"); }
+
+WDW_TEST(cover_rsa_sign_faults_c2048) { rsa_sign_faults(bench, C2048, {Fault::Abort}, "cover_rsa_sign_faults_c2048"); }
+
+WDW_TEST(cover_rsa_sign_faults_c3072) {
+  rsa_sign_faults(bench, C3072, {Fault::Read, Fault::Abort, Fault::Write}, "cover_rsa_sign_faults_c3072");
+}
+
+WDW_TEST(cover_rsa_sign_faults_c4096) {
+  rsa_sign_faults(bench, C4096, {Fault::Read, Fault::Abort, Fault::Write}, "cover_rsa_sign_faults_c4096");
+}
 
 // The C4096 RSA_CRT key setup runs both halves in one context, with the gap word between
 // them, which no other setup of the make test list reaches.
