@@ -11,6 +11,7 @@ UNITS = ["wdw_csr", "wdw_fetch", "wdw_dma", "wdw_sched", "wdw_keys", "wdw_fwd", 
 TARGET = 90.0
 EXCLUDED_KINDS = ("unreachable", "other-build")
 KINDS = EXCLUDED_KINDS + ("missing-test",)
+HOLE_KINDS = ("unreachable", "case", "open")
 
 
 def read_points(path):
@@ -223,6 +224,9 @@ def main():
 
     # covergroup bins
     holes = read_reasons(os.path.join(here, "holes.txt"), 2)
+    for parts in holes:
+        if parts[1] not in HOLE_KINDS:
+            sys.exit(f"FAIL holes.txt: unknown kind {parts[1]}")
     print()
     print("Covergroup holes")
     print()
