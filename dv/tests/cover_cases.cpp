@@ -170,6 +170,64 @@ WDW_TEST(cover_rsa_pub_faults) {
   run.finish("cover_rsa_pub_faults");
 }
 
+// A C256 MODEXP of one tenant ends with DMA_READ, ABORTED and RANGE while its context waits in
+// the bank next to a C2048 MODEXP of another tenant. The slice and quantum are at their largest,
+// so the other job keeps every segment until it ends, and the monitor events show that the C256
+// jobs never ran and that their faults were found while they were loading.
+WDW_TEST(cover_faults_while_loading) {
+  FaultQueue run(bench, 47, 0x7C);
+  World& world = run.world;
+  const Watch& watch = run.watch;
+  bench.write(reg::SLICE, 0xFFFFFF);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  const int other = 48;
+  world.queue(other, 0x7D, 4);
+  Bn modulus = modulus_of_bits(bench, 2048);
+  setup_modulus(world, other, C2048, 0, modulus.get());
+
+  // the other tenant's job holds every segment from its first run on
+  Bn base = bn_random_below(bench.rng, modulus.get());
+  Bn exponent = bn_from_be(bench.rng.bytes(16));
+  BN_set_bit(exponent.get(), 127);
+  const size_t mark = watch.size();
+  world.submit(other, modexp_job(world, C2048, 0, base.get(), exponent.get(), 128));
+  const size_t start = wait_event(bench, watch, mark, started_for(other, kJobModexp), 200000, "the C2048 start");
+  const int holder = watch.events()[start].slot;
+  wait_event(bench, watch, start, of_slot(EV_RUN_RISE, holder), 200000, "the C2048 run");
+
+  const size_t from = watch.size();
+  const BIGNUM* p = curve_for_class(C256).p.get();
+  run.series("MODEXP C256 beside a running C2048 job", {Fault::Read, Fault::Abort, Fault::Range},
+             [&](bool range) {
+               Bn value = range ? bn_copy(p) : bn_random_below(bench.rng, p);
+               return modexp_job(world, C256, 89, value.get(), bn_word(0xB5).get(), 8);
+             }, 200000);
+  const size_t to = watch.size();
+  expect(find_event(watch, from, of_slot(EV_RETIRE, holder)) >= to, "the C2048 job ended before the faults");
+  Done done = world.host.wait(other, 1500000);
+  world.check(done);
+  expect_status(done, ST_OK);
+
+  // every C256 job stayed in its bank without running, and its faults were found there
+  int found = 0;
+  for (size_t i = from; i < to; i++) {
+    const WatchEvent& event = watch.events()[i];
+    if (event.kind != EV_START || watch_job(event).queue != run.queue) continue;
+    const size_t retire = find_event(watch, i, of_slot(EV_RETIRE, event.slot));
+    expect(find_event(watch, i, of_slot(EV_RUN_RISE, event.slot)) > retire, "a C256 job ran before it retired");
+    for (size_t j = i; j < retire; j++) {
+      const WatchEvent& fault = watch.events()[j];
+      if (fault.kind != EV_FAULT || fault.slot != event.slot || fault_seen(fault).source == kFoundDone) continue;
+      expect(fault_seen(fault).state == kStateLoading,
+             std::string("a fault of a C256 job was found in ") + job_state_name(fault_seen(fault).state));
+      found++;
+    }
+  }
+  std::printf("cover_faults_while_loading: %d faults found while loading\n", found);
+  expect(found >= 2, "the read error and the range failure were not both found");
+  run.finish("cover_faults_while_loading");
+}
+
 // Output write errors of the curve operations that the DMA tests run at C256 only, and an
 // ECDSA_SIGN on P-384 whose digest z = -r d makes s zero. The four jobs run side by side on
 // queues of their own, and each is checked against the model.
