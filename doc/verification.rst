@@ -319,9 +319,15 @@ testbench. Four runs fail as in ``make test`` and are known (``top_fairness``,
 ``top_fairness_small``, ``sched_config_slice`` seed 1 and
 ``unit/sched_fairness``), and their data is counted. The data files were
 merged with ``verilator_coverage --write``, and the table was produced by
-``dv/coverage/report.py`` with the exclusions of this revision. Lines is the
+``dv/coverage/report.py`` with the exclusions of that tree. Lines is the
 number of counted lines, and Excluded the number of uncovered lines listed
-as unreachable or reached only in another build.
+as unreachable or reached only in another build. The tree keeps the figures
+of that run but not its report, so the cycles and CPU times of its
+runs and the list of its covergroup holes are not recorded. Three entries of
+``dv/coverage/exclusions.txt`` have since been moved to the lines their
+reasons name (the ``BS_PREV`` arm of ``wdw_seq_ctx`` and the ``ldc`` and
+``zero`` builders of ``wdw_prog_pkg``), which can move the ``wdw_seq``
+figures by a line in a new run.
 
 .. list-table:: Line, branch and toggle coverage per unit (``make coverage``, 0a3ed3f)
    :header-rows: 1
@@ -473,19 +479,174 @@ covers ``mac``, ``other_half``, ``crt_pass`` and the p to q swaps of
 ``wdw_seq_ctx``. The q to p and dq to dp swaps of
 a q context are not reached by the RSA_SIGN runs either.
 
-Of the 1,134 covergroup bins, 153 are hit,
-722 are holes with a reason or a case in ``dv/coverage/holes.txt``
-and 259 are holes that no run above reaches. The ``cg_fault`` holes
-of a DMA read error, a point failure and a range failure in running or
-standby name the ``top_fault_states`` cases, which are not part of this
-tree's list, and a DMA read error or a range failure in writing back stay
-open. ``top_abort_loading`` passes without an abort that meets its job while
-it loads, so abort x loading is open as well. The ``cg_completion`` holes without a listed reason have not been
-worked through, because most of them belong to runs that did not complete.
-``$(BUILD)/coverage/report.txt`` lists every hole.
+The whole run hit 266 of the 1,134 covergroup bins. They are the 1,071 bins
+of ``cg_completion`` (1,040 in its cross and 31 in its coverpoints), the 59
+of ``cg_fault`` (45 and 14) and the 4 of ``cg_preempt``. The earlier partial
+run on commit 1b785b9 (see Runs) hit 153.
+
+The ``cg_completion`` counts of every run are short of what its tests reach,
+because the group counts no job that retires from a slot. ``wdw_cover.sv``
+samples the job of the retiring slot when the scheduler pushes a record while
+``retire_valid`` is set, but ``wdw_sched`` pushes the record of a retired job
+in the cycle after ``retire_valid`` (``record_push_r``). The take statuses,
+the failures at admission and the bankless completions (KEY_DELETE) are
+counted. A status that a job reaches after admission (OK, RANGE,
+POINT_INVALID, SIG_INVALID, RESULT_ZERO, DMA_READ, DMA_WRITE and ABORTED,
+and every status of a KEY_SETUP that passed its take) is counted only when
+another job retires in the record's cycle, and then against that job's
+operation and class. This was found in the coverage runs of the new cases
+below, whose RSA_PUB jobs ended with DMA_READ, DMA_WRITE, ABORTED and OK
+while no bin of RSA_PUB at C2048 was hit. The sampling has not been changed.
+
+Because the report of the whole run is not kept, the holes of the two crosses
+were worked out from the interface specification, the RTL and the tests of
+``dv/tests/list.txt`` and ``dv/tests/list_long.txt``, and not read from a
+report. ``dv/coverage/holes.txt`` gives every bin that a test of
+``dv/tests/list.txt`` does not reach either the reason it cannot happen or the
+case that reaches it. A test reaches a bin when it ends a job of the bin's
+operation and class with the bin's status and checks that status:
+
+.. list-table:: Cross bins by the tests that reach them
+   :header-rows: 1
+   :widths: 22 13 17 17 17 14
+
+   * - Cross
+     - Bins
+     - Reached in ``make test``
+     - Reached in ``make test-long`` only
+     - Cannot happen
+     - Open
+   * - ``cg_completion``
+     - 1,040
+     - 292
+     - 36
+     - 712
+     - 0
+   * - ``cg_fault``
+     - 45
+     - 19
+     - 1
+     - 24
+     - 1
+
+Of the 292 ``cg_completion`` bins of ``make test``, 201 are take statuses,
+admission failures and KEY_DELETE completions, which the group counts, and 91
+are statuses that jobs reach after admission, which it does not. With the
+coverpoint bins they hit and the ``cg_fault`` and ``cg_preempt`` bins, the
+201 come to about 260, an estimate from the tests and not a count, which is
+near the 266 of the whole run. The cases
+``cover_rsa_pub_faults`` and ``cover_rsa_pub_left_out`` of
+``dv/tests/cover_cases.cpp`` reach 4 of the 292, a read error, a write error
+and an abort of a C2048 RSA_PUB and a C4096 RSA_PUB that the reduced build
+refuses. They were written after the whole run. The 36 bins of
+``make test-long`` are reached by these cases and tests:
+
+.. list-table:: ``cg_completion`` bins of ``make test-long`` only
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Bins
+   * - ``cover_large_faults_c3072``, ``cover_large_faults_c4096``
+     - MODEXP and RSA_PUB at C3072 and C4096 with DMA_READ, DMA_WRITE and
+       ABORTED, RSA_PUB at both classes with OK and RANGE, MODEXP at C3072
+       with RANGE (also ``top_modexp_edges_large``)
+   * - ``cover_rsa_sign_faults_c2048``, ``cover_rsa_sign_faults_c3072``,
+       ``cover_rsa_sign_faults_c4096``
+     - RSA_SIGN at C2048 with ABORTED, and at C3072 and C4096 with
+       DMA_READ, DMA_WRITE and ABORTED
+   * - ``cover_curve_statuses``
+     - DMA_WRITE of ECDH and ECDSA_SIGN at C384 and of X25519, and
+       RESULT_ZERO of ECDSA_SIGN at C384
+   * - ``rsa_sign_2048``, ``rsa_sign_dma_errors``, ``rsa_sign_3072``,
+       ``rsa_sign_4096``
+     - RSA_SIGN at C2048 with RANGE, DMA_READ and DMA_WRITE, and at C3072
+       and C4096 with OK and RANGE
+   * - ``ecdsa_verify_sums_p384``
+     - ECDSA_VERIFY at C384 with OK
+
+``make coverage`` leaves these out unless ``WDW_LIST`` names the long list.
+
+Of the 19 ``cg_fault`` bins of ``make test``, 8 are named in
+``dv/coverage/holes.txt`` with the test that aims at them, among them an
+abort while loading, which ``cover_faults_while_loading`` reaches with a C256
+job that waits in the bank next to a running C2048 job. The other 11 have no
+line there. A DMA read error and a range failure while loading (from the same
+case), a write error in writing back, and an abort and a range failure while
+running were hit in the coverage runs of the new cases. Every take status at
+admission, a point failure while running and an abort at admission are
+expected from the tests of those statuses, which do not check the job state.
+A write error of an RSA_SIGN is placed in running, because it writes through
+``RV_GARNER`` and the monitor counts only ``RV_STORE`` as the start of the
+write-back. Whether such an error can meet the context after it stops
+running, which would place it in standby, has not been worked out, so that
+bin is open.
+
+The new cases were run one by one with the full coverage model of
+``dv/coverage/build_top.sh``, built from this tree's testbench on the RTL of
+0a3ed3f, as the scripts of ``dv/coverage/run.sh`` run them (seed 1). The
+cycles count from reset and include the boot of 135,538 cycles, which every
+case but ``cover_rsa_pub_left_out`` makes:
+
+.. list-table:: Coverage runs of the new cases
+   :header-rows: 1
+   :widths: 40 14 22 24
+
+   * - Test
+     - Verdict
+     - Cycles
+     - CPU seconds
+   * - ``cover_rsa_pub_left_out``
+     - PASS
+     - 12,501
+     - 1
+   * - ``cover_faults_while_loading``
+     - PASS
+     - 415,977
+     - 33
+   * - ``cover_rsa_pub_faults``
+     - PASS
+     - 433,494
+     - 36
+   * - ``cover_rsa_sign_faults_c2048``
+     - PASS
+     - 694,223
+     - 56
+   * - ``cover_curve_statuses``
+     - PASS
+     - 795,339
+     - 60
+   * - ``cover_large_faults_c3072``
+     - PASS
+     - 1,234,861
+     - 96
+   * - ``cover_rsa_sign_faults_c3072``
+     - PASS
+     - 1,812,984
+     - 160
+   * - ``cover_large_faults_c4096``
+     - PASS
+     - 1,968,389
+     - 160
+   * - ``cover_rsa_sign_faults_c4096``
+     - PASS
+     - 4,805,325
+     - 413
+
+Every run ended each job with the status it aims at. The statuses and
+outputs were checked against the model, except that an aborted job is only
+checked to leave its output untouched. ``make coverage`` has not been run
+again with them, and ``$(BUILD)/coverage/report.txt`` of such a run lists
+every hole with its reason.
 
 Runs
 ~~~~
+
+The runs of the whole run were not recorded one by one. The tables below are
+those of an earlier run of the same scripts on commit 1b785b9, whose RTL is
+that of 9acfd41. Its schedule ran every unit testbench and was stopped after
+59 of the 80 runs of the full build, before the reduced model was built, and
+its list did not yet hold the ``top_fault_states`` cases.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -830,15 +991,16 @@ Runs
      - 51
      - 12,088
 
-Not run in the full build: ``reset_during_jobs``, ``top_halt_admission``, ``top_range_reuse``, ``top_reset_both_banks``, ``x25519_constant_time``, ``ecdsa_p384``, ``ecdsa_sign_edges_p256``, ``top_modexp_c3072``, ``top_disable_admission``, ``top_p256_sign_x4``, ``top_abort_preempted``, ``x25519_low_order``, ``top_stuck_queue``, ``key_setup_rsa_crt_bad``, ``top_bounded_wait``, ``ecdsa_verify_p256``, ``top_modexp_edges``, ``top_isolation``, ``top_modexp_edges_c4096``, ``top_fairness_small``, ``top_fairness``.
-Not run, with the reduced model: ``model_selfcheck``, ``desc_unsupported``, ``reg_reset_values``, ``rsa_sign_4096``, ``top_modexp_edges_c4096``, ``x25519``, ``top_modexp_c3072``.
+Not run in the full build on 1b785b9: ``reset_during_jobs``, ``top_halt_admission``, ``top_range_reuse``, ``top_reset_both_banks``, ``x25519_constant_time``, ``ecdsa_p384``, ``ecdsa_sign_edges_p256``, ``top_modexp_c3072``, ``top_disable_admission``, ``top_p256_sign_x4``, ``top_abort_preempted``, ``x25519_low_order``, ``top_stuck_queue``, ``key_setup_rsa_crt_bad``, ``top_bounded_wait``, ``ecdsa_verify_p256``, ``top_modexp_edges``, ``top_isolation``, ``top_modexp_edges_c4096``, ``top_fairness_small``, ``top_fairness``.
+Not run on 1b785b9, with the reduced model: ``model_selfcheck``, ``desc_unsupported``, ``reg_reset_values``, ``rsa_sign_4096``, ``top_modexp_edges_c4096``, ``x25519``, ``top_modexp_c3072``.
 
 Cost
 ~~~~
 
-The full model took about 40 minutes to build on two jobs of the shared
-machine, including the instrumented compile and its training run. Its CPU
-time was not recorded. A boot takes 135,538 cycles, which every coverage run
+The figures of this section come from the run on 1b785b9. The full model
+took about 40 minutes to build on two jobs of the shared machine, including
+the instrumented compile and its training run. Its CPU time was not
+recorded. A boot takes 135,538 cycles, which every coverage run
 spends before its test starts, because Verilator refuses ``--savable``
 together with coverage. The key setups of a test are part of its own cycles.
 
