@@ -52,7 +52,7 @@ struct FaultQueue {
 
   // One job after another, each ending with the status of its fault. A read or write error
   // answers the first beat of the buffer. The abort is written at the job's start while every
-  // read takes 3,000 cycles, so it meets the job as its operands load.
+  // read takes 3,000 cycles, so it meets the job before its operands are in.
   void series(const std::string& what, const std::vector<Fault>& faults, const std::function<Descriptor(bool range)>& make,
               uint64_t limit) {
     Bench& bench = world.bench;
@@ -110,7 +110,7 @@ Descriptor rsa_pub_job(World& world, int class_code, int handle, const BIGNUM* n
   return desc;
 }
 
-// MODEXP and RSA_PUB of the large classes, which only OK and RANGE reach elsewhere
+// MODEXP and RSA_PUB of a large class with the statuses that no other test gives them
 void large_class_faults(Bench& bench, int class_code, const std::string& name) {
   FaultQueue run(bench, 45, 0x7A);
   World& world = run.world;
