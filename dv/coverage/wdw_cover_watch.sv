@@ -15,6 +15,9 @@ package wdw_watch_pkg;
   localparam int EV_ALIVE = 12;
   localparam int EV_FAULT = 13;
   localparam int EV_STORE = 14;
+  localparam int EV_PAIR_TAKE = 15;
+  localparam int EV_PAIR_END = 16;
+  localparam int EV_STOP_RISE = 17;
   localparam int EV_FINAL_DRAIN = 20;
   localparam int EV_FINAL_PARK = 21;
   localparam int EV_DRAIN_END = 22;
@@ -380,4 +383,106 @@ bind wdw_top wdw_cover_watch_fault u_cover_watch_fault (
     .i_rev_done       (rev_done),
     .i_dma_err_valid  (dma_err_valid),
     .i_dma_err        (dma_err)
+);
+
+// stores of a blinding vector of an RSA_CRT key, from the key store taking the request to its last
+// word written
+module wdw_cover_watch_pair
+  import wdw_pkg::*;
+  import wdw_watch_pkg::*;
+(
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_take,
+    input key_req_t          i_req,
+    input logic              i_crt,
+    input logic              i_done,
+    input logic              i_pair,
+    input logic [SLOT_W-1:0] i_slot
+);
+
+  logic [15:0] cycles_r;
+  key_vec_e vec_r;
+  logic half_r;
+  logic [GRANULE_W-1:0] handle_r;
+
+  // value: vector in bits 14:12, half in bit 8, key handle in 6:0, and for the end the cycles
+  // since the take in 31:16
+  function automatic int pair_value(key_vec_e vec, logic half, logic [GRANULE_W-1:0] handle);
+    return int'({3'(vec), 3'b000, half, 1'b0, handle});
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_r <= '0;
+      vec_r    <= KV_N;
+      half_r   <= 1'b0;
+      handle_r <= '0;
+    end else begin
+      cycles_r <= cycles_r + 1'b1;
+      if (i_take && i_crt && i_req.op == KR_STORE
+          && (i_req.vec == KV_BLIND_A || i_req.vec == KV_BLIND_B)) begin
+        cycles_r <= '0;
+        vec_r    <= i_req.vec;
+        half_r   <= i_req.half;
+        handle_r <= i_req.handle;
+        wdw_watch_event(EV_PAIR_TAKE, int'(i_req.slot),
+                        pair_value(i_req.vec, i_req.half, i_req.handle));
+      end
+      if (i_done && i_pair)
+        wdw_watch_event(EV_PAIR_END, int'(i_slot),
+                        int'({cycles_r, 16'(pair_value(vec_r, half_r, handle_r))}));
+    end
+  end
+
+endmodule
+
+// a stop from the scheduler reaching a context, with the context's blinding pair open (bit 0)
+// and its program ended (bit 1)
+module wdw_cover_watch_stop
+  import wdw_pkg::*;
+  import wdw_watch_pkg::*;
+#(
+    parameter logic [SLOT_W-1:0] SLOT = '0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_stop,
+    input logic i_pair_open,
+    input logic i_ended
+);
+
+  logic stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+    end else begin
+      stop_r <= i_stop;
+      if (i_stop && !stop_r)
+        wdw_watch_event(EV_STOP_RISE, int'(SLOT), int'({i_ended, i_pair_open}));
+    end
+  end
+
+endmodule
+
+bind wdw_keys_seq wdw_cover_watch_pair u_cover_watch_pair (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_take (state_r == SQ_IDLE && i_key_req_valid && i_enable),
+    .i_req  (i_key_req),
+    .i_crt  (request_type == KT_RSA_CRT),
+    .i_done (state_r == SQ_DONE),
+    .i_pair (req_pair_r),
+    .i_slot (req_slot_r)
+);
+
+bind wdw_seq_ctx wdw_cover_watch_stop #(
+    .SLOT(SLOT)
+) u_cover_watch_stop (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_stop     (i_stop),
+    .i_pair_open(pair_open_r),
+    .i_ended    (ended_r)
 );

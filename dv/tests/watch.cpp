@@ -16,6 +16,8 @@ const char* kind_name(int kind) {
                                       "last rise", "done rise",    "alive",     "fault",     "result store"};
   static const char* const drain_names[] = {"final issued", "final parked", "drain end", "wait end", "wait bound"};
   if (kind >= EV_FINAL_DRAIN && kind <= EV_WAIT_BOUND) return drain_names[kind - EV_FINAL_DRAIN];
+  static const char* const pair_names[] = {"pair store take", "pair store end", "stop rise"};
+  if (kind >= EV_PAIR_TAKE && kind <= EV_STOP_RISE) return pair_names[kind - EV_PAIR_TAKE];
   return kind >= 0 && kind <= EV_STORE ? names[kind] : "unknown";
 }
 
@@ -120,6 +122,12 @@ Match started_for(int queue, int op) {
 
 Match of_slot(int kind, int slot) {
   return [kind, slot](const WatchEvent& event) { return event.kind == kind && event.slot == slot; };
+}
+
+Match pair_of_slot(int kind, int slot, int vec) {
+  return [kind, slot, vec](const WatchEvent& event) {
+    return event.kind == kind && event.slot == slot && pair_store(event).vec == vec;
+  };
 }
 
 }  // namespace wdw

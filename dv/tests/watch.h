@@ -26,6 +26,9 @@ enum WatchKind {
   EV_ALIVE = 12,
   EV_FAULT = 13,
   EV_STORE = 14,
+  EV_PAIR_TAKE = 15,  // the key store takes a store of a blinding vector, value as pair_store reads it
+  EV_PAIR_END = 16,   // that store's last word is written, with its length in cycles
+  EV_STOP_RISE = 17,  // a stop from the scheduler reaches the context, value: kStop flags
   EV_FINAL_DRAIN = 20,  // a drain issued the final macro-instruction, value: opcode << 16 | cycles into the drain
   EV_FINAL_PARK = 21,   // a drain parked it, value as EV_FINAL_DRAIN
   EV_DRAIN_END = 22,    // value: drain length in cycles
@@ -42,6 +45,7 @@ constexpr uint32_t kFallChinv = 1u << 4;  // the latest macro-instruction taken 
 
 // internal operation codes of EV_START
 constexpr int kJobModexp = 1;
+constexpr int kJobRsaSign = 3;
 constexpr int kJobEcdsaSign = 4;
 constexpr int kJobEcdsaVerify = 5;
 constexpr int kJobEcdh = 6;
@@ -54,6 +58,27 @@ struct WatchEvent {
   int slot;
   uint32_t value;
 };
+
+// flags of EV_STOP_RISE
+constexpr uint32_t kStopPairOpen = 1u << 0;  // the context has issued its store of A and not yet that of B
+constexpr uint32_t kStopEnded = 1u << 1;     // the program has ended
+
+// key vectors of the blinding pair
+constexpr int kVecBlindA = 5;
+constexpr int kVecBlindB = 6;
+
+// fields of EV_PAIR_TAKE and EV_PAIR_END, with cycles 0 in a take
+struct PairStore {
+  int vec;
+  int half;
+  int handle;
+  uint32_t cycles;
+};
+
+inline PairStore pair_store(const WatchEvent& event) {
+  return PairStore{static_cast<int>(event.value >> 12 & 7), static_cast<int>(event.value >> 8 & 1),
+                   static_cast<int>(event.value & 0x7F), event.kind == EV_PAIR_END ? event.value >> 16 : 0};
+}
 
 // where an EV_FAULT was found, and the job state of its slot as cg_fault takes it
 enum FaultSource { kFoundDma = 0, kFoundLoad = 1, kFoundRev = 2, kFoundDone = 3 };
@@ -134,5 +159,8 @@ size_t wait_event(Bench& bench, const Watch& watch, size_t from, const Match& ma
 Match started_for(int queue, int op);
 
 Match of_slot(int kind, int slot);
+
+// a take or an end of the store of blinding vector vec for the slot
+Match pair_of_slot(int kind, int slot, int vec);
 
 }  // namespace wdw
