@@ -1,12 +1,7 @@
-#include <unistd.h>
-
 #include <cstdio>
 
-#include "Vwdw_top.h"
-#include "state.h"
 #include "support.h"
-#include "verilated.h"
-#include "verilated_save.h"
+#include "watch.h"
 
 namespace wdw {
 namespace {
@@ -205,149 +200,106 @@ WDW_TEST(rsa_sign_dma_errors) {
   world.finish_test();
 }
 
-// testbench and model state kept in a file, so that one sign can be stopped at many cycles
-class Checkpoint {
- public:
-  explicit Checkpoint(Bench& bench)
-      : bench_(bench), path_("/tmp/wdw_checkpoint." + std::to_string(getpid()) + ".snap") {
-    Archive image;
-    bench.state(image);
-    VerilatedSave out;
-    out.open(path_);
-    if (!out.isOpen()) fail("cannot write " + path_);
-    std::string bytes = image.image();
-    out << bytes;
-    out << bench.context.get();
-    out << *bench.top;
+namespace {
+
+// Stores C2048 case key index for the queue's tenant and aborts a sign with it in the
+// blinding-pair write-back of the half whose store of A the key store takes first. The abort is
+// written in the cycle after the event aim (EV_PAIR_TAKE or EV_PAIR_END) of that store, so it
+// reaches the half's context after the take of A and before the end of B.
+RsaKey abort_in_pair_store(World& world, int queue, uint8_t tenant, int index, int handle, int aim,
+                           const char* test) {
+  Bench& bench = world.bench;
+  Watch watch;
+  watch.begin();
+  RsaKey key = keyed_queue(world, queue, tenant, index, handle);
+  watch.expect_present();
+  Bn m = bn_random_below(bench.rng, key.n.get());
+  Descriptor desc = sign_job(world, C2048, handle, m.get());
+  const size_t mark = watch.size();
+  world.submit(queue, desc);
+  const size_t start = wait_event(bench, watch, mark, started_for(queue, kJobRsaSign), 200000, "the sign's start");
+  const size_t peer = wait_event(bench, watch, start + 1, started_for(queue, kJobRsaSign), 20000, "its q half's start");
+  const uint64_t start_cycle = watch.events()[start].cycle;
+  const std::vector<int> slots = {watch.events()[start].slot, watch.events()[peer].slot};
+  auto first_a = [&](const WatchEvent& event) {
+    return event.kind == aim && (event.slot == slots[0] || event.slot == slots[1]) &&
+           pair_store(event).vec == kVecBlindA;
+  };
+  const size_t hit = wait_event(bench, watch, start, first_a, 400000, "the first store of A");
+  const int slot = watch.events()[hit].slot;
+  const uint64_t written = bench.cycle();
+  bench.write(reg::queue(queue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+  Done aborted = world.host.wait(queue, 100000);
+  expect_status(aborted, ST_ABORTED);
+  if (world.output_of(desc) != world.guard[desc.out_addr]) fail("the aborted sign wrote its output");
+
+  // the stop reached the half inside its write-back
+  const std::vector<WatchEvent> events = watch.events();
+  const size_t stop = find_event(watch, start, of_slot(EV_STOP_RISE, slot));
+  const size_t take = find_event(watch, start, pair_of_slot(EV_PAIR_TAKE, slot, kVecBlindA));
+  const size_t end = find_event(watch, take, pair_of_slot(EV_PAIR_END, slot, kVecBlindB));
+  if (stop == events.size()) fail("the abort never reached the context of slot " + std::to_string(slot));
+  if (end == events.size()) fail("the store of B of slot " + std::to_string(slot) + " never ended");
+  auto at = [&](size_t index) { return static_cast<unsigned long long>(events[index].cycle - start_cycle); };
+  std::printf("%s: abort written at cycle %llu, reached slot %d at %llu with flags %s, its pair store taken at %llu "
+              "and ended at %llu\n",
+              test, static_cast<unsigned long long>(written - start_cycle), slot, at(stop),
+              hex(events[stop].value).c_str(), at(take), at(end));
+  expect(events[take].cycle < events[stop].cycle && events[stop].cycle < events[end].cycle,
+         "the abort reached slot " + std::to_string(slot) + " outside its blinding-pair store");
+
+  // each half stored both members of its pair, or neither, before it retired
+  for (int half_slot : slots) {
+    const size_t retired = find_event(watch, start, of_slot(EV_RETIRE, half_slot));
+    if (retired == events.size()) fail("slot " + std::to_string(half_slot) + " never retired");
+    std::string seen, order;
+    for (size_t i = start; i < retired; i++) {
+      if ((events[i].kind != EV_PAIR_TAKE && events[i].kind != EV_PAIR_END) || events[i].slot != half_slot) continue;
+      const bool taken = events[i].kind == EV_PAIR_TAKE, member_a = pair_store(events[i]).vec == kVecBlindA;
+      order += taken ? (member_a ? 'a' : 'b') : (member_a ? 'A' : 'B');
+      seen += std::string(seen.empty() ? "" : ", ") + (member_a ? "A " : "B ") + (taken ? "taken at " : "ended at ") +
+              std::to_string(at(i));
+    }
+    std::printf("%s: slot %d %s, retired at %llu\n", test, half_slot, seen.empty() ? "stored no pair" : seen.c_str(),
+                at(retired));
+    const bool whole = order == "aAbB";
+    if (!order.empty() && !whole)
+      fail("slot " + std::to_string(half_slot) + " retired without a whole blinding pair stored");
+    if (half_slot == slot && !whole) fail("the aborted half stored no pair");
   }
-  ~Checkpoint() { std::remove(path_.c_str()); }
+  return key;
+}
 
-  void restore() {
-    std::string bytes;
-    VerilatedRestore in;
-    in.open(path_);
-    if (!in.isOpen()) fail("cannot read " + path_);
-    in >> bytes;
-    in >> bench_.context.get();
-    in >> *bench_.top;
-    in.close();
-    Archive image(bytes);
-    bench_.state(image);
+}  // namespace
+
+// The abort is written as the key store ends the first store of A, so it meets a half whose A
+// is stored and whose B is not. The sign must end ABORTED without output, the half must finish
+// B before it retires, and two further signs must verify with the pair left in the key.
+WDW_TEST(top_rsa_sign_abort_window) {
+  World world(bench);
+  world.start();
+  RsaKey key = abort_in_pair_store(world, 25, 0x35, 8, 40, EV_PAIR_END, "top_rsa_sign_abort_window");
+  for (int i = 0; i < 2; i++) {
+    Bn m = bn_random_below(bench.rng, key.n.get());
+    sign_and_check(world, 25, C2048, 40, key, m.get());
   }
+  world.finish_test();
+}
 
- private:
-  Bench& bench_;
-  std::string path_;
-};
-
-// The ports do not show the blinding-pair write-back, so its place is found from the stops.
-// An abort during an exponentiation stops the sign at the next multiplication, while one
-// during the write-back waits for both stores, so the write-back is taken as the span of
-// abort cycles whose stop comes latest after them. One sign is stopped from a checkpoint at
-// every 40th cycle of the last 3,000 before its first output write, the first cycle of that
-// span is found by bisection, and the abort lands there. An output write error follows, then
-// a sign that must verify with the pair that the aborted sign left.
+// The abort is written as the key store takes the first store of A, so it meets a half whose A
+// is being written. An output write error follows, then a sign that must verify with the pair
+// that the aborted sign left.
 WDW_TEST(top_rsa_sign_abort_pair) {
   World world(bench);
   world.start();
-  fixed_timing(bench);
-  RsaKey key = keyed_queue(world, 24, 0x34, 5, 50);
+  RsaKey key = abort_in_pair_store(world, 24, 0x34, 5, 50, EV_PAIR_TAKE, "top_rsa_sign_abort_pair");
 
-  // first output write of a sign that runs to its end
   Bn m = bn_random_below(bench.rng, key.n.get());
-  Descriptor reference = sign_job(world, C2048, 50, m.get());
-  world.submit(24, reference);
-  uint64_t start = bench.cycle();
-  const size_t first_transfer = bench.axi.log.size();
-  Done done = world.host.wait(24, 3000000);
-  world.check(done);
-  expect_verifies(world, done, key, m.get());
-  uint64_t output_cycle = 0;
-  for (size_t i = first_transfer; i < bench.axi.log.size() && !output_cycle; i++)
-    if (bench.axi.log[i].write && bench.axi.log[i].address >= reference.out_addr &&
-        bench.axi.log[i].address < reference.out_addr + 256)
-      output_cycle = bench.axi.log[i].cycle - start;
-  expect(output_cycle > 3000, "no output write seen");
-  std::printf("RSA-2048 sign: first output write %llu cycles after the TAIL write\n",
-              static_cast<unsigned long long>(output_cycle));
-
-  // checkpoint 3,000 cycles before the first output write
-  Bn message = bn_random_below(bench.rng, key.n.get());
-  Descriptor desc = sign_job(world, C2048, 50, message.get());
-  world.submit(24, desc);
-  start = bench.cycle();
-  const uint64_t saved = output_cycle - 3000;
-  bench.tick(saved);
-  Checkpoint checkpoint(bench);
-  const QueueConfig& config = world.host.config(24);
-  const uint64_t ring_low = config.cpl_base, ring_high = config.cpl_base + (16ull << config.cpl_log2);
-
-  // abort at a cycle after the TAIL write and wait for the record, without the host
-  struct Stop {
-    uint64_t abort;
-    uint64_t record;
-    bool output;
-  };
-  auto stop_at = [&](uint64_t at) {
-    checkpoint.restore();
-    bench.tick(at - saved);
-    size_t seen = bench.axi.log.size();
-    bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
-    Stop stop{at, 0, false};
-    for (uint64_t cycle = 0; cycle < 20000 && !stop.record; cycle++) {
-      bench.tick();
-      for (; seen < bench.axi.log.size(); seen++) {
-        const Transfer& transfer = bench.axi.log[seen];
-        if (!transfer.write) continue;
-        if (transfer.address >= desc.out_addr && transfer.address < desc.out_addr + 256) stop.output = true;
-        if (transfer.address >= ring_low && transfer.address < ring_high) stop.record = transfer.cycle - start;
-      }
-    }
-    if (!stop.record) fail("no completion record within 20,000 cycles of the abort at " + std::to_string(at));
-    return stop;
-  };
-
-  // every 40th cycle up to the first abort that comes too late to stop the output
-  std::vector<Stop> stops;
-  for (uint64_t at = saved; at < output_cycle; at += 40) {
-    Stop stop = stop_at(at);
-    std::printf("abort %llu cycles before the output write: record %llu cycles later%s\n",
-                static_cast<unsigned long long>(output_cycle - at),
-                static_cast<unsigned long long>(stop.record - at), stop.output ? ", output written" : "");
-    if (stop.output) break;
-    stops.push_back(stop);
-  }
-  expect(stops.size() > 1, "no abort stopped the sign before its output");
-
-  // the span whose first abort waits longest, and its first cycle
-  size_t latest = 0;
-  for (size_t i = 1; i < stops.size(); i++)
-    if (stops[i].record != stops[i - 1].record &&
-        (!latest || stops[i].record - stops[i].abort > stops[latest].record - stops[latest].abort))
-      latest = i;
-  expect(latest != 0, "the stops show no span before the output");
-  uint64_t low = stops[latest - 1].abort, high = stops[latest].abort;
-  while (high - low > 1) {
-    const uint64_t middle = low + (high - low) / 2;
-    (stop_at(middle).record == stops[latest].record ? high : low) = middle;
-  }
-  std::printf("write-back taken as the aborts from %llu cycles before the output write, record at %llu\n",
-              static_cast<unsigned long long>(output_cycle - high),
-              static_cast<unsigned long long>(stops[latest].record));
-
-  // the abort that lands there, with the host
-  checkpoint.restore();
-  bench.tick(high - saved);
-  bench.write(reg::queue(24, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
-  Done aborted = world.host.wait(24, 100000);
-  expect_status(aborted, ST_ABORTED);
-  expect(aborted.done_cycle - start >= stops[latest].record, "the landed abort stopped before the write-back ended");
-  if (world.output_of(desc) != world.guard[desc.out_addr]) fail("an aborted sign wrote its output");
-
   Descriptor write_fault = sign_job(world, C2048, 50, m.get());
   bench.axi.faults.push_back(FaultRange{write_fault.out_addr, write_fault.out_addr + 256, kRespSlverr, false, true});
   world.run(24, write_fault, ST_DMA_WRITE);
   bench.axi.faults.clear();
+  Bn message = bn_random_below(bench.rng, key.n.get());
   sign_and_check(world, 24, C2048, 50, key, message.get());
   world.finish_test();
 }
