@@ -1191,7 +1191,7 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make test-long``
      - passed
      - 1,736,025
-   * - ``top_rsa_sign_abort_pair``
+   * - ``top_rsa_sign_abort_pair``, before the pair-store monitor
      - ``make test-long``
      - passed
      - 1,672,556

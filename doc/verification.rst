@@ -31,9 +31,8 @@ Note that the coverage build differs from the test build in three ways:
 
 * Verilator 5.052 refuses ``--savable`` together with any coverage option
   ("--coverage and --savable not supported together"), so every test boots
-  from reset instead of from a boot snapshot, and a test that restores a
-  saved model (``top_rsa_sign_abort_pair``) fails in this build. A boot takes
-  about 136,000 cycles.
+  from reset instead of from a boot snapshot. A boot takes about 136,000
+  cycles.
 * The top level has no toggle coverage, because it makes the generated model
   2.5 times larger (186 MB of C++ against 74 MB) and slows its compile by as
   much. Toggle figures come from the unit testbenches.
@@ -209,6 +208,23 @@ test that relies on them fails when they report nothing.
        monitor events place the victim in standby, it ends with DMA_READ, and
        a job of the other tenant then starts in the victim's slot and is
        correct. Bin ``cg_fault.x_kind_state.dma_read_x_standby``
+   * - Abort in the blinding-pair write-back of an RSA CRT sign
+     - ``top_rsa_sign_abort_window``, ``top_rsa_sign_abort_pair``
+       (``make test-long``)
+     - the pair-store monitor, bound into the key store's sequencer port,
+       reports the take and the end of every store of a blinding vector, and
+       the stop monitor the cycle a stop reaches each sequencer context. The
+       queue abort of a C2048 sign is written as the key store ends the first
+       half's store of A, and it reaches that half 81 cycles after the take
+       of A and 64 cycles before its store of B ends (in
+       ``top_rsa_sign_abort_pair`` it is written as that store is taken and
+       arrives 9 cycles after the take). The sign ends with ABORTED and an
+       untouched output buffer, the half stores A and then B before it
+       retires, the other half stores both members or neither, and two
+       further signs with the key verify with OpenSSL (in
+       ``top_rsa_sign_abort_pair`` a sign with an output write error, then
+       one that verifies). The stop of a context between its issue of A and
+       of B is not aimed at (``weakness:rsa_abort_window``)
    * - Reset while both banks of a segment are live
      - ``top_reset_both_banks``
      - two C2048 jobs have read their operands into both banks of every
