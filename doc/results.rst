@@ -72,11 +72,11 @@ Targets
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``
      - e3f4534, 73c1984
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
-     - 110 of 120 keys run, every key run passed, on an earlier design, see `Acceptance`_
+     - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
-     - not complete
+     - met
      - ``make acceptance``
-     - d90d0a8
+     - ba2a0d3
 
 Operation latency
 -----------------
@@ -425,14 +425,11 @@ Acceptance
 
 ``make acceptance`` runs 24 OpenSSL keys for each of RSA CRT sign at 2048,
 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key,
-outside CI. Its last runs used the design of commit 3d5a359. The sequencer,
-scheduler and MM-engine changes made since then shorten every sign by 1 to
-2 %, so the cycle counts below are of that design, and the acceptance has not
-been run on the current one. The P-256, P-384 and first eight RSA-2048 keys
-ran in one ``make acceptance``. The other RSA keys ran afterwards with the same
-binary, three at a time, and RSA-4096 was stopped after 14 keys for machine
-time, about 860 CPU seconds per key. Every key that ran passed, and every key
-of a kind took the same number of cycles from issue to completion.
+outside CI. It ran whole on ba2a0d3, whose RTL is that of the release, four
+keys at a time, in 2 hours 3 minutes. Every key passed, and every key of a
+kind took the same number of cycles from issue to completion. The earlier
+runs on the design of 3d5a359 gave 249,649, 557,767, 1,614,087, 373,446 and
+664,090 cycles, and RSA-4096 had run 14 of its keys.
 
 .. list-table::
    :header-rows: 1
@@ -440,33 +437,33 @@ of a kind took the same number of cycles from issue to completion.
    * - Operation
      - Keys
      - Cycles per key
-     - Design
+     - CPU seconds per key
      - Commit
    * - RSA-2048 CRT sign
      - 24 of 24 passed
-     - 249,649
-     - 3d5a359
-     - 3448d14
+     - 246,727
+     - 131
+     - ba2a0d3
    * - RSA-3072 CRT sign
      - 24 of 24 passed
-     - 557,767
-     - 3d5a359
-     - 3448d14
-   * - RSA-4096 CRT sign, memory latency 20
-     - 14 of 24 run, 14 passed (keys 00 to 13)
-     - 1,614,087
-     - 3d5a359
-     - 4cace94
+     - 553,207
+     - 253
+     - ba2a0d3
+   * - RSA-4096 CRT sign
+     - 24 of 24 passed
+     - 1,601,997
+     - 640
+     - ba2a0d3
    * - P-256 ECDSA sign
      - 24 of 24 passed
-     - 373,446
-     - 3d5a359
-     - d90d0a8
+     - 370,214
+     - 67
+     - ba2a0d3
    * - P-384 ECDSA sign
      - 24 of 24 passed
-     - 664,090
-     - 3d5a359
-     - d90d0a8
+     - 658,779
+     - 107
+     - ba2a0d3
 
 CI time and simulation speed
 ----------------------------

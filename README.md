@@ -113,7 +113,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
 | the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
-| acceptance, 24 keys per signing operation and size | 110 of 120 keys run, all passed (3d5a359) | all 120 pass | `make acceptance` |
+| acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack (c519f84), and 58,218 cells on the merged tree with the admission fixes (synthesis step of `make pnr-sched`, 8c5de7a), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
