@@ -512,7 +512,12 @@ and every status of a KEY_SETUP that passed its take) is counted only when
 another job retires in the record's cycle, and then against that job's
 operation and class. This was found in the coverage runs of the new cases
 below, whose RSA_PUB jobs ended with DMA_READ, DMA_WRITE, ABORTED and OK
-while no bin of RSA_PUB at C2048 was hit. The sampling has not been changed.
+while no bin of RSA_PUB at C2048 was hit. ``wdw_cover.sv`` now holds the
+operation and class of the retiring job for the push of its record. Run alone
+under coverage after that change, ``cover_rsa_pub_faults`` hits RSA_PUB at
+C2048 with OK, DMA_READ, DMA_WRITE and ABORTED and KEY_SETUP at C2048 with OK.
+The whole coverage run has not been repeated with the change, so every
+``cg_completion`` figure above is of the earlier sampling.
 
 Because the report of the whole run is not kept, the holes of the two crosses
 were worked out from the interface specification, the RTL and the tests of

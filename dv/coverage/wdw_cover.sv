@@ -10,6 +10,7 @@ module wdw_cover
     input cpl_req_t                        i_cpl_push_data,
     input logic                            i_retire_valid,
     input logic       [      SLOT_W-1:0]   i_retire_slot,
+    input logic                            i_record_push,
     input logic                            i_bankless_push,
     input op_e                             i_bankless_op,
     input cls_e                            i_bankless_cls,
@@ -183,6 +184,18 @@ module wdw_cover
     end
   end
 
+  // The scheduler reads a retiring job's record in the retire cycle and pushes it in the next,
+  // so the job's operation and class are held for that push.
+  op_e  retire_op_r;
+  cls_e retire_cls_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_valid) begin
+      retire_op_r  <= i_slot_job[i_retire_slot].op;
+      retire_cls_r <= i_slot_job[i_retire_slot].cls;
+    end
+  end
+
   // completions, of fetch first
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -195,9 +208,8 @@ module wdw_cover
       end
     end
     if (i_rst_n && i_cpl_push) begin
-      if (i_retire_valid)
-        completion_cov.sample(i_slot_job[i_retire_slot].op, i_slot_job[i_retire_slot].cls,
-                              i_cpl_push_data.status);
+      if (i_record_push)
+        completion_cov.sample(retire_op_r, retire_cls_r, i_cpl_push_data.status);
       else if (i_bankless_push)
         completion_cov.sample(i_bankless_op, i_bankless_cls, i_cpl_push_data.status);
       else if (i_admit_push)
@@ -236,7 +248,7 @@ module wdw_cover
         fault_cov.sample(FK_RANGE, slot_state[i_ld_done.slot]);
       if (i_rev_done_valid && i_rev_done.status != ST_OK)
         fault_cov.sample(fault_kind(i_rev_done.status), slot_state[i_rev_done.slot]);
-      if (i_cpl_push && (i_admit_push || i_bankless_push) && !i_retire_valid
+      if (i_cpl_push && (i_admit_push || i_bankless_push) && !i_record_push
           && i_cpl_push_data.status != ST_OK)
         fault_cov.sample(fault_kind(i_cpl_push_data.status), JS_ADMISSION);
     end

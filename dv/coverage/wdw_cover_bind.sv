@@ -5,6 +5,7 @@ bind wdw_top wdw_cover u_cover (
     .i_cpl_push_data  (u_sched.cpl_push_data),
     .i_retire_valid   (u_sched.retire_valid),
     .i_retire_slot    (u_sched.retire_slot),
+    .i_record_push    (u_sched.record_push_r),
     .i_bankless_push  (u_sched.bl_push),
     .i_bankless_op    (u_sched.u_bankless.op_r),
     .i_bankless_cls   (u_sched.u_bankless.cls_r),
