@@ -66,7 +66,7 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler and the DMA unit, every net routed, no DRC violation, no negative slack at either corner
-     - the lane and the ring segment meet every check at sign-off with their measured clock arrivals. The DMA unit missed fast-corner hold by 40.0 ps under the earlier SDC. The scheduler has not been laid out, see `Layout`_
+     - the lane and the ring segment meet every check at sign-off with their measured clock arrivals. The DMA unit misses fast-corner hold by 7.8 ps after two layouts. The scheduler is not routed after two layouts: global routing failed with congestion, and hold missed by 375.8 ps after clock tree synthesis, see `Layout`_
      - as stated
      - missed
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``
@@ -863,6 +863,42 @@ routed layout.
 
 The gate-level check passed on the routed netlist of the segment.
 
+The scheduler (58,218 cells and 16 RAM macros after synthesis on this RTL)
+has 16,123 ports, so its core is sized for the pins at 7 % utilization, a
+die of about 387 by 387 um. Neither of its two layouts was routed. Clock tree
+synthesis builds one tree for the 32 clock pins of the RAM macros and one for
+the 4,661 flops, and across this die the macro tree arrives at about 715 ps
+at the slow corner against about 450 ps at the flops. After it, 2,422
+endpoints miss hold, the worst by 375.8 ps on the write data of a
+completion-record register file, which input port ``i_desc[275]`` drives
+through its input buffer alone, against the 250 ps source latency of the
+ports. The first layout (RTL of 8c5de7a) repaired hold after clock tree
+synthesis with 12,825 buffers, and detailed placement then failed on two of
+them (DPL-0036). The second (RTL of ba2a0d3) differed only in leaving the
+repair to the step after global routing (``SKIP_CTS_REPAIR_TIMING=1``). Its
+worst setup slack after clock tree synthesis was +243.6 ps at the slow corner
+on placement parasitics, and global routing failed with congestion: 241
+overflowing edges, 147 of them on M6, at a mean usage of 6.9 %. The
+scheduler also has no gate-level testbench yet. Closing it needs flops inside
+the unit in front of the register files' write data, a macro tree balanced
+with the flops' tree and a pin placement that spreads the ports' routing.
+
+.. list-table:: Scheduler, second layout after clock tree synthesis (``make pnr-sched``, RTL of ba2a0d3)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - cells after placement, with tap and buffer cells, and RAM macros
+     - 62,647 and 16
+   * - worst setup slack, slow corner, placement parasitics
+     - +243.6 ps
+   * - worst hold slack, slow corner, before repair
+     - -375.8 ps, 2,422 endpoints
+   * - clock arrival at the macros and at the flops, slow corner
+     - about 715 ps and 450 ps
+   * - global routing
+     - failed, 241 overflowing edges (M6 147, M4 35, M5 21, M7 21, M2 11, M3 6)
+
 Gate-level check
 ----------------
 
@@ -910,8 +946,10 @@ which ``reset_mid_traffic`` and ``completion_ring_full`` did not. A restored
 run follows the cycles of a booted one, and ``top_p256_sign_cycles`` gave the
 same cycles and end state both ways. Cycles are those of the whole run, the
 boot included. No run stopped on an assertion. The unit testbenches ran with
-their own scripts. ``make test`` and ``make test-long`` were not run whole,
-and neither were the top-level tests of ``make test`` that are not listed, the
+their own scripts. ``make test-long`` ran whole on ba2a0d3 (49 runs passed,
+none failed, ``top_fairness`` seeds 2, 4 and 7 known). ``make test`` was not
+run whole on ba2a0d3 itself, but ``.ci/run`` ran it on 0a3ed3f, whose RTL is
+the same. Not run here were the top-level tests of ``make test`` that are not listed, the
 build without the 4096 class and X25519, or the unit testbenches of the DMA
 unit, the scheduler's other cases, the sequencer, the lane, the ring and its
 segment, the CSR block, the fetch unit and the key store.
