@@ -16,6 +16,9 @@ known-issues list. A named test is a known failure with the reason the list
 gives. ``make test-long`` ran whole on ba2a0d3, whose RTL is this tree's: 49
 runs passed, none failed, and ``top_fairness`` seeds 2, 4 and 7 missed as
 known. Where a row names one of its tests, the verdict is that of this run.
+``make test-long`` also ran whole on the tests of the release (6e5d151), with
+the cases added since, and gave 55 passed, none failed and the same three
+known, and ``.ci/run`` passed on that commit.
 The earlier runs on 9acfd41 are listed in the results document, section Runs
 on 9acfd41. The RTL of 9acfd41 is older than this tree's in the scheduler,
 the drain of a program's last macro-instruction and the ring.

@@ -54,10 +54,12 @@ over two bases of primes 2^32 - c with basis extension on a segmentable ring, as
 This is release 1.0. It contains the RTL of the features above, its
 testbench and reference model, the SymbiYosys proofs of the scheduler, the
 synthesis and layout flow and the register header `include/wdw_regs.h`. Its
-RTL is that of commit ba2a0d3, on which `make acceptance` passed all 120 keys
-and `make test-long` ran whole (49 runs passed, none failed, `top_fairness`
-seeds 2, 4 and 7 known). The release adds test cases and documents to that
-commit and changes no RTL, harness, model or acceptance test.
+RTL is that of commit ba2a0d3, on which `make acceptance` passed all 120 keys.
+The release adds test cases and documents to that commit and changes no RTL,
+harness, model or acceptance test. `make test-long` ran whole on the tests of
+the release (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds
+2, 4 and 7 missed as known. On the same commit `.ci/run` passed in 51.7
+minutes on two cores, with `make test` at 113 passed, 0 failed and 4 known.
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
@@ -75,7 +77,7 @@ reason each. The main ones are:
 - A `BOOT_CTRL.START` written during the scrub takes the boot registers as
   they are when the scrub ends (`reg_boot_scrub`), where the interface
   specification contradicts itself.
-- CI takes about an hour on two cores against an aim of half an hour.
+- CI takes 52 to 63 minutes on two cores against an aim of half an hour.
 
 ## Building and testing
 
@@ -145,6 +147,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
