@@ -115,7 +115,7 @@ the drain of a program's last macro-instruction and the ring.
      - high
      - once a half starts writing its pair back, both members are stored before an abort or error takes effect, and the key lock is released only after that
      - ``top_rsa_sign_abort_window`` and ``top_rsa_sign_abort_pair`` (a queue abort aimed by the pair-store monitor into the first half's store of A and B, a DMA_WRITE error near the end of a sign, then further signs with the key, which verify)
-     - ``top_rsa_sign_abort_window`` (``make test``) and ``top_rsa_sign_abort_pair`` (``make test-long``) pass on this RTL with seed 1, run alone: the abort reaches the half inside its pair store, the sign ends ABORTED with no output, the half stores A and then B, and the later signatures verify. The whole ``make test-long`` ran the earlier version of ``top_rsa_sign_abort_pair``, which guessed the window. A stop of the context between its issue of A and of B is not aimed at (``weakness:rsa_abort_window``)
+     - ``top_rsa_sign_abort_window`` (``make test``) and ``top_rsa_sign_abort_pair`` (``make test-long``) pass on this RTL with seed 1, run alone: the abort reaches the half inside its pair store, the sign ends ABORTED with no output, the half stores A and then B, and the later signatures verify. Both also passed in the whole ``make test-long`` and ``.ci/run`` of 6e5d151. A stop of the context between its issue of A and of B is not aimed at (``weakness:rsa_abort_window``)
 
    * - DR-13
      - DMA requests carried no tenant identity, so a tenant could point its buffers at another tenant's memory
