@@ -221,10 +221,9 @@ RsaKey abort_in_pair_store(World& world, int queue, uint8_t tenant, int index, i
   const size_t peer = wait_event(bench, watch, start + 1, started_for(queue, kJobRsaSign), 20000, "its q half's start");
   const uint64_t start_cycle = watch.events()[start].cycle;
   const std::vector<int> slots = {watch.events()[start].slot, watch.events()[peer].slot};
-  auto first_a = [&](const WatchEvent& event) {
-    return event.kind == aim && (event.slot == slots[0] || event.slot == slots[1]) &&
-           pair_store(event).vec == kVecBlindA;
-  };
+  const Match a_of_first = pair_of_slot(aim, slots[0], kVecBlindA);
+  const Match a_of_second = pair_of_slot(aim, slots[1], kVecBlindA);
+  auto first_a = [&](const WatchEvent& event) { return a_of_first(event) || a_of_second(event); };
   const size_t hit = wait_event(bench, watch, start, first_a, 400000, "the first store of A");
   const int slot = watch.events()[hit].slot;
   const uint64_t written = bench.cycle();

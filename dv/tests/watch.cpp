@@ -125,9 +125,8 @@ Match of_slot(int kind, int slot) {
 }
 
 Match pair_of_slot(int kind, int slot, int vec) {
-  return [kind, slot, vec](const WatchEvent& event) {
-    return event.kind == kind && event.slot == slot && pair_store(event).vec == vec;
-  };
+  const Match slot_event = of_slot(kind, slot);
+  return [slot_event, vec](const WatchEvent& event) { return slot_event(event) && pair_store(event).vec == vec; };
 }
 
 }  // namespace wdw
