@@ -61,6 +61,13 @@ ifeq ($(WDW_BLOCK),sched)
   export CORE_UTILIZATION = 7
 endif
 
+# The DMA unit's second layout missed fast-corner hold by 7.8 ps on register-file write data,
+# because hold is repaired on parasitics estimated before detailed routing and the routed wires
+# moved that path. Its hold repair therefore aims 25 ps above zero.
+ifeq ($(WDW_BLOCK),dma)
+  export HOLD_SLACK_MARGIN = 25
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.
