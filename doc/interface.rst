@@ -436,8 +436,8 @@ buffers and jobs already taken proceed. Writes to SLICE take effect at the
 next slice expiry, except that a slice with more than the new SLICE cycles
 left ends SLICE cycles after the write. Writes to QUANTUM take effect at the
 next refill. BOOT_BASE,
-BOOT_LEN and SYS_RID are captured when a load starts, so writes during a load
-do not affect it.
+BOOT_LEN and SYS_RID are captured by the accepted BOOT_CTRL.START write, also
+during the scrub, so later writes do not affect that load.
 
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -1493,8 +1493,9 @@ shows the scrub. During the scrub the AXI4 manager issues nothing and holds
 ends within 16,384 cycles of the end of reset.
 
 Register writes during the scrub are accepted and stored as at any other
-time. A BOOT_CTRL.START written during the scrub sets BUSY and the load begins
-when the scrub ends. Descriptor fetch also begins only when the scrub ends.
+time. A BOOT_CTRL.START written during the scrub sets BUSY and captures
+BOOT_BASE, BOOT_LEN and SYS_RID at once, and the load begins with the captured
+values when the scrub ends. Descriptor fetch also begins only when the scrub ends.
 
 The AXI4 interconnect and the memory behind it must be reset together with the
 engine, because responses to transfers issued before the reset would

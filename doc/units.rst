@@ -61,7 +61,10 @@ new address only after the previous response has been accepted.
      - one-cycle pulse on a write of 1 to CTRL.ABORT, and in the cycle after ERROR.CPL_WRITE_FAIL of the queue rises
    * - ``o_boot_start``
      - fwd
-     - one-cycle pulse on BOOT_CTRL.START while the load is neither busy nor done
+     - one-cycle pulse on BOOT_CTRL.START while the load is neither busy nor done, held to the end of the scrub
+   * - ``o_boot_cfg``
+     - fwd
+     - BOOT_BASE, BOOT_LEN and SYS_RID as the accepted START write found them
    * - ``i_queue_state[q]``
      - fetch
      - HEAD, CPL_TAIL, ERROR and CTRL.BUSY
@@ -809,9 +812,9 @@ move to it.
    * - ``o_xfer``
      - seq
      - ``XF_WRITE`` of bank words and ``XF_CWRITE`` of constant-slice words
-   * - ``i_boot_start``, ``o_boot_status``
+   * - ``i_boot_start``, ``i_boot_cfg``, ``o_boot_status``
      - csr
-     - boot-table load
+     - boot-table load with the captured base, length and requester ID
    * - ``i_flush_valid``, ``i_flush_slot``
      - sched
      - drops every queued, parked or running load of the slot

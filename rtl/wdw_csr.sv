@@ -30,6 +30,7 @@ module wdw_csr
     // configuration
     output global_cfg_t                  o_global_cfg,
     output logic                         o_boot_start,
+    output boot_cfg_t                    o_boot_cfg,
     output queue_cfg_t  [NUM_QUEUES-1:0] o_queue_cfg,
     output logic        [NUM_QUEUES-1:0] o_queue_abort,
 
@@ -73,6 +74,8 @@ module wdw_csr
   logic         [NUM_QUEUES-1:0]      cpl_fail_r;
   logic                               boot_start_r;
   logic                               boot_pending_r;
+  logic                               boot_accept;
+  boot_cfg_t                          boot_cfg_r;
   logic                               boot_busy;
   logic         [NUM_QUEUES-1:0]      queue_busy;
 
@@ -246,7 +249,7 @@ module wdw_csr
           REG_BOOT_BASE_LO: global_r.boot_base[31:0] <= {w_data_r[31:4], 4'h0};
           REG_BOOT_BASE_HI: global_r.boot_base[63:32] <= w_data_r;
           REG_BOOT_LEN: global_r.boot_len <= w_data_r;
-          REG_BOOT_CTRL: boot_start_r <= w_data_r[0] && !boot_busy && !i_boot_status.done;
+          REG_BOOT_CTRL: boot_start_r <= boot_accept;
           REG_SYS_RID: global_r.sys_rid <= w_data_r[15:0];
           REG_SLICE:
           global_r.slice <= SLICE_W'((w_data_r[23:0] < SLICE_FLOOR) ? SLICE_FLOOR : w_data_r[23:0]);
@@ -257,6 +260,21 @@ module wdw_csr
       end
     end
   end
+
+  assign boot_accept = w_data_r[0] && !boot_busy && !i_boot_status.done;
+
+  // START takes the boot registers as they are at its write, also during the scrub
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      boot_cfg_r <= '0;
+    end else if (wr_store_r && wr_area_r == AREA_GLOBAL && wr_offset_r == REG_BOOT_CTRL && boot_accept) begin
+      boot_cfg_r.base <= global_r.boot_base;
+      boot_cfg_r.len  <= global_r.boot_len;
+      boot_cfg_r.rid  <= global_r.sys_rid;
+    end
+  end
+
+  assign o_boot_cfg = boot_cfg_r;
 
   // a boot start written during the scrub is held until the scrub ends
   always_ff @(posedge i_clk) begin

@@ -9,7 +9,7 @@ module wdw_fwd
     input logic i_rst_n,
 
     // boot table
-    input  global_cfg_t  i_global_cfg,
+    input  boot_cfg_t    i_boot_cfg,
     input  logic         i_boot_start,
     output boot_status_t o_boot_status,
 
@@ -447,7 +447,7 @@ module wdw_fwd
   ) u_boot (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_global_cfg(i_global_cfg),
+      .i_boot_cfg  (i_boot_cfg),
       .i_start     (i_boot_start),
       .o_status    (o_boot_status),
       .o_req_valid (o_boot_req_valid),

@@ -7,10 +7,7 @@ module wdw_fwd_boot
     input logic i_clk,
     input logic i_rst_n,
 
-    // only the boot fields of the configuration are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  global_cfg_t  i_global_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  boot_cfg_t    i_boot_cfg,
     input  logic         i_start,
     output boot_status_t o_status,
 
@@ -122,11 +119,11 @@ module wdw_fwd_boot
         dma_error_r   <= 1'b0;
         param_error_r <= 1'b0;
         stop_r        <= 1'b0;
-        addr_r        <= {i_global_cfg.boot_base[ADDR_W-1:4], 4'd0};
-        rid_r         <= i_global_cfg.sys_rid;
+        addr_r        <= {i_boot_cfg.base[ADDR_W-1:4], 4'd0};
+        rid_r         <= i_boot_cfg.rid;
         bytes_left_r  <= BYTES_W'(BOOT_BYTES);
         beats_owed_r  <= '0;
-        if (i_global_cfg.boot_len == 32'(BOOT_BYTES)) begin
+        if (i_boot_cfg.len == 32'(BOOT_BYTES)) begin
           busy_r      <= 1'b1;
           len_error_r <= 1'b0;
         end else begin

@@ -221,6 +221,13 @@ package wdw_pkg;
     logic [31:0]         quantum;
   } global_cfg_t;
 
+  // boot-table parameters as captured by the BOOT_CTRL.START write
+  typedef struct packed {
+    logic [ADDR_W-1:0] base;
+    logic [31:0]       len;
+    logic [RID_W-1:0]  rid;
+  } boot_cfg_t;
+
   typedef struct packed {
     logic param_error;
     logic busy;

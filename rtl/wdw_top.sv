@@ -76,6 +76,7 @@ module wdw_top
   // register file outputs
   global_cfg_t                              global_cfg;
   logic                                     boot_start;
+  boot_cfg_t                                boot_cfg;
   queue_cfg_t   [NUM_QUEUES-1:0]            queue_cfg;
   logic         [NUM_QUEUES-1:0]            queue_abort;
   queue_state_t [NUM_QUEUES-1:0]            queue_state;
@@ -323,6 +324,7 @@ module wdw_top
       .o_axil_rresp  (o_axil_rresp),
       .o_global_cfg  (global_cfg),
       .o_boot_start  (boot_start),
+      .o_boot_cfg    (boot_cfg),
       .o_queue_cfg   (queue_cfg),
       .o_queue_abort (queue_abort),
       .i_queue_state (queue_state),
@@ -612,7 +614,7 @@ module wdw_top
   ) u_fwd (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_global_cfg    (global_cfg),
+      .i_boot_cfg      (boot_cfg),
       .i_boot_start    (boot_start),
       .o_boot_status   (boot_status),
       .o_op_req_valid  (rd_req_valid[RD_OPERAND]),

@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <array>
 #include <cstdlib>
 #include <deque>
 #include <random>
@@ -127,6 +128,10 @@ struct Model {
   long boot_starts = 0;
   bool boot_pending = false;
 
+  // boot registers as the accepted START write found them, one entry per start issued
+  std::array<uint64_t, 3> start_cfg = {};
+  std::deque<std::array<uint64_t, 3>> started_cfg;
+
   bool boot_busy(const Inputs& in) const { return in.boot.busy || boot_pending; }
 
   // a start held through the scrub is issued when the scrub ends
@@ -134,6 +139,7 @@ struct Model {
     if (boot_pending && !in.scrubbing) {
       boot_pending = false;
       boot_starts++;
+      started_cfg.push_back(start_cfg);
     }
   }
 
@@ -210,8 +216,13 @@ struct Model {
       case G_BOOT_LEN: boot_len = data; break;
       case G_BOOT_CTRL:
         if ((data & 1) && !boot_busy(in) && !in.boot.done) {
-          if (in.scrubbing) boot_pending = true;
-          else boot_starts++;
+          start_cfg = {boot_base, boot_len, sys_rid};
+          if (in.scrubbing) {
+            boot_pending = true;
+          } else {
+            boot_starts++;
+            started_cfg.push_back(start_cfg);
+          }
         }
         break;
       case G_SYS_RID: sys_rid = data & 0xffff; break;
@@ -491,6 +502,25 @@ class Bench {
   void count_pulses() {
     for (int q = 0; q < kQueues; q++) seen_aborts_[q] += (dut_->o_queue_abort >> q) & 1;
     seen_boot_starts_ += dut_->o_boot_start;
+
+    // the load takes the boot registers of its START write, whatever was written since
+    if (dut_->o_boot_start)
+      seen_boot_cfg_.push_back({get_bits(dut_->o_boot_cfg, 48, 64), get_bits(dut_->o_boot_cfg, 16, 32),
+                                get_bits(dut_->o_boot_cfg, 0, 16)});
+    while (!seen_boot_cfg_.empty() && !model_.started_cfg.empty()) {
+      const auto& got = seen_boot_cfg_.front();
+      const auto& want = model_.started_cfg.front();
+      for (int i = 0; i < 3; i++) {
+        if (got[i] != want[i]) {
+          char text[160];
+          snprintf(text, sizeof text, "boot start: captured field %d is %llx, expected %llx", i,
+                   (unsigned long long)got[i], (unsigned long long)want[i]);
+          fail(text);
+        }
+      }
+      seen_boot_cfg_.pop_front();
+      model_.started_cfg.pop_front();
+    }
   }
 
   // configuration outputs, pulse counts and interrupts against the model
@@ -615,6 +645,7 @@ class Bench {
       cpl_fail_seen_[q] = false;
     }
     fresh.boot_starts = seen_boot_starts_;
+    seen_boot_cfg_.clear();
     model_ = fresh;
   }
 
@@ -1172,6 +1203,7 @@ class Bench {
   bool cpl_fail_seen_[kQueues];
   long seen_aborts_[kQueues] = {};
   long seen_boot_starts_ = 0;
+  std::deque<std::array<uint64_t, 3>> seen_boot_cfg_;
 
   std::deque<Write> aw_, w_;
   std::deque<uint32_t> ar_;

@@ -31,7 +31,7 @@ constexpr int kBootWords = 70012;
 constexpr uint32_t kParamWord = 0x0200000a;
 
 // packed field positions, least significant bit first
-constexpr int kCfgQuantum = 0, kCfgSlice = 32, kCfgSysRid = 64, kCfgBootLen = 80, kCfgBootBase = 112;
+constexpr int kBootRid = 0, kBootLen = 16, kBootBase = 48;
 constexpr int kLdToBits = 0, kLdComp = 1, kLdKey = 4, kLdCheck = 11, kLdRid = 13, kLdNbytes = 29, kLdAddr = 45,
               kLdLittle = 109, kLdSrc = 110, kLdDst = 112, kLdSegMask = 119, kLdCls = 123, kLdGen = 126,
               kLdSlot = 130;
@@ -183,11 +183,9 @@ class Bench {
   }
 
   void set_boot_cfg(uint64_t base, uint32_t len) {
-    set_bits(top->i_global_cfg, kCfgBootBase, 64, base);
-    set_bits(top->i_global_cfg, kCfgBootLen, 32, len);
-    set_bits(top->i_global_cfg, kCfgSysRid, 16, 0x5151);
-    set_bits(top->i_global_cfg, kCfgSlice, 32, 4096);
-    set_bits(top->i_global_cfg, kCfgQuantum, 32, 65536);
+    set_bits(top->i_boot_cfg, kBootBase, 64, base);
+    set_bits(top->i_boot_cfg, kBootLen, 32, len);
+    set_bits(top->i_boot_cfg, kBootRid, 16, 0x5151);
   }
 
   // loads
