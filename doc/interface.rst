@@ -425,6 +425,26 @@ Global registers
      - RW
      - 0x0001_0000
      - bits 23:0 lane-cycles per weight unit at a refill. A value below 256 is stored as 256
+   * - 0x050
+     - SPILL_BASE_LO
+     - RW, spill idle
+     - 0x0000_0000
+     - spill-area address bits 31:17. Bits 16:0 read as 0
+   * - 0x054
+     - SPILL_BASE_HI
+     - RW, spill idle
+     - 0x0000_0000
+     - spill-area address bits 63:32
+   * - 0x058
+     - SPILL_CTRL
+     - RW
+     - 0x0008_0100
+     - bit 0 ENABLE, bits 11:8 SPILL_HOLD (slice expiries, 1 to 15), bits 19:16 RECORDS (records the host provides, 1 to 8, changed only while spill idle)
+   * - 0x05C
+     - SPILL_STATUS
+     - RO, W1C
+     - 0x0000_0000
+     - bit 0 KEY_READY (RO), bit 1 WRITE_ERROR (W1C), bit 2 INTEGRITY (W1C), bits 15:8 IN_USE (RO, bit r set while record r is in use)
 
 STATUS.READY is SYSKEYS_READY and BOOT_LOADED and not SCRUBBING. BOOT_LOADED
 equals BOOT_STATUS.DONE. BOOT_ERROR is set when BOOT_STATUS.DMA_ERROR,
@@ -438,6 +458,15 @@ left ends SLICE cycles after the write. Writes to QUANTUM take effect at the
 next refill. BOOT_BASE,
 BOOT_LEN and SYS_RID are captured when a load starts, so writes during a load
 do not affect it.
+
+The spill registers are described under Context spill. Spilling is idle
+while SPILL_CTRL.ENABLE is 0 and SPILL_STATUS.IN_USE is 0. A write to
+SPILL_BASE_LO or SPILL_BASE_HI at any other time, or a write to SPILL_CTRL
+that changes RECORDS at any other time, is ignored as a whole and answered
+with SLVERR. A write to SPILL_CTRL that keeps RECORDS is accepted at any time.
+The idle state is that of the cycle in which the write is applied, so a
+write of ENABLE = 1 together with a new RECORDS is accepted when ENABLE was 0
+and no record was in use.
 
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -474,7 +503,7 @@ and gets one consistent 48-bit value while the counter moves. The snapshot is
    * - 0x228
      - DMA_ERRORS
      - RO
-     - AXI4 transfers answered with SLVERR or DECERR: a read burst with at least one such beat counts once, and a write burst counts once when its response is SLVERR or DECERR. Every transfer counts, including descriptor, completion and boot-table transfers
+     - AXI4 transfers answered with SLVERR or DECERR: a read burst with at least one such beat counts once, and a write burst counts once when its response is SLVERR or DECERR. Every transfer counts, including descriptor, completion, boot-table, spill and restore transfers
    * - 0x400 + q * 0x20
      - Q_LANE_CYCLES[q]
      - RO
@@ -487,6 +516,18 @@ and gets one consistent 48-bit value while the counter moves. The snapshot is
      - Q_JOBS_ERROR[q]
      - RO
      - completion records of queue q with any other status whose write response has arrived with OKAY
+   * - 0x418 + q * 0x20
+     - Q_RESTORE_FAILS[q]
+     - RO
+     - restores of jobs of queue q that ended with a read error or a tag mismatch
+   * - 0xC00 + q * 0x10
+     - Q_SPILLS[q]
+     - RO
+     - spills of jobs of queue q that ended with the record written and its tag stored. An abandoned spill is not counted
+   * - 0xC08 + q * 0x10
+     - Q_RESTORES[q]
+     - RO
+     - restores of jobs of queue q that ended with a matching tag
 
 Writing STATS_CTRL.CLEAR with 1 sets every counter and the snapshot to 0.
 CLEARING reads 1 from the write until the clear is complete, at most 256
@@ -848,13 +889,16 @@ the job runs.
      - ECDSA sign produced r = 0 or s = 0, or X25519 produced an all-zero output
    * - 10
      - DMA_READ
-     - SLVERR or DECERR on a read of the job's input buffer or key blob
+     - SLVERR or DECERR on a read of the job's input buffer or key blob, or of its spill record at a restore
    * - 11
      - DMA_WRITE
      - SLVERR or DECERR on a write of the job's output buffer
    * - 12
      - ABORTED
      - the queue was aborted while the job was outstanding and before its status was fixed
+   * - 13
+     - CONTEXT_INVALID
+     - the record of a spilled job failed its tag check at the restore (changed, replayed or swapped with another record)
 
 Within one operation the data checks are ordered: RANGE on any operand before
 POINT_INVALID, before SIG_INVALID and RESULT_ZERO. When a job meets a DMA error

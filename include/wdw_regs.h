@@ -17,6 +17,10 @@
 #define WDW_SYS_RID             0x0034u
 #define WDW_SLICE               0x0040u
 #define WDW_QUANTUM             0x0044u
+#define WDW_SPILL_BASE_LO       0x0050u
+#define WDW_SPILL_BASE_HI       0x0054u
+#define WDW_SPILL_CTRL          0x0058u
+#define WDW_SPILL_STATUS        0x005Cu
 #define WDW_STATS_BASE          0x0100u
 #define WDW_STATS_END           0x0FFFu
 
@@ -31,6 +35,10 @@
 #define WDW_STATS_Q_LANE_CYCLES 0x00u
 #define WDW_STATS_Q_JOBS_OK     0x08u
 #define WDW_STATS_Q_JOBS_ERROR  0x10u
+#define WDW_STATS_Q_RESTORE_FAILS 0x18u
+#define WDW_STATS_SPILL(q)      (0x0C00u + (uint32_t)(q) * 0x10u)
+#define WDW_STATS_Q_SPILLS      0x00u
+#define WDW_STATS_Q_RESTORES    0x08u
 #define WDW_STATS_HI            4u
 #define WDW_STATS_HI_MASK       0x0000FFFFu
 
@@ -70,6 +78,52 @@
 #define WDW_QUANTUM_MASK        0x00FFFFFFu
 #define WDW_QUANTUM_MIN         256u
 #define WDW_QUANTUM_RESET       65536u
+
+/* context spill */
+#define WDW_SPILL_BASE_LO_MASK  0xFFFE0000u
+#define WDW_SPILL_CTRL_ENABLE   (1u << 0)
+#define WDW_SPILL_CTRL_HOLD_SHIFT 8
+#define WDW_SPILL_CTRL_HOLD_MASK  (0xFu << WDW_SPILL_CTRL_HOLD_SHIFT)
+#define WDW_SPILL_HOLD_MIN      1u
+#define WDW_SPILL_HOLD_MAX      15u
+#define WDW_SPILL_HOLD_RESET    1u
+#define WDW_SPILL_CTRL_RECORDS_SHIFT 16
+#define WDW_SPILL_CTRL_RECORDS_MASK  (0xFu << WDW_SPILL_CTRL_RECORDS_SHIFT)
+#define WDW_SPILL_RECORDS_MIN   1u
+#define WDW_SPILL_RECORDS_MAX   8u
+#define WDW_SPILL_RECORDS_RESET 8u
+#define WDW_SPILL_CTRL_RESET    0x00080100u
+
+#define WDW_SPILL_STATUS_KEY_READY   (1u << 0)
+#define WDW_SPILL_STATUS_WRITE_ERROR (1u << 1)
+#define WDW_SPILL_STATUS_INTEGRITY   (1u << 2)
+#define WDW_SPILL_STATUS_IN_USE_SHIFT 8
+#define WDW_SPILL_STATUS_IN_USE_MASK  (0xFFu << WDW_SPILL_STATUS_IN_USE_SHIFT)
+
+/* spill area: record r at SPILL_BASE + r * stride, ciphertext only */
+#define WDW_SPILL_STRIDE        0x00020000u
+#define WDW_SPILL_AREA_BYTES    (WDW_SPILL_RECORDS_MAX * WDW_SPILL_STRIDE)
+#define WDW_SPILL_CONTEXT_BYTES 64u
+#define WDW_SPILL_BITS_BYTES    512u
+#define WDW_SPILL_OPERAND_BYTES 512u
+#define WDW_SPILL_FIXED_BYTES   (WDW_SPILL_CONTEXT_BYTES + WDW_SPILL_BITS_BYTES + WDW_SPILL_OPERAND_BYTES)
+#define WDW_SPILL_TAG_BYTES     16u
+#define WDW_SPILL_IV_BYTES      12u
+#define WDW_SPILL_AAD_BYTES     16u
+
+/* additional authenticated data, one block, other bytes 0 */
+#define WDW_SPILL_AAD_RECORD    0u
+#define WDW_SPILL_AAD_QUEUE     1u
+#define WDW_SPILL_AAD_TENANT    2u
+#define WDW_SPILL_AAD_CLASS     3u
+#define WDW_SPILL_AAD_OPCODE    4u
+#define WDW_SPILL_AAD_FLAGS     5u
+
+/* variables a program keeps in a record */
+#define WDW_SPILL_VARS_EXP      64u
+#define WDW_SPILL_VARS_RSA_SIGN 69u
+#define WDW_SPILL_VARS_CURVE    122u
+#define WDW_SPILL_VARS_SETUP    32u
 
 /* queue registers */
 #define WDW_NUM_QUEUES          64u
@@ -196,7 +250,8 @@ enum wdw_status {
     WDW_ST_RESULT_ZERO = 9,
     WDW_ST_DMA_READ = 10,
     WDW_ST_DMA_WRITE = 11,
-    WDW_ST_ABORTED = 12
+    WDW_ST_ABORTED = 12,
+    WDW_ST_CONTEXT_INVALID = 13
 };
 
 enum wdw_key_type {
@@ -212,6 +267,50 @@ static inline uint32_t wdw_class_bytes(unsigned class_code)
     static const uint16_t bytes[7] = {32, 48, 128, 192, 256, 384, 512};
 
     return class_code < 7 ? bytes[class_code] : 0;
+}
+
+/* bytes of one context's section of a spill record */
+static inline uint32_t wdw_spill_section_bytes(unsigned vars, unsigned class_code)
+{
+    static const uint8_t lanes[7] = {16, 16, 32, 32, 64, 64, 64};
+    static const uint8_t slots[7] = {1, 1, 2, 2, 2, 2, 3};
+
+    if (class_code >= 7)
+        return 0;
+    return WDW_SPILL_FIXED_BYTES + 8u * vars * slots[class_code] * lanes[class_code];
+}
+
+/*
+ * Record size of a job, 0 for a job that is never spilled. RSA_SIGN and the
+ * RSA_CRT key setup keep their halves in the half class, as two sections for
+ * C2048 and C3072 and one section on the whole ring for C4096.
+ */
+static inline uint32_t wdw_spill_record_bytes(unsigned opcode, unsigned class_code, unsigned key_type)
+{
+    unsigned half = class_code == WDW_CLASS_2048 ? WDW_CLASS_1024 :
+                    class_code == WDW_CLASS_3072 ? WDW_CLASS_1536 : WDW_CLASS_2048;
+    unsigned sections = class_code == WDW_CLASS_4096 ? 1u : 2u;
+
+    switch (opcode) {
+    case WDW_OP_MODEXP:
+    case WDW_OP_RSA_PUB:
+        return wdw_spill_section_bytes(WDW_SPILL_VARS_EXP, class_code);
+    case WDW_OP_RSA_SIGN:
+        return sections * wdw_spill_section_bytes(WDW_SPILL_VARS_RSA_SIGN, half);
+    case WDW_OP_ECDSA_SIGN:
+    case WDW_OP_ECDSA_VERIFY:
+    case WDW_OP_ECDH:
+    case WDW_OP_X25519:
+        return wdw_spill_section_bytes(WDW_SPILL_VARS_CURVE, class_code);
+    case WDW_OP_KEY_SETUP:
+        if (key_type == WDW_KEY_MOD || key_type == WDW_KEY_RSA_PUB)
+            return wdw_spill_section_bytes(WDW_SPILL_VARS_SETUP, class_code);
+        if (key_type == WDW_KEY_RSA_CRT)
+            return sections * wdw_spill_section_bytes(WDW_SPILL_VARS_SETUP, half);
+        return 0;
+    default:
+        return 0;
+    }
 }
 
 /* fields are little-endian in host memory */

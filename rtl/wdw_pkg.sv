@@ -115,7 +115,8 @@ package wdw_pkg;
     ST_RESULT_ZERO   = 8'd9,
     ST_DMA_READ      = 8'd10,
     ST_DMA_WRITE     = 8'd11,
-    ST_ABORTED       = 8'd12
+    ST_ABORTED       = 8'd12,
+    ST_CONTEXT_INVALID = 8'd13
   } status_e;
 
   typedef enum logic [3:0] {
