@@ -246,7 +246,8 @@ AxCACHE, AxLOCK or AxQOS signals, and the integration ties them off.
 
 ``o_axi_aruser`` and ``o_axi_awuser`` carry the 16-bit requester ID of the
 queue the transfer is for (TENANT bits 31:16), on descriptor, operand, result,
-key-blob and completion transfers, and SYS_RID on boot-table reads. The
+key-blob and completion transfers, and SYS_RID on boot-table reads and on
+spill writes and restore reads (see Context spill). The
 integration must place an IOMMU or an address checker that translates and
 checks every transfer by this ID, because the engine itself does not limit the
 addresses a tenant names.
@@ -1436,6 +1437,374 @@ program ends. Both outputs are registered, so they lag that interval by one
 cycle. A multi-segment job shows on all of its segments in the same cycles.
 Start-up key setups are not shown. Both outputs are 0 during reset.
 
+Context spill
+-------------
+
+Context spill lets more jobs be in flight than the banks hold. When the
+admission pointer has reserved a bank set and the jobs resident in it are
+overdrawn, the engine writes each of them, encrypted and authenticated, to a
+record in a spill area in host memory, zeroizes its banks and so frees the set
+for the waiting job. The spilled job waits like a head descriptor and is later
+restored into any free bank set of its shape, where it continues as if it had
+stayed resident. Up to eight jobs can be spilled at once, so up to 16 jobs are
+in flight.
+
+Spilling is controlled by SPILL_CTRL. With SPILL_CTRL.ENABLE at 0 and no
+record in use, the engine behaves exactly as with spilling left out: no spill
+transfer is issued, no job waits in a record, and every rule of this
+specification outside this section holds unchanged. The driver enables
+spilling as follows:
+
+1. Allocate 131,072 x RECORDS bytes aligned to 131,072 bytes, and map them in
+   the IOMMU for the requester ID in SYS_RID.
+2. Write SPILL_BASE_LO, SPILL_BASE_HI and SPILL_CTRL with the RECORDS, the
+   SPILL_HOLD and ENABLE = 1.
+
+To move or shrink the area, the driver clears ENABLE, waits until SPILL_STATUS.IN_USE reads 0 and
+then writes the new values.
+
+Spill area
+~~~~~~~~~~
+
+The spill area holds RECORDS records (1 to 8). Record r (0 to RECORDS - 1)
+starts at SPILL_BASE + r x 131,072. The stride of 131,072 bytes is the
+largest record, 99,392 bytes for a C4096 MODEXP or RSA_PUB job, rounded up to
+a power of two, and it is the same in both builds. The engine writes only the
+first bytes of a record, as many as the job's record size below, and never
+reads or writes outside the area. Which free record a spill uses is not
+specified.
+
+The host must give this area to the engine and must not read, write or map
+it for any other use while the engine may hold a record in it, that is from
+the first spill after reset until SPILL_STATUS.IN_USE reads 0. What the host
+reads from it is ciphertext only. A record that is changed, replayed from an
+earlier spill, or copied from another record fails its tag at the restore,
+and the job ends with CONTEXT_INVALID (see Spill errors).
+
+Record layout
+~~~~~~~~~~~~~
+
+A record is the AES-256-GCM ciphertext of a plaintext of the same length.
+Plaintext byte i of the record is encrypted into byte i, which is written at
+SPILL_BASE + r x 131,072 + i, so cipher block k (plaintext bytes 16k to
+16k + 15) is the AXI4 beat at offset 16k with its byte 0 on bits 7:0.
+
+The plaintext holds one section for each sequencer context of the job: two
+for RSA_SIGN and for the KEY_SETUP of an RSA_CRT key at C2048 and C3072 (the
+p half first, then the q half), and one for every other job. The second
+section starts directly after the first. A section holds the parts below, in
+this order. Multi-byte words are little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 14 62
+
+   * - Part
+     - Offset
+     - Bytes
+     - Contents
+   * - context
+     - 0
+     - 64
+     - eight 64-bit words of sequencer state (program counter, loop and call stacks, bit register and bit counts, parked macro-instruction, last reverse-converter flag, bit-buffer fill and read position, operand count), laid out in the units document under wdw_spill. Unused bits are 0
+   * - bit buffer
+     - 64
+     - 512
+     - entry k (0 to 63) of the context's bit buffer at 64 + 8k. Entries that the job has not written are 0
+   * - operand
+     - 576
+     - 512
+     - beat k (0 to 31) of the operand that the reverse converter last received for the context's slot at 576 + 16k. Beats past the operand are 0
+   * - bank
+     - 1,088
+     - 8 V F L
+     - bank word j at 1,088 + 8j, with j = (16a + n) s + k, for bank address a from 0 to V F - 1, lane n from 0 to 15 within its segment, and segment k of the context's s segments, counted from the lowest. Each word is {B2 residue in bits 63:32, B1 residue in bits 31:0}
+
+F and L are the slots and lanes of the section's class (see Size classes), and
+s = L / 16. For RSA_SIGN and the RSA_CRT key setup the section's class is the
+half class: C1024 for C2048, C1536 for C3072, and C2048 on the whole ring for
+C4096. V is the number of variables the program keeps, variables 0 to V - 1
+(see the programs document, section Variables):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Program
+     - V
+     - Highest variable used
+   * - MODEXP, RSA_PUB
+     - 64
+     - entry 31 of the window table
+   * - RSA_SIGN, each half
+     - 69
+     - ``V_SIGN_HALF``
+   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+     - 122
+     - ``V_XV``
+   * - KEY_SETUP of MOD, RSA_PUB and RSA_CRT keys, each half
+     - 32
+     - ``V_RAND_M``
+
+.. list-table:: Record size in bytes
+   :header-rows: 1
+
+   * - Program
+     - C256
+     - C384
+     - C1024
+     - C1536
+     - C2048
+     - C3072
+     - C4096
+   * - MODEXP
+     - 9,280
+     - 9,280
+     - 33,856
+     - 33,856
+     - 66,624
+     - 66,624
+     - 99,392
+   * - RSA_PUB
+     -
+     -
+     -
+     -
+     - 66,624
+     - 66,624
+     - 99,392
+   * - RSA_SIGN
+     -
+     -
+     -
+     -
+     - 72,832
+     - 72,832
+     - 71,744
+   * - curve programs
+     - 16,704
+     - 16,704
+     -
+     -
+     -
+     -
+     -
+   * - KEY_SETUP MOD, RSA_PUB
+     - 5,184
+     - 5,184
+     - 17,472
+     - 17,472
+     - 33,856
+     - 33,856
+     - 50,240
+   * - KEY_SETUP RSA_CRT
+     -
+     -
+     -
+     -
+     - 34,944
+     - 34,944
+     - 33,856
+
+KEY_DELETE, the KEY_SETUP of EC_PRIV and X25519_PRIV keys (which take no
+bank) and the start-up key setups are never spilled.
+
+Cipher
+~~~~~~
+
+Records are encrypted and authenticated with AES-256 in Galois/Counter Mode
+(NIST SP 800-38D) with a 96-bit IV and a 128-bit tag.
+
+The key is drawn once per reset. The first four words taken from the entropy
+port after the scrub ends, w0 to w3, form the 32-byte key: key byte 8i + j is
+bits 63 - 8j to 56 - 8j of w_i. No job takes an entropy word before these
+four. SPILL_STATUS.KEY_READY rises no later than 100 cycles after the fourth
+word is taken, when the round keys and the hash key are ready. The key
+cannot be read through any port or register, and it is lost at reset, so a
+record written before a reset can never be restored. A testbench that
+supplies the entropy words knows the key and can decrypt a record and check
+its layout and tag.
+
+Each spill takes a fresh IV from a 64-bit spill counter, which is 0 when the
+key is drawn and counts up by one at the start of every spill, an abandoned
+spill included, so no IV is used twice under one key. IV bytes 0 to 3 are 0
+and bytes 4 to 11 hold the counter value, most significant byte first.
+
+The additional authenticated data is one 16-byte block, the identity of the
+job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Byte
+     - Contents
+   * - 0
+     - record number r
+   * - 1
+     - queue number
+   * - 2
+     - tenant ID of the job (TENANT bits 7:0 copied at admission)
+   * - 3
+     - class code of the descriptor
+   * - 4
+     - opcode of the descriptor
+   * - 5
+     - descriptor byte 2 (KEY_IN_BUFFER and key type)
+   * - 6 to 15
+     - 0
+
+The tag, the IV and the identity of each record stay on the engine until the
+record is freed. Nothing but the ciphertext of the plaintext above leaves the
+engine.
+
+Spill and restore transfers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spill writes and restore reads carry SYS_RID on AxUSER, as it stands when the
+spill or restore starts. A spill writes each record byte once, and a restore
+reads each once. How they are split into bursts follows the general rules of
+the AXI4 port.
+
+Reads are arbitrated as follows. At most 16 reads are in flight in all, as
+before. The restore reads may hold at most 8 of them, each an INCR burst of at
+most 16 beats, and a restore burst is issued only when the restore buffer of
+128 beats has room for every beat requested and not yet delivered. When a
+restore burst and a burst of another read client are both ready, the read
+address channel alternates between the restore and the other clients at each
+burst. The other clients share their turns round robin as before. Spill
+writes are one more write client in the round-robin write arbitration, under
+the same rules as the others.
+
+A record moves at up to 16 bytes per cycle, 8 bytes per cycle for a job on
+one segment. At a memory latency of 100 cycles a restore reaches at least
+12 bytes per cycle. A C2048 MODEXP record of 66,624 bytes therefore takes
+about 4,300 cycles each way (an estimate, which no make target measures yet).
+
+Spill scheduling
+~~~~~~~~~~~~~~~~
+
+Spilling only replaces the run-to-completion of the jobs in a reserved bank
+set (see Admission). A resident job is spillable at a slice expiry when all of
+the following hold:
+
+* SPILL_CTRL.ENABLE is 1, SPILL_STATUS.KEY_READY is 1, SPILL_STATUS.WRITE_ERROR
+  is 0 and a record below RECORDS is free for it,
+* its queue has D <= 0,
+* it is drained at a Montgomery-multiplication boundary and not active, or it
+  is active and leaves its segments at this expiry,
+* it has no DMA transfer, load, reverse-converter request, key-store request
+  or blinding-pair write-back outstanding (a write-back lasts from the store of
+  A until the store of B has completed),
+* its status is not fixed and its program has not taken its last
+  macro-instruction,
+* it has been active at least once since its admission or restore, and at
+  least SPILL_HOLD slice expiries have passed since then.
+
+At each slice expiry at which the admission pointer holds a reservation and
+every job resident in the reserved bank set is spillable, the scheduler
+decides to spill all of them. Each active one leaves its segments as at a
+swap (counted in SWAPS), and each is spilled once drained. Otherwise the
+residents run on as in Admission, and the test is made again at the next
+expiry. Spills happen only for a reservation, which needs a waiting job of
+another queue, so a job that runs alone is never spilled, and the cycle
+count of Job flow for a job that runs alone holds. The decision depends only
+on deficits, the slice timer, SPILL_CTRL and job state, never on data.
+
+From the spill decision until its restore has ended, a job is neither ready
+nor eligible, its context issues nothing, and the rule that makes the jobs of
+a reserved set eligible whatever their D does not apply to it. Once the
+write of the record has been answered with OKAY and its tag is stored, the
+job's bank set is zeroized and freed, and the job is spilled.
+
+A spilled job is a waiting job of its queue. It comes before the queue's head
+descriptor, and a queue with several spilled jobs presents them in the order
+their spills ended. In the rules of Refill and Admission it counts as the
+queue's waiting head, except that the QUOTA and ENABLE tests do not apply to
+it, it keeps its queue backlogged while the queue is disabled, and its key is
+not checked again. It keeps its place against QUOTA, its completion entry, its
+key use and, for RSA_SIGN, its key lock.
+
+Restoring is an admission: the same pointer, reservation and choice of bank
+set, into any free bank set of the job's shape (another bank, and for one and
+two-segment jobs another segment or pair). The job is resident from its
+restore on and can become ready and eligible only when the restore has ended
+with a matching tag.
+
+Spill and restore cycles are not charged to the queue and are not counted in
+Q_LANE_CYCLES or SEG_BUSY. The drain of a job that leaves its segments to be
+spilled is charged as at any swap. Spill and restore use only the transfer
+ports of the job's own banks, so the other bank of each segment keeps
+computing. Neither is shown on the observation port.
+
+Spill errors
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Event
+     - Outcome
+   * - SLVERR or DECERR on a spill write
+     - the spill is abandoned and nothing fails. The job keeps its banks and becomes a resident standby job again once every write of the spill has been answered, and its record is then freed. SPILL_STATUS.WRITE_ERROR is set, and no spill starts until software clears it
+   * - SLVERR or DECERR on a restore read
+     - the restore ends once every read of it has returned. The job retires with DMA_READ, its record is freed and its bank set is zeroized. Q_RESTORE_FAILS counts it
+   * - tag mismatch at a restore
+     - the job retires with CONTEXT_INVALID, its record is freed and its bank set is zeroized. SPILL_STATUS.INTEGRITY is set and Q_RESTORE_FAILS counts it
+   * - queue abort of a spilled job
+     - the job retires with ABORTED without a restore and its record is freed
+   * - queue abort during a spill or a restore
+     - takes effect when the transfer ends, as for any stopped job: a finished spill leaves a spilled job, which retires ABORTED, an abandoned spill a standby job, which stops, and a finished restore a resident job that stops without running. A restore that fails ends with its own status or ABORTED, either may be reported
+   * - SPILL_CTRL.ENABLE cleared
+     - no new spill is decided. Spills in progress end normally, and spilled jobs are still restored
+   * - reset
+     - every job is lost as in Reset and scrub, spilled ones included, IN_USE and WRITE_ERROR and INTEGRITY read 0, and a new key is drawn after the scrub
+
+A job restored with a matching tag continues its program, and its result and
+status are those it would have had without the spill. No value of a record
+reaches a running job before the tag of the whole record has matched. A
+failed restore leaves nothing of the record on the engine, because the bank
+set and the slot state it wrote are cleared as at any retirement.
+
+WRITE_ERROR and INTEGRITY are cleared by writing 1. A bit that is set by
+hardware in the cycle a write clears it stays set.
+
+Bounds with spill
+~~~~~~~~~~~~~~~~~
+
+Bounded wait: a resident job that stays eligible still becomes active no
+later than SLICE + L_MM + 40 cycles after it first becomes eligible, because
+a job being spilled or restored is never eligible, a job that leaves its
+segments for a spill does so at an expiry like any swap, and spill and
+restore use only the transfer ports of banks that run no context.
+
+Admission: a head or spilled job that has reserved a bank set is admitted no
+later than 512 cycles after the last job resident in that set has retired or
+ended its spill. A set whose residents are all spillable at an expiry is
+freed within one L_MM plus one spill of its largest record after that expiry
+(about 4,600 cycles for a C2048 MODEXP, an estimate).
+
+Fair share: the deviation bound of the architecture document (section
+Fair-share bound) is WEIGHT x QUANTUM + 64 (SLICE + L_MM + 40) + J, where J
+is the work an overdrawn job does in a reserved set. With spilling, such a job
+is active there for at most SPILL_HOLD slices plus one drain before it leaves
+to be spilled, so J becomes 64 (SPILL_HOLD x SLICE + L_MM + 40). For the
+1:1:2:4 mix with QUANTUM 65,536, SLICE 4,096, SPILL_HOLD 1 and the C2048 L_MM
+of 306 cycles:
+
+* WEIGHT x QUANTUM = 65,536 lane-cycles for a weight-1 queue,
+* 64 (4,096 + 306 + 40) = 284,288 lane-cycles for one slice of the ring,
+* J = 64 (1 x 4,096 + 306 + 40) = 284,288 lane-cycles, against 1.92 million
+  without spilling,
+
+which gives 634,112 lane-cycles, below the 5% margin of 0.8 million of a
+weight-1 queue over 2,000,000 cycles (its share is 16 million of 128 million).
+At SPILL_HOLD 2 the bound is 896,256 and exceeds that margin. The bound holds
+while a record is free whenever a reserved set holds an overdrawn job. With
+every record in use such a job runs on as without spilling. No make target
+measures these figures yet.
+
 Isolation
 ---------
 
@@ -1454,6 +1823,12 @@ Isolation
   data that arrives for a retired generation is dropped.
 * A failure of one job changes the status of no other job. The queue halts of
   the next section affect only that queue.
+* A spilled job leaves the engine only as AES-256-GCM ciphertext under a key
+  that never leaves it. At the end of every spill the job's bank set is
+  zeroized and every state its slots held outside the banks (sequencer
+  context, bit buffer, parked macro-instruction and the reverse converter's
+  operand entry) is cleared as at a retirement. A restore writes that state
+  into the new slots.
 
 Errors and aborts
 -----------------
@@ -1498,6 +1873,8 @@ if ENABLE is 1. The effect depends on the job's state:
      - retires with ABORTED, target granules left free and zeroized
    * - KEY_DELETE after admission
      - no effect, the delete completes with OK
+   * - spilled, or being spilled or restored
+     - as in Spill errors
 
 Queue halts:
 
@@ -1517,8 +1894,8 @@ Reset and scrub
 
 The block has one clock domain and one reset. ``i_rst_n`` resets the whole
 block. Every register returns to its reset value, every queue is disabled with
-its indices at 0, every job is lost without a completion record, the
-deficits and the slice timer restart, and BOOT_LOADED and SYSKEYS_READY are
+its indices at 0, every job is lost without a completion record (spilled jobs
+included, see Context spill), the deficits and the slice timer restart, and BOOT_LOADED and SYSKEYS_READY are
 cleared, so the driver loads the boot table again. The contents of the RAMs
 survive a reset, so after it the engine zeroizes every bank, the whole key
 store, the reverse converter's working RAM and the head-descriptor buffers
@@ -1591,6 +1968,18 @@ Requests that meet
      - either status
    * - reset while jobs are resident in both banks of a segment
      - all jobs are lost without records, every bank is zeroized by the scrub
+   * - write to SPILL_BASE_LO, SPILL_BASE_HI or SPILL_CTRL.RECORDS while spilling is not idle
+     - ignored, SLVERR. The area and the record count never change under a record in use
+   * - write of SPILL_CTRL.ENABLE = 0 or of SPILL_HOLD at any time
+     - accepted. Both apply from the next slice expiry, so a spill decided at an expiry before the write goes ahead
+   * - spilled job and the head descriptor of the same queue
+     - the spilled job is admitted first. Spilled jobs of one queue are restored in the order their spills ended
+   * - spill decisions for several jobs of one reserved set
+     - each job takes its own record. Which free record each takes, and the order of their transfers, are free
+   * - hardware sets SPILL_STATUS.WRITE_ERROR or INTEGRITY in the cycle a write clears it
+     - the bit stays set
+   * - abort or a restore failure meeting a restore
+     - either status (ABORTED, or DMA_READ or CONTEXT_INVALID). INTEGRITY is set on a tag mismatch in either case
 
 Performance
 -----------
