@@ -1713,7 +1713,7 @@ on deficits, the slice timer, SPILL_CTRL and job state, never on data.
 
 From the spill decision until its restore has ended, a job is neither ready
 nor eligible, its context issues nothing, and the rule that makes the jobs of
-a reserved set eligible whatever their D does not apply to it. Once the
+a reserved set eligible whatever their D does not apply to it. Once every
 write of the record has been answered with OKAY and its tag is stored, the
 job's bank set is zeroized and freed, and the job is spilled.
 
