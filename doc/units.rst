@@ -1353,8 +1353,332 @@ register. Ring zero clears the ring registers, return registers and alpha
 state of the segment. The ring has no RAM. Its four configurations are
 exercised by dv/unit/chan.
 
+wdw_spill
+---------
+
+wdw_spill writes a drained job out to its spill record and reads it back in.
+It holds the spill key and the record table, runs AES-256-GCM at one 128-bit
+block per cycle, and moves the plaintext between the record and the job's
+banks, sequencer contexts and reverse-converter operand entries. The
+scheduler decides what is spilled and restored and keeps the job entries,
+and wdw_dma carries the ciphertext. The unit is not built yet (see Not
+built), and the record layout seen at the AXI4 port is in the interface
+document, section Context spill.
+
+The cipher is the GCM engine ``wdw_spill_gcm`` with its AES-256 counter
+pipeline and its GHASH multiplier, each a module of its own. wdw_spill feeds
+it counter blocks, the identity block and data blocks, and takes keystream
+and the tag. The DMA clients ``RD_RESTORE`` and ``WR_SPILL`` are described
+under wdw_dma and the context port of the sequencers under wdw_seq. This
+section gives how wdw_spill uses them.
+
+Record table
+~~~~~~~~~~~~
+
+The table has eight entries in flops, one per record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Field
+     - Bits
+     - Contents
+   * - state
+     - 3
+     - ``SP_FREE``, ``SP_SPILL`` (writing), ``SP_ABANDON`` (write error, waiting for the last response), ``SP_HELD`` (record valid), ``SP_RESTORE`` (reading)
+   * - job
+     - 4
+     - the scheduler's job number
+   * - identity
+     - 48
+     - record, queue, tenant, class, opcode and descriptor byte 2, the first six bytes of the identity block
+   * - layout
+     - 16
+     - sections (1 or 2), section class and V, from which the record length follows
+   * - IV
+     - 64
+     - the spill counter value taken at the spill's start
+   * - tag
+     - 128
+     - the tag computed at the end of the spill, valid in ``SP_HELD``
+
+An entry is in use (SPILL_STATUS.IN_USE) in every state but ``SP_FREE``. The
+table, the spill counter, the key, the round keys and the hash key are reset
+to zero, so a reset loses every record. wdw_spill offers the lowest free
+record below RECORDS to the scheduler.
+
+Key draw
+~~~~~~~~
+
+When the scrub ends, wdw_spill takes the first four entropy words through
+the top-level port, whose ready it drives until then, and only after that
+hands the port to wdw_fwd. The GCM engine expands the 15 round keys into
+flops, one per cycle, encrypts the zero block to form the hash key H, and
+wdw_spill then raises KEY_READY and clears the spill counter. The key words
+are cleared once the round keys are formed, so the key exists only as round
+keys.
+
+Cipher pipeline
+~~~~~~~~~~~~~~~
+
+The AES pipeline has 14 round stages, each one AES-256 round with its round
+key, and takes one counter block per cycle. Only the forward cipher is
+built, because counter mode decrypts with it. For a record with IV ``iv``
+wdw_spill first enters J0 = {``iv``, 32'd1}, whose result masks the tag, and
+then {``iv``, k + 2} for cipher block k. A counter block enters only with a
+place kept for its result, in the write buffer of ``WR_SPILL`` on a spill and
+beside its ciphertext beat on a restore, so the pipeline never stalls in a
+stage.
+
+The GHASH multiplier forms Y = (Y xor X) H in GF(2^128) on one block per
+cycle, with the multiply and its reduction in one stage. It takes the
+identity block, then every ciphertext block, then the length block
+{64'd128, 64'(8 x record bytes)}. The tag is the last Y xor E(J0).
+
+A restore compares the computed tag with the stored one as the OR of the
+bitwise XOR of all 128 bits, taken in one cycle, so the time of the compare
+does not depend on where the tags differ.
+
+Spill
+~~~~~
+
+The scheduler sends a spill request {job, record, slots, sections, classes,
+V, identity} once the job's contexts have drained and its run flags are low.
+From the request the contexts issue nothing. wdw_spill then:
+
+1. writes the identity and takes the spill counter as IV, which then counts
+   up,
+2. issues the ``WR_SPILL`` requests of the record at SPILL_BASE + r x 2^17
+   with SYS_RID, at most 64 KB each,
+3. enters J0 and the identity block,
+4. streams the plaintext of each section in record order: the eight context
+   words and 64 bit-buffer entries from the context port of wdw_seq, the 32
+   operand beats and the count and fresh flag of the slot's entry from
+   wdw_rev, and the bank words by ``XF_READ`` with ``src = XS_SPILL`` on the
+   transfer bus of each of the section's segments,
+5. XORs each plaintext block with its keystream block and hands the
+   ciphertext to ``WR_SPILL`` and to GHASH,
+6. after the last block, forms the tag and waits for the response of every
+   write.
+
+With every response OKAY it stores the tag, sets ``SP_HELD`` and reports the
+spill done. The scheduler then clears every per-slot state of the job (see
+Per-slot state) and zeroizes its banks, as at a retirement but without a
+completion record and without releasing the key. With an error response it
+sets WRITE_ERROR, holds the record in ``SP_ABANDON`` until the last response,
+frees it and reports the spill failed, and the job stays resident.
+
+The bank words of a section are read with segment k of word j on the bus of
+that segment, so a two-segment section keeps both buses busy at 16 bytes per
+cycle, a four-segment section uses each bus every other cycle, and a
+one-segment section moves 8 bytes per cycle. ``XF_READ`` returns its word a
+fixed 4 cycles after it is issued. The transfers go to a bank that runs no
+context and take a turn in the bus arbitration like any other source, so the
+other bank's loads and key transfers can slow a spill but never stop it. The
+bit-buffer entries at or above the context's fill count and the operand beats
+past the slot's operand are sent as zero.
+
+Restore
+~~~~~~~
+
+The scheduler admits the spilled job into a free bank set with fresh slots
+and generations, loads its contexts with a job start in a restoring state
+that never runs, and sends a restore request {job, record, slots}. wdw_spill
+then:
+
+1. sets ``SP_RESTORE`` and issues the ``RD_RESTORE`` requests of the record
+   with SYS_RID and the tag of the lead slot and its generation,
+2. enters J0 and the identity block,
+3. takes each ciphertext beat from the restore buffer together with its
+   counter block, hands the beat to GHASH and XORs it with the keystream 14
+   cycles later,
+4. writes the plaintext back in record order: context words and bit-buffer
+   entries through the context port, the operand entry, its count and fresh
+   flag to wdw_rev, and the bank words by ``XF_WRITE`` with
+   ``src = XS_SPILL`` into the new slot's banks,
+5. after the last beat, forms the tag and compares it.
+
+It frees the record and reports the restore with OK, DMA_READ (an error on
+any beat, after every read has returned) or CONTEXT_INVALID (a tag mismatch,
+which also sets INTEGRITY). A context in its restoring state cannot run, so
+nothing of a record is used before its tag has matched. On a failure the
+scheduler stops and retires the job, which zeroizes the banks and clears the
+slot state that the restore wrote.
+
+Per-slot state
+~~~~~~~~~~~~~~
+
+A record holds, besides the bank words, every state outside the bank that a
+later instruction of the job reads. The list below comes from the RTL of
+wdw_seq, wdw_rev, wdw_fwd, wdw_keys and wdw_mme. Each of these states is
+cleared at the end of every spill and written into the new slot at the
+restore.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 14 18 30
+
+   * - State
+     - Unit
+     - Record part
+     - Cleared after a spill by
+   * - program counter, instruction register and its valid flag
+     - wdw_seq context
+     - context words 0 and 1
+     - context clear
+   * - loop stack (depth, two start addresses, two counts) and call stack (depth, two return addresses)
+     - wdw_seq context
+     - context words 0 and 3
+     - context clear
+   * - bit register, previous bit and public-bit flag
+     - wdw_seq context
+     - context word 4
+     - context clear
+   * - bit-fetch counts: bit step, windows, leading bits to skip, first window length, constant-exponent position
+     - wdw_seq context
+     - context words 3 and 4
+     - context clear
+   * - last reverse-converter flag (read by ``JC_ZERO`` and ``IK_FAIL``) and the signature-check kind of checked loads
+     - wdw_seq context
+     - context word 4
+     - context clear
+   * - end flag and end status, for a half of a split job that has ended
+     - wdw_seq context
+     - context word 4
+     - context clear
+   * - parked macro-instruction and its valid flag, a CHINV with its step number in imm[2:0] included
+     - wdw_seq core, per bank
+     - context words 0 and 2
+     - context clear
+   * - bit-buffer entries, written-word count and read position
+     - wdw_seq bit buffer
+     - bit-buffer part, context word 5
+     - context clear
+   * - operand entry of the slot (s_q between the q half and the Garner step of a C4096 sign, the nonce of ``RV_BLIND``, the operand of ``RV_COMPARE``), its word count and its fresh flag
+     - wdw_rev
+     - operand part, context word 6
+     - slot flush
+   * - bank words of variables 0 to V - 1
+     - wdw_lane
+     - bank part
+     - bank zeroize
+
+No other state outside the banks survives a spillable job. The loads queued
+or parked in wdw_fwd, the requests in the table of wdw_rev, the key-store
+requests and blinding-pair stores of wdw_keys, the MM engine's scoreboard
+and operations in flight in wdw_mme, the context's pending-variable
+scoreboard and request counts, and the DMA transfers of the slot exist only
+while something is outstanding, which a spillable job never has. The lane
+temporaries, ring registers and alpha accumulators are zeroized at every
+swap. The descriptor fields, tenant and requester ID stay in the scheduler's
+job entry and reach the new context with the restore's job start, with the
+new slot and generation.
+
+Context words
+~~~~~~~~~~~~~
+
+The context part of a section is eight 64-bit words, word w at bytes 8w to
+8w + 7 of the section. Widths follow ``wdw_prog_pkg`` (``PC_W`` 10,
+``COUNT_W`` 13), ``instr_t`` and ``mac_op_t``. Bits not listed are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Bits
+   * - 0
+     - 9:0 program counter, 10 instruction valid, 11 parked valid, 13:12 loop depth, 15:14 call depth, 25:16 loop start 0, 35:26 loop start 1, 45:36 return address 0, 55:46 return address 1
+   * - 1
+     - 61:0 instruction register
+   * - 2
+     - 41:0 parked macro-instruction
+   * - 3
+     - 12:0 loop count 0, 25:13 loop count 1, 38:26 bit step, 51:39 windows
+   * - 4
+     - 12:0 leading bits to skip, 25:13 constant-exponent position, 28:26 first window length, 33:29 bit register, 34 previous bit, 35 public bit, 36 reverse-converter flag, 37 signature-check kind, 38 ended, 46:39 end status
+   * - 5
+     - 7:0 bit-buffer words written, 20:8 bit read position
+   * - 6
+     - 8:0 operand word count, 9 operand fresh
+   * - 7
+     - 0
+
+A spillable context has no failure recorded, has not taken its last
+macro-instruction and has no blinding pair half written, so those flags are
+not in the record and are 0 after a restore. The bit buffer's current word is
+read again from the restored entries at the read position.
+
+Signals
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_spill_req_valid``, ``o_spill_req_ready``, ``i_spill_req``
+     - sched
+     - spill of a drained job into a free record
+   * - ``i_restore_req_valid``, ``o_restore_req_ready``, ``i_restore_req``
+     - sched
+     - restore of a held record into the job's new slots
+   * - ``o_spill_done_valid``, ``o_spill_done``
+     - sched
+     - {job, record, ok}, after the last write response
+   * - ``o_restore_done_valid``, ``o_restore_done``
+     - sched
+     - {job, record, status}: OK, DMA_READ or CONTEXT_INVALID
+   * - ``o_record_free``, ``o_key_ready``, ``o_write_error``
+     - sched, csr
+     - free records below RECORDS, KEY_READY and WRITE_ERROR, which together allow a spill decision
+   * - ``i_spill_cfg``, ``i_status_clear``, ``o_spill_status``, ``o_spill_events``
+     - csr
+     - SPILL_BASE, SPILL_CTRL and SYS_RID, W1C writes, SPILL_STATUS, and per-queue events for Q_SPILLS, Q_RESTORES and Q_RESTORE_FAILS
+   * - ``o_wr_req``, ``o_wr_data``, ``i_wr_rsp``
+     - dma ``WR_SPILL``
+     - ciphertext of a spill
+   * - ``o_rd_req``, ``i_rd_data``
+     - dma ``RD_RESTORE``
+     - ciphertext of a restore, with the job tag of the lead slot
+   * - context port
+     - seq
+     - context words and bit-buffer entries of a slot, read at a spill and written at a restore, in record order
+   * - ``o_ob_*``, ``i_ob_*``
+     - rev
+     - the 32 beats, count and fresh flag of a slot's operand entry, read at a spill and written at a restore
+   * - ``o_xfer[seg]``, ``i_xfer_rsp[seg]``
+     - seq
+     - one ``XF_READ`` or ``XF_WRITE`` request per segment with ``src = XS_SPILL``, and its read data
+   * - ``i_ent_valid``, ``i_ent_data``, ``o_ent_ready``
+     - top port
+     - the four key words after the scrub
+   * - ``i_scrubbing``
+     - csr
+     - the key is drawn when it falls
+
+Size
+~~~~
+
+Estimated sizes are about 45,000 cells for the AES pipeline (14 round
+stages, round keys in flops), about 35,000 for the one-cycle GHASH
+multiplier, and a few thousand for the record table and the block assembly.
+One layout run routes at most 60,000 cells on the build machine, so make pnr
+takes the AES pipeline and the GHASH multiplier as units of their own, and
+the scheduler with its 16 job entries must stay under 60,000 cells. One AES
+round or one carry-less multiply with its reduction fits a stage well within
+the 3.1 ns clock at the slow corner. None of these figures has been
+measured.
+
 Not built
 ---------
 
 * The use of ``RV_MOD_N``.
 * The statistics counters of the register window 0x0100 to 0x0FFF.
+* The context spill: wdw_spill with its GCM engine, the DMA clients
+  ``RD_RESTORE`` and ``WR_SPILL``, the sequencers' context port, the spill
+  registers and counters, and the scheduler's spill decisions and 16 job
+  entries.
