@@ -23,6 +23,12 @@ The earlier runs on 9acfd41 are listed in the results document, section Runs
 on 9acfd41. The RTL of 9acfd41 is older than this tree's in the scheduler,
 the drain of a program's last macro-instruction and the ring.
 
+Rows DR-24 to DR-28 come from the review of the encrypted context spill,
+which the interface document specifies and which is not built yet. Its
+architecture was worked through the same way before any RTL, and each row
+names the test or run that must cover it. None of these exists yet, so none
+has run.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 25 7 23 20 20
@@ -193,3 +199,38 @@ the drain of a program's last macro-instruction and the ring.
      - the specification now gives SLICE + 2 x L_MM + 40 from the departure, since the displaced job is eligible again only after its own drain, and the bounded wait of the requirement, counted from eligibility, is unchanged and checked by ``a_bounded_wait``
      - ``sched_config_slice`` (SLICE 0 to 0xFFFFFF under traffic), ``top_bounded_wait``, ``top_preempt_last_mm``
      - ``top_bounded_wait`` and ``top_preempt_last_mm`` pass in ``make test``. ``sched_config_slice`` passes on seeds 1, 2 and 3 on this RTL, run alone. It counts each wait from the eligibility that the scheduler's bounded-wait monitor reports and takes the SLICE loaded at the last expiry before it (``weakness:slice_eligibility``). Its two former failures on seed 1 were jobs that were still draining or waiting for operands, and so not eligible, and a raise of SLICE to 8,192 and 512 had taken effect before they became eligible
+
+   * - DR-24
+     - a C2048 spill takes about 4,300 cycles, longer than the default slice. A standby job of a reserved set runs whatever its deficit, so at the next expiry the job being spilled takes its segments and runs while its bank is copied out. The record then mixes old and new words under a valid tag, and the restored job returns a wrong result with status OK
+     - high
+     - from the spill decision until its restore has ended, a job is neither ready nor eligible, its context issues nothing, and the reserved-set rule does not apply to it
+     - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible
+     - not run, the test does not exist yet
+
+   * - DR-25
+     - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time
+     - medium
+     - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, and the read address channel alternates between it and the other clients at each burst
+     - ``top_restore_rate`` (a 66,624-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
+     - not run, the tests do not exist yet
+
+   * - DR-26
+     - a queue's only job is spilled, then software clears the queue's ENABLE, or QUOTA is 1. A disabled queue is not backlogged and earns no credit, and the pointer stops only at queues with positive deficit, so the job is never restored and BUSY stays 1
+     - high
+     - a spilled job is a waiting job exempt from the ENABLE and QUOTA tests, keeps its queue backlogged, and comes before the queue's head descriptor
+     - ``top_spill_disabled_queue`` (spill a queue's only job, clear ENABLE, and wait for its completion record with the model's result and for BUSY = 0) and ``top_spill_quota_one`` (the same with QUOTA 1 and a second descriptor in the ring)
+     - not run, the tests do not exist yet
+
+   * - DR-27
+     - a C4096 RSA_SIGN holds s_q in wdw_rev's operand entry of its slot from the q half to the Garner step. It is spilled, another tenant's job uses the slot and leaves its secret exponent there, and the sign is restored into the same slot, so the Garner step mixes the other tenant's exponent into a signature that the first tenant can undo
+     - high
+     - the record holds every per-slot state outside the bank that a later instruction reads (the list is in the units document under wdw_spill), and each is cleared at the end of every spill and written into the new slot at the restore
+     - ``top_spill_rsa4096_halves`` (a C4096 RSA_SIGN spilled between its halves while another tenant's MODEXP with a secret exponent uses the slot, its signature verified with OpenSSL), and an assertion that every per-slot state of that list is zero after every spill
+     - not run, the test and the assertion do not exist yet
+
+   * - DR-28
+     - an AES-256 pipeline of about 45,000 cells and a GHASH multiplier of about 35,000 exceed the 60,000 cells that one layout run routes on the build machine, and the scheduler grows with 16 job entries
+     - medium
+     - make pnr takes the AES pipeline and the GHASH multiplier as units of their own, each under 60,000 cells, and the scheduler stays under 60,000 cells
+     - make synth of each of the three, and make pnr of both spill units and of the scheduler
+     - not run, the spill units are not built
