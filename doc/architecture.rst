@@ -45,6 +45,8 @@ Units
      - four sequencers, one per segment, with two job contexts each, the ROM programs and a Montgomery-multiplication engine per sequencer
    * - wdw_rev
      - CRT reverse converter, constant-time final reduction, range, zero and on-curve checks, the verify compare and the multi-word binary steps of key setup, scalar blinding and CRT recombination
+   * - wdw_spill
+     - context spill and restore (not built yet): AES-256-GCM at one block per cycle, spill key drawn from the entropy port, and a record table with IV, tag and job identity per record (see Context spill)
 
 Data path
 ---------
@@ -353,6 +355,123 @@ releases its key use before the completion record is queued. KEY_DELETE and
 the key setup of EC_PRIV and X25519_PRIV keys run in wdw_keys alone and take
 no bank.
 
+Context spill
+-------------
+
+Release 1.0 keeps every admitted job in its bank until the job ends. A C2048
+job holds one bank on all four segments, so at most two are resident, and
+the fair share is missed (see Fair-share bound). Context spill removes that
+limit. It is specified in the interface document and in the units document
+under wdw_spill, and it is not built yet.
+
+When the admission pointer has reserved a bank set, the scheduler may write
+the jobs resident there out to the spill area in host memory instead of
+letting them run to completion. Each spilled job leaves its banks encrypted
+and authenticated, the banks are zeroized and freed, and the job is later
+restored into any free bank set of its shape, another bank or another
+segment or pair included. Eight records give up to 16 jobs in flight.
+
+The work is split as follows. wdw_sched decides what is spilled and restored
+and grows from eight slot records to 16 job entries. A job keeps its job
+number while it is in flight, and a slot maps to the job that holds it, so
+DMA tags, generations and the requests of wdw_keys and wdw_rev keep naming
+slots, and a restored job takes a fresh generation in its new slot. The
+sequencers save and load a context through a context port, the transfer bus
+of each segment moves the bank words, wdw_dma carries the record with a
+restore read client and a spill write client, and the new unit wdw_spill
+holds the key and the record table and does the cryptography.
+
+Record
+~~~~~~
+
+A record holds all that a drained job keeps on the engine: the bank words of
+the variables its program uses, for every lane of every segment it holds,
+its sequencer context, the bit buffer and the reverse converter's operand
+entry of its slot, and for a split RSA sign both halves. The operand entry is
+where s_q waits between the q half and the Garner step of a C4096 sign,
+which is why every such per-slot state is listed in the units document, saved
+in the record, cleared after every spill and written into the new slot at the
+restore. A job is spilled and restored whole, in one record. The largest
+record, a C4096 MODEXP or RSA_PUB job, is 99,392 bytes, and the records sit
+131,072 bytes apart from SPILL_BASE.
+
+Cipher
+~~~~~~
+
+Records are protected with AES-256 in GCM mode. At the end of the start-up
+scrub the engine takes a 256-bit key from the entropy port, expands its round
+keys and forms the hash key. No register or port reads the key, and a reset
+loses it. Every spill takes its 96-bit IV from a 64-bit counter that only
+counts up while the key lives, so no IV repeats. The tag, the IV and the job's
+identity (record, queue, tenant, class and program) stay in wdw_spill's
+record table, and the identity is the additional authenticated data. Only
+ciphertext leaves the engine, and a record that is changed, replayed or
+swapped with another fails its tag, so its job ends with CONTEXT_INVALID.
+
+The AES pipeline and the GHASH multiplier each take one 128-bit block per
+cycle, which matches the 16 bytes per cycle of the AXI4 port. Counter mode
+decrypts with the forward cipher, so only that is built. A restore at the
+specified memory latency of 100 cycles needs about eight bursts in flight,
+where the other read clients keep at most one, so the restore client has a
+128-beat buffer of its own, holds up to 8 of the 16 reads in flight, and takes
+every other burst on the read address channel when other clients are also
+waiting. A C2048 MODEXP record of about 65 KB then moves in about 4,300
+cycles each way.
+
+Spill scheduling
+~~~~~~~~~~~~~~~~
+
+Spilling replaces only the run-to-completion of a reserved bank set. At a
+slice expiry, if every job resident in the reserved set is spillable, all of
+them are spilled. A job is spillable when spilling is enabled and a record is
+free, its queue is overdrawn, it is drained at an MM boundary or leaves its
+segments at that expiry, it has nothing outstanding on the DMA, wdw_fwd,
+wdw_rev or the key store and no blinding-pair write-back open, and it has run
+since it arrived and held its banks for SPILL_HOLD expiries. From the
+decision until its restore ends the job is neither ready nor eligible, so no
+context runs on a bank while it is copied out or in.
+
+A spilled job waits at its queue ahead of the next descriptor. It is exempt
+from the ENABLE and QUOTA tests and keeps its queue backlogged, so every job
+already taken still runs to completion as release 1.0 promises. It keeps its
+QUOTA place, its key use and its key lock. Restoring is an admission through
+the same pointer and reservation. Spill and restore cycles are not charged,
+and the other bank of each segment keeps computing while they run.
+
+Spilling happens only for a reservation, that is only when another queue's
+job waits. A job that runs alone is therefore never spilled, and the decision
+depends on deficits, the slice timer and job state but never on data, so the
+constant-time behaviour of release 1.0 stands. With spilling disabled and no
+record in use the engine behaves exactly as release 1.0.
+
+Errors
+~~~~~~
+
+A write error abandons the spill without failing anything. The job keeps its
+banks, and no further spill starts until software clears WRITE_ERROR. A read
+error or a tag mismatch at a restore ends the job with DMA_READ or
+CONTEXT_INVALID and zeroizes the new bank set. An abort reaches a spilled job
+without restoring it, and a transfer in progress first ends. A reset loses
+every job as before, and a new key is drawn after the scrub.
+
+Budgets of the spill
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Budget
+     - Estimate
+   * - fair share
+     - an overdrawn job leaves a reserved set after at most SPILL_HOLD slices and one drain, so the J term of the fair-share bound falls from about 1.9 million lane-cycles to 64 (SLICE + L_MM + 40), 284,288 at the default slice and SPILL_HOLD 1. The bound then becomes 634,112 lane-cycles for a weight-1 queue of the 1:1:2:4 mix, against its margin of 0.8 million (interface document, section Bounds with spill)
+   * - area
+     - about 45,000 cells for the AES pipeline (14 round stages, round keys in flops), about 35,000 for the one-cycle GHASH multiplier, and the record table in flops. One layout run routes at most 60,000 cells on the build machine, so make pnr takes the AES pipeline and the GHASH multiplier as units of their own, and the scheduler with 16 job entries stays under 60,000 cells
+   * - timing
+     - one AES round, or one carry-less multiply with its reduction, per stage, well inside the 3.1 ns clock at the slow corner
+
+These are estimates made before any RTL. No make target measures them yet.
+
 Isolation
 ---------
 
@@ -421,6 +540,10 @@ Memories
      - 2
      - 64 and 128 counters of 48 bits
      - one 1R1W register file of 64 bits per word each
+   * - spill record table (not built)
+     - 1
+     - 8 records of state, job, identity, IV and tag
+     - flops
 
 Budgets
 -------
@@ -530,8 +653,10 @@ share over 2 million cycles against its margin of 0.8 million. This holds
 whatever the admission, reservation, refill or run order. The fair-share
 target of the interface document is therefore a stated limit of this release
 and is listed in the known issues. Meeting it needs more than two resident
-jobs per segment, which is the encrypted context spill that the customer's
-requirements list as later work.
+jobs per segment. That is what the encrypted context spill (section Context
+spill) lifts: an overdrawn job then leaves a reserved set after at most
+SPILL_HOLD slices and one drain, which replaces J. The spill is specified but
+not built, so the limit of release 1.0 stands on this tree.
 
 Build options
 -------------
