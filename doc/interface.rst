@@ -1460,8 +1460,8 @@ spilling as follows:
 2. Write SPILL_BASE_LO, SPILL_BASE_HI and SPILL_CTRL with the RECORDS, the
    SPILL_HOLD and ENABLE = 1.
 
-To move or shrink the area, the driver clears ENABLE, waits until SPILL_STATUS.IN_USE reads 0 and
-then writes the new values.
+To move or shrink the area, the driver clears ENABLE, waits until
+SPILL_STATUS.IN_USE reads 0 and then writes the new values.
 
 Spill area
 ~~~~~~~~~~
@@ -1727,9 +1727,9 @@ key use and, for RSA_SIGN, its key lock.
 
 Restoring is an admission: the same pointer, reservation and choice of bank
 set, into any free bank set of the job's shape (another bank, and for one and
-two-segment jobs another segment or pair). The job is resident from its
-restore on and can become ready and eligible only when the restore has ended
-with a matching tag.
+two-segment jobs another segment or pair). The job is resident from the
+start of its restore and can become ready and eligible only when the restore
+has ended with a matching tag.
 
 Spill and restore cycles are not charged to the queue and are not counted in
 Q_LANE_CYCLES or SEG_BUSY. The drain of a job that leaves its segments to be

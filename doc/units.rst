@@ -1477,7 +1477,10 @@ fixed 4 cycles after it is issued. The transfers go to a bank that runs no
 context and take a turn in the bus arbitration like any other source, so the
 other bank's loads and key transfers can slow a spill but never stop it. The
 bit-buffer entries at or above the context's fill count and the operand beats
-past the slot's operand are sent as zero.
+past the slot's operand are sent as zero. Operand beat k is word k of the
+slot's entry in the operand buffer, the most significant 128 bits of the
+operand first, as wdw_rev holds it, and bank word j is sent as the 64-bit
+value read, little-endian in the block.
 
 Restore
 ~~~~~~~
