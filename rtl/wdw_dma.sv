@@ -5,7 +5,9 @@ module wdw_dma
     parameter int unsigned MAX_READS = 16,
     parameter int unsigned MAX_WRITES = 8,
     parameter int unsigned RD_BUF_BEATS = 16,
-    parameter int unsigned WR_BUF_BEATS = 32
+    parameter int unsigned WR_BUF_BEATS = 32,
+    parameter int unsigned RESTORE_READS = 8,
+    parameter int unsigned RESTORE_BEATS = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,6 +63,27 @@ module wdw_dma
     output logic       [NUM_WR-1:0] o_wr_rsp_valid,
     output dma_wrsp_t  [NUM_WR-1:0] o_wr_rsp,
 
+    // spill write client
+    input  logic           i_spill_req_valid,
+    output logic           o_spill_req_ready,
+    input  dma_spill_req_t i_spill_req,
+    input  logic           i_spill_valid,
+    output logic           o_spill_ready,
+    input  dma_wdata_t     i_spill_data,
+    output logic           o_spill_done,
+    output logic           o_spill_err,
+
+    // restore read client
+    input  logic           i_restore_req_valid,
+    output logic           o_restore_req_ready,
+    input  dma_spill_req_t i_restore_req,
+    output logic           o_restore_valid,
+    input  logic           i_restore_ready,
+    output dma_restore_t   o_restore_data,
+
+    // requester ID of spill and restore transfers
+    input logic [RID_W-1:0] i_sys_rid,
+
     // job tracking
     input  logic     [NUM_SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     output logic     [NUM_SLOTS-1:0]            o_slot_busy,
@@ -71,68 +94,142 @@ module wdw_dma
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned OPEN_W = 7;
+  localparam int unsigned RD_CLIENTS = NUM_RD + 1;
+  localparam int unsigned WR_CLIENTS = NUM_WR + 1;
+  localparam int unsigned SPILL = NUM_WR;
+  localparam int unsigned RESTORE = NUM_RD;
 
-  logic                                   rd_hold;
-  logic                                   wr_hold;
-  logic                                   rd_drop_valid;
-  logic     [     SLOT_W-1:0]             rd_drop_slot;
-  logic                                   rd_err_valid;
-  job_tag_t                               rd_err_tag;
-  logic                                   wr_err_valid;
-  job_tag_t                               wr_err_tag;
+  // every client's request in beats, the spill and restore clients last with SYS_RID and no job
+  logic           [ RD_CLIENTS-1:0]             rd_req_valid;
+  logic           [ RD_CLIENTS-1:0]             rd_req_ready;
+  dma_burst_req_t [ RD_CLIENTS-1:0]             rd_req;
+  logic           [ WR_CLIENTS-1:0]             wr_req_valid;
+  logic           [ WR_CLIENTS-1:0]             wr_req_ready;
+  dma_burst_req_t [ WR_CLIENTS-1:0]             wr_req;
+  logic           [ WR_CLIENTS-1:0]             wr_valid;
+  logic           [ WR_CLIENTS-1:0]             wr_ready;
+  dma_wdata_t     [ WR_CLIENTS-1:0]             wr_data;
+  logic           [ WR_CLIENTS-1:0]             wr_rsp_valid;
+  dma_wrsp_t      [ WR_CLIENTS-1:0]             wr_rsp;
 
-  logic                                   rd_errq_pop;
-  logic                                   rd_errq_empty;
-  job_tag_t                               rd_errq_head;
-  logic     [ERR_COUNT_W-1:0]             rd_errq_count;
-  logic                                   wr_errq_pop;
-  logic                                   wr_errq_empty;
-  job_tag_t                               wr_errq_head;
-  logic     [ERR_COUNT_W-1:0]             wr_errq_count;
-  logic                                   err_pick_write_r;
+  logic                                         rd_hold;
+  logic                                         wr_hold;
+  logic                                         rd_drop_valid;
+  logic           [     SLOT_W-1:0]             rd_drop_slot;
+  logic                                         rd_err_valid;
+  job_tag_t                                     rd_err_tag;
+  logic                                         wr_err_valid;
+  job_tag_t                                     wr_err_tag;
 
-  logic     [  NUM_SLOTS-1:0][OPEN_W-1:0] open_r;
-  logic     [     NUM_RD-1:0]             rd_open;
-  logic     [     NUM_RD-1:0]             rd_close;
-  logic     [     NUM_WR-1:0]             wr_open;
-  logic     [     NUM_WR-1:0]             wr_close;
+  logic                                         rd_errq_pop;
+  logic                                         rd_errq_empty;
+  job_tag_t                                     rd_errq_head;
+  logic           [ERR_COUNT_W-1:0]             rd_errq_count;
+  logic                                         wr_errq_pop;
+  logic                                         wr_errq_empty;
+  job_tag_t                                     wr_errq_head;
+  logic           [ERR_COUNT_W-1:0]             wr_errq_count;
+  logic                                         err_pick_write_r;
+
+  logic           [  NUM_SLOTS-1:0][OPEN_W-1:0] open_r;
+  logic           [     NUM_RD-1:0]             rd_open;
+  logic           [     NUM_RD-1:0]             rd_close;
+  logic           [     NUM_WR-1:0]             wr_open;
+  logic           [     NUM_WR-1:0]             wr_close;
+
+  always_comb begin
+    for (int c = 0; c < NUM_RD; c++) begin
+      rd_req_valid[c] = i_rd_req_valid[c];
+      rd_req[c] = '{
+          addr: i_rd_req[c].addr,
+          beats: DMA_BEATS_W'(i_rd_req[c].nbytes >> 4),
+          rid: i_rd_req[c].rid,
+          tag: i_rd_req[c].tag
+      };
+    end
+    rd_req_valid[RESTORE] = i_restore_req_valid;
+    rd_req[RESTORE] = '{
+        addr: i_restore_req.addr,
+        beats: i_restore_req.beats,
+        rid: i_sys_rid,
+        tag: '0
+    };
+
+    for (int c = 0; c < NUM_WR; c++) begin
+      wr_req_valid[c] = i_wr_req_valid[c];
+      wr_req[c] = '{
+          addr: i_wr_req[c].addr,
+          beats: DMA_BEATS_W'(i_wr_req[c].nbytes >> 4),
+          rid: i_wr_req[c].rid,
+          tag: i_wr_req[c].tag
+      };
+      wr_valid[c] = i_wr_valid[c];
+      wr_data[c] = i_wr_data[c];
+    end
+    wr_req_valid[SPILL] = i_spill_req_valid;
+    wr_req[SPILL] = '{
+        addr: i_spill_req.addr,
+        beats: i_spill_req.beats,
+        rid: i_sys_rid,
+        tag: '0
+    };
+    wr_valid[SPILL] = i_spill_valid;
+    wr_data[SPILL] = i_spill_data;
+  end
+
+  assign o_rd_req_ready      = rd_req_ready[NUM_RD-1:0];
+  assign o_restore_req_ready = rd_req_ready[RESTORE];
+  assign o_wr_req_ready      = wr_req_ready[NUM_WR-1:0];
+  assign o_spill_req_ready   = wr_req_ready[SPILL];
+  assign o_wr_ready          = wr_ready[NUM_WR-1:0];
+  assign o_spill_ready       = wr_ready[SPILL];
+  assign o_wr_rsp_valid      = wr_rsp_valid[NUM_WR-1:0];
+  assign o_wr_rsp            = wr_rsp[NUM_WR-1:0];
+  assign o_spill_done        = wr_rsp_valid[SPILL];
+  assign o_spill_err         = wr_rsp[SPILL].err;
 
   wdw_dma_rd #(
-      .MAX_BURST(MAX_BURST),
-      .MAX_READS(MAX_READS),
-      .BUF_BEATS(RD_BUF_BEATS)
+      .MAX_BURST    (MAX_BURST),
+      .MAX_READS    (MAX_READS),
+      .BUF_BEATS    (RD_BUF_BEATS),
+      .RESTORE_READS(RESTORE_READS),
+      .RESTORE_BEATS(RESTORE_BEATS)
   ) u_rd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_axi_arvalid(o_axi_arvalid),
-      .i_axi_arready(i_axi_arready),
-      .o_axi_arid   (o_axi_arid),
-      .o_axi_araddr (o_axi_araddr),
-      .o_axi_arlen  (o_axi_arlen),
-      .o_axi_arsize (o_axi_arsize),
-      .o_axi_arburst(o_axi_arburst),
-      .o_axi_aruser (o_axi_aruser),
-      .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (o_axi_rready),
-      .i_axi_rid    (i_axi_rid),
-      .i_axi_rdata  (i_axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast),
-      .i_req_valid  (i_rd_req_valid),
-      .o_req_ready  (o_rd_req_ready),
-      .i_req        (i_rd_req),
-      .o_valid      (o_rd_valid),
-      .i_ready      (i_rd_ready),
-      .o_data       (o_rd_data),
-      .i_slot_gen   (i_slot_gen),
-      .i_hold       (rd_hold),
-      .o_drop_valid (rd_drop_valid),
-      .o_drop_slot  (rd_drop_slot),
-      .o_err_valid  (rd_err_valid),
-      .o_err_tag    (rd_err_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_axi_arvalid  (o_axi_arvalid),
+      .i_axi_arready  (i_axi_arready),
+      .o_axi_arid     (o_axi_arid),
+      .o_axi_araddr   (o_axi_araddr),
+      .o_axi_arlen    (o_axi_arlen),
+      .o_axi_arsize   (o_axi_arsize),
+      .o_axi_arburst  (o_axi_arburst),
+      .o_axi_aruser   (o_axi_aruser),
+      .i_axi_rvalid   (i_axi_rvalid),
+      .o_axi_rready   (o_axi_rready),
+      .i_axi_rid      (i_axi_rid),
+      .i_axi_rdata    (i_axi_rdata),
+      .i_axi_rresp    (i_axi_rresp),
+      .i_axi_rlast    (i_axi_rlast),
+      .i_req_valid    (rd_req_valid),
+      .o_req_ready    (rd_req_ready),
+      .i_req          (rd_req),
+      .o_valid        (o_rd_valid),
+      .i_ready        (i_rd_ready),
+      .o_data         (o_rd_data),
+      .o_restore_valid(o_restore_valid),
+      .i_restore_ready(i_restore_ready),
+      .o_restore_data (o_restore_data),
+      .i_slot_gen     (i_slot_gen),
+      .i_hold         (rd_hold),
+      .o_drop_valid   (rd_drop_valid),
+      .o_drop_slot    (rd_drop_slot),
+      .o_err_valid    (rd_err_valid),
+      .o_err_tag      (rd_err_tag)
   );
 
   wdw_dma_wr #(
+      .CLIENTS   (WR_CLIENTS),
       .MAX_BURST (MAX_BURST),
       .MAX_WRITES(MAX_WRITES),
       .BUF_BEATS (WR_BUF_BEATS)
@@ -156,14 +253,14 @@ module wdw_dma
       .o_axi_bready (o_axi_bready),
       .i_axi_bid    (i_axi_bid),
       .i_axi_bresp  (i_axi_bresp),
-      .i_req_valid  (i_wr_req_valid),
-      .o_req_ready  (o_wr_req_ready),
-      .i_req        (i_wr_req),
-      .i_valid      (i_wr_valid),
-      .o_ready      (o_wr_ready),
-      .i_data       (i_wr_data),
-      .o_rsp_valid  (o_wr_rsp_valid),
-      .o_rsp        (o_wr_rsp),
+      .i_req_valid  (wr_req_valid),
+      .o_req_ready  (wr_req_ready),
+      .i_req        (wr_req),
+      .i_valid      (wr_valid),
+      .o_ready      (wr_ready),
+      .i_data       (wr_data),
+      .o_rsp_valid  (wr_rsp_valid),
+      .o_rsp        (wr_rsp),
       .i_hold       (wr_hold),
       .o_err_valid  (wr_err_valid),
       .o_err_tag    (wr_err_tag)
@@ -275,6 +372,11 @@ module wdw_dma
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_RD; c++) begin : g_rd_check
+    a_rd_request_bytes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_req_valid[c] && o_rd_req_ready[c] |-> i_rd_req[c].nbytes[3:0] == 4'd0)
+    else $error("wdw_dma: read client %0d request not in whole beats", c);
+
     a_rd_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_rd_valid[c] && !i_rd_ready[c] |=> o_rd_valid[c] && $stable(
@@ -283,11 +385,24 @@ module wdw_dma
     else $error("wdw_dma: read client %0d beat changed while stalled", c);
   end
 
+  for (genvar c = 0; c < NUM_WR; c++) begin : g_wr_check
+    a_wr_request_bytes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_req_valid[c] && o_wr_req_ready[c] |-> i_wr_req[c].nbytes[3:0] == 4'd0)
+    else $error("wdw_dma: write client %0d request not in whole beats", c);
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> o_rd_req_ready == '0 && o_wr_req_ready == '0 && o_wr_ready == '0
+      && !o_spill_req_ready && !o_spill_ready && !o_restore_req_ready
       && !o_axi_rready && !o_axi_bready)
   else $error("wdw_dma: transfer accepted in reset");
+
+  // spill and restore traffic never reaches the job paths
+  a_spill_not_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spill_done |-> !wr_rsp[SPILL].tag.is_job)
+  else $error("wdw_dma: spill response with a job tag");
 
   a_err_job_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err.tag.is_job)

@@ -4,15 +4,16 @@ module wdw_dma_burst
     parameter  int unsigned CLIENTS    = 4,
     parameter  int unsigned MAX_BURST  = 16,
     parameter  int unsigned MAX_BURSTS = 16,
+    parameter  bit          ALTERNATE  = 1'b0,
     localparam int unsigned CLIENT_W   = (CLIENTS > 1) ? $clog2(CLIENTS) : 1,
     localparam int unsigned BURST_W    = $clog2(MAX_BURST + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic     [CLIENTS-1:0] i_req_valid,
-    output logic     [CLIENTS-1:0] o_req_ready,
-    input  dma_req_t [CLIENTS-1:0] i_req,
+    input  logic           [CLIENTS-1:0] i_req_valid,
+    output logic           [CLIENTS-1:0] o_req_ready,
+    input  dma_burst_req_t [CLIENTS-1:0] i_req,
 
     input  logic [ CLIENTS-1:0]              i_room,
     input  logic                             i_issue_en,
@@ -35,7 +36,10 @@ module wdw_dma_burst
     output logic     [CLIENTS-1:0] o_info_empty
 );
 
-  localparam int unsigned BEATS_W = DMA_LEN_W - 4 + 1;
+  localparam int unsigned BEATS_W = DMA_BEATS_W;
+  // with ALTERNATE the last client takes turns with the round robin of the others
+  localparam int unsigned OTHERS = ALTERNATE ? CLIENTS - 1 : CLIENTS;
+  localparam int unsigned STEP_W = CLIENT_W + 1;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned INFO_W = $bits(job_tag_t) + 1;
   localparam int unsigned INFO_COUNT_W = $clog2(MAX_BURSTS + 1);
@@ -53,6 +57,10 @@ module wdw_dma_burst
   logic     [ CLIENTS-1:0]              grant;
   logic     [CLIENT_W-1:0]              grant_index;
   logic     [CLIENT_W-1:0]              rr_last_r;
+  logic                                 alternate_grant;
+  logic                                 alternate_last_r;
+  logic     [ CLIENTS-1:0]              pick;
+  logic     [CLIENT_W-1:0]              pick_index;
   logic                                 ax_load;
   logic     [ CLIENTS-1:0]              info_full;
 
@@ -86,14 +94,27 @@ module wdw_dma_burst
   assign ax_load = !o_axi_axvalid || i_axi_axready;
 
   always_comb begin
+    pick = '0;
+    pick_index = '0;
+    for (int step = 1; step <= OTHERS; step++) begin
+      logic [STEP_W-1:0] c;
+      c = STEP_W'(rr_last_r) + STEP_W'(step);
+      if (c >= STEP_W'(OTHERS)) c = c - STEP_W'(OTHERS);
+      if (eligible[c[CLIENT_W-1:0]] && pick == '0) begin
+        pick[c[CLIENT_W-1:0]] = 1'b1;
+        pick_index = c[CLIENT_W-1:0];
+      end
+    end
+
     grant = '0;
     grant_index = '0;
-    for (int step = 1; step <= CLIENTS; step++) begin
-      logic [CLIENT_W-1:0] c;
-      c = rr_last_r + CLIENT_W'(step);
-      if (ax_load && i_issue_en && eligible[c] && grant == '0) begin
-        grant[c] = 1'b1;
-        grant_index = CLIENT_W'(c);
+    if (ax_load && i_issue_en) begin
+      if (ALTERNATE && eligible[CLIENTS-1] && (pick == '0 || !alternate_last_r)) begin
+        grant[CLIENTS-1] = 1'b1;
+        grant_index = CLIENT_W'(CLIENTS - 1);
+      end else begin
+        grant = pick;
+        grant_index = pick_index;
       end
     end
   end
@@ -118,7 +139,7 @@ module wdw_dma_burst
       end else if (i_req_valid[c] && o_req_ready[c]) begin
         active_r[c]     <= 1'b1;
         addr_r[c]       <= i_req[c].addr;
-        beats_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
+        beats_left_r[c] <= i_req[c].beats;
         tag_r[c]        <= i_req[c].tag;
         rid_r[c]        <= i_req[c].rid;
       end else if (grant[c]) begin
@@ -148,8 +169,7 @@ module wdw_dma_burst
 `ifndef SYNTHESIS
     a_request_shape :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] && o_req_ready[c] |-> i_req[c].addr[3:0] == 4'd0
-        && i_req[c].nbytes[3:0] == 4'd0 && i_req[c].nbytes != '0)
+        i_req_valid[c] && o_req_ready[c] |-> i_req[c].addr[3:0] == 4'd0 && i_req[c].beats != '0)
     else $error("wdw_dma_burst: client %0d request not in whole beats", c);
 `endif
   end
@@ -162,7 +182,6 @@ module wdw_dma_burst
       o_axi_axaddr  <= '0;
       o_axi_axlen   <= '0;
       o_axi_axuser  <= '0;
-      rr_last_r     <= '0;
     end else if (ax_load) begin
       o_axi_axvalid <= (grant != '0);
       if (grant != '0) begin
@@ -170,8 +189,20 @@ module wdw_dma_burst
         o_axi_axaddr <= addr_r[grant_index];
         o_axi_axlen  <= 8'(burst_beats[grant_index] - 1'b1);
         o_axi_axuser <= rid_r[grant_index];
-        rr_last_r    <= grant_index;
       end
+    end
+  end
+
+  // turns
+  assign alternate_grant = ALTERNATE && grant[CLIENTS-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_last_r        <= '0;
+      alternate_last_r <= 1'b0;
+    end else if (grant != '0) begin
+      alternate_last_r <= alternate_grant;
+      if (!alternate_grant) rr_last_r <= grant_index;
     end
   end
 
@@ -189,6 +220,23 @@ module wdw_dma_burst
       o_axi_axid
   ))
   else $error("wdw_dma_burst: address changed while stalled");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
+  else $error("wdw_dma_burst: more than one burst granted");
+
+  if (ALTERNATE) begin : g_alternate_check
+    // the last client never takes two bursts in a row while another client has one ready
+    a_alternate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant[CLIENTS-1] && pick != '0 |-> !alternate_last_r)
+    else $error("wdw_dma_burst: client %0d took two turns in a row", CLIENTS - 1);
+
+    a_others_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick != '0 && ax_load && i_issue_en && alternate_last_r |-> grant == pick)
+    else $error("wdw_dma_burst: the other clients lost their turn");
+  end
 
   a_ax_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,9 @@ module wdw_dma_rd
 #(
     parameter int unsigned MAX_BURST = 16,
     parameter int unsigned MAX_READS = 16,
-    parameter int unsigned BUF_BEATS = 16
+    parameter int unsigned BUF_BEATS = 16,
+    parameter int unsigned RESTORE_READS = 8,
+    parameter int unsigned RESTORE_BEATS = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,12 +25,18 @@ module wdw_dma_rd
     input  logic [         1:0] i_axi_rresp,
     input  logic                i_axi_rlast,
 
-    input  logic       [NUM_RD-1:0] i_req_valid,
-    output logic       [NUM_RD-1:0] o_req_ready,
-    input  dma_req_t   [NUM_RD-1:0] i_req,
+    // the job clients, then the restore client
+    input  logic           [NUM_RD:0] i_req_valid,
+    output logic           [NUM_RD:0] o_req_ready,
+    input  dma_burst_req_t [NUM_RD:0] i_req,
+
     output logic       [NUM_RD-1:0] o_valid,
     input  logic       [NUM_RD-1:0] i_ready,
     output dma_rdata_t [NUM_RD-1:0] o_data,
+
+    output logic         o_restore_valid,
+    input  logic         i_restore_ready,
+    output dma_restore_t o_restore_data,
 
     input logic [NUM_SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     input logic                            i_hold,
@@ -42,7 +50,11 @@ module wdw_dma_rd
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned SPACE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned READS_W = $clog2(MAX_READS + 1);
-  localparam int unsigned CLIENT_W = $clog2(NUM_RD);
+  localparam int unsigned CLIENTS = NUM_RD + 1;
+  localparam int unsigned CLIENT_W = $clog2(CLIENTS);
+  localparam int unsigned JOB_CLIENT_W = $clog2(NUM_RD);
+  localparam int unsigned RESTORE = NUM_RD;
+  localparam int unsigned RESTORE_READS_W = $clog2(RESTORE_READS + 1);
 
   typedef struct packed {
     job_tag_t tag;
@@ -50,39 +62,44 @@ module wdw_dma_rd
   } burst_info_t;
 
   // request splitting
-  logic        [  NUM_RD-1:0]              room;
-  logic        [  NUM_RD-1:0]              grant;
-  logic        [  NUM_RD-1:0][BURST_W-1:0] burst_beats;
-  logic        [  NUM_RD-1:0][SPACE_W-1:0] space_r;
-  logic        [ READS_W-1:0]              reads_r;
+  logic         [        CLIENTS-1:0]              room;
+  logic         [        CLIENTS-1:0]              grant;
+  logic         [        CLIENTS-1:0][BURST_W-1:0] burst_beats;
+  logic         [         NUM_RD-1:0][SPACE_W-1:0] space_r;
+  logic         [        READS_W-1:0]              reads_r;
+  logic         [RESTORE_READS_W-1:0]              restore_reads_r;
+  logic                                            restore_room;
 
   // burst bookkeeping per ID
-  logic        [  NUM_RD-1:0]              info_pop;
-  job_tag_t    [  NUM_RD-1:0]              info_tag;
-  logic        [  NUM_RD-1:0]              info_last;
-  logic        [  NUM_RD-1:0]              info_empty;
+  logic         [        CLIENTS-1:0]              info_pop;
+  job_tag_t     [        CLIENTS-1:0]              info_tag;
+  logic         [        CLIENTS-1:0]              info_last;
+  logic         [        CLIENTS-1:0]              info_empty;
 
   // registered R beat
-  logic                                    r_valid_r;
-  logic        [CLIENT_W-1:0]              r_client_r;
-  logic        [  DATA_W-1:0]              r_data_r;
-  logic                                    r_err_r;
-  logic                                    r_last_r;
-  burst_info_t                             r_info;
-  logic                                    r_dead;
-  logic                                    r_req_end;
-  logic        [  NUM_RD-1:0]              req_err_r;
+  logic                                            r_valid_r;
+  logic         [       CLIENT_W-1:0]              r_client_r;
+  logic         [         DATA_W-1:0]              r_data_r;
+  logic                                            r_err_r;
+  logic                                            r_last_r;
+  burst_info_t                                     r_info;
+  logic                                            r_restore;
+  logic                                            r_dead;
+  logic                                            r_req_end;
+  logic         [        CLIENTS-1:0]              req_err_r;
 
   // client beat buffers
-  dma_rdata_t                              beat_in;
-  logic        [  NUM_RD-1:0]              beat_free;
-  logic        [  NUM_RD-1:0]              beat_drop;
+  dma_rdata_t                                      beat_in;
+  logic         [         NUM_RD-1:0]              beat_free;
+  logic         [         NUM_RD-1:0]              beat_drop;
+  dma_restore_t                                    restore_in;
 
-  // requests split into bursts and issued on AR
+  // requests split into bursts and issued on AR, the restore client taking turns with the others
   wdw_dma_burst #(
-      .CLIENTS   (NUM_RD),
+      .CLIENTS   (CLIENTS),
       .MAX_BURST (MAX_BURST),
-      .MAX_BURSTS(MAX_READS)
+      .MAX_BURSTS(MAX_READS),
+      .ALTERNATE (1'b1)
   ) u_burst (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -143,8 +160,19 @@ module wdw_dma_rd
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_reads_r <= '0;
+    end else begin
+      restore_reads_r <= restore_reads_r + RESTORE_READS_W'(grant[RESTORE])
+          - RESTORE_READS_W'(r_valid_r && r_last_r && r_restore);
+    end
+  end
+
+  assign room[RESTORE] = restore_room && (restore_reads_r < RESTORE_READS_W'(RESTORE_READS));
+
   // read data register
-  assign o_axi_rready = !i_hold && i_rst_n;
+  assign o_axi_rready  = !i_hold && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,7 +193,8 @@ module wdw_dma_rd
 
   // dispatch to the client of the ID
   assign r_info = '{tag: info_tag[r_client_r], req_last: info_last[r_client_r]};
-  assign r_dead = r_info.tag.is_job && (i_slot_gen[r_info.tag.slot] != r_info.tag.gen);
+  assign r_restore = (r_client_r == CLIENT_W'(RESTORE));
+  assign r_dead = !r_restore && r_info.tag.is_job && (i_slot_gen[r_info.tag.slot] != r_info.tag.gen);
   assign r_req_end = r_last_r && r_info.req_last;
 
   always_comb begin
@@ -173,8 +202,10 @@ module wdw_dma_rd
     beat_in.last = r_req_end;
     beat_in.err  = r_err_r;
     beat_in.tag  = r_info.tag;
+    for (int c = 0; c < CLIENTS; c++) begin
+      info_pop[c] = r_valid_r && r_last_r && (r_client_r == CLIENT_W'(c));
+    end
     for (int c = 0; c < NUM_RD; c++) begin
-      info_pop[c]  = r_valid_r && r_last_r && (r_client_r == CLIENT_W'(c));
       beat_drop[c] = r_valid_r && r_dead && (r_client_r == CLIENT_W'(c));
     end
   end
@@ -211,8 +242,8 @@ module wdw_dma_rd
   ) u_rbuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (r_valid_r && !r_dead),
-      .i_push_client(r_client_r),
+      .i_push       (r_valid_r && !r_dead && !r_restore),
+      .i_push_client(r_client_r[JOB_CLIENT_W-1:0]),
       .i_push_beat  (beat_in),
       .o_free       (beat_free),
       .o_valid      (o_valid),
@@ -220,14 +251,51 @@ module wdw_dma_rd
       .o_data       (o_data)
   );
 
+  // restore buffer, with every requested beat reserved at issue
+  assign restore_in = '{
+          data: r_err_r ? '0 : r_data_r,
+          last: r_req_end,
+          err: r_err_r || req_err_r[RESTORE]
+      };
+
+  wdw_dma_restore #(
+      .BEATS    (RESTORE_BEATS),
+      .MAX_BURST(MAX_BURST)
+  ) u_restore (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_burst_beats(burst_beats[RESTORE]),
+      .o_room       (restore_room),
+      .i_reserve    (grant[RESTORE]),
+      .i_push       (r_valid_r && r_restore),
+      .i_push_beat  (restore_in),
+      .o_valid      (o_restore_valid),
+      .i_ready      (i_restore_ready),
+      .o_data       (o_restore_data)
+  );
+
 `ifndef SYNTHESIS
+  a_restore_reads_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_reads_r <= RESTORE_READS_W'(RESTORE_READS))
+  else $error("wdw_dma_rd: more than %0d restore reads in flight", RESTORE_READS);
+
+  a_restore_reads_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) READS_W'(restore_reads_r) <= reads_r)
+  else $error("wdw_dma_rd: restore reads not counted among the reads in flight");
+
+  a_restore_not_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid_r && r_restore |-> !r_info.tag.is_job)
+  else $error("wdw_dma_rd: restore beat with a job tag");
+
   a_reads_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READS_W'(MAX_READS))
   else $error("wdw_dma_rd: more than %0d reads in flight", MAX_READS);
 
   a_rid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid |-> i_axi_rid < AXI_ID_W'(NUM_RD) && i_axi_rresp != 2'b01)
+      i_axi_rvalid |-> i_axi_rid < AXI_ID_W'(CLIENTS) && i_axi_rresp != 2'b01)
   else $error("wdw_dma_rd: read response with an unused ID or EXOKAY");
 
   a_r_known_id :

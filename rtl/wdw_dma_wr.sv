@@ -1,6 +1,7 @@
 module wdw_dma_wr
   import wdw_pkg::*;
 #(
+    parameter int unsigned CLIENTS    = NUM_WR + 1,
     parameter int unsigned MAX_BURST  = 16,
     parameter int unsigned MAX_WRITES = 8,
     parameter int unsigned BUF_BEATS  = 32
@@ -26,29 +27,30 @@ module wdw_dma_wr
     input  logic [  AXI_ID_W-1:0] i_axi_bid,
     input  logic [           1:0] i_axi_bresp,
 
-    input  logic       [NUM_WR-1:0] i_req_valid,
-    output logic       [NUM_WR-1:0] o_req_ready,
-    input  dma_req_t   [NUM_WR-1:0] i_req,
-    input  logic       [NUM_WR-1:0] i_valid,
-    output logic       [NUM_WR-1:0] o_ready,
-    input  dma_wdata_t [NUM_WR-1:0] i_data,
-    output logic       [NUM_WR-1:0] o_rsp_valid,
-    output dma_wrsp_t  [NUM_WR-1:0] o_rsp,
+    input  logic           [CLIENTS-1:0] i_req_valid,
+    output logic           [CLIENTS-1:0] o_req_ready,
+    input  dma_burst_req_t [CLIENTS-1:0] i_req,
+    input  logic           [CLIENTS-1:0] i_valid,
+    output logic           [CLIENTS-1:0] o_ready,
+    input  dma_wdata_t     [CLIENTS-1:0] i_data,
+    output logic           [CLIENTS-1:0] o_rsp_valid,
+    output dma_wrsp_t      [CLIENTS-1:0] o_rsp,
 
     input  logic     i_hold,
     output logic     o_err_valid,
     output job_tag_t o_err_tag
 );
 
-  localparam int unsigned BEATS_W = DMA_LEN_W - 4 + 1;
+  localparam int unsigned BEATS_W = DMA_BEATS_W;
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned STORE_W = $clog2(BUF_BEATS + 1);
-  localparam int unsigned CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
+  localparam int unsigned CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
+  localparam int unsigned STEP_W = CLIENT_W + 1;
   localparam int unsigned ORDER_W = CLIENT_W + BURST_W;
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
-  localparam int unsigned RAM_DEPTH = NUM_WR * BUF_BEATS;
+  localparam int unsigned RAM_DEPTH = (1 << CLIENT_W) * BUF_BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned HALF_W = DATA_W / 2;
   localparam int unsigned WQ_DEPTH = 3;
@@ -65,22 +67,22 @@ module wdw_dma_wr
   } order_t;
 
   // request splitting
-  logic        [       NUM_WR-1:0][BEATS_W-1:0] collect_left_r;
-  logic        [       NUM_WR-1:0][STORE_W-1:0] loose_r;
-  logic        [       NUM_WR-1:0]              room;
-  logic        [       NUM_WR-1:0][BURST_W-1:0] burst_beats;
-  logic        [       NUM_WR-1:0]              grant;
+  logic        [      CLIENTS-1:0][BEATS_W-1:0] collect_left_r;
+  logic        [      CLIENTS-1:0][STORE_W-1:0] loose_r;
+  logic        [      CLIENTS-1:0]              room;
+  logic        [      CLIENTS-1:0][BURST_W-1:0] burst_beats;
+  logic        [      CLIENTS-1:0]              grant;
   logic        [     CLIENT_W-1:0]              grant_index;
 
   // write data memory, one region per client
-  logic        [       NUM_WR-1:0]              data_want;
-  logic        [       NUM_WR-1:0]              data_turn;
-  logic        [       NUM_WR-1:0]              data_push;
+  logic        [      CLIENTS-1:0]              data_want;
+  logic        [      CLIENTS-1:0]              data_turn;
+  logic        [      CLIENTS-1:0]              data_push;
   logic        [     CLIENT_W-1:0]              push_client;
   logic        [     CLIENT_W-1:0]              push_last_r;
-  logic        [       NUM_WR-1:0][  PTR_W-1:0] wr_ptr_r;
-  logic        [       NUM_WR-1:0][  PTR_W-1:0] rd_ptr_r;
-  logic        [       NUM_WR-1:0][STORE_W-1:0] stored_r;
+  logic        [      CLIENTS-1:0][  PTR_W-1:0] wr_ptr_r;
+  logic        [      CLIENTS-1:0][  PTR_W-1:0] rd_ptr_r;
+  logic        [      CLIENTS-1:0][STORE_W-1:0] stored_r;
   logic        [   RAM_ADDR_W-1:0]              wr_addr;
   logic        [   RAM_ADDR_W-1:0]              rd_addr;
   logic        [       DATA_W-1:0]              read_data;
@@ -99,19 +101,19 @@ module wdw_dma_wr
   logic        [      BURST_W-1:0]              w_beat_r;
 
   // responses
-  logic        [       NUM_WR-1:0]              info_pop;
-  job_tag_t    [       NUM_WR-1:0]              info_tag;
-  logic        [       NUM_WR-1:0]              info_last;
-  logic        [       NUM_WR-1:0]              info_empty;
+  logic        [      CLIENTS-1:0]              info_pop;
+  job_tag_t    [      CLIENTS-1:0]              info_tag;
+  logic        [      CLIENTS-1:0]              info_last;
+  logic        [      CLIENTS-1:0]              info_empty;
   logic                                         b_valid_r;
   logic        [     CLIENT_W-1:0]              b_client_r;
   logic                                         b_err_r;
   burst_info_t                                  b_info;
-  logic        [       NUM_WR-1:0]              req_err_r;
+  logic        [      CLIENTS-1:0]              req_err_r;
 
   // requests split into bursts and issued on AW
   wdw_dma_burst #(
-      .CLIENTS   (NUM_WR),
+      .CLIENTS   (CLIENTS),
       .MAX_BURST (MAX_BURST),
       .MAX_BURSTS(MAX_WRITES)
   ) u_burst (
@@ -141,23 +143,24 @@ module wdw_dma_wr
 
   // one client writes the data memory per cycle, in turn
   always_comb begin
-    for (int c = 0; c < NUM_WR; c++) begin
+    for (int c = 0; c < CLIENTS; c++) begin
       data_want[c] = i_valid[c] && (collect_left_r[c] != '0)
           && (stored_r[c] != STORE_W'(BUF_BEATS)) && i_rst_n;
     end
     data_turn   = '0;
     push_client = '0;
-    for (int step = 1; step <= NUM_WR; step++) begin
-      logic [CLIENT_W-1:0] c;
-      c = push_last_r + CLIENT_W'(step);
-      if (data_want[c] && data_turn == '0) begin
-        data_turn[c] = 1'b1;
-        push_client  = c;
+    for (int step = 1; step <= CLIENTS; step++) begin
+      logic [STEP_W-1:0] c;
+      c = STEP_W'(push_last_r) + STEP_W'(step);
+      if (c >= STEP_W'(CLIENTS)) c = c - STEP_W'(CLIENTS);
+      if (data_want[c[CLIENT_W-1:0]] && data_turn == '0) begin
+        data_turn[c[CLIENT_W-1:0]] = 1'b1;
+        push_client = c[CLIENT_W-1:0];
       end
     end
   end
 
-  for (genvar c = 0; c < NUM_WR; c++) begin : g_request
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_request
     // an AW goes out only once its whole burst is buffered, so a slow client never holds W
     assign room[c] = (loose_r[c] >= STORE_W'(burst_beats[c]));
 
@@ -171,7 +174,7 @@ module wdw_dma_wr
         loose_r[c] <= '0;
       end else begin
         if (i_req_valid[c] && o_req_ready[c]) begin
-          collect_left_r[c] <= BEATS_W'(i_req[c].nbytes >> 4);
+          collect_left_r[c] <= i_req[c].beats;
         end else if (data_push[c]) begin
           collect_left_r[c] <= collect_left_r[c] - 1'b1;
         end
@@ -254,7 +257,7 @@ module wdw_dma_wr
         rd_ptr_r[order_head.client] <= rd_ptr_r[order_head.client] + 1'b1;
         w_beat_r <= order_pop ? '0 : w_beat_r + 1'b1;
       end
-      for (int c = 0; c < NUM_WR; c++) begin
+      for (int c = 0; c < CLIENTS; c++) begin
         stored_r[c] <= stored_r[c] + STORE_W'(data_push[c])
             - STORE_W'(read_issue && order_head.client == CLIENT_W'(c));
       end
@@ -300,7 +303,7 @@ module wdw_dma_wr
   assign b_info = '{tag: info_tag[b_client_r], req_last: info_last[b_client_r]};
 
   always_comb begin
-    for (int c = 0; c < NUM_WR; c++) begin
+    for (int c = 0; c < CLIENTS; c++) begin
       info_pop[c] = b_valid_r && (b_client_r == CLIENT_W'(c));
     end
   end
@@ -333,7 +336,7 @@ module wdw_dma_wr
 `ifndef SYNTHESIS
   a_bid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_bvalid |-> i_axi_bid < AXI_ID_W'(NUM_WR) && i_axi_bresp != 2'b01)
+      i_axi_bvalid |-> i_axi_bid < AXI_ID_W'(CLIENTS) && i_axi_bresp != 2'b01)
   else $error("wdw_dma_wr: write response with an unused ID or EXOKAY");
 
   a_b_known_id :

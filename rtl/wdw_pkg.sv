@@ -277,6 +277,29 @@ package wdw_pkg;
     job_tag_t tag;
   } dma_wrsp_t;
 
+  // spill and restore transfers, in beats up to the largest record, always under SYS_RID
+  localparam int unsigned DMA_BEATS_W = 13;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]      addr;
+    logic [DMA_BEATS_W-1:0] beats;
+  } dma_spill_req_t;
+
+  // err is set from the first failed beat of a restore to its last
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic              last;
+    logic              err;
+  } dma_restore_t;
+
+  // a request of any client as wdw_dma splits it into bursts
+  typedef struct packed {
+    logic [ADDR_W-1:0]      addr;
+    logic [DMA_BEATS_W-1:0] beats;
+    logic [RID_W-1:0]       rid;
+    job_tag_t               tag;
+  } dma_burst_req_t;
+
   // error report to the scheduler, one per failed request
   typedef struct packed {
     logic     write;

@@ -117,6 +117,17 @@ module wdw_top
   logic                                     dma_err_valid;
   dma_err_t                                 dma_err;
 
+  // spill and restore clients of wdw_dma, unused until the spill unit is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     spill_req_ready;
+  logic                                     spill_ready;
+  logic                                     spill_done;
+  logic                                     spill_err;
+  logic                                     restore_req_ready;
+  logic                                     restore_valid;
+  dma_restore_t                             restore_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // fetch and scheduler
   logic         [NUM_QUEUES-1:0]            head_valid;
   head_info_t   [NUM_QUEUES-1:0]            head_info;
@@ -377,57 +388,73 @@ module wdw_top
   );
 
   wdw_dma u_dma (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_axi_awvalid (o_axi_awvalid),
-      .i_axi_awready (i_axi_awready),
-      .o_axi_awid    (o_axi_awid),
-      .o_axi_awaddr  (o_axi_awaddr),
-      .o_axi_awlen   (o_axi_awlen),
-      .o_axi_awsize  (o_axi_awsize),
-      .o_axi_awburst (o_axi_awburst),
-      .o_axi_awuser  (o_axi_awuser),
-      .o_axi_wvalid  (o_axi_wvalid),
-      .i_axi_wready  (i_axi_wready),
-      .o_axi_wdata   (o_axi_wdata),
-      .o_axi_wstrb   (o_axi_wstrb),
-      .o_axi_wlast   (o_axi_wlast),
-      .i_axi_bvalid  (dma_bvalid),
-      .o_axi_bready  (dma_bready),
-      .i_axi_bid     (i_axi_bid),
-      .i_axi_bresp   (i_axi_bresp),
-      .o_axi_arvalid (o_axi_arvalid),
-      .i_axi_arready (i_axi_arready),
-      .o_axi_arid    (o_axi_arid),
-      .o_axi_araddr  (o_axi_araddr),
-      .o_axi_arlen   (o_axi_arlen),
-      .o_axi_arsize  (o_axi_arsize),
-      .o_axi_arburst (o_axi_arburst),
-      .o_axi_aruser  (o_axi_aruser),
-      .i_axi_rvalid  (dma_rvalid),
-      .o_axi_rready  (dma_rready),
-      .i_axi_rid     (i_axi_rid),
-      .i_axi_rdata   (i_axi_rdata),
-      .i_axi_rresp   (i_axi_rresp),
-      .i_axi_rlast   (i_axi_rlast),
-      .i_rd_req_valid(rd_req_valid),
-      .o_rd_req_ready(rd_req_ready),
-      .i_rd_req      (rd_req),
-      .o_rd_valid    (rd_valid),
-      .i_rd_ready    (rd_ready),
-      .o_rd_data     (rd_data),
-      .i_wr_req_valid(wr_req_valid),
-      .o_wr_req_ready(wr_req_ready),
-      .i_wr_req      (wr_req),
-      .i_wr_valid    (wr_valid),
-      .o_wr_ready    (wr_ready),
-      .i_wr_data     (wr_data),
-      .o_wr_rsp_valid(wr_rsp_valid),
-      .o_wr_rsp      (wr_rsp),
-      .i_slot_gen    (slot_gen),
-      .o_slot_busy   (slot_busy),
-      .o_err_valid   (dma_err_valid),
-      .o_err         (dma_err)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_axi_awvalid      (o_axi_awvalid),
+      .i_axi_awready      (i_axi_awready),
+      .o_axi_awid         (o_axi_awid),
+      .o_axi_awaddr       (o_axi_awaddr),
+      .o_axi_awlen        (o_axi_awlen),
+      .o_axi_awsize       (o_axi_awsize),
+      .o_axi_awburst      (o_axi_awburst),
+      .o_axi_awuser       (o_axi_awuser),
+      .o_axi_wvalid       (o_axi_wvalid),
+      .i_axi_wready       (i_axi_wready),
+      .o_axi_wdata        (o_axi_wdata),
+      .o_axi_wstrb        (o_axi_wstrb),
+      .o_axi_wlast        (o_axi_wlast),
+      .i_axi_bvalid       (dma_bvalid),
+      .o_axi_bready       (dma_bready),
+      .i_axi_bid          (i_axi_bid),
+      .i_axi_bresp        (i_axi_bresp),
+      .o_axi_arvalid      (o_axi_arvalid),
+      .i_axi_arready      (i_axi_arready),
+      .o_axi_arid         (o_axi_arid),
+      .o_axi_araddr       (o_axi_araddr),
+      .o_axi_arlen        (o_axi_arlen),
+      .o_axi_arsize       (o_axi_arsize),
+      .o_axi_arburst      (o_axi_arburst),
+      .o_axi_aruser       (o_axi_aruser),
+      .i_axi_rvalid       (dma_rvalid),
+      .o_axi_rready       (dma_rready),
+      .i_axi_rid          (i_axi_rid),
+      .i_axi_rdata        (i_axi_rdata),
+      .i_axi_rresp        (i_axi_rresp),
+      .i_axi_rlast        (i_axi_rlast),
+      .i_rd_req_valid     (rd_req_valid),
+      .o_rd_req_ready     (rd_req_ready),
+      .i_rd_req           (rd_req),
+      .o_rd_valid         (rd_valid),
+      .i_rd_ready         (rd_ready),
+      .o_rd_data          (rd_data),
+      .i_wr_req_valid     (wr_req_valid),
+      .o_wr_req_ready     (wr_req_ready),
+      .i_wr_req           (wr_req),
+      .i_wr_valid         (wr_valid),
+      .o_wr_ready         (wr_ready),
+      .i_wr_data          (wr_data),
+      .o_wr_rsp_valid     (wr_rsp_valid),
+      .o_wr_rsp           (wr_rsp),
+      // the spill unit drives the spill and restore clients
+      .i_spill_req_valid  (1'b0),
+      .o_spill_req_ready  (spill_req_ready),
+      .i_spill_req        ('0),
+      .i_spill_valid      (1'b0),
+      .o_spill_ready      (spill_ready),
+      .i_spill_data       ('0),
+      .o_spill_done       (spill_done),
+      .o_spill_err        (spill_err),
+      .i_restore_req_valid(1'b0),
+      .o_restore_req_ready(restore_req_ready),
+      .i_restore_req      ('0),
+      .o_restore_valid    (restore_valid),
+      .i_restore_ready    (1'b1),
+      .o_restore_data     (restore_data),
+      .i_sys_rid          (global_cfg.sys_rid),
+      .i_slot_gen         (slot_gen),
+      .o_slot_busy        (slot_busy),
+      .o_err_valid        (dma_err_valid),
+      .o_err              (dma_err)
   );
 
   wdw_sched #(

@@ -18,12 +18,19 @@ constexpr int kWriteClients = 2;
 constexpr int kSlots = 8;
 constexpr int kMaxReads = 16;
 constexpr int kMaxBurst = 16;
+constexpr int kRestoreId = 4;
+constexpr int kSpillId = 2;
+constexpr int kRestoreReads = 8;
+constexpr int kRestoreBeats = 128;
+// beats that can leave the restore buffer for its output queue ahead of the client
+constexpr int kRestoreQueue = 3;
 
 // packed field positions
 constexpr int kReqBits = 104;   // addr 64, nbytes 16, rid 16, tag 8
 constexpr int kRdataBits = 138; // data 128, last, err, tag 8
 constexpr int kWdataBits = 129; // data 128, last
 constexpr int kWrspBits = 9;    // err, tag 8
+constexpr int kSpillReqBits = 77;  // addr 64, beats 13
 
 constexpr uint8_t kOkay = 0;
 constexpr uint8_t kSlverr = 2;
@@ -78,6 +85,7 @@ struct Cursor {
   uint64_t addr;
   uint32_t beats;
   uint16_t rid;
+  int serial;
 };
 
 struct SlaveBurst {
@@ -86,7 +94,23 @@ struct SlaveBurst {
   int done;
   uint64_t ready;
   bool err_any;
+  int owner;
 };
+
+// a spill or restore transfer
+struct Bulk {
+  uint64_t addr;
+  uint32_t beats;
+  uint32_t delay;
+};
+
+struct ExpectRestore {
+  Beat data;
+  bool last;
+  bool err;
+};
+
+uint32_t spill_word(uint64_t addr, int word) { return pattern(addr, word) ^ 0x5a5a0f0fu; }
 
 bool is_job(uint8_t tag) { return tag & 0x80; }
 int slot_of(uint8_t tag) { return (tag >> 4) & 7; }
@@ -110,13 +134,42 @@ class Bench {
   // expectations
   std::deque<ExpectBeat> rd_expect[kReadClients];
   std::deque<std::pair<bool, uint8_t>> wr_expect[kWriteClients];
-  std::deque<Cursor> rd_cursor[kReadClients];
-  std::deque<Cursor> wr_cursor[kWriteClients];
+  std::deque<Cursor> rd_cursor[kReadClients + 1];
+  std::deque<Cursor> wr_cursor[kWriteClients + 1];
   std::map<std::pair<bool, uint8_t>, int> err_expect;
   int live_open[kSlots] = {};
   int dead_open[kSlots] = {};
   std::map<uint64_t, Beat> written;
   std::map<uint64_t, Beat> memory_image;
+
+  // spill and restore clients
+  uint16_t sys_rid = 0x0def;
+  std::deque<Bulk> spill_pending;
+  std::deque<Bulk> restore_pending;
+  bool spill_active = false;
+  Bulk spill_current{};
+  uint32_t spill_sent = 0;
+  uint32_t spill_valid_percent = 70;
+  uint32_t restore_ready_percent = 100;
+  bool restore_stalled = false;
+  std::deque<std::pair<int, bool>> spill_expect;  // serial, error
+  std::map<int, int> spill_bursts;
+  std::map<int, int> spill_responses;
+  int spill_serial = 0;
+  uint64_t spill_done = 0;
+  uint64_t spill_errors = 0;
+  std::deque<ExpectRestore> restore_expect;
+  uint64_t restore_delivered = 0;
+  uint64_t restore_accept_cycle = 0;
+  uint64_t restore_first_ar = 0;
+  uint64_t restore_first_r = 0;
+  uint64_t restore_first_out = 0;
+  uint64_t restore_last_out = 0;
+  int restore_reads = 0;
+  int peak_restore_reads = 0;
+  int64_t restore_owed = 0;  // beats requested on AR and not yet taken by the client
+  int64_t peak_restore_owed = 0;
+  uint64_t job_beats = 0;
 
   // write client progress
   bool wr_active[kWriteClients] = {};
@@ -139,6 +192,7 @@ class Bench {
   int r_current = -1;
   int b_current = -1;
   uint64_t rd_delivered[kReadClients] = {};
+  uint64_t r_beats = 0;
   uint64_t errors_seen = 0;
   uint64_t killed = 0;
 
@@ -223,6 +277,35 @@ class Bench {
       }
     }
 
+    // spill client
+    top->i_sys_rid = sys_rid;
+    bool spill_req = !spill_active && !spill_pending.empty() && spill_pending.front().delay == 0;
+    top->i_spill_req_valid = spill_req;
+    if (spill_req) {
+      set_bits(top->i_spill_req, 0, 13, spill_pending.front().beats);
+      set_bits(top->i_spill_req, 13, 64, spill_pending.front().addr);
+    } else if (!spill_active && !spill_pending.empty()) {
+      spill_pending.front().delay--;
+    }
+    bool spill_valid = spill_active && (top->i_spill_valid || chance(spill_valid_percent));
+    top->i_spill_valid = spill_valid;
+    if (spill_valid) {
+      uint64_t addr = spill_current.addr + 16ull * spill_sent;
+      set_bits(top->i_spill_data, 0, 1, spill_sent + 1 == spill_current.beats);
+      for (int k = 0; k < 4; k++) set_bits(top->i_spill_data, 1 + 32 * k, 32, spill_word(addr, k));
+    }
+
+    // restore client
+    bool restore_req = !restore_pending.empty() && restore_pending.front().delay == 0;
+    top->i_restore_req_valid = restore_req;
+    if (restore_req) {
+      set_bits(top->i_restore_req, 0, 13, restore_pending.front().beats);
+      set_bits(top->i_restore_req, 13, 64, restore_pending.front().addr);
+    } else if (!restore_pending.empty()) {
+      restore_pending.front().delay--;
+    }
+    top->i_restore_ready = !restore_stalled && chance(restore_ready_percent);
+
     // slave address and data channels
     top->i_axi_arready = chance(ar_ready_percent);
     top->i_axi_awready = chance(aw_ready_percent);
@@ -284,7 +367,7 @@ class Bench {
     }
     if (job && err_any && !dead) err_expect[{false, tag}]++;
     if (job) (dead ? dead_open : live_open)[slot_of(tag)]++;
-    rd_cursor[c].push_back({r.addr, beats, r.rid});
+    rd_cursor[c].push_back({r.addr, beats, r.rid, 0});
   }
 
   void sample() {
@@ -305,7 +388,7 @@ class Bench {
           live_open[slot_of(r.tag)]++;
           if (err_any) err_expect[{true, r.tag}]++;
         }
-        wr_cursor[c].push_back({r.addr, r.nbytes / 16, r.rid});
+        wr_cursor[c].push_back({r.addr, r.nbytes / 16, r.rid, 0});
         wr_current[c] = r;
         wr_active[c] = true;
         wr_sent[c] = 0;
@@ -319,6 +402,8 @@ class Bench {
         if (++wr_sent[c] == wr_current[c].nbytes / 16) wr_active[c] = false;
       }
     }
+
+    sample_bulk();
 
     // beats delivered to read clients
     for (int c = 0; c < kReadClients; c++) {
@@ -342,6 +427,7 @@ class Bench {
         fail(buf);
       }
       rd_delivered[c]++;
+      job_beats++;
       if (got.last && is_job(got.tag)) live_open[slot_of(got.tag)]--;
     }
 
@@ -375,6 +461,83 @@ class Bench {
     sample_slave();
   }
 
+  void sample_bulk() {
+    if (top->i_spill_req_valid && top->o_spill_req_ready) {
+      const Bulk& r = spill_pending.front();
+      bool err_any = false;
+      for (uint32_t i = 0; i < r.beats; i++) err_any |= fault_of(r.addr + 16ull * i) != kOkay;
+      int serial = spill_serial++;
+      spill_expect.push_back({serial, err_any});
+      wr_cursor[kSpillId].push_back({r.addr, r.beats, sys_rid, serial});
+      spill_current = r;
+      spill_active = true;
+      spill_sent = 0;
+      spill_pending.pop_front();
+    }
+    if (top->i_spill_valid && top->o_spill_ready) {
+      uint64_t addr = spill_current.addr + 16ull * spill_sent;
+      Beat b;
+      for (int k = 0; k < 4; k++) b.w[k] = spill_word(addr, k);
+      if (fault_of(addr) == kOkay) memory_image[addr] = b;
+      if (++spill_sent == spill_current.beats) spill_active = false;
+    }
+    if (top->o_spill_done) {
+      if (spill_expect.empty()) {
+        fail("spill response without a transfer");
+      } else {
+        auto e = spill_expect.front();
+        spill_expect.pop_front();
+        if (bool(top->o_spill_err) != e.second) fail("spill error flag " + std::to_string(top->o_spill_err));
+        bool issued = wr_cursor[kSpillId].empty() || wr_cursor[kSpillId].front().serial != e.first;
+        if (!issued || spill_responses[e.first] != spill_bursts[e.first])
+          fail("spill ended before every write response returned");
+        spill_done++;
+        spill_errors += e.second;
+      }
+    }
+
+    if (top->i_restore_req_valid && top->o_restore_req_ready) {
+      const Bulk& r = restore_pending.front();
+      bool err = false;
+      for (uint32_t i = 0; i < r.beats; i++) {
+        uint64_t addr = r.addr + 16ull * i;
+        bool bad = fault_of(addr) != kOkay;
+        err |= bad;
+        ExpectRestore e;
+        for (int k = 0; k < 4; k++) e.data.w[k] = bad ? 0 : pattern(addr, k);
+        e.last = (i + 1 == r.beats);
+        e.err = err;
+        restore_expect.push_back(e);
+      }
+      rd_cursor[kRestoreId].push_back({r.addr, r.beats, sys_rid, 0});
+      restore_accept_cycle = cycle;
+      restore_first_ar = restore_first_r = restore_first_out = 0;
+      restore_pending.pop_front();
+    }
+    if (top->o_restore_valid && top->i_restore_ready) {
+      ExpectRestore got;
+      got.err = get_bits(top->o_restore_data, 0, 1);
+      got.last = get_bits(top->o_restore_data, 1, 1);
+      for (int k = 0; k < 4; k++) got.data.w[k] = get_bits(top->o_restore_data, 2 + 32 * k, 32);
+      if (restore_expect.empty()) {
+        fail("restore beat without a transfer");
+      } else {
+        ExpectRestore e = restore_expect.front();
+        restore_expect.pop_front();
+        if (!(e.data == got.data) || e.last != got.last || e.err != got.err) {
+          char buf[160];
+          snprintf(buf, sizeof buf, "restore beat mismatch: err %d/%d last %d/%d data %08x/%08x", got.err, e.err,
+                   got.last, e.last, got.data.w[0], e.data.w[0]);
+          fail(buf);
+        }
+      }
+      if (restore_first_out == 0) restore_first_out = cycle;
+      restore_last_out = cycle;
+      restore_delivered++;
+      restore_owed--;
+    }
+  }
+
   void check_cursor(std::deque<Cursor>& q, uint64_t addr, int beats, uint16_t user, const char* what) {
     if (q.empty()) {
       fail(std::string(what) + " burst without a request");
@@ -397,17 +560,28 @@ class Bench {
       int id = top->o_axi_arid;
       int beats = top->o_axi_arlen + 1;
       if (top->o_axi_arsize != 4 || top->o_axi_arburst != 1) fail("AR size or burst type");
-      if (id >= kReadClients) fail("ARID out of range");
+      if (id > kRestoreId) fail("ARID out of range");
       else check_cursor(rd_cursor[id], top->o_axi_araddr, beats, top->o_axi_aruser, "read");
-      r_bursts[id & 15].push_back({top->o_axi_araddr, beats, 0, cycle + latency(), false});
+      r_bursts[id & 15].push_back({top->o_axi_araddr, beats, 0, cycle + latency(), false, 0});
       if (++reads_in_flight > kMaxReads) fail("more than 16 reads in flight");
       if (reads_in_flight > peak_reads) peak_reads = reads_in_flight;
+      if (id == kRestoreId) {
+        if (++restore_reads > kRestoreReads) fail("more than 8 restore reads in flight");
+        peak_restore_reads = std::max(peak_restore_reads, restore_reads);
+        restore_owed += beats;
+        if (restore_owed > kRestoreBeats + kRestoreQueue) fail("restore requested beats it has no room for");
+        peak_restore_owed = std::max(peak_restore_owed, restore_owed);
+        if (restore_first_ar == 0) restore_first_ar = cycle;
+      }
     }
     if (top->i_axi_rvalid && top->o_axi_rready) {
       SlaveBurst& b = r_bursts[r_current].front();
+      r_beats++;
+      if (r_current == kRestoreId && restore_first_r == 0) restore_first_r = cycle;
       if (++b.done == b.beats) {
         r_bursts[r_current].pop_front();
         reads_in_flight--;
+        if (r_current == kRestoreId) restore_reads--;
       }
       r_current = -1;
     }
@@ -415,9 +589,14 @@ class Bench {
       int id = top->o_axi_awid;
       int beats = top->o_axi_awlen + 1;
       if (top->o_axi_awsize != 4 || top->o_axi_awburst != 1) fail("AW size or burst type");
-      if (id >= kWriteClients) fail("AWID out of range");
+      int owner = 0;
+      if (id == kSpillId && !wr_cursor[id].empty()) {
+        owner = wr_cursor[id].front().serial;
+        spill_bursts[owner]++;
+      }
+      if (id > kSpillId) fail("AWID out of range");
       else check_cursor(wr_cursor[id], top->o_axi_awaddr, beats, top->o_axi_awuser, "write");
-      aw_order.push_back({top->o_axi_awaddr, beats, 0, 0, false});
+      aw_order.push_back({top->o_axi_awaddr, beats, 0, 0, false, owner});
       w_queue.push_back({id, aw_order.back()});
     }
     if (top->o_axi_wvalid && top->i_axi_wready) {
@@ -442,6 +621,7 @@ class Bench {
       }
     }
     if (top->i_axi_bvalid && top->o_axi_bready) {
+      if (b_current == kSpillId) spill_responses[b_bursts[b_current].front().owner]++;
       b_bursts[b_current].pop_front();
       b_current = -1;
     }
@@ -461,6 +641,8 @@ class Bench {
       if (!rd_pending[c].empty() || !rd_expect[c].empty()) return false;
     for (int c = 0; c < kWriteClients; c++)
       if (!wr_pending[c].empty() || !wr_expect[c].empty() || wr_active[c]) return false;
+    if (!spill_pending.empty() || !spill_expect.empty() || spill_active) return false;
+    if (!restore_pending.empty() || !restore_expect.empty()) return false;
     for (int id = 0; id < 16; id++)
       if (!r_bursts[id].empty() || !b_bursts[id].empty()) return false;
     return true;
@@ -493,11 +675,15 @@ class Bench {
       top->i_rd_req_valid = 0;
       top->i_wr_req_valid = 0;
       top->i_wr_valid = 0;
+      top->i_spill_req_valid = 0;
+      top->i_spill_valid = 0;
+      top->i_restore_req_valid = 0;
       top->i_axi_rvalid = 0;
       top->i_axi_bvalid = 0;
       top->i_clk = 0;
       top->eval();
-      if (top->o_rd_req_ready || top->o_wr_req_ready || top->o_wr_ready || top->o_axi_rready || top->o_axi_bready)
+      if (top->o_rd_req_ready || top->o_wr_req_ready || top->o_wr_ready || top->o_axi_rready || top->o_axi_bready ||
+          top->o_spill_req_ready || top->o_spill_ready || top->o_restore_req_ready)
         fail("a port is ready in reset");
       top->i_clk = 1;
       top->eval();
@@ -512,9 +698,17 @@ class Bench {
     for (int c = 0; c < kWriteClients; c++) {
       wr_pending[c].clear();
       wr_expect[c].clear();
-      wr_cursor[c].clear();
       wr_active[c] = false;
     }
+    for (auto& q : wr_cursor) q.clear();
+    rd_cursor[kRestoreId].clear();
+    spill_pending.clear();
+    spill_expect.clear();
+    spill_active = false;
+    restore_pending.clear();
+    restore_expect.clear();
+    restore_reads = 0;
+    restore_owed = 0;
     for (int id = 0; id < 16; id++) {
       r_bursts[id].clear();
       b_bursts[id].clear();
@@ -530,6 +724,33 @@ class Bench {
   }
 
   uint8_t job_tag(int slot) const { return uint8_t(0x80 | (slot << 4) | slot_gen[slot]); }
+
+  bool memory_matches() const {
+    if (written.size() != memory_image.size()) return false;
+    for (auto& kv : memory_image) {
+      auto it = written.find(kv.first);
+      if (it == written.end() || !(it->second == kv.second)) return false;
+    }
+    return true;
+  }
+
+  // a memory of fixed latency that never stalls a channel
+  void fixed_latency(uint32_t cycles) {
+    min_latency = max_latency = cycles;
+    ar_ready_percent = 100;
+    r_valid_percent = 100;
+  }
+
+  void random_latency() {
+    min_latency = 2;
+    max_latency = 30;
+    ar_ready_percent = 70;
+    r_valid_percent = 85;
+  }
+
+  double restore_rate() const {
+    return 16.0 * restore_delivered / double(restore_last_out - restore_accept_cycle + 1);
+  }
 };
 
 uint64_t random_address(uint64_t region) {
@@ -680,6 +901,124 @@ int main(int argc, char** argv) {
   pass &= report("write data", b, memory_ok);
   printf("  %llu error events, %llu dead requests, %zu beats written\n", (unsigned long long)b.errors_seen,
          (unsigned long long)b.killed, b.written.size());
+
+  // spill records across 4 KB boundaries beside job writes, one of them failing
+  b.sys_rid = 0x0d1e;
+  b.spill_valid_percent = 60;
+  const uint32_t record_beats[] = {700, 1300, 4200, 520, 960, 333};
+  for (int r = 0; r < 6; r++) {
+    uint64_t region = (r == 3) ? kSlverrRegion : 6;
+    b.spill_pending.push_back({(region << 28) | (uint64_t(r) << 17) | 0x0f30, record_beats[r], pick(20)});
+  }
+  for (int n = 0; n < 40; n++)
+    for (int c = 0; c < kWriteClients; c++) b.wr_pending[c].push_back(write_request(b, c, 2, 32));
+  ok = b.run_until_idle(400000);
+  if (b.spill_done != 6 || b.spill_errors != 1)
+    b.fail("spill transfers ended " + std::to_string(b.spill_done) + ", failed " + std::to_string(b.spill_errors));
+  if (!b.memory_matches()) b.fail("written memory differs from the spill data");
+  pass &= report("spill writes", b, ok);
+
+  // restore alone at a memory latency of 100 cycles
+  b.fixed_latency(100);
+  b.restore_pending.push_back({(1ull << 28) | 0x300000, 4096, 0});
+  b.restore_delivered = 0;
+  b.peak_restore_reads = 0;
+  ok = b.run_until_idle(100000);
+  double alone = b.restore_rate();
+  printf("  restore of 4096 beats at latency 100: %.2f bytes per cycle, %llu cycles, first AR %llu cycles after "
+         "the request, first beat out %llu cycles after its R\n",
+         alone, (unsigned long long)(b.restore_last_out - b.restore_accept_cycle + 1),
+         (unsigned long long)(b.restore_first_ar - b.restore_accept_cycle),
+         (unsigned long long)(b.restore_first_out - b.restore_first_r));
+  if (alone < 12.0) b.fail("restore below 12 bytes per cycle");
+  if (b.peak_restore_reads != kRestoreReads) b.fail("restore peak reads " + std::to_string(b.peak_restore_reads));
+  pass &= report("restore throughput", b, ok);
+
+  // restore beside busy job read clients, with dead generations on client 1
+  b.restore_pending.push_back({(1ull << 28) | 0x380000, 4096, 0});
+  for (int n = 0; n < 60; n++)
+    for (int c = 0; c < kReadClients; c++) {
+      b.rd_pending[c].push_back(read_request(b, c, 1, 64, c == 1 && chance(30)));
+      b.rd_pending[c].back().delay = 0;
+    }
+  b.restore_delivered = 0;
+  b.job_beats = 0;
+  b.peak_reads = b.peak_restore_reads = 0;
+  uint64_t start = b.cycle;
+  uint64_t r_start = b.r_beats;
+  uint64_t restore_seen = 0;
+  uint64_t job_seen = 0;
+  while (!b.restore_expect.empty() || !b.restore_pending.empty()) {
+    for (int i = 0; i < 1000; i++) b.step();
+    bool jobs_waiting = false;
+    for (int c = 0; c < kReadClients; c++) jobs_waiting |= !b.rd_pending[c].empty() || !b.rd_expect[c].empty();
+    if (b.restore_delivered == restore_seen) b.fail("restore made no progress in 1000 cycles");
+    if (jobs_waiting && b.job_beats == job_seen) b.fail("job reads made no progress in 1000 cycles");
+    restore_seen = b.restore_delivered;
+    job_seen = b.job_beats;
+    if (b.cycle - start > 60000) break;
+  }
+  uint64_t span = b.restore_last_out - b.restore_accept_cycle + 1;
+  double shared = b.restore_rate();
+  double jobs = 16.0 * b.job_beats / double(b.cycle - start);
+  double used = 16.0 * (b.r_beats - r_start) / double(b.cycle - start);
+  ok = b.run_until_idle(200000);
+  printf("  restore beside job reads: restore %.2f bytes per cycle over %llu cycles, job clients %.2f, "
+         "R channel %.2f, peak reads %d (restore %d)\n",
+         shared, (unsigned long long)span, jobs, used, b.peak_reads, b.peak_restore_reads);
+  if (b.peak_restore_reads != kRestoreReads) b.fail("restore peak reads " + std::to_string(b.peak_restore_reads));
+  pass &= report("restore beside job reads", b, ok);
+
+  // a stalled restore client holds no more than its buffer
+  b.random_latency();
+  b.restore_ready_percent = 40;
+  b.restore_pending.push_back({(1ull << 28) | 0x400f80, 2000, 0});
+  for (int n = 0; n < 20; n++)
+    for (int c = 0; c < kReadClients; c++) b.rd_pending[c].push_back(read_request(b, c, 1, 32, false));
+  b.peak_restore_owed = 0;
+  for (int i = 0; i < 300; i++) b.step();
+  b.restore_stalled = true;
+  for (int i = 0; i < 3000; i++) b.step();
+  // the buffer and output queue end up too full for another burst, and nothing is left in flight
+  if (b.peak_restore_owed <= kRestoreBeats + kRestoreQueue - kMaxBurst || b.restore_reads != 0)
+    b.fail("stalled restore holds " + std::to_string(b.peak_restore_owed) + " beats with " +
+           std::to_string(b.restore_reads) + " reads in flight");
+  b.restore_stalled = false;
+  pass &= report("restore backpressure", b, b.run_until_idle(200000));
+
+  // read errors in a restore end it with its error flag and reach no job
+  b.restore_ready_percent = 80;
+  b.restore_pending.push_back({(kSlverrRegion << 28) | 0x10040, 600, 0});
+  b.restore_pending.push_back({(kDecerrRegion << 28) | 0x20000, 200, 5});
+  b.restore_pending.push_back({(1ull << 28) | 0x500000, 300, 5});
+  for (int n = 0; n < 20; n++)
+    for (int c = 0; c < kReadClients; c++)
+      b.rd_pending[c].push_back(read_request(b, c, chance(20) ? kSlverrRegion : 1, 24, false));
+  uint64_t errors_before = b.errors_seen;
+  ok = b.run_until_idle(200000);
+  printf("  %llu job error events beside the failed restores\n", (unsigned long long)(b.errors_seen - errors_before));
+  pass &= report("restore read errors", b, ok);
+
+  // reset in mid restore and mid spill, then both requested in the first cycle after it
+  b.restore_ready_percent = 100;
+  b.restore_delivered = 0;
+  b.restore_pending.push_back({(1ull << 28) | 0x600000, 4096, 0});
+  b.spill_pending.push_back({(6ull << 28) | 0x700f00, 2000, 0});
+  for (int n = 0; n < 10; n++)
+    for (int c = 0; c < kReadClients; c++) b.rd_pending[c].push_back(read_request(b, c, 1, 32, false));
+  for (int i = 0; i < 700; i++) b.step();
+  if (b.restore_delivered == 0 || b.spill_sent == 0) b.fail("restore or spill not under way at the reset");
+  b.reset_mid_traffic();
+  if (b.top->o_restore_valid || b.top->o_axi_arvalid || b.top->o_axi_awvalid || b.top->o_axi_wvalid)
+    b.fail("restore or spill state left over after reset");
+  b.sys_rid = 0x0abc;
+  b.restore_pending.push_back({(1ull << 28) | 0x680100, 700, 0});
+  b.spill_pending.push_back({(6ull << 28) | 0x780ff0, 300, 0});
+  uint64_t done_before = b.spill_done;
+  ok = b.run_until_idle(100000);
+  if (b.spill_done != done_before + 1) b.fail("spill after reset did not end");
+  if (!b.memory_matches()) b.fail("written memory differs from the spill data");
+  pass &= report("reset in mid restore", b, ok);
 
   if (pass) {
     printf("PASS dma\n");
