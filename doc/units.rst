@@ -181,54 +181,71 @@ wdw_dma
 -------
 
 wdw_dma is the AXI4 manager. It serves four read clients and two write
-clients, splits each request into INCR bursts of at most 16 beats that never
-cross a 4 KB boundary, and tags the traffic of every job.
+clients of the jobs and of wdw_fetch, and a spill write client and a restore
+read client of the context spill. It splits each request into INCR bursts of
+at most 16 beats that never cross a 4 KB boundary, and tags the traffic of
+every job.
 
 .. list-table:: Clients
    :header-rows: 1
-   :widths: 18 18 64
+   :widths: 18 12 12 58
 
    * - Client
      - Unit
+     - AXI ID
      - Traffic
    * - ``RD_DESC``
      - fetch
+     - AR 0
      - descriptors
    * - ``RD_OPERAND``
      - fwd
+     - AR 1
      - operands of loads
    * - ``RD_KEY``
      - keys
+     - AR 2
      - key blobs of KEY_SETUP
    * - ``RD_BOOT``
      - fwd
+     - AR 3
      - boot table
+   * - restore
+     - spill
+     - AR 4
+     - spill records read back
    * - ``WR_CPL``
      - fetch
+     - AW 0
      - completion records
    * - ``WR_RESULT``
      - rev
+     - AW 1
      - results
+   * - spill
+     - spill
+     - AW 2
+     - spill records
 
-A client request is {address, byte count (a multiple of 16, up to 64 KB),
-requester ID, tag}. ARID is the read client and AWID the write client, and
-AxUSER carries the request's requester ID. Reads issue round robin among the
-clients with at most 16 in flight. A read burst is issued only when its
-client's 16-beat buffer has room for it, so read data never waits for a slow
-client. RREADY and BREADY are high outside reset, except while the error
-events of their side are backing up (more than two of four queue entries
-in use). Beats return to each client in request order on ``o_rd_valid`` and
-``o_rd_data`` {data, last, err, tag}. Every beat of a request is delivered,
-with zero data and ``err`` set after SLVERR or DECERR. A write request is
-followed by exactly nbytes / 16 data beats from its client, and each write
-client may have eight bursts awaiting their B. An AW is issued only once its
-whole burst is buffered, W follows AW order, and one response per request
+A client request of the jobs and of wdw_fetch is {address, byte count (a
+multiple of 16, up to 64 KB), requester ID, tag}. AxUSER carries the
+request's requester ID. Reads issue round robin among these clients with at
+most 16 in flight. A read burst is issued only when its client's 16-beat
+buffer has room for it, so read data never waits for a slow client. RREADY
+and BREADY are high outside reset, except while the error events of their
+side are backing up (more than two of four queue entries in use). Beats
+return to each client in request order on ``o_rd_valid`` and ``o_rd_data``
+{data, last, err, tag}. Every beat of a request is delivered, with zero data
+and ``err`` set after SLVERR or DECERR. A write request is followed by
+exactly nbytes / 16 data beats from its client, and each write client may
+have eight bursts awaiting their B. An AW is issued only once its whole burst
+is buffered, W follows AW order, and one response per request
 (``o_wr_rsp``, with ``err`` if any burst failed) follows the last B.
 
 Both sides split their requests in ``wdw_dma_burst``, which holds one
 request per client, registers the length of the client's next burst, issues
-bursts round robin on AR or AW and keeps the tag of every burst in flight
-until its response.
+bursts on AR or AW and keeps the tag of every burst in flight until its
+response.
 
 .. list-table:: Job tracking
    :header-rows: 1
@@ -247,6 +264,69 @@ until its response.
      - sched
      - one event per failed request with a job tag, {write, tag}. None for a dropped generation
 
+Spill and restore
+~~~~~~~~~~~~~~~~~
+
+The spill unit moves its records through two clients of their own. A request
+of either is {address, beat count} (``dma_spill_req_t``), with a 16-byte
+aligned address and 1 to 8,191 beats, which covers the largest record. Both
+carry ``i_sys_rid`` on AxUSER, sampled when the request is taken, and an
+internal tag that is not a job tag. Their traffic therefore does not count
+towards ``o_slot_busy``, passes no generation check and raises no
+``o_err_valid``. Each client holds one request at a time, and takes
+the next one once the last burst of the current one has been issued.
+
+.. list-table:: Spill and restore ports
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - ``i_spill_req_valid``, ``o_spill_req_ready``, ``i_spill_req``
+     - in
+     - spill write request
+   * - ``i_spill_valid``, ``o_spill_ready``, ``i_spill_data``
+     - in
+     - data beats of the spill write {data, last}, exactly the requested count, ``last`` on the final one
+   * - ``o_spill_done``, ``o_spill_err``
+     - out
+     - one-cycle end of a spill write, after every B of its bursts, with ``o_spill_err`` if any B was SLVERR or DECERR
+   * - ``i_restore_req_valid``, ``o_restore_req_ready``, ``i_restore_req``
+     - in
+     - restore read request
+   * - ``o_restore_valid``, ``i_restore_ready``, ``o_restore_data``
+     - out
+     - restore beats in address order {data, last, err} (``dma_restore_t``)
+   * - ``i_sys_rid``
+     - in
+     - SYS_RID from the global registers
+
+The spill client is a third write client in the round robins of AW and of the
+write buffer's input. Its bursts follow the rules of the other write clients,
+and ``o_spill_done`` rises two cycles after the B of its last burst. Bursts of
+one ID answer in order, so that B is the last of the transfer.
+
+The restore client keeps up to eight bursts in flight and reserves room in
+its own 128-beat buffer for every beat it requests. A burst is issued only
+when the free room covers it, and room is returned as each beat leaves the
+buffer for a three-beat output queue, so the client holds at most 131 beats
+that it has requested and not taken, and R is not stalled for it. A failed beat
+is delivered with zero data, and ``err`` is set on it and on every later beat
+of the transfer, so the last beat carries the outcome of the whole restore.
+
+The read side keeps at most 16 reads in flight, and the restore client may
+have at most eight of them. The job clients keep their 16-beat buffers and
+round robin among themselves. When the restore client and one of the others
+both have a burst ready, AR alternates between the restore client and the
+others at every burst. A client can issue a burst every second cycle at
+most, because its next length is registered.
+
+The first AR of a restore leaves three cycles after its request is taken, and
+a beat reaches ``o_restore_valid`` four cycles after its R handshake when the
+output queue is empty. With an idle fabric at a fixed memory latency of 100
+cycles a restore of 4,096 beats takes 4,203 cycles (15.6 bytes per cycle).
+
 .. list-table::
    :header-rows: 1
    :widths: 24 30 46
@@ -256,14 +336,37 @@ until its response.
      - Contents
    * - read buffer
      - two 64 x 64 1R1W
-     - 16 beats per read client
+     - 16 beats per job read client
+   * - restore buffer
+     - two 128 x 64 1R1W
+     - 128 beats of the restore client
    * - write buffer
-     - two 64 x 64 1R1W
-     - 32 beats per write client
+     - two 128 x 64 1R1W
+     - 32 beats per write client, a quarter unused
 
 Measured by dv/unit/dma (make test): random reads and writes, 16 reads in
 flight, a stalled client, error responses, dead generations and reset in
-mid traffic.
+mid traffic, then the two spill clients. Expected data comes from the
+testbench's memory model.
+
+.. list-table:: Spill and restore results of dv/unit/dma
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Result
+   * - spill writes
+     - six records of 333 to 4,200 beats starting 208 bytes below a 4 KB boundary, with random backpressure on W, AW and the client, beside both job write clients. One record has SLVERR responses and ends with ``o_spill_err``, the others without, and no job error event is raised
+   * - restore throughput
+     - 4,096 beats at a memory latency of 100 cycles, fabric never stalled: 15.59 bytes per cycle, eight restore reads in flight at the peak
+   * - restore beside job reads
+     - the same restore while all four job read clients issue requests of up to 64 beats back to back, with dead generations on ``RD_OPERAND``: restore 9.28 bytes per cycle, job clients 5.95, R 14.75 of 16. Both progress in every 1,000 cycles, 16 reads in flight with eight of the restore at the peak, every beat intact
+   * - restore backpressure
+     - a restore client that takes 40 % of the beats, then none for 3,000 cycles: no burst issued beyond the reserved room, data intact
+   * - restore read errors
+     - restores with SLVERR and DECERR beats beside job reads with errors: ``err`` from the first failed beat on, error events only for the failing job requests
+   * - reset in mid restore
+     - reset during a restore and a spill, nothing ready in reset, and a restore and a spill requested in the first cycle after it
 
 wdw_sched
 ---------

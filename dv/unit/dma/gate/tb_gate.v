@@ -20,6 +20,11 @@ module tb_gate;
   wire [1:0] o_wr_rsp_valid;
   wire [7:0] o_slot_busy;
   wire o_err_valid;
+  wire o_spill_req_ready;
+  wire o_spill_ready;
+  wire o_spill_done;
+  wire o_restore_req_ready;
+  wire o_restore_valid;
 
   // payload outputs
   wire o_axi_wlast;
@@ -40,8 +45,10 @@ module tb_gate;
   wire [551:0] o_rd_data;
   wire [17:0] o_wr_rsp;
   wire [8:0] o_err;
+  wire o_spill_err;
+  wire [129:0] o_restore_data;
 
-  wire [27:0] control = {
+  wire [29:0] control = {
     o_axi_awvalid,
     o_axi_wvalid,
     o_axi_bready,
@@ -53,7 +60,9 @@ module tb_gate;
     o_wr_ready,
     o_wr_rsp_valid,
     o_slot_busy,
-    o_err_valid
+    o_err_valid,
+    o_spill_done,
+    o_restore_valid
   };
 
   // every input idle and known, every flop and memory word starting as X
@@ -105,6 +114,21 @@ module tb_gate;
       .i_wr_data     (258'd0),
       .o_wr_rsp_valid(o_wr_rsp_valid),
       .o_wr_rsp      (o_wr_rsp),
+      .i_spill_req_valid  (1'b0),
+      .o_spill_req_ready  (o_spill_req_ready),
+      .i_spill_req        (77'd0),
+      .i_spill_valid      (1'b0),
+      .o_spill_ready      (o_spill_ready),
+      .i_spill_data       (129'd0),
+      .o_spill_done       (o_spill_done),
+      .o_spill_err        (o_spill_err),
+      .i_restore_req_valid(1'b0),
+      .o_restore_req_ready(o_restore_req_ready),
+      .i_restore_req      (77'd0),
+      .o_restore_valid    (o_restore_valid),
+      .i_restore_ready    (1'b1),
+      .o_restore_data     (o_restore_data),
+      .i_sys_rid          (16'd0),
       .i_slot_gen    (32'd0),
       .o_slot_busy   (o_slot_busy),
       .o_err_valid   (o_err_valid),
@@ -113,15 +137,24 @@ module tb_gate;
 
   always #(PERIOD / 2) i_clk = ~i_clk;
 
-  wire [10:0] ready = {o_axi_bready, o_axi_rready, o_rd_req_ready, o_wr_req_ready, o_wr_ready};
+  wire [13:0] ready = {
+    o_axi_bready,
+    o_axi_rready,
+    o_rd_req_ready,
+    o_wr_req_ready,
+    o_wr_ready,
+    o_spill_req_ready,
+    o_spill_ready,
+    o_restore_req_ready
+  };
 
   // WLAST leaves the head of the W queue, which is X while the queue is empty, and AXI defines
   // it only while WVALID is high, so it is checked only then
   gate_reset_check #(
       .UNIT      ("dma"),
       .QUIET_NAME("ready"),
-      .QUIET_W   (11),
-      .CONTROL_W (29)
+      .QUIET_W   (14),
+      .CONTROL_W (31)
   ) u_check (
       .i_clk    (i_clk),
       .o_rst_n  (i_rst_n),
