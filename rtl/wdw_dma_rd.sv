@@ -160,6 +160,7 @@ module wdw_dma_rd
     end
   end
 
+  // restore reads, a share of the reads in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restore_reads_r <= '0;
