@@ -324,8 +324,7 @@ most, because its next length is registered.
 
 The first AR of a restore leaves three cycles after its request is taken, and
 a beat reaches ``o_restore_valid`` four cycles after its R handshake when the
-output queue is empty. With an idle fabric at a fixed memory latency of 100
-cycles a restore of 4,096 beats takes 4,203 cycles (15.6 bytes per cycle).
+output queue is empty.
 
 .. list-table::
    :header-rows: 1
@@ -358,7 +357,7 @@ testbench's memory model.
    * - spill writes
      - six records of 333 to 4,200 beats starting 208 bytes below a 4 KB boundary, with random backpressure on W, AW and the client, beside both job write clients. One record has SLVERR responses and ends with ``o_spill_err``, the others without, and no job error event is raised
    * - restore throughput
-     - 4,096 beats at a memory latency of 100 cycles, fabric never stalled: 15.59 bytes per cycle, eight restore reads in flight at the peak
+     - 4,096 beats at a memory latency of 100 cycles, fabric never stalled: 4,203 cycles from the request to the last beat (15.59 bytes per cycle against the 12 required), eight restore reads in flight at the peak
    * - restore beside job reads
      - the same restore while all four job read clients issue requests of up to 64 beats back to back, with dead generations on ``RD_OPERAND``: restore 9.28 bytes per cycle, job clients 5.95, R 14.75 of 16. Both progress in every 1,000 cycles, 16 reads in flight with eight of the restore at the peak, every beat intact
    * - restore backpressure
