@@ -48,6 +48,26 @@ module wdw_rev
     input  logic                     i_krd_valid,
     input  logic        [WORD_W-1:0] i_krd_data,
 
+    input  logic                  i_ob_read_valid,
+    output logic                  o_ob_read_ready,
+    input  logic [    SLOT_W-1:0] i_ob_read_slot,
+    output logic                  o_ob_beat_valid,
+    input  logic                  i_ob_beat_ready,
+    output logic [    SLOT_W-1:0] o_ob_beat_slot,
+    output logic [BEAT_IDX_W-1:0] o_ob_beat_index,
+    output logic [    DATA_W-1:0] o_ob_beat_data,
+    output logic [   OB_WORD_W:0] o_ob_beat_words,
+    output logic                  o_ob_beat_fresh,
+    input  logic                  i_ob_clear_valid,
+    input  logic [    SLOT_W-1:0] i_ob_clear_slot,
+    input  logic                  i_ob_load_valid,
+    output logic                  o_ob_load_ready,
+    input  logic [    SLOT_W-1:0] i_ob_load_slot,
+    input  logic [BEAT_IDX_W-1:0] i_ob_load_index,
+    input  logic [    DATA_W-1:0] i_ob_load_data,
+    input  logic [   OB_WORD_W:0] i_ob_load_words,
+    input  logic                  i_ob_load_fresh,
+
     input logic              i_flush_valid,
     input logic [SLOT_W-1:0] i_flush_slot
 );
@@ -142,6 +162,13 @@ module wdw_rev
   logic      [    BEAT_IDX_W:0]                  cap_beat;
   logic      [      DATA_W-1:0]                  cap_data;
   logic                                          cap_last;
+  logic                                          alu_ob_rd_en;
+  logic      [OPBUF_ADDR_W-1:0]                  alu_ob_rd_addr;
+  logic                                          alu_ob_want;
+  logic                                          alu_ob_stall;
+  logic                                          spill_rd_en;
+  logic      [OPBUF_ADDR_W-1:0]                  spill_rd_addr;
+  logic      [   NUM_SLOTS-1:0]                  loading;
 
   // output words
   logic      [     NUM_CTX-1:0]                  out_push;
@@ -408,9 +435,11 @@ module wdw_rev
       .i_xi_valid   (xi_valid),
       .i_xi         (xi),
       .o_xi_pop     (xi_pop),
-      .o_ob_rd_en   (ob_rd_en),
-      .o_ob_rd_addr (ob_rd_addr),
+      .o_ob_rd_en   (alu_ob_rd_en),
+      .o_ob_rd_addr (alu_ob_rd_addr),
       .i_ob_rd_data (ob_rd_data),
+      .o_ob_want    (alu_ob_want),
+      .i_ob_stall   (alu_ob_stall),
       .o_rd_en      (alu_rd_en),
       .o_rd_addr    (alu_rd_addr),
       .i_rd_data    (ram_rd_data),
@@ -454,8 +483,54 @@ module wdw_rev
       .i_hold          (ob_hold),
       .o_fresh         (ob_fresh),
       .i_consume       (consume),
+      .i_put_valid     (i_ob_load_valid),
+      .o_put_ready     (o_ob_load_ready),
+      .i_put_slot      (i_ob_load_slot),
+      .i_put_beat      (i_ob_load_index),
+      .i_put_data      (i_ob_load_data),
+      .i_put_words     (i_ob_load_words),
+      .i_put_fresh     (i_ob_load_fresh),
+      .i_clear_valid   (i_ob_clear_valid),
+      .i_clear_slot    (i_ob_clear_slot),
+      .o_loading       (loading),
       .i_flush_valid   (i_flush_valid),
       .i_flush_slot    (i_flush_slot)
+  );
+
+  wdw_rev_spill u_spill (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_rst_n && !scrub_r),
+      .i_read_valid (i_ob_read_valid),
+      .o_read_ready (o_ob_read_ready),
+      .i_read_slot  (i_ob_read_slot),
+      .o_beat_valid (o_ob_beat_valid),
+      .i_beat_ready (i_ob_beat_ready),
+      .o_beat_slot  (o_ob_beat_slot),
+      .o_beat_index (o_ob_beat_index),
+      .o_beat_data  (o_ob_beat_data),
+      .o_beat_words (o_ob_beat_words),
+      .o_beat_fresh (o_ob_beat_fresh),
+      .i_ob_words   (ob_words),
+      .i_ob_fresh   (ob_fresh),
+      .i_alu_want   (alu_ob_want),
+      .o_alu_stall  (alu_ob_stall),
+      .o_rd_en      (spill_rd_en),
+      .o_rd_addr    (spill_rd_addr),
+      .i_rd_data    (ob_rd_data),
+      .i_load_valid (i_ob_load_valid),
+      .i_load_ready (o_ob_load_ready),
+      .i_load_slot  (i_ob_load_slot),
+      .i_load_index (i_ob_load_index),
+      .i_clear_valid(i_ob_clear_valid),
+      .i_clear_slot (i_ob_clear_slot),
+      .i_rev_valid  (i_rev_valid),
+      .i_rev        (i_rev),
+      .i_table_valid(valid_r),
+      .i_table      (table_r),
+      .i_loading    (loading),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_slot (i_flush_slot)
   );
 
   wdw_rev_krd u_krd (
@@ -534,6 +609,8 @@ module wdw_rev
   end
 
   // operand buffer, low and high halves of each beat
+  assign ob_rd_en   = alu_ob_rd_en || spill_rd_en;
+  assign ob_rd_addr = spill_rd_en ? spill_rd_addr : alu_ob_rd_addr;
   assign ob_wr_en   = scrub_r || chk_ob_wr_en;
   assign ob_wr_addr = scrub_r ? scrub_addr_r[OPBUF_ADDR_W-1:0] : chk_ob_wr_addr;
   assign ob_wr_data = scrub_r ? '0 : chk_ob_wr_data;

@@ -22,6 +22,8 @@ module wdw_rev_alu
     output logic                    o_ob_rd_en,
     output logic [OPBUF_ADDR_W-1:0] o_ob_rd_addr,
     input  logic [      DATA_W-1:0] i_ob_rd_data,
+    output logic                    o_ob_want,
+    input  logic                    i_ob_stall,
 
     output logic                  o_rd_en,
     output logic [RAM_ADDR_W-1:0] o_rd_addr,
@@ -128,6 +130,7 @@ module wdw_rev_alu
   logic                                         need_key;
   logic                                         key_ok;
   logic                                         out_ok;
+  logic                                         ob_ok;
   logic        [      LEN_W-1:0]                word_index;
   logic signed [   OB_IDX_W-1:0]                ob_index;
   logic                                         ob_valid;
@@ -193,7 +196,8 @@ module wdw_rev_alu
     key_ok = !need_key || i_key_valid[active_ctx_r];
     out_ok = (pass_r.op != PS_OUT) || i_discard[active_ctx_r] ||
         (out_inflight_r[active_ctx_r] < i_out_free[active_ctx_r]);
-    issue = active_r && key_ok && out_ok;
+    ob_ok = (pass_r.stream != SR_OPBUF) || !i_ob_stall;
+    issue = active_r && key_ok && out_ok && ob_ok;
     issue_last = issue && (word_r == pass_r.len - 1'b1);
     if (pass_r.ob_descending) ob_index = OB_IDX_W'(pass_r.ob_start) - OB_IDX_W'(word_r);
     else ob_index = OB_IDX_W'(pass_r.ob_start) + OB_IDX_W'(word_r);
@@ -208,6 +212,7 @@ module wdw_rev_alu
   assign o_rd_en = issue;
   assign o_rd_addr = pass_r.rd_base + RAM_ADDR_W'(word_index);
   assign o_ob_rd_en = issue && (pass_r.stream == SR_OPBUF);
+  assign o_ob_want = active_r && key_ok && out_ok && (pass_r.stream == SR_OPBUF);
   assign o_ob_rd_addr = {pass_r.ob_slot, ob_index[6:2]};
 
   always_ff @(posedge i_clk) begin

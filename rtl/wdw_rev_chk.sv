@@ -38,6 +38,17 @@ module wdw_rev_chk
     output logic [NUM_SLOTS-1:0] o_fresh,
     input  logic [NUM_SLOTS-1:0] i_consume,
 
+    input  logic                  i_put_valid,
+    output logic                  o_put_ready,
+    input  logic [    SLOT_W-1:0] i_put_slot,
+    input  logic [BEAT_IDX_W-1:0] i_put_beat,
+    input  logic [    DATA_W-1:0] i_put_data,
+    input  logic [   OB_WORD_W:0] i_put_words,
+    input  logic                  i_put_fresh,
+    input  logic                  i_clear_valid,
+    input  logic [    SLOT_W-1:0] i_clear_slot,
+    output logic [ NUM_SLOTS-1:0] o_loading,
+
     input logic              i_flush_valid,
     input logic [SLOT_W-1:0] i_flush_slot
 );
@@ -76,6 +87,12 @@ module wdw_rev_chk
   logic                               beat_store;
   logic [ NUM_SLOTS-1:0]              fresh_r;
   logic                               any_clear;
+  logic [ NUM_SLOTS-1:0]              clear_hit;
+  logic                               put_turn_r;
+  logic                               put_open;
+  logic                               put_take;
+  logic                               cap_open;
+  logic                               fwd_open;
 
   assign checked = i_fwd_word.check != CHK_NONE;
   assign new_load = i_fwd_word.first;
@@ -98,14 +115,22 @@ module wdw_rev_chk
   assign o_key_pop = armed_r && i_key_valid && (key_count_r != 3'd4);
   assign o_kabort = flush_load && armed_r;
 
-  assign o_cap_ready = i_enable && !clearing_r && !clear_pending_r[i_cap_slot];
+  // A restore write and the converter's own writes take turns on the write port, so neither
+  // waits more than one cycle for a beat while the other streams.
+  assign put_open = i_enable && i_put_valid && !clearing_r && !clear_pending_r[i_put_slot];
+  assign cap_open = i_enable && !clearing_r && !clear_pending_r[i_cap_slot];
+  assign fwd_open = i_enable && i_fwd_word_valid && !clearing_r &&
+      !clear_pending_r[i_fwd_word.slot] &&
+      (stray || !checked || (armed_r && key_count_r == 3'd4));
+  assign put_take = put_open && (put_turn_r || !((i_cap_valid && cap_open) || fwd_open));
+  assign o_put_ready = put_take;
+
+  assign o_cap_ready = cap_open && !put_take;
   assign cap_take = i_cap_valid && o_cap_ready;
   assign cap_store = cap_take && !i_hold[i_cap_slot] && !i_cap_beat[BEAT_IDX_W];
   assign beat_store = accept && !stray && !beat_index[BEAT_IDX_W] && !i_hold[i_fwd_word.slot];
 
-  assign accept = i_enable && i_fwd_word_valid && !clearing_r && !cap_take &&
-      !clear_pending_r[i_fwd_word.slot] &&
-      (stray || !checked || (armed_r && key_count_r == 3'd4));
+  assign accept = fwd_open && !cap_take && !put_take;
   assign o_fwd_word_ready = accept;
 
   // beat compare
@@ -127,12 +152,15 @@ module wdw_rev_chk
 
   // operand buffer write
   always_comb begin
-    o_ob_wr_en   = clearing_r || cap_store || beat_store;
+    o_ob_wr_en   = clearing_r || put_take || cap_store || beat_store;
     o_ob_wr_addr = {i_fwd_word.slot, beat_index[BEAT_IDX_W-1:0]};
     o_ob_wr_data = i_fwd_word.data;
     if (clearing_r) begin
       o_ob_wr_addr = {clear_slot_r, clear_beat_r};
       o_ob_wr_data = '0;
+    end else if (put_take) begin
+      o_ob_wr_addr = {i_put_slot, i_put_beat};
+      o_ob_wr_data = i_put_data;
     end else if (cap_take) begin
       o_ob_wr_addr = {i_cap_slot, i_cap_beat[BEAT_IDX_W-1:0]};
       o_ob_wr_data = i_cap_data;
@@ -141,6 +169,22 @@ module wdw_rev_chk
 
   assign o_ob_words = ob_words_r;
   assign o_fresh = fresh_r;
+
+  // slots with a load or capture under way, for the spill port's checks
+  always_comb begin
+    o_loading = '0;
+    if (in_load_r) o_loading[load_slot_r] = 1'b1;
+    if (i_fwd_word_valid) o_loading[i_fwd_word.slot] = 1'b1;
+    if (i_cap_valid) o_loading[i_cap_slot] = 1'b1;
+  end
+
+  // a flush and a spill clear empty the entry alike
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      clear_hit[slot] = (i_flush_valid && i_flush_slot == SLOT_W'(slot)) ||
+          (i_clear_valid && i_clear_slot == SLOT_W'(slot));
+    end
+  end
 
   always_comb begin
     any_clear  = |clear_pending_r;
@@ -166,6 +210,7 @@ module wdw_rev_chk
       clearing_r      <= 1'b0;
       clear_slot_r    <= '0;
       clear_beat_r    <= '0;
+      put_turn_r      <= 1'b0;
       o_chk_valid     <= 1'b0;
       o_chk           <= '0;
     end else begin
@@ -208,11 +253,20 @@ module wdw_rev_chk
         if (i_consume[slot]) fresh_r[slot] <= 1'b0;
       end
 
-      // flush drops the slot's operand and a load of it in progress
-      if (i_flush_valid) begin
-        fresh_r[i_flush_slot] <= 1'b0;
-        ob_words_r[i_flush_slot] <= '0;
-        clear_pending_r[i_flush_slot] <= 1'b1;
+      // restored entry
+      put_turn_r <= put_open && !put_take;
+      if (put_take && i_put_beat == BEAT_IDX_W'(OPBUF_BEATS - 1)) begin
+        ob_words_r[i_put_slot] <= i_put_words;
+        fresh_r[i_put_slot] <= i_put_fresh;
+      end
+
+      // flush or clear drops the slot's operand, and a flush also a load of it in progress
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (clear_hit[slot]) begin
+          fresh_r[slot] <= 1'b0;
+          ob_words_r[slot] <= '0;
+          clear_pending_r[slot] <= 1'b1;
+        end
       end
       if (flush_load) begin
         in_load_r   <= 1'b0;
@@ -227,7 +281,7 @@ module wdw_rev_chk
         clearing_r <= 1'b1;
         clear_slot_r <= next_clear;
         clear_beat_r <= '0;
-        clear_pending_r[next_clear] <= i_flush_valid && (i_flush_slot == next_clear);
+        clear_pending_r[next_clear] <= clear_hit[next_clear];
       end
     end
   end

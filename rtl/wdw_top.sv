@@ -654,6 +654,18 @@ module wdw_top
       .i_flush_slot    (flush_slot)
   );
 
+  // operand entry spill port, not used yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               rev_ob_read_ready;
+  logic                               rev_ob_beat_valid;
+  logic [                 SLOT_W-1:0] rev_ob_beat_slot;
+  logic [wdw_rev_pkg::BEAT_IDX_W-1:0] rev_ob_beat_index;
+  logic [                 DATA_W-1:0] rev_ob_beat_data;
+  logic [   wdw_rev_pkg::OB_WORD_W:0] rev_ob_beat_words;
+  logic                               rev_ob_beat_fresh;
+  logic                               rev_ob_load_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wdw_rev u_rev (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -693,6 +705,25 @@ module wdw_top
       .o_krd           (krd),
       .i_krd_valid     (krd_rsp_valid),
       .i_krd_data      (krd_rsp_data),
+      .i_ob_read_valid (1'b0),
+      .o_ob_read_ready (rev_ob_read_ready),
+      .i_ob_read_slot  ('0),
+      .o_ob_beat_valid (rev_ob_beat_valid),
+      .i_ob_beat_ready (1'b0),
+      .o_ob_beat_slot  (rev_ob_beat_slot),
+      .o_ob_beat_index (rev_ob_beat_index),
+      .o_ob_beat_data  (rev_ob_beat_data),
+      .o_ob_beat_words (rev_ob_beat_words),
+      .o_ob_beat_fresh (rev_ob_beat_fresh),
+      .i_ob_clear_valid(1'b0),
+      .i_ob_clear_slot ('0),
+      .i_ob_load_valid (1'b0),
+      .o_ob_load_ready (rev_ob_load_ready),
+      .i_ob_load_slot  ('0),
+      .i_ob_load_index ('0),
+      .i_ob_load_data  ('0),
+      .i_ob_load_words ('0),
+      .i_ob_load_fresh (1'b0),
       .i_flush_valid   (flush_valid),
       .i_flush_slot    (flush_slot)
   );

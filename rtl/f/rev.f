@@ -8,4 +8,5 @@
 ../wdw_rev_setup.sv
 ../wdw_rev_chk.sv
 ../wdw_rev_out.sv
+../wdw_rev_spill.sv
 ../wdw_rev.sv

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <algorithm>
+#include <array>
 #include <deque>
 #include <functional>
 #include <map>
@@ -253,6 +254,15 @@ struct Beat {
   bool to_bits = false;
 };
 
+// one beat of an operand entry at the spill port, words most significant first
+struct EntryBeat {
+  int slot, index;
+  std::array<uint32_t, 4> words;
+  int count;
+  bool fresh;
+  uint64_t cycle;
+};
+
 struct WriteReq {
   uint64_t addr;
   int nbytes, tag;
@@ -299,6 +309,15 @@ class Bench {
   int wr_beats_left = 0;
   std::deque<std::pair<uint64_t, int>> wr_rsps;  // due, tag
   std::map<int, Request> active_by_slot;
+
+  // spill port: read-out requests, beats received, restore beats to send and a pending clear
+  std::deque<int> entry_reads;
+  std::vector<EntryBeat> entry_beats;
+  std::deque<EntryBeat> entry_loads;
+  int entry_ready_percent = 75;
+  int entry_load_percent = 75;
+  bool entry_load_offered = false;
+  int entry_clear = -1;
 
   // forward converter model: LS_REV loads parked per slot, one wanted slot at a time, and the
   // received streams copied back as operand beats
@@ -385,6 +404,23 @@ class Bench {
       set_bits(top->i_fwd_word, fwd_f::kKey, 7, b.key);
       set_bits(top->i_fwd_word, fwd_f::kComp, 3, b.comp);
       set_bits(top->i_fwd_word, fwd_f::kToBits, 1, b.to_bits);
+    }
+
+    // spill port
+    top->i_ob_read_valid = !entry_reads.empty();
+    top->i_ob_read_slot = entry_reads.empty() ? 0 : entry_reads.front();
+    top->i_ob_beat_ready = chance(entry_ready_percent);
+    top->i_ob_clear_valid = entry_clear >= 0;
+    top->i_ob_clear_slot = entry_clear >= 0 ? entry_clear : 0;
+    entry_load_offered = !entry_loads.empty() && (entry_load_offered || chance(entry_load_percent));
+    top->i_ob_load_valid = entry_load_offered;
+    if (!entry_loads.empty()) {
+      const EntryBeat& b = entry_loads.front();
+      top->i_ob_load_slot = b.slot;
+      top->i_ob_load_index = b.index;
+      for (int q = 0; q < 4; q++) top->i_ob_load_data[3 - q] = b.words[q];
+      top->i_ob_load_words = b.count;
+      top->i_ob_load_fresh = b.fresh;
     }
 
     // a flush drops the slot's parked loads and copies in its own cycle
@@ -497,6 +533,19 @@ class Bench {
       }
     }
     if (top->i_wr_rsp_valid) wr_rsps.pop_front();
+
+    if (top->i_ob_read_valid && top->o_ob_read_ready) entry_reads.pop_front();
+    if (top->o_ob_beat_valid && top->i_ob_beat_ready) {
+      EntryBeat b{int(top->o_ob_beat_slot), int(top->o_ob_beat_index), {}, int(top->o_ob_beat_words),
+                  bool(top->o_ob_beat_fresh), cycle};
+      for (int q = 0; q < 4; q++) b.words[q] = top->o_ob_beat_data[3 - q];
+      entry_beats.push_back(b);
+    }
+    if (top->i_ob_load_valid && top->o_ob_load_ready) {
+      entry_loads.pop_front();
+      entry_load_offered = false;
+    }
+    entry_clear = -1;
   }
 
   void take_xfer() {
@@ -1106,6 +1155,258 @@ void test_reset(Bench& tb) {
   report("reset", why.empty() && tb.failure.empty(), why + tb.failure);
 }
 
+// The entry the model expects after a load of value in class cls: its words most significant
+// first in beats of four, zero past the operand.
+std::vector<std::array<uint32_t, 4>> entry_of(const Num& value, int cls) {
+  int words = kClasses[cls].bits / 32;
+  std::vector<std::array<uint32_t, 4>> beats(32, std::array<uint32_t, 4>{0, 0, 0, 0});
+  for (int i = 0; i < words; i++) beats[i / 4][i % 4] = word_of(value, words - 1 - i);
+  return beats;
+}
+
+// read a slot's entry out through the spill port and check it against the model
+std::string read_entry(Bench& tb, int slot, const std::vector<std::array<uint32_t, 4>>& expect, int count,
+                       bool fresh, uint64_t limit = 2000, std::vector<EntryBeat>* got = nullptr) {
+  size_t first = tb.entry_beats.size();
+  tb.entry_reads.push_back(slot);
+  if (!tb.run_until([&] { return tb.entry_beats.size() >= first + 32; }, limit))
+    return "read-out of slot " + std::to_string(slot) + " did not finish " + tb.failure;
+  for (int k = 0; k < 32; k++) {
+    const EntryBeat& b = tb.entry_beats[first + k];
+    if (b.slot != slot || b.index != k) return "beat " + std::to_string(k) + " slot or index";
+    if (b.count != count || b.fresh != fresh)
+      return "count " + std::to_string(b.count) + " fresh " + std::to_string(b.fresh) + " of slot " +
+             std::to_string(slot) + ", expected " + std::to_string(count) + " " + std::to_string(fresh);
+    if (b.words != expect[k]) return "data of beat " + std::to_string(k) + " of slot " + std::to_string(slot);
+  }
+  if (got) got->assign(tb.entry_beats.begin() + first, tb.entry_beats.begin() + first + 32);
+  return "";
+}
+
+const std::vector<std::array<uint32_t, 4>> kEmptyEntry(32, std::array<uint32_t, 4>{0, 0, 0, 0});
+
+void clear_entry(Bench& tb, int slot) {
+  tb.entry_clear = slot;
+  tb.tick();
+  tb.run_until([] { return false; }, 40);
+}
+
+// write a record's entry into a slot through the spill port
+bool load_entry(Bench& tb, int slot, const std::vector<std::array<uint32_t, 4>>& beats, int count, bool fresh,
+                uint64_t limit = 2000) {
+  for (int k = 0; k < 32; k++) tb.entry_loads.push_back({slot, k, beats[k], count, fresh, 0});
+  return tb.run_until([&] { return tb.entry_loads.empty(); }, limit);
+}
+
+// s_q of an RSA sign spilled between its halves: read out of slot 0, cleared, restored into slot 4
+// and used there by the Garner step
+void test_spill_garner(Bench& tb) {
+  std::string why;
+  int cls = 2, from = 0, to = 4;
+  flush(tb, from);
+  flush(tb, to);
+  Num p = rand_bits(1024, true), q = rand_bits(1024, true);
+  tb.keys[81][kP] = p;
+  tb.keys[81][kQ] = q;
+  Num h = rand_below(p), sq = rand_below(q);
+  tb.load_operand(from, cls, sq, kNone, 0, kN);
+  tb.run_until([&] { return tb.beats.empty(); }, 10000);
+  std::vector<EntryBeat> record;
+  why = read_entry(tb, from, entry_of(sq, cls), 32, false, 2000, &record);
+
+  // after the clear the converter compares against nothing
+  if (why.empty()) {
+    clear_entry(tb, from);
+    why = read_entry(tb, from, kEmptyEntry, 0, false);
+  }
+  if (why.empty()) {
+    tb.keys[82][kN] = q;
+    tb.variables[{from, 14}] = sq;
+    tb.submit({kCompare, from, 0, cls, 14, 0, 0, false, 82, kN});
+    Done d;
+    if (!tb.wait_done(from, &d, 100000)) why = "compare after the clear did not finish";
+    else if (d.flag) why = "compare found the cleared operand";
+  }
+  if (why.empty()) {
+    tb.variables[{from, 15}] = Num(0);
+    tb.submit({kCompare, from, 0, cls, 15, 0, 0, false, 82, kN});
+    Done d;
+    if (!tb.wait_done(from, &d, 100000)) why = "compare with zero did not finish";
+    else if (!d.flag) why = "cleared operand is not zero";
+  }
+
+  // the record's beats go into another slot, which then finishes the sign
+  if (why.empty()) {
+    std::vector<std::array<uint32_t, 4>> beats;
+    for (auto& b : record) beats.push_back(b.words);
+    if (!load_entry(tb, to, beats, record[0].count, record[0].fresh)) why = "restore load did not finish";
+    else why = read_entry(tb, to, entry_of(sq, cls), 32, false);
+  }
+  if (why.empty()) {
+    tb.variables[{to, 12}] = add(h, p);
+    tb.submit({kGarner, to, 5, cls, 12, 0x980000, 7, false, 81, kP});
+    Done d;
+    Num expect = add(mul(q, h), sq);
+    if (!tb.wait_done(to, &d, 200000)) why = "garner after the restore did not finish";
+    else if (d.status != kStOk || tb.writes.back().nbytes != 256) why = "garner write";
+    else if (!equal(value_from_bytes(tb.writes.back().bytes, false), expect))
+      why = "garner value after the restore " + hex(value_from_bytes(tb.writes.back().bytes, false)) +
+            " expected " + hex(expect);
+  }
+  report("spill_garner", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
+// the nonce of RV_BLIND with its fresh flag, and a short operand over a longer one of the slot
+void test_spill_blind(Bench& tb) {
+  std::string why;
+  int cls = 0, from = 3, to = 6;
+  flush(tb, from);
+  flush(tb, to);
+  Num n = modulus_of(cls);
+  tb.keys[71][kN] = n;
+  Num rho = rand_bits(64, false), k = rand_below(n);
+  tb.load_operand(from, 6, rand_bits(4096, false), kNone, 0, kN);
+  tb.beats.push_back(Beat{from, {0, 0, word_of(rho, 1), word_of(rho, 0)}, true, true, kNone, cls, 0, kN, true});
+  tb.run_until([&] { return tb.beats.empty(); }, 10000);
+  std::vector<std::array<uint32_t, 4>> expect(kEmptyEntry);
+  expect[0] = {0, 0, word_of(rho, 1), word_of(rho, 0)};
+  std::vector<EntryBeat> record;
+  why = read_entry(tb, from, expect, 4, true, 2000, &record);
+  if (why.empty()) {
+    clear_entry(tb, from);
+    why = read_entry(tb, from, kEmptyEntry, 0, false);
+  }
+  if (why.empty()) {
+    std::vector<std::array<uint32_t, 4>> beats;
+    for (auto& b : record) beats.push_back(b.words);
+    if (!load_entry(tb, to, beats, record[0].count, record[0].fresh)) why = "restore load did not finish";
+  }
+  if (why.empty()) {
+    tb.variables[{to, 11}] = k;
+    tb.bit_words[to].clear();
+    tb.submit({kBlind, to, 0, cls, 11, 0, 0, false, 71, kN});
+    Done d;
+    Num expect_bits = add(k, mul(rho, n));
+    if (!tb.wait_done(to, &d, 100000)) why = "blind after the restore did not finish";
+    else if (!equal(from_words(tb.bit_words[to]), expect_bits))
+      why = "blind value after the restore " + hex(from_words(tb.bit_words[to])) + " expected " +
+            hex(expect_bits);
+  }
+  // the blind used the nonce up
+  if (why.empty()) why = read_entry(tb, to, expect, 4, false);
+  report("spill_blind", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
+// Read-outs and a restore load while other slots convert, compare against their operands and
+// take a load, so both ports of the operand buffer are contended. Everything must finish right.
+void test_spill_beside_jobs(Bench& tb) {
+  std::string why;
+  int cmp_slot = 7, store_slot = 0, read_slot = 2, restore_slot = 4, load_slot = 6;
+  for (int s : {cmp_slot, store_slot, read_slot, restore_slot, load_slot}) flush(tb, s);
+  Num n = modulus_of(6), m = modulus_of(0);
+  tb.keys[72][kN] = n;
+  tb.keys[73][kN] = m;
+  Num v = rand_below(n), kept = rand_bits(1536, false), moved = rand_bits(2048, false);
+  Num incoming = rand_bits(4096, false), stored = rand_below(m);
+  tb.variables[{cmp_slot, 9}] = v;
+  tb.variables[{store_slot, 10}] = stored;
+  tb.load_operand(cmp_slot, 6, v, kNone, 0, kN);
+  tb.load_operand(read_slot, 3, kept, kNone, 0, kN);
+  tb.run_until([&] { return tb.beats.empty(); }, 10000);
+
+  size_t dones = tb.dones.size();
+  tb.submit({kCompare, cmp_slot, 0, 6, 9, 0, 0, false, 72, kN});
+  tb.submit({kStore, store_slot, 0, 0, 10, 0xa00000, 0, false, 73, kN});
+  std::vector<std::array<uint32_t, 4>> moved_beats = entry_of(moved, 4);
+  for (int k = 0; k < 32; k++) tb.entry_loads.push_back({restore_slot, k, moved_beats[k], 64, false, 0});
+  tb.load_operand(load_slot, 6, incoming, kNone, 0, kN);
+  int reads = 0;
+  uint64_t longest = 0;
+  while (why.empty() && tb.dones.size() < dones + 2) {
+    uint64_t start = tb.cycle;
+    why = read_entry(tb, read_slot, entry_of(kept, 3), 48, false);
+    longest = std::max(longest, tb.cycle - start);
+    reads++;
+    if (reads > 2000) why = "requests beside the read-outs did not finish";
+  }
+  bool compared = false, stored_ok = false;
+  for (size_t i = dones; i < tb.dones.size(); i++) {
+    if (tb.dones[i].slot == cmp_slot) compared = tb.dones[i].flag;
+    if (tb.dones[i].slot == store_slot) stored_ok = true;
+  }
+  tb.active_by_slot.erase(cmp_slot);
+  tb.active_by_slot.erase(store_slot);
+  if (why.empty() && !compared) why = "compare beside the read-outs";
+  if (why.empty() && (!stored_ok || !equal(value_from_bytes(tb.writes.back().bytes, false), stored)))
+    why = "store beside the read-outs";
+  if (why.empty() && !tb.run_until([&] { return tb.entry_loads.empty() && tb.beats.empty(); }, 5000))
+    why = "restore load and operand load did not finish";
+  if (why.empty()) why = read_entry(tb, restore_slot, moved_beats, 64, false);
+  if (why.empty()) why = read_entry(tb, load_slot, entry_of(incoming, 6), 128, false);
+  if (why.empty() && longest > 400) why = "a read-out took " + std::to_string(longest) + " cycles";
+  report("spill_beside_jobs", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
+// reset in the middle of a read-out, then a read-out and a restore load in the first cycle after
+// the scrub
+void test_spill_reset(Bench& tb) {
+  std::string why;
+  int slot = 5;
+  flush(tb, slot);
+  Num value = rand_bits(3072, false);
+  tb.load_operand(slot, 5, value, kNone, 0, kN);
+  tb.run_until([&] { return tb.beats.empty(); }, 10000);
+  tb.entry_ready_percent = 30;
+  size_t first = tb.entry_beats.size();
+  tb.entry_reads.push_back(slot);
+  tb.run_until([&] { return tb.entry_beats.size() >= first + 10; }, 2000);
+  tb.entry_ready_percent = 75;
+  if (tb.entry_beats.size() < first + 10) why = "read-out did not start";
+
+  tb.entry_reads.clear();
+  tb.entry_loads.clear();
+  tb.entry_load_offered = false;
+  tb.top->i_rst_n = 0;
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.top->i_rst_n = 1;
+  size_t beats = tb.entry_beats.size();
+  bool quiet = true;
+  tb.entry_loads.push_back({2, 0, {1, 2, 3, 4}, 0, false, 0});
+  tb.entry_reads.push_back(slot);
+  tb.entry_load_offered = true;
+  tb.entry_load_percent = 100;
+  while (tb.top->o_scrubbing) {
+    if (tb.top->o_ob_read_ready || tb.top->o_ob_beat_valid || tb.top->o_ob_load_ready) quiet = false;
+    tb.tick();
+  }
+  if (why.empty() && !quiet) why = "spill port active during the scrub";
+  if (why.empty() && tb.entry_beats.size() != beats) why = "beats of the read-out before the reset arrived";
+  if (why.empty()) {
+    tb.drive();
+    tb.top->i_clk = 0;
+    tb.top->eval();
+    if (!tb.top->o_ob_read_ready || !tb.top->o_ob_load_ready)
+      why = "spill port refused a transfer in the first cycle after the scrub";
+  }
+  tb.entry_load_percent = 75;
+  if (why.empty()) {
+    std::vector<std::array<uint32_t, 4>> load(kEmptyEntry);
+    load[0] = {1, 2, 3, 4};
+    tb.run_until([&] { return tb.entry_beats.size() >= beats + 32; }, 2000);
+    for (int k = 1; k < 32; k++) tb.entry_loads.push_back({2, k, load[k], 4, true, 0});
+    tb.run_until([&] { return tb.entry_loads.empty(); }, 2000);
+    size_t before = tb.entry_beats.size();
+    if (before != beats + 32) why = "read-out after the scrub did not finish";
+    for (size_t i = beats; i < before && why.empty(); i++) {
+      const EntryBeat& b = tb.entry_beats[i];
+      if (b.slot != slot || b.index != int(i - beats) || b.count != 0 || b.fresh || b.words != kEmptyEntry[0])
+        why = "entry survived the reset";
+    }
+    if (why.empty()) why = read_entry(tb, 2, load, 4, true);
+  }
+  report("spill_reset", why.empty() && tb.failure.empty(), why + tb.failure);
+}
+
 // cycles from request to completion with every port always ready
 void measure(Bench& tb) {
   tb.ready_percent = 100;
@@ -1163,6 +1464,10 @@ int main(int argc, char** argv) {
   test_flush(tb);
     test_overlap(tb);
   test_reset(tb);
+  test_spill_garner(tb);
+  test_spill_blind(tb);
+  test_spill_beside_jobs(tb);
+  test_spill_reset(tb);
   if (!only_quick) measure(tb);
 
   tb.top->final();
