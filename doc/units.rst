@@ -934,6 +934,9 @@ key component words.
    * - ``i_flush_valid``, ``i_flush_slot``
      - sched
      - drops every request, operand and stream of the slot
+   * - ``i_ob_*``, ``o_ob_*``
+     - spill, sched
+     - operand entries read out, cleared and loaded at a spill or restore (see Spill port)
 
 .. list-table::
    :header-rows: 1
@@ -993,6 +996,91 @@ Both are cleared after reset, one word per cycle. Measured by dv/unit/rev
 other segment pair (slot s XOR 4), with the output still for slot s. The RSA
 sign uses it to bring s_q into the p half. ``RV_MOD_N`` is built but no ROM
 program uses it yet.
+
+Spill port
+~~~~~~~~~~
+
+The operand entry of a slot is the only state of wdw_rev that a later
+request of the same job reads: s_q between the q half and the Garner step of
+a C4096 sign, the nonce of ``RV_BLIND`` and the operand of ``RV_COMPARE``.
+The areas of the working RAM, the flags of the arithmetic unit, the output
+buffers and the state of an operand copy in progress hold values of one
+request or load only, and a request clears the area it used before it
+completes. An entry is 32 beats of 128 bits in the operand buffer with a
+word count and a fresh flag in flops. The spill port reads an entry out for a spill record,
+clears it once the record is written, and loads a record's entry into the
+job's new slot at a restore. The port logic is in ``wdw_rev_spill`` and the
+restore writes in ``wdw_rev_chk``. Until wdw_spill is built, ``wdw_top``
+ties the port off with no request, clear or load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_ob_read_valid``, ``o_ob_read_ready``, ``i_ob_read_slot``
+     - spill
+     - read-out of the slot's entry
+   * - ``o_ob_beat_valid``, ``i_ob_beat_ready``, ``o_ob_beat_slot``, ``o_ob_beat_index``, ``o_ob_beat_data``
+     - spill
+     - beats 0 to 31 of the entry, in order
+   * - ``o_ob_beat_words``, ``o_ob_beat_fresh``
+     - spill
+     - word count (9 bits, 0 to 128 words of 32 bits) and fresh flag of the entry, the same on every beat of a read-out
+   * - ``i_ob_clear_valid``, ``i_ob_clear_slot``
+     - sched
+     - clear of the slot's entry, an event without a ready
+   * - ``i_ob_load_valid``, ``o_ob_load_ready``, ``i_ob_load_slot``, ``i_ob_load_index``, ``i_ob_load_data``
+     - spill
+     - beats 0 to 31 of a restored entry, in order
+   * - ``i_ob_load_words``, ``i_ob_load_fresh``
+     - spill
+     - word count and fresh flag of the restored entry, taken with beat 31
+
+Beat k is word k of the slot's entry as wdw_rev holds it, so beat 0 carries
+the most significant 128 bits of the operand, and within a beat bits 127:96
+hold the most significant 32-bit word. Beats at or past the word count
+divided by four are sent as zero, whatever an earlier and longer operand of
+the slot left in the buffer. A read-out does not change the entry.
+
+A read-out takes the count and the fresh flag with its request and shows
+them on every beat, so wdw_spill can place them in context word 6 from the
+first beat before it takes that beat. One read-out runs at a time, and the
+next request is taken once the last beat of the previous one has been
+taken. With ``i_ob_beat_ready`` held high and the read port free, beat 0 is
+offered 3 cycles after the request is taken and beat 31 is taken 34 cycles
+after it. A buffer of three beats absorbs backpressure.
+
+A clear sets the count and the fresh flag to 0 in the next cycle, so no
+later request of the slot reads the operand, and then zeroizes the 32 beats
+one per cycle, as a flush of the slot does. A load writes each beat in the
+cycle it is taken and sets the count and the fresh flag with beat 31, and
+the entry can be used from the next cycle. A load of a slot whose
+zeroization is still pending waits until it has ended, and while any slot is
+zeroized, loads, operand copies and captured streams all wait.
+
+The port serves drained slots only. From a read-out request until its last
+beat is taken, and from the first to the last beat of a load, the slot must
+have no request in the table or at ``i_rev``, no operand copy or captured
+stream under way and no flush or clear, and a read-out and a load never name
+the same slot. A spillable job and a job being restored have nothing
+outstanding, so the scheduler and wdw_spill keep this by construction. The
+clear of a spilled slot comes after the last beat of its read-out. Load
+beats come in order of index for one slot at a time. ``wdw_rev_spill``
+asserts each of these rules.
+
+Read-outs share the read port of the operand buffer with the arithmetic
+unit, which reads it in passes of ``RV_COMPARE``, ``RV_GARNER``,
+``RV_BLIND`` and ``RV_BITS``. Loads share the write port with operand copies
+from wdw_fwd and captured streams. On each port, when the spill side and the
+converter both want it in a cycle, the spill side wins only if it was
+refused in the previous cycle, so under steady contention the two alternate.
+The arithmetic unit stalls its word issue in a cycle it loses. A transfer of
+32 beats therefore delays the converter's other slots by at most 32 cycles,
+and a contended beat waits at most one cycle. Beats past the operand need no
+read and do not take the port.
 
 wdw_seq
 -------
@@ -1564,7 +1652,7 @@ restore.
    * - operand entry of the slot (s_q between the q half and the Garner step of a C4096 sign, the nonce of ``RV_BLIND``, the operand of ``RV_COMPARE``), its word count and its fresh flag
      - wdw_rev
      - operand part, context word 6
-     - slot flush
+     - spill port clear (see wdw_rev, Spill port), which acts on the entry as a slot flush does
    * - bank words of variables 0 to V - 1
      - wdw_lane
      - bank part
