@@ -318,6 +318,7 @@ class Bench {
   int entry_load_percent = 75;
   bool entry_load_offered = false;
   int entry_clear = -1;
+  uint64_t entry_read_cycle = 0;
 
   // forward converter model: LS_REV loads parked per slot, one wanted slot at a time, and the
   // received streams copied back as operand beats
@@ -534,7 +535,10 @@ class Bench {
     }
     if (top->i_wr_rsp_valid) wr_rsps.pop_front();
 
-    if (top->i_ob_read_valid && top->o_ob_read_ready) entry_reads.pop_front();
+    if (top->i_ob_read_valid && top->o_ob_read_ready) {
+      entry_reads.pop_front();
+      entry_read_cycle = cycle;
+    }
     if (top->o_ob_beat_valid && top->i_ob_beat_ready) {
       EntryBeat b{int(top->o_ob_beat_slot), int(top->o_ob_beat_index), {}, int(top->o_ob_beat_words),
                   bool(top->o_ob_beat_fresh), cycle};
@@ -1213,6 +1217,21 @@ void test_spill_garner(Bench& tb) {
   tb.run_until([&] { return tb.beats.empty(); }, 10000);
   std::vector<EntryBeat> record;
   why = read_entry(tb, from, entry_of(sq, cls), 32, false, 2000, &record);
+
+  // a read-out leaves the entry as it was, and with every beat taken at once the first beat comes
+  // 3 cycles after the request and the last 31 cycles later
+  if (why.empty()) {
+    tb.entry_ready_percent = 100;
+    size_t first = tb.entry_beats.size();
+    why = read_entry(tb, from, entry_of(sq, cls), 32, false);
+    tb.entry_ready_percent = 75;
+    if (why.empty()) {
+      uint64_t to_first = tb.entry_beats[first].cycle - tb.entry_read_cycle;
+      uint64_t to_last = tb.entry_beats[first + 31].cycle - tb.entry_read_cycle;
+      if (to_first != 3 || to_last != 34)
+        why = "read-out latency " + std::to_string(to_first) + " and " + std::to_string(to_last) + " cycles";
+    }
+  }
 
   // after the clear the converter compares against nothing
   if (why.empty()) {
