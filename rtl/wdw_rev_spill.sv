@@ -59,7 +59,7 @@ module wdw_rev_spill
 
   logic                         take_read;
   logic                         room;
-  logic                         left;
+  logic                         beats_left;
   logic                         in_operand;
   logic                         want;
   logic                         grant;
@@ -73,12 +73,12 @@ module wdw_rev_spill
 
   // Beats past the operand are sent as zero without a read. The others take the read port in
   // turn with the arithmetic unit when both want it.
-  assign left = active_r && !next_r[BEAT_IDX_W];
+  assign beats_left = active_r && !next_r[BEAT_IDX_W];
   assign in_operand = (OB_WORD_W + 1)'({next_r[BEAT_IDX_W-1:0], 2'b00}) < words_r;
   assign room = (32'(fifo_count) + 32'(stage_valid_r)) < BEATS_DEPTH;
-  assign want = left && room && in_operand;
+  assign want = beats_left && room && in_operand;
   assign grant = want && (!i_alu_want || turn_r);
-  assign issue = left && room && (!in_operand || grant);
+  assign issue = beats_left && room && (!in_operand || grant);
 
   assign o_rd_en = grant;
   assign o_rd_addr = {slot_r, next_r[BEAT_IDX_W-1:0]};
