@@ -34,17 +34,18 @@ module wdw_spill_ghash
     return result;
   endfunction
 
-  // Each product bit is the parity of its own vector of partial products, which synthesis maps
-  // to a balanced XOR tree. An accumulated shift-and-add would give a chain 128 gates deep.
+  // Product bit m is the parity of a AND a window of b reversed, which synthesis maps to a
+  // balanced XOR tree. An accumulated shift-and-add would give a chain 128 gates deep.
   function automatic block_t gf128_mul(block_t a, block_t b);
-    logic [PRODUCT_W-1:0] product;
-    logic [  BLOCK_W-1:0] terms;
-    logic [ FOLDED_W-1:0] folded;
+    logic [PRODUCT_W+BLOCK_W-2:0] reversed;
+    logic [        PRODUCT_W-1:0] product;
+    logic [         FOLDED_W-1:0] folded;
+    reversed = '0;
+    for (int i = 0; i < BLOCK_W; i++) begin
+      reversed[PRODUCT_W-1-i] = b[i];
+    end
     for (int m = 0; m < PRODUCT_W; m++) begin
-      for (int i = 0; i < BLOCK_W; i++) begin
-        terms[i] = (m - i >= 0 && m - i < BLOCK_W) ? a[i] & b[m-i] : 1'b0;
-      end
-      product[m] = ^terms;
+      product[m] = ^(a & reversed[PRODUCT_W-1-m+:BLOCK_W]);
     end
 
     // two folds of the high half, the second for bits 128 to 133
