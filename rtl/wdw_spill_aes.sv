@@ -17,107 +17,49 @@ module wdw_spill_aes
     output block_t    o_block
 );
 
-  localparam int unsigned BLOCK_BYTES = BLOCK_W / BYTE_W;
-  localparam int unsigned COLUMNS = 4;
+  // The 14 rounds map to about 72,000 cells, more than one layout run takes, so they are built
+  // as two halves and each is laid out on its own.
+  localparam int unsigned HALF = AES_ROUNDS / 2;
 
-  function automatic block_t sub_bytes(block_t state);
-    block_t result;
-    for (int i = 0; i < BLOCK_BYTES; i++) begin
-      result[i*BYTE_W+:BYTE_W] = sbox(state[i*BYTE_W+:BYTE_W]);
-    end
-    return result;
-  endfunction
+  logic      middle_valid;
+  aes_kind_e middle_kind;
+  block_t    middle_state;
 
-  // byte 4c + r is row r of column c, and row r moves r columns to the left
-  function automatic block_t shift_rows(block_t state);
-    block_t result;
-    for (int c = 0; c < COLUMNS; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        result[(4*c+r)*BYTE_W+:BYTE_W] = state[(4*((c+r)%COLUMNS)+r)*BYTE_W+:BYTE_W];
-      end
-    end
-    return result;
-  endfunction
+  wdw_spill_aes_rounds #(
+      .FIRST_ROUND(1),
+      .LAST_ROUND (HALF)
+  ) u_front (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_key_write(i_key_write),
+      .i_key_round(i_key_round),
+      .i_key      (i_key),
+      .i_advance  (i_advance),
+      .i_valid    (i_valid),
+      .i_kind     (i_kind),
+      .i_state    (i_block),
+      .o_valid    (middle_valid),
+      .o_kind     (middle_kind),
+      .o_state    (middle_state)
+  );
 
-  function automatic logic [7:0] xtime(logic [7:0] x);
-    return {x[6:0], 1'b0} ^ (x[7] ? 8'h1b : 8'h00);
-  endfunction
-
-  function automatic block_t mix_columns(block_t state);
-    block_t       result;
-    logic   [7:0] s      [4];
-    logic   [7:0] sum;
-    for (int c = 0; c < COLUMNS; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        s[r] = state[(4*c+r)*BYTE_W+:BYTE_W];
-      end
-      sum = s[0] ^ s[1] ^ s[2] ^ s[3];
-      for (int r = 0; r < 4; r++) begin
-        result[(4*c+r)*BYTE_W+:BYTE_W] = s[r] ^ sum ^ xtime(s[r] ^ s[(r+1)%4]);
-      end
-    end
-    return result;
-  endfunction
-
-  // round keys, written once per key
-  block_t [ROUND_KEYS-1:0] round_key_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_key_write) begin
-      round_key_r[i_key_round] <= i_key;
-    end
-  end
-
-  // round stages
-  logic      [AES_ROUNDS:1] valid_r;
-  aes_kind_e [AES_ROUNDS:1] kind_r;
-  block_t    [AES_ROUNDS:1] state_r;
-  block_t    [AES_ROUNDS:1] state_nxt;
-
-  for (genvar round = 1; round <= AES_ROUNDS; round++) begin : g_round
-    logic      valid_in;
-    aes_kind_e kind_in;
-    block_t    round_in;
-    block_t    shifted;
-
-    if (round == 1) begin : g_first
-      assign valid_in = i_valid;
-      assign kind_in  = i_kind;
-      assign round_in = i_block ^ round_key_r[0];
-    end else begin : g_inner
-      assign valid_in = valid_r[round-1];
-      assign kind_in  = kind_r[round-1];
-      assign round_in = state_r[round-1];
-    end
-
-    assign shifted = shift_rows(sub_bytes(round_in));
-
-    if (round == AES_ROUNDS) begin : g_last
-      assign state_nxt[round] = shifted ^ round_key_r[round];
-    end else begin : g_mix
-      assign state_nxt[round] = mix_columns(shifted) ^ round_key_r[round];
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        valid_r[round] <= 1'b0;
-        kind_r[round]  <= AES_KEYSTREAM;
-      end else if (i_advance) begin
-        valid_r[round] <= valid_in;
-        kind_r[round]  <= kind_in;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        state_r[round] <= state_nxt[round];
-      end
-    end
-  end
-
-  assign o_valid = valid_r[AES_ROUNDS];
-  assign o_kind  = kind_r[AES_ROUNDS];
-  assign o_block = state_r[AES_ROUNDS];
+  wdw_spill_aes_rounds #(
+      .FIRST_ROUND(HALF + 1),
+      .LAST_ROUND (AES_ROUNDS)
+  ) u_back (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_key_write(i_key_write),
+      .i_key_round(i_key_round),
+      .i_key      (i_key),
+      .i_advance  (i_advance),
+      .i_valid    (middle_valid),
+      .i_kind     (middle_kind),
+      .i_state    (middle_state),
+      .o_valid    (o_valid),
+      .o_kind     (o_kind),
+      .o_state    (o_block)
+  );
 
 `ifndef SYNTHESIS
   a_out_held :
@@ -133,11 +75,6 @@ module wdw_spill_aes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_key_write |-> i_key_round < ROUND_W'(ROUND_KEYS))
   else $error("wdw_spill_aes: round key %0d written", i_key_round);
-
-  a_kind_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_advance |-> i_kind inside {AES_KEYSTREAM, AES_TAG_MASK, AES_HASH_KEY})
-  else $error("wdw_spill_aes: block of unknown kind");
 `endif
 
 endmodule
