@@ -1358,3 +1358,153 @@ Not built
 
 * The use of ``RV_MOD_N``.
 * The statistics counters of the register window 0x0100 to 0x0FFF.
+
+wdw_spill_gcm
+~~~~~~~~~~~~~
+
+wdw_spill_gcm encrypts or decrypts a message with AES-256 in GCM mode (NIST
+SP 800-38D, Recommendation for Block Cipher Modes of Operation:
+Galois/Counter Mode) and computes its tag. It contains the key expansion
+(``wdw_spill_keyexp``), a cipher pipeline of 14 round stages
+(``wdw_spill_aes``, built from two halves of seven rounds in
+``wdw_spill_aes_rounds``) and a GHASH accumulator (``wdw_spill_ghash``).
+Byte k of every key, IV, AAD, data and tag port is bits 8k+7:8k, which is the
+AXI byte lane order, so the memory image of a block is the GCM byte string.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``i_key_valid``
+     - in
+     - 1
+     - one-cycle pulse that takes ``i_key`` and starts the key expansion and the hash key
+   * - ``i_key``
+     - in
+     - 256
+     - AES-256 key, byte k of the key (FIPS 197 order) in bits 8k+7:8k
+   * - ``o_key_ready``
+     - out
+     - 1
+     - round keys and hash key ready, low from reset and from the cycle after ``i_key_valid`` until done
+   * - ``i_start_valid``, ``o_start_ready``
+     - in, out
+     - 1
+     - message start handshake, ready only while ``o_key_ready`` is high and no message is in progress
+   * - ``i_start_iv``
+     - in
+     - 96
+     - IV
+   * - ``i_start_aad``
+     - in
+     - 128
+     - exactly one block of additional authenticated data
+   * - ``i_start_decrypt``
+     - in
+     - 1
+     - 0: the input is plaintext and GHASH runs over the output, 1: the input is ciphertext and GHASH runs over the input
+   * - ``i_start_blocks``
+     - in
+     - 16
+     - number of 16-byte data blocks, 1 to 65,535
+   * - ``i_in_valid``, ``o_in_ready``, ``i_in_data``
+     - in, out, in
+     - 1, 1, 128
+     - input block handshake
+   * - ``o_out_valid``, ``i_out_ready``, ``o_out_data``
+     - out, in, out
+     - 1, 1, 128
+     - output block (input XOR keystream) handshake, blocks in input order
+   * - ``o_tag_valid``, ``i_tag_ready``, ``o_tag``
+     - out, in, out
+     - 1, 1, 128
+     - tag handshake, offered after the last output block has been taken
+
+The IV is 96 bits, so J0 is IV || 0^31 || 1 and the data blocks use the
+counter blocks inc32(J0) onward. The tag is GHASH_H(A || C || len(A) ||
+len(C)) XOR E_K(J0) with len(A) = 128. A new message can start in the cycle
+after its predecessor's tag has been taken.
+
+A key is expanded at one round key per cycle into the pipeline's round-key
+flops. The hash key H = E_K(0^128) then passes through the pipeline and is
+written into the GHASH unit. A stage holds its round key and 16 S-boxes, each
+the depth-16 circuit of Boyar and Peralta (A depth-16 circuit for the AES
+S-box). The keystream does not depend on the data, so a message issues its
+counter blocks into the pipeline from the cycle after the start handshake, one
+per cycle, followed by J0 for the tag. The pipeline has a single stall. Every
+stage advances in a cycle in which the last stage is empty or its block is
+taken, so a keystream block waits in the last stage for its input block while
+the stages behind it hold. ``o_in_ready`` is high while a keystream block
+waits and the output has room. The output holds two blocks (a register and a
+skid entry), so ``o_in_ready`` never depends on ``i_out_ready`` in the same
+cycle. With ``i_in_valid`` and ``i_out_ready`` held high one block passes
+every cycle. GHASH takes the ciphertext in the cycle of the input handshake,
+and its 128 x 128 carry-less multiply with the reduction completes in one
+cycle inside the accumulation loop, so it never stalls the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - ``i_key_valid``
+     - 0
+   * - ``o_key_ready`` rises
+     - 31
+   * - start handshake
+     - 0
+   * - ``o_in_ready`` first high
+     - 15
+   * - ``o_out_valid`` for an input block
+     - 1 after its input handshake
+   * - ``o_tag_valid`` rises
+     - 4 after the last input handshake, or 1 after the last output handshake if that is later
+
+The outputs of a handshake are low while ``i_rst_n`` is low, and after reset
+``o_key_ready`` stays low until a key has been taken and expanded. Round
+keys and the hash key are not reset. A key taken while a message is in
+progress leaves that message's output and tag undefined, and its hash key is
+computed once the message has ended. A start with ``i_start_blocks`` of zero
+returns the tag of empty data.
+
+Each block is synthesized by ``make synth-<block>`` (``spill_aes``,
+``spill_aes_rounds``, ``spill_ghash`` and ``spill_gcm``). ABC maps them for
+area, because its delay script gives half the cipher pipeline 29 % more cells
+for the same slack. The figures are at the slow corner before placement, with
+the 3.125 ns clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Block
+     - Cells
+     - Setup slack (ps)
+   * - ``wdw_spill_aes_rounds`` (rounds 1 to 7)
+     - 31,461
+     - 1,315
+   * - ``wdw_spill_aes``
+     - 68,509
+     - 1,327
+   * - ``wdw_spill_ghash``
+     - 40,145
+     - 2,172
+   * - ``wdw_spill_gcm``
+     - 97,970
+     - 1,736
+
+The whole cipher pipeline is past the 60,000 cells that one layout run
+routes, so ``make pnr`` lays out ``wdw_spill_aes_rounds`` with its default
+parameters (the larger half) and ``wdw_spill_ghash``. Neither has been laid
+out yet. Neither has a gate-level testbench either, so the gate-level step of
+``make pnr-spill_aes_rounds`` and ``make pnr-spill_ghash`` fails until one is
+written.

@@ -17,8 +17,8 @@ module wdw_spill_aes
     output block_t    o_block
 );
 
-  // The 14 rounds map to about 72,000 cells, more than one layout run takes, so they are built
-  // as two halves and each is laid out on its own.
+  // The 14 rounds map to about 68,500 cells, more than one layout run takes, so they are built
+  // as two halves and a layout takes one half.
   localparam int unsigned HALF = AES_ROUNDS / 2;
 
   logic      middle_valid;
