@@ -150,8 +150,8 @@ module wdw_spill_gcm
   assign out_fire = o_out_valid && i_out_ready;
   assign tag_fire = o_tag_valid && i_tag_ready;
 
-  // pipeline input: counter blocks 2 to n + 1 and then J0 for the tag, or the zero block of the
-  // hash key, which waits for the end of a message if a key is taken during one
+  // Counter blocks 2 to n + 1 enter the pipeline, then J0 for the tag. The zero block of a hash
+  // key waits for the end of a message if the key is taken during one.
   logic              issue_message;
   logic              issue_j0;
   logic [WORD_W-1:0] counter_word;

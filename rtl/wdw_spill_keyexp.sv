@@ -29,7 +29,8 @@ module wdw_spill_keyexp
   block_t                   newer_r;
   block_t                   next_words;
 
-  // next four words; an even round key starts with RotWord and Rcon, an odd one with SubWord
+  // next four words, from RotWord, SubWord and Rcon for an even round key and SubWord alone for
+  // an odd one
   always_comb begin
     logic [WORD_W-1:0] last;
     logic [WORD_W-1:0] word;
@@ -64,7 +65,10 @@ module wdw_spill_keyexp
     end
   end
 
-  // the hash key is E_K(0), taken through the cipher pipeline once every round key is written
+  // The hash key is E_K(0), taken through the cipher pipeline once every round key is written. A
+  // new key can arrive while the zero block of the old one is in flight. That block leaves the
+  // 14 stages before the 15 round keys of the new key are written, so its result lands in GHASH
+  // before the new hash key overwrites it and is not taken as done.
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)

@@ -28,8 +28,8 @@ package wdw_spill_pkg;
     KEY_READY
   } key_state_e;
 
-  // Boyar and Peralta, A depth-16 circuit for the AES S-box: 94 XOR or XNOR and 34 AND gates.
-  // Index 0 of u and s is the most significant bit of the byte.
+  // The depth-16 circuit of Boyar and Peralta (A depth-16 circuit for the AES S-box), with 94 XOR
+  // or XNOR and 34 AND gates. Index 0 of u and s is the most significant bit of the byte.
   function automatic logic [7:0] sbox(logic [7:0] x);
     logic [ 7:0] u;
     logic [27:1] t;
