@@ -1,0 +1,20 @@
+#!/bin/sh
+# usage: run.sh <build-dir>
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+rtl=$here/../../../rtl
+out=${1:?usage: run.sh <build-dir>}/spill_gcm
+mkdir -p "$out"
+
+verilator --cc --exe --build -j 2 --threads 1 -Wall --assert \
+  --x-assign unique --x-initial unique \
+  --top-module wdw_spill_gcm -Mdir "$out" -o tb_spill_gcm \
+  "$rtl/lint/waivers.vlt" -F "$rtl/f/spill.f" \
+  "$here/tb_spill_gcm.cpp" -CFLAGS "-I$here -I$here/../../common" -LDFLAGS -lcrypto \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" >"$out/build.log" 2>&1 || {
+  tail -30 "$out/build.log"
+  echo "FAIL unit/spill_gcm: build"
+  exit 1
+}
+
+"$out/tb_spill_gcm" +verilator+seed+7 +verilator+rand+reset+2
