@@ -1036,3 +1036,110 @@ their starts by the list's ``cycles=`` fields, and 10.8 million more for their
 boots) would take about 1.5 CPU hours, and the unit testbenches above took
 2,837 CPU seconds, of which ``sched_fairness`` took 1,295. ``make coverage``
 is not part of CI.
+
+Unit testbenches
+----------------
+
+A unit testbench lives in ``dv/unit/<unit>``. Its ``run.sh`` takes a build
+folder, verilates the unit with ``-Wall``, ``--assert`` and
+``rtl/lint/waivers.vlt``, and runs the C++ testbench from random initial state
+(``+verilator+rand+reset+2``) on fixed seeds. The script fails when the build
+or a check fails, and ``dv/run_suite.sh`` reports it as ``unit/<unit>`` in
+``make test``.
+
+wdw_spill_gcm unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/spill_gcm`` drives the AES-256-GCM engine of the context spill alone
+and checks it against OpenSSL's EVP interface (``EVP_aes_256_gcm`` with a
+12-byte IV and a 16-byte tag). Each message is predicted before it starts. In
+encryption the expected output blocks and tag are OpenSSL's ciphertext and
+tag. In decryption the expected blocks are OpenSSL's plaintext, and the tag is
+that of encrypting this plaintext again, which must give the input back. When
+the engine's tag has been taken, OpenSSL also decrypts the engine's ciphertext
+(its input in decryption) with that tag, and the tag must verify and the
+plaintext must come back. The reference itself is checked first against the
+AES-256 example of FIPS 197, Appendix C.3, and against test cases 13 to 16 of
+the GCM specification (McGrew and Viega, *The Galois/Counter Mode of
+Operation*), typed into the testbench.
+
+The testbench checks these rules in every cycle:
+
+* ``o_start_ready`` is 0 while ``o_key_ready`` is 0, and from the cycle after
+  a start handshake up to and including the tag handshake of that message.
+* ``o_key_ready`` is 0 after reset until a key is loaded, and in the cycle
+  after ``i_key_valid``, and it falls only after a key load.
+* An output block is valid only when more input blocks than output blocks have
+  been taken, so no block is lost, duplicated or reordered, and every block is
+  compared with the expected one in input order.
+* ``o_tag_valid`` is asserted only after the last output block of the message
+  was taken in an earlier cycle.
+* A waiting output block or tag keeps its valid asserted and its data
+  unchanged.
+* No input block is taken before the start handshake of its message.
+* ``o_start_ready`` and ``o_in_ready`` are 0 in every cycle of a reset.
+
+Inputs whose valid is 0 carry random data, and ``i_key`` carries random data
+outside the cycle of ``i_key_valid``. A key is loaded only when no message is
+open, because a load during a message is not defined.
+
+.. list-table:: Cases of the wdw_spill_gcm testbench
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Stimulus and check
+   * - no start before a key
+     - a start held for 200 cycles after reset with no key, then the key
+       loaded while the start still waits, and the message under that key
+   * - FIPS 197 C.3 key
+     - the key and plaintext block of Appendix C.3 in one encryption, and the
+       C.3 ciphertext block decrypted
+   * - GCM test cases 14 and 15
+     - their key, IV and plaintext with a 16-byte AAD, each way. The output
+       blocks are compared with the blocks typed from the specification,
+       because the ciphertext does not depend on the AAD, and the tags with
+       OpenSSL. The tag of test case 15 must change with the AAD
+   * - lengths
+     - random key, IV, AAD and data of 1, 2, 15, 16, 17 and 255 blocks, each
+       encrypted and decrypted
+   * - 64 KB records under backpressure
+     - 4,096 blocks each way with random valid gaps on the start and the input
+       and random ready gaps on the output and the tag
+   * - throughput
+     - 4,096 blocks with every valid and ready held at 1. From the first input
+       handshake to the last output handshake the message may take at most
+       4,096 cycles plus the latency (first input to first output) plus 4
+   * - back-to-back messages
+     - 40 messages of 1 to 8 blocks, each start offered while the previous
+       message runs
+   * - random gaps and early offers
+     - 60 messages of 1 to 40 blocks with random gaps on every port, and the
+       next start and first input block offered before the previous tag has
+       been taken
+   * - ready after valid
+     - 20 messages with ``i_out_ready`` and ``i_tag_ready`` asserted only 0
+       to 3 cycles after their valid, so an output that waits for its ready
+       hangs the run
+   * - new key after messages
+     - one 17-block message under a key, under a second key and under the
+       first key again. The tag must change and then return
+   * - start during key expansion
+     - a new key, with starts offered from the cycle after ``i_key_valid``
+   * - reset in mid message
+     - four resets of 1 to 3 cycles inside a 255-block message under gaps,
+       each followed by a new key in the first cycle after reset (twice with a
+       start offered in the same cycle) and a message under it
+   * - reset with the tag waiting and during key expansion
+     - a reset while a tag waits, a reset four cycles after a key load,
+       a start held for 300 cycles with no key, then a key load and two
+       messages
+   * - 65,535 blocks
+     - the longest message, every bit of ``i_start_blocks`` set, decrypted at
+       full rate
+
+Every case has its own cycle limit, a key load must end within 2,000 cycles,
+and the whole run stops at 2 million cycles. Each of them fails the run. A
+case that leaves a message open is followed by a reset and a reload of its
+key, so that the later cases still run. The stimulus comes from one
+``std::mt19937_64`` seeded with 20261222 (``+seed=`` selects another).
