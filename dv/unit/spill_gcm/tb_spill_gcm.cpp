@@ -235,6 +235,7 @@ class Bench {
   uint32_t out_wait_needed = 1;
   uint32_t tag_wait_needed = 1;
   uint64_t in_stalls = 0;
+  uint64_t key_cycles = 0;
 
   void fail(const std::string& why) {
     if (failures.size() < 16) failures.push_back("cycle " + std::to_string(cycle) + ": " + why);
@@ -537,6 +538,7 @@ class Bench {
         return false;
       }
     }
+    key_cycles = cycle - begin + 1;
     return true;
   }
 
@@ -682,6 +684,7 @@ int main(int argc, char** argv) {
   bool ok = b.load_key(array_of<32>(kFipsKey), true);
   b.add(vector_message(kFipsKey, "000000000000000000000000", zero_aad, kFipsPlain, false));
   b.add(vector_message(kFipsKey, "cafebabefacedbaddecaf888", aad16, kFipsCipher, true));
+  std::printf("  o_key_ready %llu cycles after i_key_valid\n", (unsigned long long)b.key_cycles);
   ok = ok && b.run(2000);
   pass &= report("FIPS 197 C.3 key", b, ok);
 
