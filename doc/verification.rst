@@ -1117,6 +1117,10 @@ open, because a load during a message is not defined.
      - 60 messages of 1 to 40 blocks with random gaps on every port, and the
        next start and first input block offered before the previous tag has
        been taken
+   * - long stalls
+     - 12 messages of 1 to 300 blocks with the input valid and the output and
+       tag readies each on and off for random stretches of 1 to 200 cycles,
+       so that the engine fills up
    * - ready after valid
      - 20 messages with ``i_out_ready`` and ``i_tag_ready`` asserted only 0
        to 3 cycles after their valid, so an output that waits for its ready
@@ -1131,9 +1135,10 @@ open, because a load during a message is not defined.
        each followed by a new key in the first cycle after reset (twice with a
        start offered in the same cycle) and a message under it
    * - reset with the tag waiting and during key expansion
-     - a reset while a tag waits, a reset four cycles after a key load,
-       a start held for 300 cycles with no key, then a key load and two
-       messages
+     - a reset while a tag waits, and a reset four cycles after a key load
+       with every valid (``i_key_valid`` among them) asserted in its three
+       cycles. Then a start is held for 300 cycles with no key, and a key load
+       and two messages follow
    * - 65,535 blocks
      - the longest message, every bit of ``i_start_blocks`` set, decrypted at
        full rate

@@ -190,6 +190,20 @@ Key random_key() {
   return k;
 }
 
+// on and off for random stretches of up to max cycles
+struct Burst {
+  bool on = false;
+  uint32_t left = 0;
+  bool next(uint32_t max) {
+    if (left == 0) {
+      on = !on;
+      left = 1 + pick(max);
+    }
+    left--;
+    return on;
+  }
+};
+
 class Bench {
  public:
   Bench() : top(new Vwdw_spill_gcm) {}
@@ -217,6 +231,8 @@ class Bench {
   bool early_start = false;
   bool early_input = false;
   bool ready_after_valid = false;
+  uint32_t burst_max = 0;
+  Burst in_burst, out_burst, tag_burst;
 
   // source and sink state
   Key key_next{};
@@ -261,16 +277,19 @@ class Bench {
     tag_percent = tag;
   }
 
-  // engine and sources reset together, checked while held
-  void reset(int cycles, bool check) {
+  // engine and sources reset together, checked while held, with every valid driven if offer is set
+  void reset(int cycles, bool check, bool offer = false) {
     top->i_rst_n = 0;
     for (int i = 0; i < cycles; i++) {
-      top->i_key_valid = 0;
-      top->i_start_valid = 0;
-      top->i_in_valid = 0;
+      top->i_key_valid = offer;
+      top->i_start_valid = offer;
+      top->i_in_valid = offer;
       top->i_out_ready = chance(50);
       top->i_tag_ready = chance(50);
       put_junk(top->i_key);
+      put_junk(top->i_start_iv);
+      put_junk(top->i_start_aad);
+      top->i_start_blocks = uint16_t(1 + pick(kMaxBlocks));
       put_junk(top->i_in_data);
       top->i_clk = 0;
       top->eval();
@@ -334,7 +353,8 @@ class Bench {
     // input blocks, one stream over every message
     if (!in_offered && in_msg < messages.size()) {
       bool allowed = in_msg < started || (early_input && in_msg == started);
-      if (allowed && chance(in_percent)) in_offered = true;
+      bool want = burst_max ? in_burst.next(burst_max) : chance(in_percent);
+      if (allowed && want) in_offered = true;
     }
     top->i_in_valid = in_offered;
     if (in_offered)
@@ -346,6 +366,9 @@ class Bench {
     if (ready_after_valid) {
       top->i_out_ready = out_waited >= out_wait_needed;
       top->i_tag_ready = tag_waited >= tag_wait_needed;
+    } else if (burst_max) {
+      top->i_out_ready = out_burst.next(burst_max);
+      top->i_tag_ready = tag_burst.next(burst_max);
     } else {
       top->i_out_ready = chance(out_percent);
       top->i_tag_ready = chance(tag_percent);
@@ -764,6 +787,15 @@ int main(int argc, char** argv) {
   ok = b.run(60000);
   pass &= report("random gaps and early offers", b, ok);
 
+  // input and output stopped for up to 200 cycles at a time, so the engine fills up
+  b.early_input = false;
+  b.set_gaps(100, 100, 100, 100);
+  b.burst_max = 200;
+  for (int n = 0; n < 12; n++) b.add(make_message(key, 1 + pick(300), chance(50)));
+  ok = b.run(40000);
+  b.burst_max = 0;
+  pass &= report("long stalls", b, ok);
+
   // ready only after valid, so a valid that waits on its ready hangs
   b.early_input = false;
   b.early_start = false;
@@ -828,7 +860,7 @@ int main(int argc, char** argv) {
   b.set_gaps(100, 100, 100, 100);
   ok = ok && b.load_key(key, false);
   for (int i = 0; i < 3; i++) b.step();
-  b.reset(1, true);
+  b.reset(3, true, true);
   b.early_start = true;
   b.add(make_message(key, 5, false));
   for (int i = 0; i < 300; i++) b.step();
