@@ -1148,3 +1148,28 @@ and the whole run stops at 2 million cycles. Each of them fails the run. A
 case that leaves a message open is followed by a reset and a reload of its
 key, so that the later cases still run. The stimulus comes from one
 ``std::mt19937_64`` seeded with 20261222 (``+seed=`` selects another).
+
+Every case passed on the engine of commit 10fccc0, with the default seed and
+with ``+seed=1`` to ``+seed=4``. The run of the default seed gave these
+figures.
+
+.. list-table:: wdw_spill_gcm figures on 10fccc0 (``dv/unit/spill_gcm``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - ``i_key_valid`` to ``o_key_ready``
+     - 31 cycles
+   * - start handshake to first input handshake, no gaps
+     - 15 cycles
+   * - first input handshake to first output handshake (latency)
+     - 1 cycle
+   * - 4,096 blocks, first input handshake to last output handshake
+     - 4,097 cycles
+   * - last output handshake to tag handshake
+     - 3 cycles
+   * - simulated cycles of the whole run
+     - 99,195
+   * - build and run, two compile jobs on the shared machine
+     - 50 s wall, of which 12 s simulation
