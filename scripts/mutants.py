@@ -19,7 +19,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 # kill is the command of the testbench case that killed the fault, which runs ahead of test
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
-UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring"]
+UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring", "spill"]
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
