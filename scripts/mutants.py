@@ -20,6 +20,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring", "spill"]
+# the spill unit is its GCM engine until the spill control is built around it
+UNIT_TOPS = {"spill": "wdw_spill_gcm"}
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -322,7 +324,7 @@ def unit_lint(tree, unit):
     sources = ["rtl/wdw_primes_pkg.sv", "rtl/wdw_pkg.sv", "rtl/wdw_dp_pkg.sv"]
     sources += sorted(os.path.relpath(p, tree) for p in glob.glob(os.path.join(tree, "rtl/mem/*.sv")))
     sources += unit_files(unit, tree, packages=True)
-    top = "wdw_" + unit
+    top = UNIT_TOPS.get(unit, "wdw_" + unit)
     verilator = ["verilator", "--lint-only", "-Wall", "-y", "rtl", "--top-module", top,
                  "rtl/lint/waivers.vlt"]
     slang = ["slang", "--quiet", "-y", "rtl", "--libext", ".sv", "--top", top]
