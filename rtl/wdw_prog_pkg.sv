@@ -1598,4 +1598,101 @@ package wdw_prog_pkg;
     return REFUSE[0];
   endfunction
 
+  // Saved context of a parked job: four words of registers, then the bit buffer with two entries
+  // a word. The widths of the buffer fields follow wdw_seq_bits.
+  localparam int unsigned BUFFER_ENTRIES = 64;
+  localparam int unsigned BUFFER_ADDR_W = 6;
+  localparam int unsigned CTX_HEAD_WORDS = 4;
+  localparam int unsigned CTX_WORDS = CTX_HEAD_WORDS + BUFFER_ENTRIES / 2;
+  localparam int unsigned CTX_INDEX_W = 6;
+
+  typedef struct packed {
+    logic    ended;
+    status_e end_status;
+    logic    failed;
+    status_e fail_status;
+    logic    last;
+    logic    final_mark;
+    logic    sig_check;
+    logic    flag;
+    logic    pair_open;
+  } ctx_status_t;
+
+  typedef struct packed {
+    logic [PC_W-1:0]                    pc;
+    logic [LOOP_DEPTH_W-1:0]            loop_sp;
+    logic [LOOP_DEPTH-1:0][PC_W-1:0]    loop_start;
+    logic [LOOP_DEPTH-1:0][COUNT_W-1:0] loop_count;
+    logic [CALL_DEPTH_W-1:0]            call_sp;
+    logic [CALL_DEPTH-1:0][PC_W-1:0]    call_return;
+  } ctx_program_t;
+
+  typedef struct packed {
+    logic [4:0]         bitreg;
+    logic               prev_bit;
+    logic               bit_public;
+    logic [COUNT_W-1:0] bit_step;
+    logic [COUNT_W-1:0] windows;
+    logic [COUNT_W-1:0] skip;
+    logic [2:0]         first;
+    logic [COUNT_W-1:0] const_pos;
+  } ctx_bitreg_t;
+
+  // registers of wdw_seq_ctx
+  typedef struct packed {
+    job_t         job;
+    ctx_status_t  status;
+    ctx_program_t flow;
+    ctx_bitreg_t  bitreg;
+  } ctx_regs_t;
+
+  // pointers of wdw_seq_bits
+  typedef struct packed {
+    logic [BUFFER_ADDR_W+1:0] wr_words;
+    logic [BUFFER_ADDR_W:0]   ram_words;
+    logic                     half;
+    logic [WORD_W-1:0]        hold;
+    logic [BUFFER_ADDR_W+6:0] rd_pos;
+  } bits_regs_t;
+
+  // macro-instruction parked in the core for the bank
+  typedef struct packed {
+    logic    valid;
+    mac_op_t op;
+  } ctx_parked_t;
+
+  typedef struct packed {
+    logic [24:0]          reserved;
+    ctx_status_t          status;
+    logic                 sys;
+    logic [15:0]          exp_bits;
+    logic [GRANULE_W-1:0] key_handle;
+    logic [7:0]           flags;
+    logic [RID_W-1:0]     rid;
+    logic [TENANT_W-1:0]  tenant;
+    logic [QUEUE_W-1:0]   job_queue;
+    op_e                  op;
+    cls_e                 cls;
+    logic [NUM_SEGS-1:0]  seg_mask;
+    logic [GEN_W-1:0]     gen;
+    logic [SLOT_W-1:0]    slot;
+  } ctx_word_job_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] out_addr;
+    logic [ADDR_W-1:0] in_addr;
+  } ctx_word_addr_t;
+
+  typedef struct packed {
+    logic [4:0]   reserved;
+    ctx_parked_t  parked;
+    ctx_program_t flow;
+  } ctx_word_program_t;
+
+  typedef struct packed {
+    logic [4:0]  reserved;
+    bits_regs_t  buffer;
+    ctx_bitreg_t bitreg;
+  } ctx_word_bits_t;
+
 endpackage

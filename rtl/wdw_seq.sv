@@ -65,7 +65,24 @@ module wdw_seq
 
     // lanes
     output dp_uop_t     [NUM_SEGS-1:0] o_seg_uop,
-    output dp_ringctl_t [NUM_SEGS-1:0] o_ring_ctl
+    output dp_ringctl_t [NUM_SEGS-1:0] o_ring_ctl,
+
+    // context save and load
+    input  logic [NUM_SLOTS-1:0] i_ctx_hold,
+    output logic [NUM_SLOTS-1:0] o_ctx_parked,
+    input  logic                 i_ctx_save_valid,
+    output logic                 o_ctx_save_ready,
+    input  logic [   SLOT_W-1:0] i_ctx_save_slot,
+    output logic                 o_ctx_save_word_valid,
+    input  logic                 i_ctx_save_word_ready,
+    output logic [   SLOT_W-1:0] o_ctx_save_word_slot,
+    output logic                 o_ctx_save_word_last,
+    output logic [   DATA_W-1:0] o_ctx_save_word,
+    input  logic                 i_ctx_load_valid,
+    output logic                 o_ctx_load_ready,
+    input  logic [   SLOT_W-1:0] i_ctx_load_slot,
+    input  logic [    GEN_W-1:0] i_ctx_load_gen,
+    input  logic [   DATA_W-1:0] i_ctx_load_word
 );
 
   logic        [NUM_SLOTS-1:0]                start;
@@ -104,6 +121,26 @@ module wdw_seq
   logic        [ NUM_SEGS-1:0]                seg_port_free;
   dp_uop_t     [ NUM_SEGS-1:0]                seg_uop_r;
   dp_ringctl_t [ NUM_SEGS-1:0]                ring_ctl_r;
+
+  logic        [NUM_SLOTS-1:0]                hold;
+  logic        [NUM_SLOTS-1:0]                parked;
+  logic        [NUM_SLOTS-1:0]                loading;
+  wdw_prog_pkg::ctx_regs_t   [NUM_SLOTS-1:0]                ctx_regs;
+  wdw_prog_pkg::bits_regs_t  [NUM_SLOTS-1:0]                buffer_regs;
+  wdw_prog_pkg::ctx_parked_t [NUM_SLOTS-1:0]                parked_op;
+  logic        [NUM_SLOTS-1:0]                save_rd_en;
+  logic        [wdw_prog_pkg::BUFFER_ADDR_W-1:0] save_rd_addr;
+  logic        [NUM_SLOTS-1:0][         63:0] save_rd_data;
+  logic        [NUM_SLOTS-1:0]                load;
+  wdw_prog_pkg::ctx_regs_t                                  load_regs;
+  wdw_prog_pkg::bits_regs_t                                 load_buffer_regs;
+  wdw_prog_pkg::ctx_parked_t                                load_parked_op;
+  logic        [NUM_SLOTS-1:0]                load_wr_en;
+  logic        [wdw_prog_pkg::BUFFER_ADDR_W-1:0] load_wr_addr;
+  logic        [         63:0]                load_wr_data;
+
+  // a context being loaded is held until its bit buffer is written
+  assign hold = i_ctx_hold | loading;
 
   // job start and completions by slot
   always_comb begin
@@ -200,9 +237,61 @@ module wdw_seq
         .o_ring_ctl       (core_ring_ctl[seg]),
         .o_active_mask    (active_mask[seg]),
         .o_active_bank    (active_bank[seg]),
-        .o_bank_port_free (core_port_free[seg])
+        .o_bank_port_free (core_port_free[seg]),
+        .i_hold            (hold[BASE+:NUM_BANKS]),
+        .o_parked          (parked[BASE+:NUM_BANKS]),
+        .o_regs            (ctx_regs[BASE+:NUM_BANKS]),
+        .o_buffer_regs     (buffer_regs[BASE+:NUM_BANKS]),
+        .o_parked_op       (parked_op[BASE+:NUM_BANKS]),
+        .i_load            (load[BASE+:NUM_BANKS]),
+        .i_load_regs       (load_regs),
+        .i_load_buffer_regs(load_buffer_regs),
+        .i_load_parked_op  (load_parked_op),
+        .i_save_rd_en      (save_rd_en[BASE+:NUM_BANKS]),
+        .i_save_rd_addr    (save_rd_addr),
+        .o_save_rd_data    (save_rd_data[BASE+:NUM_BANKS]),
+        .i_load_wr_en      (load_wr_en[BASE+:NUM_BANKS]),
+        .i_load_wr_addr    (load_wr_addr),
+        .i_load_wr_data    (load_wr_data)
     );
   end
+
+  // context save and load
+  wdw_seq_save u_save (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_save_valid      (i_ctx_save_valid),
+      .o_save_ready      (o_ctx_save_ready),
+      .i_save_slot       (i_ctx_save_slot),
+      .o_save_word_valid (o_ctx_save_word_valid),
+      .i_save_word_ready (i_ctx_save_word_ready),
+      .o_save_word_slot  (o_ctx_save_word_slot),
+      .o_save_word_last  (o_ctx_save_word_last),
+      .o_save_word       (o_ctx_save_word),
+      .i_load_valid      (i_ctx_load_valid),
+      .o_load_ready      (o_ctx_load_ready),
+      .i_load_slot       (i_ctx_load_slot),
+      .i_load_gen        (i_ctx_load_gen),
+      .i_load_word       (i_ctx_load_word),
+      .i_parked          (o_ctx_parked),
+      .i_free            (o_ctx_free),
+      .i_regs            (ctx_regs),
+      .i_buffer_regs     (buffer_regs),
+      .i_parked_op       (parked_op),
+      .o_save_rd_en      (save_rd_en),
+      .o_save_rd_addr    (save_rd_addr),
+      .i_save_rd_data    (save_rd_data),
+      .o_load            (load),
+      .o_load_regs       (load_regs),
+      .o_load_buffer_regs(load_buffer_regs),
+      .o_load_parked_op  (load_parked_op),
+      .o_load_wr_en      (load_wr_en),
+      .o_load_wr_addr    (load_wr_addr),
+      .o_load_wr_data    (load_wr_data),
+      .o_loading         (loading)
+  );
+
+  assign o_ctx_parked = parked & ~loading;
 
   // request ports
   wdw_seq_arb #(
@@ -321,7 +410,7 @@ module wdw_seq
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      o_ctx_free[slot] = !resident[slot] && !scrubbing;
+      o_ctx_free[slot] = !resident[slot] && !scrubbing && !loading[slot];
       for (int seg = 0; seg < NUM_SEGS; seg++) begin
         if ((zero_mask_r[slot][seg] || seg == slot / NUM_BANKS)
             && zero_pending[seg][slot%NUM_BANKS])
@@ -360,6 +449,11 @@ module wdw_seq
       i_job_start_valid |-> (WDW_HAS_4096 || i_job_start.cls != CLS_4096)
       && (WDW_HAS_X25519 || i_job_start.op != OP_X25519))
   else $error("wdw_seq: job of a class or operation left out of the build");
+
+  a_no_start_while_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_start_valid |-> !loading[i_job_start.slot])
+  else $error("wdw_seq: job started into a slot whose context is being loaded");
 
   a_no_start_while_scrubbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrubbing |-> !i_job_start_valid)

@@ -53,7 +53,24 @@ module wdw_seq_core
     output dp_ringctl_t                o_ring_ctl,
     output logic        [NUM_SEGS-1:0] o_active_mask,
     output logic                       o_active_bank,
-    output logic                       o_bank_port_free
+    output logic                       o_bank_port_free,
+
+    // context save and load, one entry per bank
+    input  logic        [NUM_BANKS-1:0]                    i_hold,
+    output logic        [NUM_BANKS-1:0]                    o_parked,
+    output ctx_regs_t   [NUM_BANKS-1:0]                    o_regs,
+    output bits_regs_t  [NUM_BANKS-1:0]                    o_buffer_regs,
+    output ctx_parked_t [NUM_BANKS-1:0]                    o_parked_op,
+    input  logic        [NUM_BANKS-1:0]                    i_load,
+    input  ctx_regs_t                                      i_load_regs,
+    input  bits_regs_t                                     i_load_buffer_regs,
+    input  ctx_parked_t                                    i_load_parked_op,
+    input  logic        [NUM_BANKS-1:0]                    i_save_rd_en,
+    input  logic        [BUFFER_ADDR_W-1:0]                i_save_rd_addr,
+    output logic        [NUM_BANKS-1:0][             63:0] o_save_rd_data,
+    input  logic        [NUM_BANKS-1:0]                    i_load_wr_en,
+    input  logic        [BUFFER_ADDR_W-1:0]                i_load_wr_addr,
+    input  logic        [             63:0]                i_load_wr_data
 );
 
   typedef enum logic [1:0] {
@@ -157,8 +174,24 @@ module wdw_seq_core
         .i_rev_done_status(i_rev_done_status),
         .i_bits_valid     (i_bits_valid[bank]),
         .i_bits_data      (i_bits_data[bank]),
-        .i_bits_last      (i_bits_last[bank])
+        .i_bits_last      (i_bits_last[bank]),
+        .i_hold            (i_hold[bank]),
+        .o_parked          (o_parked[bank]),
+        .o_regs            (o_regs[bank]),
+        .o_buffer_regs     (o_buffer_regs[bank]),
+        .i_load            (i_load[bank]),
+        .i_load_regs       (i_load_regs),
+        .i_load_buffer_regs(i_load_buffer_regs),
+        .i_save_rd_en      (i_save_rd_en[bank]),
+        .i_save_rd_addr    (i_save_rd_addr),
+        .o_save_rd_data    (o_save_rd_data[bank]),
+        .i_load_wr_en      (i_load_wr_en[bank]),
+        .i_load_wr_addr    (i_load_wr_addr),
+        .i_load_wr_data    (i_load_wr_data)
     );
+
+    assign o_parked_op[bank].valid = parked_r[bank];
+    assign o_parked_op[bank].op    = parked_op_r[bank];
 
     assign owner_run[bank] = (state_r == ENG_RUN) && (owner_r == bank[0]);
     assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
@@ -245,6 +278,9 @@ module wdw_seq_core
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (i_start[bank] || i_retire[bank] || (restore && pick_bank == bank[0])) begin
           parked_r[bank] <= 1'b0;
+        end else if (i_load[bank]) begin
+          parked_r[bank]    <= i_load_parked_op.valid;
+          parked_op_r[bank] <= i_load_parked_op.op;
         end else if (park && owner_r == bank[0]) begin
           parked_r[bank]    <= 1'b1;
           parked_op_r[bank] <= mac_op_r;

@@ -68,13 +68,28 @@ module wdw_seq_ctx
     // bit stream
     input logic              i_bits_valid,
     input logic [WORD_W-1:0] i_bits_data,
-    input logic              i_bits_last
+    input logic              i_bits_last,
+
+    // context save and load
+    input  logic                           i_hold,
+    output logic                           o_parked,
+    output ctx_regs_t                      o_regs,
+    output bits_regs_t                     o_buffer_regs,
+    input  logic                           i_load,
+    input  ctx_regs_t                      i_load_regs,
+    input  bits_regs_t                     i_load_buffer_regs,
+    input  logic                           i_save_rd_en,
+    input  logic       [BUFFER_ADDR_W-1:0] i_save_rd_addr,
+    output logic       [             63:0] o_save_rd_data,
+    input  logic                           i_load_wr_en,
+    input  logic       [BUFFER_ADDR_W-1:0] i_load_wr_addr,
+    input  logic       [             63:0] i_load_wr_data
 );
 
   localparam int unsigned NUM_VARS = 2 ** VAR_W;
   localparam int unsigned OUTSTANDING_W = 3;
   localparam int unsigned KEY_QUEUE = 4;
-  localparam int unsigned BIT_WORDS = 64;
+  localparam int unsigned BIT_WORDS = BUFFER_ENTRIES;
   localparam int unsigned BIT_POS_W = 12;
 
   // The slot comes from the instance, and queue, tenant and sys are the scheduler's, so those
@@ -175,7 +190,8 @@ module wdw_seq_ctx
   key_comp_e comp;
   logic      sign_input;
   logic      rev_operands;
-  assign active = resident_r && !done_r && !ended_r && !halted;
+  // a held context takes no step, so its registers stay as they were saved
+  assign active = resident_r && !done_r && !ended_r && !halted && !i_hold;
   assign outstanding = (ld_count_r != '0) || (rev_count_r != '0) || (key_count_r != '0);
 
   // loop parity renames the two ladder point sets
@@ -510,6 +526,39 @@ module wdw_seq_ctx
       windows_r    <= window_count;
       skip_r       <= stream_length - exp_length;
       first_r      <= 3'(exp_length - 3'd5 * (window_count - 1'b1));
+    end else if (i_load) begin
+      resident_r    <= 1'b1;
+      job_r         <= i_load_regs.job;
+      done_r        <= 1'b0;
+      status_r      <= ST_OK;
+      ended_r       <= i_load_regs.status.ended;
+      end_status_r  <= i_load_regs.status.end_status;
+      failed_r      <= i_load_regs.status.failed;
+      fail_status_r <= i_load_regs.status.fail_status;
+      last_r        <= i_load_regs.status.last;
+      final_r       <= i_load_regs.status.final_mark;
+      sig_check_r   <= i_load_regs.status.sig_check;
+      flag_r        <= i_load_regs.status.flag;
+      pair_open_r   <= i_load_regs.status.pair_open;
+      pc_r          <= i_load_regs.flow.pc;
+      ir_valid_r    <= 1'b0;
+      loop_sp_r     <= i_load_regs.flow.loop_sp;
+      call_sp_r     <= i_load_regs.flow.call_sp;
+      for (int level = 0; level < LOOP_DEPTH; level++) begin
+        loop_start_r[level] <= i_load_regs.flow.loop_start[level];
+        loop_count_r[level] <= i_load_regs.flow.loop_count[level];
+      end
+      for (int level = 0; level < CALL_DEPTH; level++) begin
+        call_return_r[level] <= i_load_regs.flow.call_return[level];
+      end
+      bitreg_r     <= i_load_regs.bitreg.bitreg;
+      prev_bit_r   <= i_load_regs.bitreg.prev_bit;
+      bit_public_r <= i_load_regs.bitreg.bit_public;
+      bit_step_r   <= i_load_regs.bitreg.bit_step;
+      windows_r    <= i_load_regs.bitreg.windows;
+      skip_r       <= i_load_regs.bitreg.skip;
+      first_r      <= i_load_regs.bitreg.first;
+      const_pos_r  <= i_load_regs.bitreg.const_pos;
     end else begin
       if (i_fetch_grant) begin
         ir_r       <= i_fetch_word;
@@ -604,9 +653,9 @@ module wdw_seq_ctx
     end
   end
 
-  // scoreboard
+  // scoreboard, empty whenever a context is saved
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_retire || i_start) begin
+    if (!i_rst_n || i_retire || i_start || i_load) begin
       pending_r     <= '0;
       ld_count_r    <= '0;
       rev_count_r   <= '0;
@@ -651,7 +700,7 @@ module wdw_seq_ctx
   ) u_bits (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_clear    (i_retire || i_start || bits_clear),
+      .i_clear       (i_retire || i_start || bits_clear),
       .i_valid    (i_bits_valid),
       .i_data     (i_bits_data),
       .i_last     (i_bits_last),
@@ -659,7 +708,16 @@ module wdw_seq_ctx
       .i_advance  (shift_bit && ir_r.sub == BSRC_BUFFER),
       .o_available(bit_available),
       .o_bit      (cur_bit),
-      .o_position (rd_pos)
+      .o_position    (rd_pos),
+      .o_regs        (o_buffer_regs),
+      .i_load        (i_load),
+      .i_load_regs   (i_load_buffer_regs),
+      .i_save_rd_en  (i_save_rd_en),
+      .i_save_rd_addr(i_save_rd_addr),
+      .o_save_rd_data(o_save_rd_data),
+      .i_load_wr_en  (i_load_wr_en),
+      .i_load_wr_addr(i_load_wr_addr),
+      .i_load_wr_data(i_load_wr_data)
   );
 
   assign o_resident = resident_r;
@@ -673,14 +731,59 @@ module wdw_seq_ctx
   assign o_seg_mask = job_r.seg_mask;
   assign o_cls = job_r.cls;
 
+  // a job that can be saved: held, drained and with nothing outstanding
+  assign o_parked = resident_r && !done_r && !ended_r && !failed_r && !i_stop && i_hold && !i_run
+      && i_drained && !outstanding;
+
+  always_comb begin
+    o_regs                        = '0;
+    o_regs.job                    = job_r;
+    o_regs.status.ended           = ended_r;
+    o_regs.status.end_status      = end_status_r;
+    o_regs.status.failed          = failed_r;
+    o_regs.status.fail_status     = fail_status_r;
+    o_regs.status.last            = last_r;
+    o_regs.status.final_mark      = final_r;
+    o_regs.status.sig_check       = sig_check_r;
+    o_regs.status.flag            = flag_r;
+    o_regs.status.pair_open       = pair_open_r;
+    o_regs.flow.pc             = pc_r;
+    o_regs.flow.loop_sp        = loop_sp_r;
+    o_regs.flow.call_sp        = call_sp_r;
+    for (int level = 0; level < LOOP_DEPTH; level++) begin
+      o_regs.flow.loop_start[level] = loop_start_r[level];
+      o_regs.flow.loop_count[level] = loop_count_r[level];
+    end
+    for (int level = 0; level < CALL_DEPTH; level++) begin
+      o_regs.flow.call_return[level] = call_return_r[level];
+    end
+    o_regs.bitreg.bitreg     = bitreg_r;
+    o_regs.bitreg.prev_bit   = prev_bit_r;
+    o_regs.bitreg.bit_public = bit_public_r;
+    o_regs.bitreg.bit_step   = bit_step_r;
+    o_regs.bitreg.windows    = windows_r;
+    o_regs.bitreg.skip       = skip_r;
+    o_regs.bitreg.first      = first_r;
+    o_regs.bitreg.const_pos  = const_pos_r;
+  end
+
 `ifndef SYNTHESIS
   a_start_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !resident_r)
   else $error("wdw_seq_ctx: job started into a resident context");
 
+  // a saved job is cleared by a retirement while it is still held
   a_retire_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> done_r || i_hold)
   else $error("wdw_seq_ctx: retire before done");
+
+  a_load_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !resident_r && !i_start)
+  else $error("wdw_seq_ctx: context loaded into a resident context");
+
+  a_hold_not_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !i_run)
+  else $error("wdw_seq_ctx: slot %0d runs while it is held", SLOT);
 
   a_secret_predicate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -711,7 +814,7 @@ module wdw_seq_ctx
   assign split_half = crt_job && (job_r.cls == CLS_1024 || job_r.cls == CLS_1536);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_retire || i_start) begin
+    if (!i_rst_n || i_retire || i_start || i_load) begin
       run_seen_r     <= 1'b0;
       away_r         <= 1'b0;
       left_on_last_r <= 1'b0;

@@ -553,6 +553,17 @@ module wdw_top
       .o_pair_slot          (pair_slot)
   );
 
+  // the context save and load port is idle while no spill unit is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SLOTS-1:0] ctx_parked;
+  logic                 ctx_save_ready;
+  logic                 ctx_save_word_valid;
+  logic [   SLOT_W-1:0] ctx_save_word_slot;
+  logic                 ctx_save_word_last;
+  logic [   DATA_W-1:0] ctx_save_word;
+  logic                 ctx_load_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wdw_seq #(
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
@@ -604,7 +615,22 @@ module wdw_top
       .o_seg_xfer_valid (seg_xfer_valid),
       .o_seg_xfer       (seg_xfer),
       .o_seg_uop        (seg_uop),
-      .o_ring_ctl       (ring_ctl)
+      .o_ring_ctl       (ring_ctl),
+      .i_ctx_hold           ('0),
+      .o_ctx_parked         (ctx_parked),
+      .i_ctx_save_valid     (1'b0),
+      .o_ctx_save_ready     (ctx_save_ready),
+      .i_ctx_save_slot      ('0),
+      .o_ctx_save_word_valid(ctx_save_word_valid),
+      .i_ctx_save_word_ready(1'b0),
+      .o_ctx_save_word_slot (ctx_save_word_slot),
+      .o_ctx_save_word_last (ctx_save_word_last),
+      .o_ctx_save_word      (ctx_save_word),
+      .i_ctx_load_valid     (1'b0),
+      .o_ctx_load_ready     (ctx_load_ready),
+      .i_ctx_load_slot      ('0),
+      .i_ctx_load_gen       ('0),
+      .i_ctx_load_word      ('0)
   );
 
   wdw_fwd #(

@@ -726,6 +726,14 @@ void Bench::reset() {
   top->i_fwd_xfer_valid = 0;
   top->i_keys_xfer_valid = 0;
   top->i_rev_xfer_valid = 0;
+  top->i_ctx_hold = 0;
+  top->i_ctx_save_valid = 0;
+  top->i_ctx_save_slot = 0;
+  top->i_ctx_save_word_ready = 0;
+  top->i_ctx_load_valid = 0;
+  top->i_ctx_load_slot = 0;
+  top->i_ctx_load_gen = 0;
+  for (int index = 0; index < 4; index++) top->i_ctx_load_word[index] = 0;
   for (int cycle = 0; cycle < 8; cycle++) {
     top->i_clk = 0;
     top->eval();
