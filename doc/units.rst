@@ -1128,6 +1128,120 @@ which must end without running again, the same two cycles into that wait,
 when the PMUL is parked and the job runs again, and the scrub of all eight
 banks, which takes 513 cycles.
 
+Context save and load
+~~~~~~~~~~~~~~~~~~~~~
+
+A context spill writes a job out of its slot and restores it later, in the
+same slot or in another slot of the same shape. The sequencer reads a parked
+context out as 36 words of 128 bits and loads such words into a free slot, so
+that the job resumes at the instruction where it was parked. The bank words go
+separately over the transfer bus.
+
+A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
+``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
+held by ``i_ctx_hold``, it is neither stopped nor failed, it has not executed
+finish, and it has no load, reverse-converter or key-store request
+outstanding. ``o_ctx_parked`` reports exactly this state. A held context takes
+no step of its program, not even a jump, a bit fetch or a request that needs
+no engine, so its registers stay as they were saved until the slot is
+cleared. ``i_ctx_hold`` must never be high together with ``i_ctx_run`` of the
+slot. A spill raises the hold with the run flag already low, waits for
+``o_ctx_parked``, saves the slot, reads its bank words and then clears the slot
+with ``i_ctx_retire`` while the hold is still high. A retirement of a held
+context need not wait for done, and it zeroizes the bank on every segment the
+job held, as any retirement does. A spill that is abandoned drops the hold and
+the job carries on.
+
+A save starts with a request (``i_save_valid``, ``i_save_slot``) and sends the
+36 words in order on ``o_saved_word``, each with the slot, and
+``o_saved_last`` on word 35. One save runs at a time, and the slot must stay
+parked until its last word has been taken. The four register words leave one
+per cycle, and the bit-buffer words one every four cycles.
+
+A load sends the same 36 words with the new slot and a new generation, equal
+on every word. The first word must name a free slot. ``o_ctx_free`` of that
+slot falls when the first word is taken. Words 0 to 2 are staged, word 3 loads
+the context, which is then resident and held, and words 4 to 35 write the bit
+buffer, one word in every two cycles (``o_load_ready`` is low in the second).
+The slot is held until its last word is written and is not reported as parked
+meanwhile. The scheduler then starts it with its run flag like any standby
+job. A save and a load may run at the same time on different slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signals
+     - Peer
+     - Meaning
+   * - ``i_ctx_hold[s]``
+     - spill
+     - level, context s takes no step. Never with ``i_ctx_run[s]``
+   * - ``o_ctx_parked[s]``
+     - spill
+     - slot s may be saved
+   * - ``i_save_valid``, ``o_save_ready``, ``i_save_slot``
+     - spill
+     - save request for a parked slot
+   * - ``o_saved_valid``, ``i_saved_ready``, ``o_saved_slot``, ``o_saved_last``, ``o_saved_word``
+     - spill
+     - saved words in order, 128 bits each, last on word 35
+   * - ``i_load_valid``, ``o_load_ready``, ``i_load_slot``, ``i_load_gen``, ``i_load_word``
+     - spill
+     - words of a saved context into a free slot, with the slot and the new generation
+
+The saved words are the registers that a later instruction of the job reads.
+Bits not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Contents (bits)
+   * - 0
+     - job: slot (2:0), generation (6:3), segment mask (10:7), class (13:11), operation (17:14), queue (23:18), tenant (31:24), requester ID (47:32), descriptor flags (55:48), key handle (62:56), exponent length (78:63), system job (79). Status: blinding pair half written (80), flag of the last reverse-converter result (81), signature check of the last checked load (82), last macro-instruction issued (83), ``o_ctx_last`` (84), failure status (92:85), failed (93), end status (101:94), ended (102)
+   * - 1
+     - input buffer address (63:0), output buffer address (127:64)
+   * - 2
+     - program counter (79:70), loop depth (69:68), loop starts (67:58 level 1, 57:48 level 0), loop counts (47:35 level 1, 34:22 level 0), call depth (21:20), return addresses (19:10 level 1, 9:0 level 0). Macro-instruction parked in the core for the bank (121:80, as ``mac_op_t``) and its valid bit (122)
+   * - 3
+     - bit register (61:57), previous bit (56), bit public (55), bit step (54:42), window count (41:29), leading bits to skip (28:16), first window length (15:13), constant exponent position (12:0). Bit buffer: stream words received (122:115), entries written (114:108), half entry pending (107), held stream word (106:75), read position (74:62)
+   * - 4 + k
+     - bit-buffer entries 2k (127:64) and 2k + 1 (63:0), k = 0 to 31. An entry holds two stream words, the earlier one in its high half. Entries at or above the written count are sent as zero, because they may still hold bits of an earlier job
+
+The instruction register is not saved, because it holds the ROM word at the
+program counter and is fetched again after a load. The scoreboard and the
+request counts are empty in a parked context, and the current bit-buffer
+entry is read again from the buffer. Nothing of the job stays in the
+multiplication engine, which is empty after the drain, or in the lane
+temporaries, which the drain zeroizes.
+
+A load re-bases the job to its new slot. The slot and generation fields come
+from ``i_load_slot`` and ``i_load_gen``, and the segment mask is shifted from
+the lead segment of the saved slot to the lead segment of the new one, so it
+keeps its shape. No other saved field names a segment or bank, because
+variables are numbered within the bank and every request takes its slot,
+generation and segments from the job. The half of a split RSA_CRT job (sign
+or key setup) is told by bit 2 of its slot, so such a context may move to
+the other bank but not to the other pair. A load that changes the shape or
+the half of a job fails an assertion, as do a save request for a slot that
+is not parked (``a_save_parked``) and a first load word for a slot that is
+not free (``a_load_free``). A reset drops a save or load in progress, and
+the port is idle in the first cycle after reset.
+
+Measured by dv/unit/seq (make test): a P-256 ECDH parked in its ladder
+(inside the ladder-step call, 131 of its 256 scalar bits consumed), saved,
+cleared and loaded into its own slot and into slot 3 (the other bank of
+segment 1), and another parked two cycles into an engine hold of an MM, so
+that the core parks that MM with it, moved from slot 2 to slot 5. Each ends
+with the result of OpenSSL and the macro-instructions of an uninterrupted
+run, and every request after the load carries the new generation and
+segment mask. The testbench also checks the saved job word, the loop and
+call depths, the bit position and the bit-buffer words against the job and
+its scalar, a load into a resident slot that fails ``a_load_free``, and a
+reset after ten saved words, followed by a save and load that completes.
+
 wdw_mme
 -------
 

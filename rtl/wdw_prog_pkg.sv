@@ -1640,10 +1640,10 @@ package wdw_prog_pkg;
 
   // registers of wdw_seq_ctx
   typedef struct packed {
-    job_t         job;
-    ctx_status_t  status;
+    job_t               job;
+    ctx_status_t        status;
     ctx_program_t flow;
-    ctx_bitreg_t  bitreg;
+    ctx_bitreg_t        bitreg;
   } ctx_regs_t;
 
   // pointers of wdw_seq_bits
@@ -1684,8 +1684,8 @@ package wdw_prog_pkg;
   } ctx_word_addr_t;
 
   typedef struct packed {
-    logic [4:0]   reserved;
-    ctx_parked_t  parked;
+    logic [4:0] reserved;
+    ctx_parked_t parked;
     ctx_program_t flow;
   } ctx_word_program_t;
 

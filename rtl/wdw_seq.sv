@@ -70,74 +70,74 @@ module wdw_seq
     // context save and load
     input  logic [NUM_SLOTS-1:0] i_ctx_hold,
     output logic [NUM_SLOTS-1:0] o_ctx_parked,
-    input  logic                 i_ctx_save_valid,
-    output logic                 o_ctx_save_ready,
-    input  logic [   SLOT_W-1:0] i_ctx_save_slot,
-    output logic                 o_ctx_save_word_valid,
-    input  logic                 i_ctx_save_word_ready,
-    output logic [   SLOT_W-1:0] o_ctx_save_word_slot,
-    output logic                 o_ctx_save_word_last,
-    output logic [   DATA_W-1:0] o_ctx_save_word,
-    input  logic                 i_ctx_load_valid,
-    output logic                 o_ctx_load_ready,
-    input  logic [   SLOT_W-1:0] i_ctx_load_slot,
-    input  logic [    GEN_W-1:0] i_ctx_load_gen,
-    input  logic [   DATA_W-1:0] i_ctx_load_word
+    input  logic                 i_save_valid,
+    output logic                 o_save_ready,
+    input  logic [   SLOT_W-1:0] i_save_slot,
+    output logic                 o_saved_valid,
+    input  logic                 i_saved_ready,
+    output logic [   SLOT_W-1:0] o_saved_slot,
+    output logic                 o_saved_last,
+    output logic [   DATA_W-1:0] o_saved_word,
+    input  logic                 i_load_valid,
+    output logic                 o_load_ready,
+    input  logic [   SLOT_W-1:0] i_load_slot,
+    input  logic [    GEN_W-1:0] i_load_gen,
+    input  logic [   DATA_W-1:0] i_load_word
 );
 
-  logic        [NUM_SLOTS-1:0]                start;
-  logic        [NUM_SLOTS-1:0]                resident;
-  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
-  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
-  logic        [ NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
-  logic                                       scrubbing;
+  logic                      [                  NUM_SLOTS-1:0]                start;
+  logic                      [                  NUM_SLOTS-1:0]                resident;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
+  logic                      [                   NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
+  logic                                                                       scrubbing;
 
-  logic        [NUM_SLOTS-1:0]                ld_valid;
-  ld_req_t     [NUM_SLOTS-1:0]                ld;
-  logic        [NUM_SLOTS-1:0]                ld_grant;
-  logic        [NUM_SLOTS-1:0]                rev_valid;
-  rev_req_t    [NUM_SLOTS-1:0]                rev;
-  logic        [NUM_SLOTS-1:0]                rev_grant;
-  logic        [NUM_SLOTS-1:0]                key_valid;
-  key_req_t    [NUM_SLOTS-1:0]                key;
-  logic        [NUM_SLOTS-1:0]                key_grant;
+  logic                      [                  NUM_SLOTS-1:0]                ld_valid;
+  ld_req_t                   [                  NUM_SLOTS-1:0]                ld;
+  logic                      [                  NUM_SLOTS-1:0]                ld_grant;
+  logic                      [                  NUM_SLOTS-1:0]                rev_valid;
+  rev_req_t                  [                  NUM_SLOTS-1:0]                rev;
+  logic                      [                  NUM_SLOTS-1:0]                rev_grant;
+  logic                      [                  NUM_SLOTS-1:0]                key_valid;
+  key_req_t                  [                  NUM_SLOTS-1:0]                key;
+  logic                      [                  NUM_SLOTS-1:0]                key_grant;
 
-  logic        [NUM_SLOTS-1:0]                ld_done_valid;
-  logic        [NUM_SLOTS-1:0]                key_done_valid;
-  logic        [NUM_SLOTS-1:0]                rev_done_valid;
-  logic        [NUM_SLOTS-1:0]                bits_valid;
-  logic        [NUM_SLOTS-1:0][   WORD_W-1:0] bits_data;
-  logic        [NUM_SLOTS-1:0]                bits_last;
-  logic                                       key_bits_take;
-  logic                                       rev_bits_take;
+  logic                      [                  NUM_SLOTS-1:0]                ld_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                key_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                rev_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                bits_valid;
+  logic                      [                  NUM_SLOTS-1:0][   WORD_W-1:0] bits_data;
+  logic                      [                  NUM_SLOTS-1:0]                bits_last;
+  logic                                                                       key_bits_take;
+  logic                                                                       rev_bits_take;
 
-  dp_uop_t     [ NUM_SEGS-1:0]                core_uop;
-  dp_ringctl_t [ NUM_SEGS-1:0]                core_ring_ctl;
-  logic        [ NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
-  logic        [ NUM_SEGS-1:0]                active_bank;
-  logic        [ NUM_SEGS-1:0]                core_port_free;
-  logic        [ NUM_SEGS-1:0]                seg_active;
-  logic        [ NUM_SEGS-1:0]                seg_bank;
-  logic        [ NUM_SEGS-1:0]                seg_port_free;
-  dp_uop_t     [ NUM_SEGS-1:0]                seg_uop_r;
-  dp_ringctl_t [ NUM_SEGS-1:0]                ring_ctl_r;
+  dp_uop_t                   [                   NUM_SEGS-1:0]                core_uop;
+  dp_ringctl_t               [                   NUM_SEGS-1:0]                core_ring_ctl;
+  logic                      [                   NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
+  logic                      [                   NUM_SEGS-1:0]                active_bank;
+  logic                      [                   NUM_SEGS-1:0]                core_port_free;
+  logic                      [                   NUM_SEGS-1:0]                seg_active;
+  logic                      [                   NUM_SEGS-1:0]                seg_bank;
+  logic                      [                   NUM_SEGS-1:0]                seg_port_free;
+  dp_uop_t                   [                   NUM_SEGS-1:0]                seg_uop_r;
+  dp_ringctl_t               [                   NUM_SEGS-1:0]                ring_ctl_r;
 
-  logic        [NUM_SLOTS-1:0]                hold;
-  logic        [NUM_SLOTS-1:0]                parked;
-  logic        [NUM_SLOTS-1:0]                loading;
-  wdw_prog_pkg::ctx_regs_t   [NUM_SLOTS-1:0]                ctx_regs;
-  wdw_prog_pkg::bits_regs_t  [NUM_SLOTS-1:0]                buffer_regs;
-  wdw_prog_pkg::ctx_parked_t [NUM_SLOTS-1:0]                parked_op;
-  logic        [NUM_SLOTS-1:0]                save_rd_en;
-  logic        [wdw_prog_pkg::BUFFER_ADDR_W-1:0] save_rd_addr;
-  logic        [NUM_SLOTS-1:0][         63:0] save_rd_data;
-  logic        [NUM_SLOTS-1:0]                load;
-  wdw_prog_pkg::ctx_regs_t                                  load_regs;
-  wdw_prog_pkg::bits_regs_t                                 load_buffer_regs;
-  wdw_prog_pkg::ctx_parked_t                                load_parked_op;
-  logic        [NUM_SLOTS-1:0]                load_wr_en;
-  logic        [wdw_prog_pkg::BUFFER_ADDR_W-1:0] load_wr_addr;
-  logic        [         63:0]                load_wr_data;
+  logic                      [                  NUM_SLOTS-1:0]                hold;
+  logic                      [                  NUM_SLOTS-1:0]                parked;
+  logic                      [                  NUM_SLOTS-1:0]                loading;
+  wdw_prog_pkg::ctx_regs_t   [                  NUM_SLOTS-1:0]                ctx_regs;
+  wdw_prog_pkg::bits_regs_t  [                  NUM_SLOTS-1:0]                buffer_regs;
+  wdw_prog_pkg::ctx_parked_t [                  NUM_SLOTS-1:0]                parked_op;
+  logic                      [                  NUM_SLOTS-1:0]                save_rd_en;
+  logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                save_rd_addr;
+  logic                      [                  NUM_SLOTS-1:0][         63:0] save_rd_data;
+  logic                      [                  NUM_SLOTS-1:0]                load;
+  wdw_prog_pkg::ctx_regs_t                                                    load_regs;
+  wdw_prog_pkg::bits_regs_t                                                   load_buffer_regs;
+  wdw_prog_pkg::ctx_parked_t                                                  load_parked_op;
+  logic                      [                  NUM_SLOTS-1:0]                load_wr_en;
+  logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                load_wr_addr;
+  logic                      [                           63:0]                load_wr_data;
 
   // a context being loaded is held until its bit buffer is written
   assign hold = i_ctx_hold | loading;
@@ -199,45 +199,45 @@ module wdw_seq
         .WDW_HAS_4096  (WDW_HAS_4096),
         .WDW_HAS_X25519(WDW_HAS_X25519)
     ) u_core (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_start          (start[BASE+:NUM_BANKS]),
-        .i_job            (i_job_start),
-        .i_run            (i_ctx_run[BASE+:NUM_BANKS]),
-        .i_stop           (i_ctx_stop[BASE+:NUM_BANKS]),
-        .i_retire         (i_ctx_retire[BASE+:NUM_BANKS]),
-        .o_resident       (resident[BASE+:NUM_BANKS]),
-        .o_done           (o_ctx_done[BASE+:NUM_BANKS]),
-        .o_status         (o_ctx_status[BASE+:NUM_BANKS]),
-        .o_drained        (o_ctx_drained[BASE+:NUM_BANKS]),
-        .o_ready          (o_ctx_ready[BASE+:NUM_BANKS]),
-        .o_last           (o_ctx_last[BASE+:NUM_BANKS]),
-        .o_seg_mask       (seg_mask[BASE+:NUM_BANKS]),
-        .i_peer_done      (peer_done[BASE+:NUM_BANKS]),
-        .o_ld_valid       (ld_valid[BASE+:NUM_BANKS]),
-        .o_ld             (ld[BASE+:NUM_BANKS]),
-        .i_ld_grant       (ld_grant[BASE+:NUM_BANKS]),
-        .o_rev_valid      (rev_valid[BASE+:NUM_BANKS]),
-        .o_rev            (rev[BASE+:NUM_BANKS]),
-        .i_rev_grant      (rev_grant[BASE+:NUM_BANKS]),
-        .o_key_valid      (key_valid[BASE+:NUM_BANKS]),
-        .o_key            (key[BASE+:NUM_BANKS]),
-        .i_key_grant      (key_grant[BASE+:NUM_BANKS]),
-        .i_ld_done_valid  (ld_done_valid[BASE+:NUM_BANKS]),
-        .i_ld_done_dst    (i_ld_done.dst),
-        .i_ld_done_fail   (i_ld_done.range_fail),
-        .i_key_done_valid (key_done_valid[BASE+:NUM_BANKS]),
-        .i_rev_done_valid (rev_done_valid[BASE+:NUM_BANKS]),
-        .i_rev_done_flag  (i_rev_done.flag),
-        .i_rev_done_status(i_rev_done.status),
-        .i_bits_valid     (bits_valid[BASE+:NUM_BANKS]),
-        .i_bits_data      (bits_data[BASE+:NUM_BANKS]),
-        .i_bits_last      (bits_last[BASE+:NUM_BANKS]),
-        .o_uop            (core_uop[seg]),
-        .o_ring_ctl       (core_ring_ctl[seg]),
-        .o_active_mask    (active_mask[seg]),
-        .o_active_bank    (active_bank[seg]),
-        .o_bank_port_free (core_port_free[seg]),
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_start           (start[BASE+:NUM_BANKS]),
+        .i_job             (i_job_start),
+        .i_run             (i_ctx_run[BASE+:NUM_BANKS]),
+        .i_stop            (i_ctx_stop[BASE+:NUM_BANKS]),
+        .i_retire          (i_ctx_retire[BASE+:NUM_BANKS]),
+        .o_resident        (resident[BASE+:NUM_BANKS]),
+        .o_done            (o_ctx_done[BASE+:NUM_BANKS]),
+        .o_status          (o_ctx_status[BASE+:NUM_BANKS]),
+        .o_drained         (o_ctx_drained[BASE+:NUM_BANKS]),
+        .o_ready           (o_ctx_ready[BASE+:NUM_BANKS]),
+        .o_last            (o_ctx_last[BASE+:NUM_BANKS]),
+        .o_seg_mask        (seg_mask[BASE+:NUM_BANKS]),
+        .i_peer_done       (peer_done[BASE+:NUM_BANKS]),
+        .o_ld_valid        (ld_valid[BASE+:NUM_BANKS]),
+        .o_ld              (ld[BASE+:NUM_BANKS]),
+        .i_ld_grant        (ld_grant[BASE+:NUM_BANKS]),
+        .o_rev_valid       (rev_valid[BASE+:NUM_BANKS]),
+        .o_rev             (rev[BASE+:NUM_BANKS]),
+        .i_rev_grant       (rev_grant[BASE+:NUM_BANKS]),
+        .o_key_valid       (key_valid[BASE+:NUM_BANKS]),
+        .o_key             (key[BASE+:NUM_BANKS]),
+        .i_key_grant       (key_grant[BASE+:NUM_BANKS]),
+        .i_ld_done_valid   (ld_done_valid[BASE+:NUM_BANKS]),
+        .i_ld_done_dst     (i_ld_done.dst),
+        .i_ld_done_fail    (i_ld_done.range_fail),
+        .i_key_done_valid  (key_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_valid  (rev_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_flag   (i_rev_done.flag),
+        .i_rev_done_status (i_rev_done.status),
+        .i_bits_valid      (bits_valid[BASE+:NUM_BANKS]),
+        .i_bits_data       (bits_data[BASE+:NUM_BANKS]),
+        .i_bits_last       (bits_last[BASE+:NUM_BANKS]),
+        .o_uop             (core_uop[seg]),
+        .o_ring_ctl        (core_ring_ctl[seg]),
+        .o_active_mask     (active_mask[seg]),
+        .o_active_bank     (active_bank[seg]),
+        .o_bank_port_free  (core_port_free[seg]),
         .i_hold            (hold[BASE+:NUM_BANKS]),
         .o_parked          (parked[BASE+:NUM_BANKS]),
         .o_regs            (ctx_regs[BASE+:NUM_BANKS]),
@@ -260,19 +260,19 @@ module wdw_seq
   wdw_seq_save u_save (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_save_valid      (i_ctx_save_valid),
-      .o_save_ready      (o_ctx_save_ready),
-      .i_save_slot       (i_ctx_save_slot),
-      .o_save_word_valid (o_ctx_save_word_valid),
-      .i_save_word_ready (i_ctx_save_word_ready),
-      .o_save_word_slot  (o_ctx_save_word_slot),
-      .o_save_word_last  (o_ctx_save_word_last),
-      .o_save_word       (o_ctx_save_word),
-      .i_load_valid      (i_ctx_load_valid),
-      .o_load_ready      (o_ctx_load_ready),
-      .i_load_slot       (i_ctx_load_slot),
-      .i_load_gen        (i_ctx_load_gen),
-      .i_load_word       (i_ctx_load_word),
+      .i_save_valid      (i_save_valid),
+      .o_save_ready      (o_save_ready),
+      .i_save_slot       (i_save_slot),
+      .o_save_word_valid (o_saved_valid),
+      .i_save_word_ready (i_saved_ready),
+      .o_save_word_slot  (o_saved_slot),
+      .o_save_word_last  (o_saved_last),
+      .o_save_word       (o_saved_word),
+      .i_load_valid      (i_load_valid),
+      .o_load_ready      (o_load_ready),
+      .i_load_slot       (i_load_slot),
+      .i_load_gen        (i_load_gen),
+      .i_load_word       (i_load_word),
       .i_parked          (o_ctx_parked),
       .i_free            (o_ctx_free),
       .i_regs            (ctx_regs),

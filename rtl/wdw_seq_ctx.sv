@@ -92,12 +92,8 @@ module wdw_seq_ctx
   localparam int unsigned BIT_WORDS = BUFFER_ENTRIES;
   localparam int unsigned BIT_POS_W = 12;
 
-  // The slot comes from the instance, and queue, tenant and sys are the scheduler's, so those
-  // fields of the job stay unused.
   logic                        resident_r;
-  /* verilator lint_off UNUSEDSIGNAL */
   job_t                        job_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                        done_r;
   status_e                     status_r;
   logic                        ended_r;
@@ -698,16 +694,16 @@ module wdw_seq_ctx
   wdw_seq_bits #(
       .BIT_WORDS(BIT_WORDS)
   ) u_bits (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_clear       (i_retire || i_start || bits_clear),
-      .i_valid    (i_bits_valid),
-      .i_data     (i_bits_data),
-      .i_last     (i_bits_last),
-      .i_enable   (active),
-      .i_advance  (shift_bit && ir_r.sub == BSRC_BUFFER),
-      .o_available(bit_available),
-      .o_bit      (cur_bit),
+      .i_valid       (i_bits_valid),
+      .i_data        (i_bits_data),
+      .i_last        (i_bits_last),
+      .i_enable      (active),
+      .i_advance     (shift_bit && ir_r.sub == BSRC_BUFFER),
+      .o_available   (bit_available),
+      .o_bit         (cur_bit),
       .o_position    (rd_pos),
       .o_regs        (o_buffer_regs),
       .i_load        (i_load),
@@ -736,20 +732,20 @@ module wdw_seq_ctx
       && i_drained && !outstanding;
 
   always_comb begin
-    o_regs                        = '0;
-    o_regs.job                    = job_r;
-    o_regs.status.ended           = ended_r;
-    o_regs.status.end_status      = end_status_r;
-    o_regs.status.failed          = failed_r;
-    o_regs.status.fail_status     = fail_status_r;
-    o_regs.status.last            = last_r;
-    o_regs.status.final_mark      = final_r;
-    o_regs.status.sig_check       = sig_check_r;
-    o_regs.status.flag            = flag_r;
-    o_regs.status.pair_open       = pair_open_r;
-    o_regs.flow.pc             = pc_r;
-    o_regs.flow.loop_sp        = loop_sp_r;
-    o_regs.flow.call_sp        = call_sp_r;
+    o_regs                    = '0;
+    o_regs.job                = job_r;
+    o_regs.status.ended       = ended_r;
+    o_regs.status.end_status  = end_status_r;
+    o_regs.status.failed      = failed_r;
+    o_regs.status.fail_status = fail_status_r;
+    o_regs.status.last        = last_r;
+    o_regs.status.final_mark  = final_r;
+    o_regs.status.sig_check   = sig_check_r;
+    o_regs.status.flag        = flag_r;
+    o_regs.status.pair_open   = pair_open_r;
+    o_regs.flow.pc            = pc_r;
+    o_regs.flow.loop_sp       = loop_sp_r;
+    o_regs.flow.call_sp       = call_sp_r;
     for (int level = 0; level < LOOP_DEPTH; level++) begin
       o_regs.flow.loop_start[level] = loop_start_r[level];
       o_regs.flow.loop_count[level] = loop_count_r[level];

@@ -6,39 +6,39 @@ module wdw_seq_save
     input logic i_rst_n,
 
     // read-out of a parked context
-    input  logic                      i_save_valid,
-    output logic                      o_save_ready,
-    input  logic         [SLOT_W-1:0] i_save_slot,
-    output logic                      o_save_word_valid,
-    input  logic                      i_save_word_ready,
-    output logic         [SLOT_W-1:0] o_save_word_slot,
-    output logic                      o_save_word_last,
-    output logic         [DATA_W-1:0] o_save_word,
+    input  logic              i_save_valid,
+    output logic              o_save_ready,
+    input  logic [SLOT_W-1:0] i_save_slot,
+    output logic              o_save_word_valid,
+    input  logic              i_save_word_ready,
+    output logic [SLOT_W-1:0] o_save_word_slot,
+    output logic              o_save_word_last,
+    output logic [DATA_W-1:0] o_save_word,
 
     // load of a saved context into a free slot
-    input  logic                      i_load_valid,
-    output logic                      o_load_ready,
-    input  logic         [SLOT_W-1:0] i_load_slot,
-    input  logic         [ GEN_W-1:0] i_load_gen,
-    input  logic         [DATA_W-1:0] i_load_word,
+    input  logic              i_load_valid,
+    output logic              o_load_ready,
+    input  logic [SLOT_W-1:0] i_load_slot,
+    input  logic [ GEN_W-1:0] i_load_gen,
+    input  logic [DATA_W-1:0] i_load_word,
 
     // contexts
-    input  logic        [NUM_SLOTS-1:0]                    i_parked,
-    input  logic        [NUM_SLOTS-1:0]                    i_free,
-    input  ctx_regs_t   [NUM_SLOTS-1:0]                    i_regs,
-    input  bits_regs_t  [NUM_SLOTS-1:0]                    i_buffer_regs,
-    input  ctx_parked_t [NUM_SLOTS-1:0]                    i_parked_op,
-    output logic        [NUM_SLOTS-1:0]                    o_save_rd_en,
-    output logic        [BUFFER_ADDR_W-1:0]                o_save_rd_addr,
-    input  logic        [NUM_SLOTS-1:0][             63:0] i_save_rd_data,
-    output logic        [NUM_SLOTS-1:0]                    o_load,
-    output ctx_regs_t                                      o_load_regs,
-    output bits_regs_t                                     o_load_buffer_regs,
-    output ctx_parked_t                                    o_load_parked_op,
-    output logic        [NUM_SLOTS-1:0]                    o_load_wr_en,
-    output logic        [BUFFER_ADDR_W-1:0]                o_load_wr_addr,
-    output logic        [             63:0]                o_load_wr_data,
-    output logic        [NUM_SLOTS-1:0]                    o_loading
+    input  logic        [    NUM_SLOTS-1:0]       i_parked,
+    input  logic        [    NUM_SLOTS-1:0]       i_free,
+    input  ctx_regs_t   [    NUM_SLOTS-1:0]       i_regs,
+    input  bits_regs_t  [    NUM_SLOTS-1:0]       i_buffer_regs,
+    input  ctx_parked_t [    NUM_SLOTS-1:0]       i_parked_op,
+    output logic        [    NUM_SLOTS-1:0]       o_save_rd_en,
+    output logic        [BUFFER_ADDR_W-1:0]       o_save_rd_addr,
+    input  logic        [    NUM_SLOTS-1:0][63:0] i_save_rd_data,
+    output logic        [    NUM_SLOTS-1:0]       o_load,
+    output ctx_regs_t                             o_load_regs,
+    output bits_regs_t                            o_load_buffer_regs,
+    output ctx_parked_t                           o_load_parked_op,
+    output logic        [    NUM_SLOTS-1:0]       o_load_wr_en,
+    output logic        [BUFFER_ADDR_W-1:0]       o_load_wr_addr,
+    output logic        [             63:0]       o_load_wr_data,
+    output logic        [    NUM_SLOTS-1:0]       o_loading
 );
 
   localparam logic [CTX_INDEX_W-1:0] LAST_WORD = CTX_INDEX_W'(CTX_WORDS - 1);
@@ -52,39 +52,39 @@ module wdw_seq_save
     SV_SEND      = 2'd3
   } save_step_e;
 
-  logic                     save_busy_r;
-  logic [SLOT_W-1:0]        save_slot_r;
-  logic [CTX_INDEX_W-1:0]   save_index_r;
-  save_step_e               save_step_r;
-  logic [63:0]              high_r;
-  logic [63:0]              low_r;
-  logic                     out_valid_r;
-  logic                     out_last_r;
-  logic [SLOT_W-1:0]        out_slot_r;
-  logic [DATA_W-1:0]        out_r;
+  logic                                  save_busy_r;
+  logic              [       SLOT_W-1:0] save_slot_r;
+  logic              [  CTX_INDEX_W-1:0] save_index_r;
+  save_step_e                            save_step_r;
+  logic              [             63:0] high_r;
+  logic              [             63:0] low_r;
+  logic                                  out_valid_r;
+  logic                                  out_last_r;
+  logic              [       SLOT_W-1:0] out_slot_r;
+  logic              [       DATA_W-1:0] out_r;
 
-  logic                     out_free;
-  logic                     save_take;
-  logic                     head_send;
-  logic                     buffer_send;
-  logic [DATA_W-1:0]        head_word;
-  logic [BUFFER_ADDR_W-1:0] entry;
-  logic [63:0]              entry_data;
-  logic                     entry_used;
-  ctx_regs_t                regs;
-  bits_regs_t               buffer_regs;
-  ctx_word_job_t            job_word;
-  ctx_word_addr_t           addr_word;
-  ctx_word_program_t        program_word;
-  ctx_word_bits_t           bits_word;
+  logic                                  out_free;
+  logic                                  save_take;
+  logic                                  head_send;
+  logic                                  buffer_send;
+  logic              [       DATA_W-1:0] head_word;
+  logic              [BUFFER_ADDR_W-1:0] entry;
+  logic              [             63:0] entry_data;
+  logic                                  entry_used;
+  ctx_regs_t                             regs;
+  bits_regs_t                            buffer_regs;
+  ctx_word_job_t                         job_word;
+  ctx_word_addr_t                        addr_word;
+  ctx_word_program_t                     program_word;
+  ctx_word_bits_t                        bits_word;
 
   assign o_save_ready = !save_busy_r;
   assign save_take    = i_save_valid && o_save_ready;
   assign out_free     = !out_valid_r || i_save_word_ready;
 
   // header words of the slot being saved
-  assign regs        = i_regs[save_slot_r];
-  assign buffer_regs = i_buffer_regs[save_slot_r];
+  assign regs         = i_regs[save_slot_r];
+  assign buffer_regs  = i_buffer_regs[save_slot_r];
 
   always_comb begin
     job_word            = '0;
@@ -105,13 +105,13 @@ module wdw_seq_save
     addr_word.out_addr  = regs.job.out_addr;
     addr_word.in_addr   = regs.job.in_addr;
 
-    program_word         = '0;
-    program_word.parked  = i_parked_op[save_slot_r];
-    program_word.flow = regs.flow;
+    program_word        = '0;
+    program_word.parked = i_parked_op[save_slot_r];
+    program_word.flow   = regs.flow;
 
-    bits_word        = '0;
-    bits_word.buffer = buffer_regs;
-    bits_word.bitreg = regs.bitreg;
+    bits_word           = '0;
+    bits_word.buffer    = buffer_regs;
+    bits_word.bitreg    = regs.bitreg;
 
     case (save_index_r[1:0])
       2'd0:    head_word = job_word;
@@ -123,8 +123,10 @@ module wdw_seq_save
 
   // The data of an entry arrives in the step after its read. Entries that no stream wrote may
   // hold an earlier job's bits, so they are sent as zero.
-  assign entry = {save_index_r[BUFFER_ADDR_W-2:0] - (BUFFER_ADDR_W - 1)'(CTX_HEAD_WORDS),
-                  save_step_r != SV_READ_HIGH};
+  assign entry = {
+    save_index_r[BUFFER_ADDR_W-2:0] - (BUFFER_ADDR_W - 1)'(CTX_HEAD_WORDS),
+    save_step_r != SV_READ_HIGH
+  };
   assign entry_used = {1'b0, entry[BUFFER_ADDR_W-1:1], save_step_r == SV_TAKE_LOW}
       < buffer_regs.ram_words;
   assign entry_data = entry_used ? i_save_rd_data[save_slot_r] : '0;
@@ -207,26 +209,26 @@ module wdw_seq_save
 
   // load: three header words are staged, the fourth loads the context, then the buffer entries
   // are written two a word
-  logic                     load_busy_r;
-  logic [SLOT_W-1:0]        load_slot_r;
-  logic [GEN_W-1:0]         load_gen_r;
-  logic [CTX_INDEX_W-1:0]   load_index_r;
-  logic                     load_low_r;
+  logic                                load_busy_r;
+  logic              [     SLOT_W-1:0] load_slot_r;
+  logic              [      GEN_W-1:0] load_gen_r;
+  logic              [CTX_INDEX_W-1:0] load_index_r;
+  logic                                load_low_r;
   // the old generation and the reserved bits are dropped at the load
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_word_job_t            load_job_r;
-  ctx_word_program_t        load_program_r;
-  ctx_word_bits_t           load_bits;
+  ctx_word_job_t                       load_job_r;
+  ctx_word_program_t                   load_program_r;
+  ctx_word_bits_t                      load_bits;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_word_addr_t           load_addr_r;
-  logic [63:0]              load_low_data_r;
+  ctx_word_addr_t                      load_addr_r;
+  logic              [           63:0] load_low_data_r;
 
-  logic                     load_take;
-  logic [SLOT_W-1:0]        load_slot;
-  logic [GEN_W-1:0]         load_gen;
-  logic [SEG_W-1:0]         old_lead;
-  logic [SEG_W-1:0]         new_lead;
-  logic [NUM_SEGS-1:0]      shape;
+  logic                                load_take;
+  logic              [     SLOT_W-1:0] load_slot;
+  logic              [      GEN_W-1:0] load_gen;
+  logic              [      SEG_W-1:0] old_lead;
+  logic              [      SEG_W-1:0] new_lead;
+  logic              [   NUM_SEGS-1:0] shape;
 
   assign o_load_ready = !load_low_r;
   assign load_take = i_load_valid && o_load_ready;
@@ -257,7 +259,7 @@ module wdw_seq_save
     o_load_regs.job.out_addr   = load_addr_r.out_addr;
     o_load_regs.job.sys        = load_job_r.sys;
     o_load_regs.status         = load_job_r.status;
-    o_load_regs.flow        = load_program_r.flow;
+    o_load_regs.flow           = load_program_r.flow;
     o_load_regs.bitreg         = load_bits.bitreg;
     o_load_buffer_regs         = load_bits.buffer;
     o_load_parked_op           = load_program_r.parked;
@@ -270,9 +272,10 @@ module wdw_seq_save
 
   // a buffer word writes its high entry as it is taken and its low entry in the next cycle
   always_comb begin
-    o_load_wr_en   = '0;
-    o_load_wr_addr = {load_index_r[BUFFER_ADDR_W-2:0] - (BUFFER_ADDR_W - 1)'(CTX_HEAD_WORDS),
-                      load_low_r};
+    o_load_wr_en = '0;
+    o_load_wr_addr = {
+      load_index_r[BUFFER_ADDR_W-2:0] - (BUFFER_ADDR_W - 1)'(CTX_HEAD_WORDS), load_low_r
+    };
     o_load_wr_data = load_low_r ? load_low_data_r : i_load_word[DATA_W-1:64];
     if (load_low_r || (load_take && load_busy_r && load_index_r > BITS_WORD)) begin
       o_load_wr_en[load_slot_r] = 1'b1;
@@ -324,13 +327,11 @@ module wdw_seq_save
 
 `ifndef SYNTHESIS
   a_save_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      save_take |-> i_parked[i_save_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_take |-> i_parked[i_save_slot])
   else $error("wdw_seq_save: slot %0d saved while it is not parked", i_save_slot);
 
   a_save_stays_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      save_busy_r |-> i_parked[save_slot_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_busy_r |-> i_parked[save_slot_r])
   else $error("wdw_seq_save: slot %0d left its parked state during its save", save_slot_r);
 
   a_load_free :
@@ -350,8 +351,7 @@ module wdw_seq_save
 
   // the saved job keeps its shape, and the half of a split sign is named by its pair
   a_load_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_load != '0) |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load != '0) |-> $countones(
       shape << new_lead
   ) == $countones(
       load_job_r.seg_mask

@@ -556,12 +556,12 @@ module wdw_top
   // the context save and load port is idle while no spill unit is built
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SLOTS-1:0] ctx_parked;
-  logic                 ctx_save_ready;
-  logic                 ctx_save_word_valid;
-  logic [   SLOT_W-1:0] ctx_save_word_slot;
-  logic                 ctx_save_word_last;
-  logic [   DATA_W-1:0] ctx_save_word;
-  logic                 ctx_load_ready;
+  logic                 save_ready;
+  logic                 saved_valid;
+  logic [   SLOT_W-1:0] saved_slot;
+  logic                 saved_last;
+  logic [   DATA_W-1:0] saved_word;
+  logic                 load_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wdw_seq #(
@@ -616,21 +616,21 @@ module wdw_top
       .o_seg_xfer       (seg_xfer),
       .o_seg_uop        (seg_uop),
       .o_ring_ctl       (ring_ctl),
-      .i_ctx_hold           ('0),
-      .o_ctx_parked         (ctx_parked),
-      .i_ctx_save_valid     (1'b0),
-      .o_ctx_save_ready     (ctx_save_ready),
-      .i_ctx_save_slot      ('0),
-      .o_ctx_save_word_valid(ctx_save_word_valid),
-      .i_ctx_save_word_ready(1'b0),
-      .o_ctx_save_word_slot (ctx_save_word_slot),
-      .o_ctx_save_word_last (ctx_save_word_last),
-      .o_ctx_save_word      (ctx_save_word),
-      .i_ctx_load_valid     (1'b0),
-      .o_ctx_load_ready     (ctx_load_ready),
-      .i_ctx_load_slot      ('0),
-      .i_ctx_load_gen       ('0),
-      .i_ctx_load_word      ('0)
+      .i_ctx_hold       ('0),
+      .o_ctx_parked     (ctx_parked),
+      .i_save_valid     (1'b0),
+      .o_save_ready     (save_ready),
+      .i_save_slot      ('0),
+      .o_saved_valid    (saved_valid),
+      .i_saved_ready    (1'b0),
+      .o_saved_slot     (saved_slot),
+      .o_saved_last     (saved_last),
+      .o_saved_word     (saved_word),
+      .i_load_valid     (1'b0),
+      .o_load_ready     (load_ready),
+      .i_load_slot      ('0),
+      .i_load_gen       ('0),
+      .i_load_word      ('0)
   );
 
   wdw_fwd #(

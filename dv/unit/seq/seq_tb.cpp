@@ -674,6 +674,16 @@ struct Job {
   int status = -1;
   std::vector<std::tuple<uint64_t, int, int, int, int, int>> trace;
   int mm_count = 0, op_count = 0;
+  // context spill: parked once the slot has issued park_after_ops macro-instructions, or two
+  // cycles into an engine hold, then saved, cleared and loaded into move_to
+  uint64_t park_after_ops = 0;
+  bool park_on_hold = false;
+  int move_to = -1;
+  int spill_phase = 0;
+  int spill_from = -1;
+  uint64_t spill_cycle = 0;
+  uint64_t reset_after_words = 0;  // reset once this many saved words are taken
+  std::vector<Packed> saved;
 };
 
 int seg_mask_of(const Job& job) {
@@ -694,6 +704,14 @@ struct Bench {
   std::map<int, int> zero_count[4][2];
   int zero_total[4][2] = {};
   uint64_t seen_fwd = 0, seen_keys = 0, seen_rev = 0;
+  // context save and load port, driven as the spill unit would
+  uint32_t hold = 0;
+  bool save_request = false;
+  int save_slot = 0;
+  std::deque<Packed> load_words;
+  int load_slot = 0, load_gen = 0;
+  bool load_offered = false;
+  bool reset_due = false;
 
   explicit Bench(Vwdw_seq* model) : top(model) {}
 
@@ -726,14 +744,19 @@ void Bench::reset() {
   top->i_fwd_xfer_valid = 0;
   top->i_keys_xfer_valid = 0;
   top->i_rev_xfer_valid = 0;
+  hold = 0;
+  save_request = false;
+  load_words.clear();
+  load_offered = false;
+  reset_due = false;
   top->i_ctx_hold = 0;
-  top->i_ctx_save_valid = 0;
-  top->i_ctx_save_slot = 0;
-  top->i_ctx_save_word_ready = 0;
-  top->i_ctx_load_valid = 0;
-  top->i_ctx_load_slot = 0;
-  top->i_ctx_load_gen = 0;
-  for (int index = 0; index < 4; index++) top->i_ctx_load_word[index] = 0;
+  top->i_save_valid = 0;
+  top->i_save_slot = 0;
+  top->i_saved_ready = 0;
+  top->i_load_valid = 0;
+  top->i_load_slot = 0;
+  top->i_load_gen = 0;
+  for (int index = 0; index < 4; index++) top->i_load_word[index] = 0;
   for (int cycle = 0; cycle < 8; cycle++) {
     top->i_clk = 0;
     top->eval();
@@ -803,14 +826,23 @@ void Bench::tick() {
       bool held = job->drain_after_hold && job->runs == 1 && g_hold[lead].start >= 0 &&
                   g_cycle >= g_hold[lead].bench_start + job->drain_after_hold;
       if (held && !job->drain_cycle) job->drain_cycle = g_cycle;
-      if (done || expire || held) run &= ~(1u << job->slot);
+      bool park = job->spill_phase == 0 && job->move_to >= 0 && !done &&
+                  ((job->park_after_ops && g_slots[job->slot].op_count >= int(job->park_after_ops)) ||
+                   (job->park_on_hold && g_hold[lead].start >= 0 &&
+                    g_cycle >= g_hold[lead].bench_start + 2));
+      if (park) {
+        job->spill_phase = 1;
+        job->spill_from = job->slot;
+        hold |= 1u << job->slot;
+      }
+      if (done || expire || held || job->spill_phase == 1) run &= ~(1u << job->slot);
       if (!((run >> job->slot) & 1) && ((top->o_ctx_drained >> job->slot) & 1))
         for (int seg = 0; seg < 4; seg++)
           if ((mask >> seg) & 1) running[seg] = -1;
       continue;
     }
     // a job past its last macro-instruction ends from its bank and is never run again
-    if (done || job->hold || ((top->o_ctx_last >> job->slot) & 1)) continue;
+    if (done || job->hold || job->spill_phase != 0 || ((top->o_ctx_last >> job->slot) & 1)) continue;
     bool clear = true;
     for (int seg = 0; seg < 4; seg++)
       if ((mask >> seg) & 1)
@@ -844,6 +876,69 @@ void Bench::tick() {
       g_fwd.rev_words[job->slot].clear();
     }
   }
+
+  // context spill: save the parked context, clear the slot as at a retirement, move the bank
+  // model to the new slot and load the saved words there
+  for (Job* job : jobs) {
+    if (job->state != 1 || job->spill_phase == 0) continue;
+    int from = job->spill_from, to = job->move_to;
+    switch (job->spill_phase) {
+      case 1:
+        if (((top->o_ctx_parked >> from) & 1) && running[from / 2] != from && !save_request) {
+          save_request = true;
+          save_slot = from;
+          job->saved.clear();
+          job->spill_phase = 2;
+        }
+        break;
+      case 2:
+        if (job->saved.size() == 36) job->spill_phase = 3;
+        break;
+      case 3:
+        retire |= 1u << from;
+        if (to != from) {
+          std::swap(g_slots[to], g_slots[from]);
+          g_slots[from] = SlotState();
+        }
+        job->spill_phase = 4;
+        break;
+      case 4:
+        hold &= ~(1u << from);
+        if ((top->o_ctx_free >> to) & 1) {
+          job->slot = to;
+          job->gen = job->gen % 15 + 1;
+          hold |= 1u << to;
+          load_slot = to;
+          load_gen = job->gen;
+          for (const Packed& word : job->saved) load_words.push_back(word);
+          job->spill_phase = 5;
+        }
+        break;
+      case 5:
+        if (load_words.empty() && !((top->o_ctx_free >> to) & 1)) {
+          job->spill_cycle = g_cycle;
+          job->spill_phase = 6;
+        }
+        break;
+      default:
+        // the job stays held for a few cycles after its load, as while its bank words arrive
+        if (g_cycle >= job->spill_cycle + 8) {
+          hold &= ~(1u << to);
+          job->spill_phase = 0;
+          job->move_to = -1;
+        }
+    }
+  }
+  top->i_ctx_hold = hold;
+  top->i_save_valid = save_request;
+  top->i_save_slot = save_slot;
+  top->i_saved_ready = g_random_ports ? (g_rng() % 3 != 0) : 1;
+  load_offered = !load_words.empty() && (load_offered || !g_random_ports || g_rng() % 4 != 0);
+  top->i_load_valid = load_offered;
+  top->i_load_slot = load_slot;
+  top->i_load_gen = load_gen;
+  if (!load_words.empty()) store(load_words.front(), top->i_load_word);
+
   top->i_ctx_retire = retire;
   uint32_t stop = 0;
   for (Job* job : jobs)
@@ -937,6 +1032,26 @@ void Bench::tick() {
   Packed ld = get_port(top->o_ld, kLd.total);
   Packed rev = get_port(top->o_rev, kRev.total);
   Packed key = get_port(top->o_key, kKey.total);
+  bool save_take = top->i_save_valid && top->o_save_ready;
+  bool word_take = top->o_saved_valid && top->i_saved_ready;
+  bool load_take = top->i_load_valid && top->o_load_ready;
+  Packed saved_word = get_port(top->o_saved_word, 128);
+  int saved_slot = top->o_saved_slot;
+  bool saved_last = top->o_saved_last;
+
+  // requests name the generation and segments of the job that holds the slot
+  auto check_request = [&](const Packed& request, const Layout& layout, int slot_field,
+                           int gen_field, int mask_field, const char* what) {
+    int slot = int(layout.get(request, slot_field));
+    for (Job* job : jobs)
+      if (job->state == 1 && job->slot == slot && job->spill_phase == 0 &&
+          (int(layout.get(request, gen_field)) != job->gen ||
+           int(layout.get(request, mask_field)) != seg_mask_of(*job)))
+        error(job->name + ": " + what + " request with another generation or segment mask");
+  };
+  if (ld_take) check_request(ld, kLd, L_SLOT, L_GEN, L_MASK, "load");
+  if (rev_take) check_request(rev, kRev, R_SLOT, R_GEN, R_MASK, "rev");
+  if (key_take) check_request(key, kKey, K_SLOT, K_GEN, K_MASK, "key");
 
   top->i_clk = 1;
   top->eval();
@@ -975,6 +1090,25 @@ void Bench::tick() {
   }
 
   // model updates for the handshakes
+  if (save_take) save_request = false;
+  if (load_take) {
+    load_words.pop_front();
+    load_offered = false;
+  }
+  if (word_take) {
+    Job* owner = nullptr;
+    for (Job* job : jobs)
+      if (job->state == 1 && job->spill_phase == 2 && job->spill_from == saved_slot) owner = job;
+    if (!owner) {
+      error("saved word of slot " + std::to_string(saved_slot) + ", which is not being saved");
+    } else {
+      owner->saved.push_back(saved_word);
+      if (saved_last != (owner->saved.size() == 36))
+        error(owner->name + ": last flag on saved word " + std::to_string(owner->saved.size() - 1));
+      if (owner->reset_after_words && owner->saved.size() == owner->reset_after_words)
+        reset_due = true;
+    }
+  }
   if (fwd_xfer_take) g_xfer_fwd.queue.pop_front();
   if (keys_xfer_take) g_xfer_keys.queue.pop_front();
   if (rev_xfer_take) g_xfer_rev.queue.pop_front();
@@ -1592,6 +1726,53 @@ Job* verify_job(const Curve& curve, const BIGNUM* z, const BIGNUM* r, const BIGN
     EC_KEY_free(key);
   }
   return job;
+}
+
+// fields of a saved context, as the units document gives them
+uint64_t saved_field(const Packed& word, int lsb, int width) { return word.get(lsb, width); }
+
+// the macro-instructions of a trace without their cycles
+std::vector<std::tuple<int, int, int, int, int>> macro_sequence(const Job& job) {
+  std::vector<std::tuple<int, int, int, int, int>> list;
+  for (auto& [cycle, op, dst, a, b, imm] : job.trace) list.emplace_back(op, dst, a, b, imm);
+  return list;
+}
+
+// A record of a one-segment P-256 ECDH parked in its ladder: the job word names its old slot,
+// generation and segment, and the bit buffer holds the scalar from the key store in its first
+// four entries and zeros after them.
+void check_record(const Job& job, int gen, const BIGNUM* d, bool in_ladder, bool parked_macro) {
+  const std::vector<Packed>& words = job.saved;
+  if (words.size() != 36) {
+    error(job.name + ": " + std::to_string(words.size()) + " saved words");
+    return;
+  }
+  int from = job.spill_from;
+  if (int(saved_field(words[0], 0, 3)) != from || int(saved_field(words[0], 3, 4)) != gen ||
+      int(saved_field(words[0], 7, 4)) != (1 << (from / 2)) ||
+      int(saved_field(words[0], 11, 3)) != job.cls || int(saved_field(words[0], 14, 4)) != job.op)
+    error(job.name + ": job word does not name the saved job");
+  if (saved_field(words[1], 0, 64) != job.in_addr || saved_field(words[1], 64, 64) != job.out_addr)
+    error(job.name + ": address word differs from the descriptor");
+  int loop_sp = int(saved_field(words[2], 68, 2)), call_sp = int(saved_field(words[2], 20, 2));
+  if (in_ladder && (loop_sp != 1 || call_sp != 1))
+    error(job.name + ": saved outside the ladder step, loop depth " + std::to_string(loop_sp) +
+          ", call depth " + std::to_string(call_sp));
+  if (parked_macro && !saved_field(words[2], 122, 1)) error(job.name + ": no parked macro saved");
+  int ram_words = int(saved_field(words[3], 108, 7));
+  int position = int(saved_field(words[3], 62, 13));
+  if (ram_words != 4) error(job.name + ": " + std::to_string(ram_words) + " buffer entries saved");
+  if (in_ladder && (position == 0 || position >= 256))
+    error(job.name + ": bit position " + std::to_string(position) + " is not inside the scalar");
+  std::vector<uint32_t> scalar = words_msb_first(d, 8);
+  for (int word = 4; word < 36; word++)
+    for (int part = 0; part < 4; part++) {
+      uint32_t expect = word < 6 ? scalar[(word - 4) * 4 + 3 - part] : 0;
+      if (uint32_t(saved_field(words[word], 32 * part, 32)) != expect) {
+        error(job.name + ": saved bit buffer word " + std::to_string(word) + " differs");
+        return;
+      }
+    }
 }
 
 int g_failures = 0;
@@ -2257,6 +2438,134 @@ int main(int argc, char** argv) {
     constant_time(bench, timing);
     report(tag + " ECDH constant time", before);
   }
+
+  // Context save and load. A P-256 ECDH is parked inside its ladder step, saved, cleared as at a
+  // retirement and loaded into its own slot, and again into the other bank of another segment.
+  // A third is parked two cycles into an engine hold of its first ladder MM, so the core parks
+  // that macro-instruction with it. Each must give the result and the macro-instructions of an
+  // uninterrupted run.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* plain = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "P-256 ECDH whole");
+    plain->slot = 0;
+    bench.jobs = {plain};
+    bench.run(2000000);
+    check_job(*plain);
+    struct Case {
+      const char* name;
+      int from, to;
+      bool on_hold;
+    };
+    const Case cases[] = {{"P-256 ECDH saved in its ladder, loaded into its slot", 0, 0, false},
+                          {"P-256 ECDH saved in its ladder, loaded into slot 3", 0, 3, false},
+                          {"P-256 ECDH saved with a parked MM, loaded into slot 5", 2, 5, true}};
+    for (const Case& item : cases) {
+      Job* job = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, item.name);
+      job->slot = item.from;
+      job->move_to = item.to;
+      job->park_after_ops = item.on_hold ? 0 : uint64_t(plain->op_count) / 2;
+      job->park_on_hold = item.on_hold;
+      const int v_hold = 39;
+      if (item.on_hold) {
+        g_hold[item.from / 2] = EngineHold();
+        g_hold[item.from / 2].op = MO_MM;
+        g_hold[item.from / 2].dst = v_hold;
+        g_hold[item.from / 2].length = 48;
+      }
+      bench.jobs = {job};
+      bench.run(2000000);
+      check_job(*job);
+      if (job->slot != item.to || job->move_to >= 0) error(job->name + ": never moved");
+      check_record(*job, 1, d.get(), !item.on_hold, item.on_hold);
+      if (macro_sequence(*job) != macro_sequence(*plain))
+        error(job->name + ": macro-instructions differ from the uninterrupted run");
+      g_hold[item.from / 2] = EngineHold();
+    }
+  }
+  report("context save and load", before);
+
+  auto restart = [&]() {
+    bench.reset();
+    g_fwd = FwdModel();
+    g_rev = RevModel();
+    g_key = KeyModel();
+    g_xfer_fwd.queue.clear();
+    g_xfer_keys.queue.clear();
+    g_xfer_rev.queue.clear();
+    for (int seg = 0; seg < 4; seg++) {
+      bench.running[seg] = -1;
+      for (int bank = 0; bank < 2; bank++) {
+        bench.zero_count[seg][bank].clear();
+        bench.zero_total[seg][bank] = 0;
+      }
+    }
+    bench.jobs.clear();
+  };
+
+  // a load that names a resident slot is refused by an assertion
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* resident = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "resident");
+    resident->slot = 1;
+    resident->hold = true;
+    bench.jobs = {resident};
+    for (int cycle = 0; cycle < 50 && resident->state == 0; cycle++) bench.tick();
+    VerilatedContext* context = top->contextp();
+    int errors = context->errorCount();
+    context->errorLimit(errors + 100);
+    bench.load_slot = 1;
+    bench.load_gen = 2;
+    bench.load_words.push_back(Packed(128));
+    for (int cycle = 0; cycle < 20 && !bench.load_words.empty(); cycle++) bench.tick();
+    if (context->errorCount() == errors) error("load into a resident slot was not refused");
+    context->errorCount(0);
+    context->errorLimit(1);
+    restart();
+    while (top->o_scrubbing) bench.tick();
+  }
+  report("context load into a resident slot refused", before);
+
+  // Reset in the middle of a save. In the first cycle after reset the port is idle, and a job
+  // saved and loaded after the scrub runs to its result.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* lost = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "lost in its save");
+    lost->slot = 2;
+    lost->move_to = 5;
+    lost->park_after_ops = 900;
+    lost->reset_after_words = 10;
+    bench.jobs = {lost};
+    for (int cycle = 0; cycle < 2000000 && !bench.reset_due; cycle++) bench.tick();
+    if (!bench.reset_due) error("save never reached its tenth word");
+    restart();
+    top->i_clk = 0;
+    top->eval();
+    if (top->o_saved_valid || !top->o_save_ready || !top->o_load_ready ||
+        top->o_ctx_parked)
+      error("context port not idle in the first cycle after reset");
+    while (top->o_scrubbing) bench.tick();
+    if (top->o_ctx_free != 0xff) error("slots not free after reset in a save");
+    Job* after = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK,
+                          "P-256 ECDH saved and loaded after a reset");
+    after->slot = 2;
+    after->move_to = 5;
+    after->park_after_ops = 900;
+    bench.jobs = {after};
+    bench.run(2000000);
+    check_job(*after);
+    if (after->slot != 5) error(after->name + ": never moved");
+    check_record(*after, 1, d.get(), true, false);
+  }
+  report("reset in a context save", before);
 
   // reset with jobs live in both banks of a segment and transfers in flight, then a clean job
   before = g_errors.size();
