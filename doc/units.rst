@@ -1052,8 +1052,11 @@ of its key-store requests, and ``JC_CRT_Q`` jumps only there. A C4096 sign
 context does the same for instructions with key select 3.
 
 The transfer bus of each segment is arbitrated round robin among wdw_fwd,
-wdw_keys, wdw_rev and the segment's own zeroize, and the winner is registered
-onto ``o_seg_xfer[seg]``. A transfer to the bank that the segment is running
+wdw_keys, wdw_rev and a turn of the sequencer, and the winner is registered
+onto ``o_seg_xfer[seg]``. The segment's own zeroize and the spill client share
+the sequencer's turn and take it alternately when both wait. A source that
+can use the bus is therefore granted within four grants of its segment, and
+the zeroize or the spill within eight. A transfer to the bank that the segment is running
 waits for ``o_bank_port_free`` of its engine. Transfers to the other bank are
 always allowed. An ``XF_CWRITE`` needs every segment of its mask free in the
 same cycle, so it goes first. Retirement zeroizes the slot's bank in every
@@ -1189,6 +1192,9 @@ job. A save and a load may run at the same time on different slots.
    * - ``i_load_valid``, ``o_load_ready``, ``i_load_slot``, ``i_load_gen``, ``i_load_word``
      - spill
      - words of a saved context into a free slot, with the slot and the new generation
+   * - ``i_spill_valid``, ``o_spill_ready``, ``i_spill``
+     - spill
+     - bank word transfer (``XF_READ`` or ``XF_WRITE``) of a held or free slot, one at a time
 
 The saved words are the registers that a later instruction of the job reads.
 Bits not listed are zero.
@@ -1230,6 +1236,46 @@ is not parked (``a_save_parked``) and a first load word for a slot that is
 not free (``a_load_free``). A reset drops a save or load in progress, and
 the port is idle in the first cycle after reset.
 
+The bank words of a spilled job move over the transfer buses through the
+spill client (``i_spill``), one ``XF_READ`` or ``XF_WRITE`` of one lane and
+address at a time, like the requests of wdw_fwd. It may name only a bank
+of a held slot, or of a free slot whose zeroize has ended (checked by
+``a_spill_parked_or_free``). The sequencer sends it with src ``XS_SEQ``,
+which no zeroize reads with, so the answer of a read is the segment
+response with that src, 4 cycles after the request reaches the bus.
+Variable v of a class with F slots per lane is held at addresses vF to
+vF + F - 1 of every lane, so a job's bank words are addresses 0 to nF - 1
+of each of the 16 lanes of each of its segments, where n is the variable
+count of its program. ``job_bank_words`` in ``wdw_prog_pkg`` gives nF. The
+counts are computed at elaboration from the highest variable that the ROM
+tables of each program family name, counting the renamed copy of a ladder
+variable and the 32 entries of a table read, and a spill of a held slot
+past them fails ``a_spill_within_job``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Programs
+     - Variables n
+   * - key setup of MOD and system keys
+     - 28
+   * - key setup of RSA_CRT keys
+     - 32
+   * - ECDH, ECDSA sign and verify
+     - 122
+   * - modular exponentiation, RSA public
+     - 64
+   * - X25519
+     - 46
+   * - RSA_CRT sign
+     - 69
+   * - refused jobs
+     - 4
+
+A C2048 exponentiation therefore spills 64 x 2 words in each of 64 lanes,
+64 KB.
+
 Measured by dv/unit/seq (make test): a P-256 ECDH parked in its ladder
 (inside the ladder-step call, 131 of its 256 scalar bits consumed), saved,
 cleared and loaded into its own slot and into slot 3 (the other bank of
@@ -1241,6 +1287,13 @@ segment mask. The testbench also checks the saved job word, the loop and
 call depths, the bit position and the bit-buffer words against the job and
 its scalar, a load into a resident slot that fails ``a_load_free``, and a
 reset after ten saved words, followed by a save and load that completes.
+A third case spills the bank words of a parked P-256 ECDH from slot 0 to
+slot 2 through the spill client, 122 words in each of 16 lanes each way.
+Its reads meet the zeroize of slot 1 on segment 0, and its writes meet the
+transfers of a P-384 ECDH running in slot 3. The testbench checks every
+spill transfer on the segment bus against its request, that no spill
+request waits more than 8 cycles and that the zeroize words stay at most 8
+cycles apart, and all three jobs end with their results.
 
 wdw_mme
 -------

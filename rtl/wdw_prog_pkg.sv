@@ -1598,6 +1598,124 @@ package wdw_prog_pkg;
     return REFUSE[0];
   endfunction
 
+  // Bank variables of each program family, from the highest variable that its ROM tables name. A
+  // ladder variable also names its renamed copy, and a table read names the 32 entries from its
+  // base.
+  typedef enum logic [2:0] {
+    PF_SETUP     = 3'd0,
+    PF_SETUP_CRT = 3'd1,
+    PF_CURVE     = 3'd2,
+    PF_EXP       = 3'd3,
+    PF_X25519    = 3'd4,
+    PF_SIGN      = 3'd5,
+    PF_REFUSE    = 3'd6
+  } program_family_e;
+
+  localparam int unsigned NUM_FAMILIES = 7;
+  localparam int unsigned TABLE_ENTRIES = 32;
+
+  function automatic int unsigned var_end(logic [VAR_W-1:0] index, logic renamed);
+    int unsigned count;
+    count = int'(index) + 1;
+    if (index == V_NONE) count = 0;
+    else if (renamed && index[VAR_W-1:4] == 3'b001)
+      count = int'({index[VAR_W-1:4], 1'b1, index[2:0]}) + 1;
+    return count;
+  endfunction
+
+  function automatic int unsigned vars_in(int unsigned first, int unsigned limit);
+    // only the kind and the variable fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    instr_t      word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned count;
+    int unsigned uses  [3];
+    count = int'(VAR_FIRST_FREE);
+    for (int unsigned pc = first; pc < limit; pc++) begin
+      word = fetch(PC_W'(pc));
+      uses = '{0, 0, 0};
+      case (word.kind)
+        IK_MAC: begin
+          uses[0] = var_end(word.dst, word.pingpong);
+          uses[1] = var_end(word.src_a, word.pingpong);
+          uses[2] = var_end(word.src_b, word.pingpong);
+          if (mac_opcode_e'(word.sub) == MO_TSEL) uses[1] = int'(word.src_a) + TABLE_ENTRIES;
+        end
+        IK_LD:   uses[0] = word.to_bits ? 0 : var_end(word.dst, 1'b0);
+        IK_KEY: begin
+          uses[0] = var_end(word.dst, 1'b0);
+          uses[1] = var_end(word.src_a, 1'b0);
+        end
+        IK_REV:  uses[1] = var_end(word.src_a, 1'b0);
+        default: ;
+      endcase
+      for (int item = 0; item < 3; item++) if (uses[item] > count) count = uses[item];
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned larger(int unsigned first, int unsigned second);
+    int unsigned count;
+    count = (first > second) ? first : second;
+    return count;
+  endfunction
+
+  function automatic int unsigned family_vars(program_family_e family);
+    int unsigned count;
+    case (family)
+      PF_SETUP: count = vars_in(SETUP_PC, ECDH_PC);
+      PF_SETUP_CRT:
+      count = larger(vars_in(SETUP_SUBS_PC, ECDH_PC), vars_in(SETUP_CRT_PC, SETUP_CRT_END_PC));
+      PF_CURVE: count = vars_in(ECDH_PC, MODEXP_PC);
+      PF_EXP: count = vars_in(MODEXP_PC, X25519_PC);
+      PF_X25519: count = vars_in(X25519_PC, REFUSE_PC);
+      PF_SIGN:
+      count = larger(
+          larger(
+              vars_in(MODEXP_PC, X25519_PC), vars_in(SIGN_HALF_PC, SETUP_CRT_END_PC)
+          ),
+          vars_in(
+              SETUP_SUBS_PC, ECDH_PC)
+      );
+      default: count = int'(VAR_FIRST_FREE);
+    endcase
+    return count;
+  endfunction
+
+  localparam int unsigned FAMILY_VARS[NUM_FAMILIES] = '{
+      family_vars(PF_SETUP),
+      family_vars(PF_SETUP_CRT),
+      family_vars(PF_CURVE),
+      family_vars(PF_EXP),
+      family_vars(PF_X25519),
+      family_vars(PF_SIGN),
+      family_vars(PF_REFUSE)
+  };
+
+  // the family follows from the entry of the job's program
+  function automatic program_family_e program_family(op_e op, cls_e cls, key_type_e key_type,
+                                                     bit has_4096, bit has_x25519);
+    logic [PC_W-1:0] entry;
+    program_family_e family;
+    entry = job_entry_pc(op, cls, key_type, has_4096, has_x25519);
+    if (entry < PC_W'(ECDH_PC)) family = PF_SETUP;
+    else if (entry < PC_W'(MODEXP_PC)) family = PF_CURVE;
+    else if (entry < PC_W'(X25519_PC)) family = PF_EXP;
+    else if (entry < PC_W'(REFUSE_PC)) family = PF_X25519;
+    else if (entry < PC_W'(SIGN_HALF_PC)) family = PF_REFUSE;
+    else if (entry < PC_W'(SIGN_END_PC)) family = PF_SIGN;
+    else family = PF_SETUP_CRT;
+    return family;
+  endfunction
+
+  // bank words per lane of a job, its variables times the slots of its class
+  function automatic int unsigned job_bank_words(op_e op, cls_e cls, key_type_e key_type,
+                                                 bit has_4096, bit has_x25519);
+    int unsigned count;
+    count = FAMILY_VARS[program_family(op, cls, key_type, has_4096, has_x25519)] * cls_slots(cls);
+    return count;
+  endfunction
+
   // Saved context of a parked job: four words of registers, then the bit buffer with two entries
   // a word. The widths of the buffer fields follow wdw_seq_bits.
   localparam int unsigned BUFFER_ENTRIES = 64;

@@ -82,7 +82,12 @@ module wdw_seq
     output logic                 o_load_ready,
     input  logic [   SLOT_W-1:0] i_load_slot,
     input  logic [    GEN_W-1:0] i_load_gen,
-    input  logic [   DATA_W-1:0] i_load_word
+    input  logic [   DATA_W-1:0] i_load_word,
+
+    // bank words of a parked or free slot for the spill unit
+    input  logic      i_spill_valid,
+    output logic      o_spill_ready,
+    input  xfer_req_t i_spill
 );
 
   logic                      [                  NUM_SLOTS-1:0]                start;
@@ -386,6 +391,9 @@ module wdw_seq
       .i_rev_valid     (i_rev_xfer_valid),
       .o_rev_ready     (o_rev_xfer_ready),
       .i_rev           (i_rev_xfer),
+      .i_spill_valid   (i_spill_valid),
+      .o_spill_ready   (o_spill_ready),
+      .i_spill         (i_spill),
       .i_zero_start    (i_ctx_retire),
       .i_zero_mask     (seg_mask),
       .i_active        (seg_active),
@@ -454,6 +462,49 @@ module wdw_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_job_start_valid |-> !loading[i_job_start.slot])
   else $error("wdw_seq: job started into a slot whose context is being loaded");
+
+  // a spill moves the bank of a held slot, or of a free slot whose zeroize has ended
+  logic spill_bank_owned;
+
+  always_comb begin
+    spill_bank_owned = zero_pending[i_spill.seg][i_spill.bank];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank)
+          && !hold[slot])
+        spill_bank_owned = 1'b1;
+    end
+  end
+
+  // a spill of a held slot stays inside the bank words of its job's program and class
+  int unsigned spill_limit;
+
+  always_comb begin
+    spill_limit = BANK_WORDS;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank))
+        spill_limit = wdw_prog_pkg::job_bank_words(
+          ctx_regs[slot].job.op,
+          ctx_regs[slot].job.cls,
+          key_type_e'(ctx_regs[slot].job.flags[7:4]),
+          WDW_HAS_4096,
+          WDW_HAS_X25519
+        );
+    end
+  end
+
+  a_spill_within_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spill_valid |-> int'(i_spill.addr) < spill_limit)
+  else $error("wdw_seq: spill address %0d past the bank words of its job", i_spill.addr);
+
+  a_spill_parked_or_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spill_valid |-> !spill_bank_owned)
+  else
+    $error(
+        "wdw_seq: spill of segment %0d bank %0d, which a job holds or a zeroize clears",
+        i_spill.seg,
+        i_spill.bank
+    );
 
   a_no_start_while_scrubbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrubbing |-> !i_job_start_valid)

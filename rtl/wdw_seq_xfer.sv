@@ -14,6 +14,9 @@ module wdw_seq_xfer
     input  logic      i_rev_valid,
     output logic      o_rev_ready,
     input  xfer_req_t i_rev,
+    input  logic      i_spill_valid,
+    output logic      o_spill_ready,
+    input  xfer_req_t i_spill,
 
     // bank zeroize after retirement
     input logic [NUM_SLOTS-1:0]               i_zero_start,
@@ -54,6 +57,11 @@ module wdw_seq_xfer
   logic      [NUM_SEGS-1:0]                                 zero_bank;
   xfer_req_t [NUM_SEGS-1:0]                                 zero_req;
   logic      [NUM_SEGS-1:0]                                 zero_take;
+  logic      [NUM_SEGS-1:0]                                 zero_wants;
+  logic      [NUM_SEGS-1:0]                                 spill_wants;
+  logic      [NUM_SEGS-1:0]                                 spill_pick;
+  logic      [NUM_SEGS-1:0]                                 spill_turn_r;
+  xfer_req_t                                                spill_req;
 
   // own zeroize request of each segment, bank 0 first
   for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_zero
@@ -83,11 +91,14 @@ module wdw_seq_xfer
   always_comb begin
     for (int seg = 0; seg < NUM_SEGS; seg++) begin
       seg_ok[seg] = !i_active[seg] || i_port_free[seg];
+      zero_wants[seg] = (pending_r[seg] != '0)
+          && (!i_active[seg] || i_active_bank[seg] != zero_bank[seg] || i_port_free[seg]);
+      spill_wants[seg] = i_spill_valid && int'(i_spill.seg) == seg
+          && (!i_active[seg] || i_active_bank[seg] != i_spill.bank || i_port_free[seg]);
       for (int src = 0; src < SOURCES; src++) begin
         wants[seg][src] = 1'b0;
         if (src == SRC_SEQ) begin
-          wants[seg][src] = (pending_r[seg] != '0)
-              && (!i_active[seg] || i_active_bank[seg] != zero_bank[seg] || i_port_free[seg]);
+          wants[seg][src] = zero_wants[seg] || spill_wants[seg];
         end else if (src_valid[src] && src_req[src].op != XF_CWRITE
                      && int'(src_req[src].seg) == seg) begin
           wants[seg][src] = !i_active[seg] || i_active_bank[seg] != src_req[src].bank
@@ -133,8 +144,33 @@ module wdw_seq_xfer
   assign o_keys_ready = granted[SRC_KEYS];
   assign o_rev_ready  = granted[SRC_REV];
 
+  // The spill shares the sequencer's turn with the zeroize and they alternate when both wait. Its
+  // reads answer with src XS_SEQ, which no zeroize uses.
+  always_comb begin
+    spill_req     = i_spill;
+    spill_req.src = XS_SEQ;
+  end
+
   for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_take
-    assign zero_take[seg] = seg_grant[seg][SRC_SEQ];
+    assign spill_pick[seg] = spill_wants[seg] && (!zero_wants[seg] || spill_turn_r[seg]);
+    assign zero_take[seg]  = seg_grant[seg][SRC_SEQ] && !spill_pick[seg];
+  end
+
+  always_comb begin
+    o_spill_ready = 1'b0;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      if (seg_grant[seg][SRC_SEQ] && spill_pick[seg]) o_spill_ready = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_turn_r <= '0;
+    end else begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+        if (seg_grant[seg][SRC_SEQ]) spill_turn_r[seg] <= !spill_pick[seg];
+      end
+    end
   end
 
   // segment buses, registered
@@ -155,8 +191,10 @@ module wdw_seq_xfer
           for (int src = 0; src < SOURCES; src++) begin
             if (seg_grant[seg][src]) begin
               out_valid_r[seg] <= 1'b1;
-              out_r[seg]       <= (src == SRC_SEQ) ? zero_req[seg] : src_req[src];
-              pointer_r[seg]   <= 2'(src + 1);
+              if (src != SRC_SEQ) out_r[seg] <= src_req[src];
+              else if (spill_pick[seg]) out_r[seg] <= spill_req;
+              else out_r[seg] <= zero_req[seg];
+              pointer_r[seg] <= 2'(src + 1);
             end
           end
         end
@@ -214,6 +252,18 @@ module wdw_seq_xfer
       i_rev
   ))
   else $error("wdw_seq_xfer: rev request changed before it was taken");
+
+  a_spill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spill_valid && !o_spill_ready |=> i_spill_valid && $stable(
+      i_spill
+  ))
+  else $error("wdw_seq_xfer: spill request changed before it was taken");
+
+  a_spill_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spill_valid |-> i_spill.op == XF_READ || i_spill.op == XF_WRITE)
+  else $error("wdw_seq_xfer: spill request that is neither a read nor a write");
 
   a_running_bank_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -562,6 +562,7 @@ module wdw_top
   logic                 saved_last;
   logic [   DATA_W-1:0] saved_word;
   logic                 load_ready;
+  logic                 spill_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wdw_seq #(
@@ -630,7 +631,10 @@ module wdw_top
       .o_load_ready     (load_ready),
       .i_load_slot      ('0),
       .i_load_gen       ('0),
-      .i_load_word      ('0)
+      .i_load_word      ('0),
+      .i_spill_valid    (1'b0),
+      .o_spill_ready    (spill_ready),
+      .i_spill          ('0)
   );
 
   wdw_fwd #(

@@ -683,6 +683,10 @@ struct Job {
   int spill_from = -1;
   uint64_t spill_cycle = 0;
   uint64_t reset_after_words = 0;  // reset once this many saved words are taken
+  // bank words moved over the spill client: variables of the program per lane, read from the
+  // parked slot once wait_for has retired, and written into the new slot before the load
+  int bank_vars = 0;
+  const Job* wait_for = nullptr;
   std::vector<Packed> saved;
 };
 
@@ -712,6 +716,18 @@ struct Bench {
   int load_slot = 0, load_gen = 0;
   bool load_offered = false;
   bool reset_due = false;
+  // spill transfer client, checked in order on each segment bus
+  struct SpillItem {
+    int op, seg, bank, lane, addr;
+    uint64_t data;
+  };
+  std::deque<SpillItem> spill_queue;
+  std::deque<SpillItem> spill_expect[4];
+  uint64_t spill_offered_at = 0, spill_max_wait = 0, spill_seen = 0;
+  // longest gap between zeroize words of one bank, and spill words within two cycles of one
+  uint64_t zero_last[4][2] = {}, zero_max_gap = 0, spill_beside_zero = 0;
+  bool spill_offered = false;
+  void queue_bank(const Job& job, int slot, int op);
 
   explicit Bench(Vwdw_seq* model) : top(model) {}
 
@@ -725,6 +741,17 @@ Packed get_port(const Port& port, int width) {
   Packed value(width);
   load(value, port);
   return value;
+}
+
+// every bank word of the job's variables, lane by lane on each of its segments
+void Bench::queue_bank(const Job& job, int slot, int op) {
+  int slots = job.cls < 2 ? 1 : job.cls == 6 ? 3 : 2;
+  int words = job.bank_vars * slots;
+  for (int seg = slot / 2; seg < slot / 2 + kClasses[job.cls].segments; seg++)
+    for (int lane = 0; lane < 16; lane++)
+      for (int addr = 0; addr < words; addr++)
+        spill_queue.push_back({op, seg, slot & 1, lane, addr,
+                               (uint64_t(seg) << 56) ^ (uint64_t(lane) << 40) ^ uint64_t(addr) ^ g_cycle});
 }
 
 void Bench::reset() {
@@ -745,6 +772,10 @@ void Bench::reset() {
   top->i_keys_xfer_valid = 0;
   top->i_rev_xfer_valid = 0;
   hold = 0;
+  spill_queue.clear();
+  for (auto& list : spill_expect) list.clear();
+  spill_offered = false;
+  top->i_spill_valid = 0;
   save_request = false;
   load_words.clear();
   load_offered = false;
@@ -892,7 +923,19 @@ void Bench::tick() {
         }
         break;
       case 2:
-        if (job->saved.size() == 36) job->spill_phase = 3;
+        if (job->saved.size() == 36) job->spill_phase = job->bank_vars ? 10 : 3;
+        break;
+      case 10:
+        if (!job->wait_for || job->wait_for->state == 3) {
+          queue_bank(*job, from, 1);
+          job->spill_phase = 11;
+        }
+        break;
+      case 11:
+      case 12:
+        if (spill_queue.empty() && spill_expect[0].empty() && spill_expect[1].empty() &&
+            spill_expect[2].empty() && spill_expect[3].empty())
+          job->spill_phase = job->spill_phase == 11 ? 3 : 13;
         break;
       case 3:
         retire |= 1u << from;
@@ -904,6 +947,13 @@ void Bench::tick() {
         break;
       case 4:
         hold &= ~(1u << from);
+        if (((top->o_ctx_free >> to) & 1) && job->bank_vars) {
+          queue_bank(*job, to, 0);
+          job->spill_phase = 12;
+          break;
+        }
+        [[fallthrough]];
+      case 13:
         if ((top->o_ctx_free >> to) & 1) {
           job->slot = to;
           job->gen = job->gen % 15 + 1;
@@ -928,6 +978,21 @@ void Bench::tick() {
           job->move_to = -1;
         }
     }
+  }
+  spill_offered = !spill_queue.empty() && (spill_offered || !g_random_ports || g_rng() % 8 != 0);
+  top->i_spill_valid = spill_offered;
+  if (spill_offered) {
+    const SpillItem& item = spill_queue.front();
+    Packed request(kXfer.total);
+    kXfer.put(request, X_OP, item.op);
+    kXfer.put(request, X_SEG, item.seg);
+    kXfer.put(request, X_MASK, 1 << item.seg);
+    kXfer.put(request, X_BANK, item.bank);
+    kXfer.put(request, X_LANE, item.lane);
+    kXfer.put(request, X_ADDR, item.addr);
+    kXfer.put(request, X_HALF, 3);
+    kXfer.put(request, X_DATA, item.data);
+    store(request, top->i_spill);
   }
   top->i_ctx_hold = hold;
   top->i_save_valid = save_request;
@@ -1035,6 +1100,7 @@ void Bench::tick() {
   bool save_take = top->i_save_valid && top->o_save_ready;
   bool word_take = top->o_saved_valid && top->i_saved_ready;
   bool load_take = top->i_load_valid && top->o_load_ready;
+  bool spill_take = top->i_spill_valid && top->o_spill_ready;
   Packed saved_word = get_port(top->o_saved_word, 128);
   int saved_slot = top->o_saved_slot;
   bool saved_last = top->o_saved_last;
@@ -1056,6 +1122,17 @@ void Bench::tick() {
   top->i_clk = 1;
   top->eval();
 
+  // a spill request taken at this edge is on its segment bus after it
+  if (top->i_spill_valid && !spill_offered_at) spill_offered_at = g_cycle;
+  if (spill_take) {
+    const SpillItem& item = spill_queue.front();
+    spill_max_wait = std::max(spill_max_wait, g_cycle - spill_offered_at);
+    spill_offered_at = 0;
+    spill_expect[item.seg].push_back(item);
+    spill_queue.pop_front();
+    spill_offered = false;
+  }
+
   // segment bus and engine outputs after the edge
   Packed seg_xfer = get_port(top->o_seg_xfer, 4 * kXfer.total);
   Packed seg_uop = get_port(top->o_seg_uop, 4 * g_uop_width);
@@ -1066,8 +1143,26 @@ void Bench::tick() {
       int src = int(kXfer.get(seg_xfer, X_SRC, base));
       if (op != 3 && int(kXfer.get(seg_xfer, X_SEG, base)) != seg)
         error("transfer on the wrong segment bus");
-      if (src == 3) {
+      if (src == 3 && op != 2) {
+        // a spill transfer, in the order it was taken
+        spill_seen++;
+        if (g_cycle <= zero_last[seg][0] + 2 || g_cycle <= zero_last[seg][1] + 2) spill_beside_zero++;
+        if (spill_expect[seg].empty()) {
+          error("spill transfer on segment " + std::to_string(seg) + " that was never requested");
+        } else {
+          const SpillItem& item = spill_expect[seg].front();
+          if (op != item.op || int(kXfer.get(seg_xfer, X_BANK, base)) != item.bank ||
+              int(kXfer.get(seg_xfer, X_LANE, base)) != item.lane ||
+              int(kXfer.get(seg_xfer, X_ADDR, base)) != item.addr ||
+              (op == 0 && kXfer.get(seg_xfer, X_DATA, base) != item.data))
+            error("spill transfer on segment " + std::to_string(seg) + " differs from its request");
+          spill_expect[seg].pop_front();
+        }
+      } else if (src == 3) {
         int bank = int(kXfer.get(seg_xfer, X_BANK, base));
+        if (zero_last[seg][bank] && g_cycle - zero_last[seg][bank] < 64)
+          zero_max_gap = std::max(zero_max_gap, g_cycle - zero_last[seg][bank]);
+        zero_last[seg][bank] = g_cycle;
         zero_count[seg][bank][int(kXfer.get(seg_xfer, X_ADDR, base))]++;
         zero_total[seg][bank]++;
       } else if (src == 0) {
@@ -2486,6 +2581,54 @@ int main(int argc, char** argv) {
     }
   }
   report("context save and load", before);
+
+  // Spill transfers. A P-256 ECDH parked in slot 0 has its 122 variables read from every lane of
+  // its bank while the bank of slot 1 is zeroized after the job there retires, and written into
+  // slot 2 while a P-384 ECDH in slot 3 loads and stores over the same segment bus. The zeroize
+  // and the spill take the sequencer's turn of the bus in alternation, so no spill request waits
+  // more than seven other grants, and every job still ends with its result.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y, d384 = bn(), x384, y384;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    BN_rand_range(d384.get(), g_p384.n.get());
+    random_point(g_p384, x384, y384);
+    Job* moved = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK,
+                          "P-256 ECDH with its bank spilled to slot 2");
+    Job* first = ecdh_job(g_p256, d.get(), x.get(), y.get(), true, ST_OK, "P-256 ECDH in slot 1");
+    Job* beside = ecdh_job(g_p384, d384.get(), x384.get(), y384.get(), false, ST_OK,
+                           "P-384 ECDH in slot 3");
+    moved->slot = 0;
+    moved->move_to = 2;
+    moved->park_after_ops = 900;
+    moved->bank_vars = 122;
+    moved->wait_for = first;
+    first->slot = 1;
+    beside->slot = 3;
+    bench.jobs = {moved, first, beside};
+    bench.zero_total[0][1] = 0;
+    bench.zero_count[0][1].clear();
+    bench.spill_max_wait = 0;
+    bench.spill_seen = 0;
+    bench.zero_max_gap = 0;
+    bench.spill_beside_zero = 0;
+    bench.run(8000000);
+    for (Job* job : bench.jobs) check_job(*job);
+    if (moved->slot != 2) error(moved->name + ": never moved");
+    if (bench.spill_seen != 2 * 16 * 122) error("spill transfers missing on the segment buses");
+    if (bench.zero_count[0][1].size() != 256) error("zeroize of slot 1 incomplete beside the spill");
+    if (bench.spill_max_wait > 8)
+      error("a spill request waited " + std::to_string(bench.spill_max_wait) + " cycles");
+    if (bench.spill_beside_zero < 200) error("spill reads never met the zeroize of slot 1");
+    if (bench.zero_max_gap > 8)
+      error("zeroize words " + std::to_string(bench.zero_max_gap) + " cycles apart beside the spill");
+    printf("  spill: %llu bank words, %llu beside a zeroize, longest wait %llu cycles, zeroize "
+           "words at most %llu cycles apart\n",
+           (unsigned long long)bench.spill_seen, (unsigned long long)bench.spill_beside_zero,
+           (unsigned long long)bench.spill_max_wait, (unsigned long long)bench.zero_max_gap);
+  }
+  report("spill transfers", before);
 
   auto restart = [&]() {
     bench.reset();
