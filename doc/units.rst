@@ -1056,10 +1056,10 @@ wdw_keys, wdw_rev and a turn of the sequencer, and the winner is registered
 onto ``o_seg_xfer[seg]``. The segment's own zeroize and the spill client share
 the sequencer's turn and take it alternately when both wait. A source that
 can use the bus is therefore granted within four grants of its segment, and
-the zeroize or the spill within eight. A transfer to the bank that the segment is running
-waits for ``o_bank_port_free`` of its engine. Transfers to the other bank are
-always allowed. An ``XF_CWRITE`` needs every segment of its mask free in the
-same cycle, so it goes first. Retirement zeroizes the slot's bank in every
+the zeroize or the spill within eight. A transfer to the bank that the
+segment is running waits for ``o_bank_port_free`` of its engine. Transfers
+to the other bank are always allowed. An ``XF_CWRITE`` needs every segment
+of its mask free in the same cycle, so it goes first. Retirement zeroizes the slot's bank in every
 segment the job held, one address per cycle with ``XF_ZERO``. After reset
 every bank of every segment is zeroized (``o_scrubbing``).
 
@@ -1138,7 +1138,9 @@ A context spill writes a job out of its slot and restores it later, in the
 same slot or in another slot of the same shape. The sequencer reads a parked
 context out as 36 words of 128 bits and loads such words into a free slot, so
 that the job resumes at the instruction where it was parked. The bank words go
-separately over the transfer bus.
+separately over the transfer bus. No spill unit is built yet, so ``wdw_top``
+ties every request of this port to zero and the engine behaves as without
+it.
 
 A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
 ``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
@@ -1233,8 +1235,9 @@ or key setup) is told by bit 2 of its slot, so such a context may move to
 the other bank but not to the other pair. A load that changes the shape or
 the half of a job fails an assertion, as do a save request for a slot that
 is not parked (``a_save_parked``) and a first load word for a slot that is
-not free (``a_load_free``). A reset drops a save or load in progress, and
-the port is idle in the first cycle after reset.
+not free (``a_load_free``). A reset drops a save or load in progress, no
+request is taken while reset is asserted, and the port is idle in the first
+cycle after reset.
 
 The bank words of a spilled job move over the transfer buses through the
 spill client (``i_spill``), one ``XF_READ`` or ``XF_WRITE`` of one lane and

@@ -78,7 +78,7 @@ module wdw_seq_save
   ctx_word_program_t                     program_word;
   ctx_word_bits_t                        bits_word;
 
-  assign o_save_ready = !save_busy_r;
+  assign o_save_ready = i_rst_n && !save_busy_r;
   assign save_take    = i_save_valid && o_save_ready;
   assign out_free     = !out_valid_r || i_save_word_ready;
 
@@ -230,7 +230,7 @@ module wdw_seq_save
   logic              [      SEG_W-1:0] new_lead;
   logic              [   NUM_SEGS-1:0] shape;
 
-  assign o_load_ready = !load_low_r;
+  assign o_load_ready = i_rst_n && !load_low_r;
   assign load_take = i_load_valid && o_load_ready;
   assign load_slot = load_busy_r ? load_slot_r : i_load_slot;
   assign load_gen = load_busy_r ? load_gen_r : i_load_gen;

@@ -159,7 +159,7 @@ module wdw_seq_xfer
   always_comb begin
     o_spill_ready = 1'b0;
     for (int seg = 0; seg < NUM_SEGS; seg++) begin
-      if (seg_grant[seg][SRC_SEQ] && spill_pick[seg]) o_spill_ready = 1'b1;
+      if (seg_grant[seg][SRC_SEQ] && spill_pick[seg] && i_rst_n) o_spill_ready = 1'b1;
     end
   end
 
