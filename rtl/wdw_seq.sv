@@ -65,45 +65,87 @@ module wdw_seq
 
     // lanes
     output dp_uop_t     [NUM_SEGS-1:0] o_seg_uop,
-    output dp_ringctl_t [NUM_SEGS-1:0] o_ring_ctl
+    output dp_ringctl_t [NUM_SEGS-1:0] o_ring_ctl,
+
+    // context save and load
+    input  logic [NUM_SLOTS-1:0] i_ctx_hold,
+    output logic [NUM_SLOTS-1:0] o_ctx_parked,
+    input  logic                 i_save_valid,
+    output logic                 o_save_ready,
+    input  logic [   SLOT_W-1:0] i_save_slot,
+    output logic                 o_saved_valid,
+    input  logic                 i_saved_ready,
+    output logic [   SLOT_W-1:0] o_saved_slot,
+    output logic                 o_saved_last,
+    output logic [   DATA_W-1:0] o_saved_word,
+    input  logic                 i_load_valid,
+    output logic                 o_load_ready,
+    input  logic [   SLOT_W-1:0] i_load_slot,
+    input  logic [    GEN_W-1:0] i_load_gen,
+    input  logic [   DATA_W-1:0] i_load_word,
+
+    // bank words of a parked or free slot for the spill unit
+    input  logic      i_spill_valid,
+    output logic      o_spill_ready,
+    input  xfer_req_t i_spill
 );
 
-  logic        [NUM_SLOTS-1:0]                start;
-  logic        [NUM_SLOTS-1:0]                resident;
-  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
-  logic        [NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
-  logic        [ NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
-  logic                                       scrubbing;
+  logic                      [                  NUM_SLOTS-1:0]                start;
+  logic                      [                  NUM_SLOTS-1:0]                resident;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
+  logic                      [                   NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
+  logic                                                                       scrubbing;
 
-  logic        [NUM_SLOTS-1:0]                ld_valid;
-  ld_req_t     [NUM_SLOTS-1:0]                ld;
-  logic        [NUM_SLOTS-1:0]                ld_grant;
-  logic        [NUM_SLOTS-1:0]                rev_valid;
-  rev_req_t    [NUM_SLOTS-1:0]                rev;
-  logic        [NUM_SLOTS-1:0]                rev_grant;
-  logic        [NUM_SLOTS-1:0]                key_valid;
-  key_req_t    [NUM_SLOTS-1:0]                key;
-  logic        [NUM_SLOTS-1:0]                key_grant;
+  logic                      [                  NUM_SLOTS-1:0]                ld_valid;
+  ld_req_t                   [                  NUM_SLOTS-1:0]                ld;
+  logic                      [                  NUM_SLOTS-1:0]                ld_grant;
+  logic                      [                  NUM_SLOTS-1:0]                rev_valid;
+  rev_req_t                  [                  NUM_SLOTS-1:0]                rev;
+  logic                      [                  NUM_SLOTS-1:0]                rev_grant;
+  logic                      [                  NUM_SLOTS-1:0]                key_valid;
+  key_req_t                  [                  NUM_SLOTS-1:0]                key;
+  logic                      [                  NUM_SLOTS-1:0]                key_grant;
 
-  logic        [NUM_SLOTS-1:0]                ld_done_valid;
-  logic        [NUM_SLOTS-1:0]                key_done_valid;
-  logic        [NUM_SLOTS-1:0]                rev_done_valid;
-  logic        [NUM_SLOTS-1:0]                bits_valid;
-  logic        [NUM_SLOTS-1:0][   WORD_W-1:0] bits_data;
-  logic        [NUM_SLOTS-1:0]                bits_last;
-  logic                                       key_bits_take;
-  logic                                       rev_bits_take;
+  logic                      [                  NUM_SLOTS-1:0]                ld_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                key_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                rev_done_valid;
+  logic                      [                  NUM_SLOTS-1:0]                bits_valid;
+  logic                      [                  NUM_SLOTS-1:0][   WORD_W-1:0] bits_data;
+  logic                      [                  NUM_SLOTS-1:0]                bits_last;
+  logic                                                                       key_bits_take;
+  logic                                                                       rev_bits_take;
 
-  dp_uop_t     [ NUM_SEGS-1:0]                core_uop;
-  dp_ringctl_t [ NUM_SEGS-1:0]                core_ring_ctl;
-  logic        [ NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
-  logic        [ NUM_SEGS-1:0]                active_bank;
-  logic        [ NUM_SEGS-1:0]                core_port_free;
-  logic        [ NUM_SEGS-1:0]                seg_active;
-  logic        [ NUM_SEGS-1:0]                seg_bank;
-  logic        [ NUM_SEGS-1:0]                seg_port_free;
-  dp_uop_t     [ NUM_SEGS-1:0]                seg_uop_r;
-  dp_ringctl_t [ NUM_SEGS-1:0]                ring_ctl_r;
+  dp_uop_t                   [                   NUM_SEGS-1:0]                core_uop;
+  dp_ringctl_t               [                   NUM_SEGS-1:0]                core_ring_ctl;
+  logic                      [                   NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
+  logic                      [                   NUM_SEGS-1:0]                active_bank;
+  logic                      [                   NUM_SEGS-1:0]                core_port_free;
+  logic                      [                   NUM_SEGS-1:0]                seg_active;
+  logic                      [                   NUM_SEGS-1:0]                seg_bank;
+  logic                      [                   NUM_SEGS-1:0]                seg_port_free;
+  dp_uop_t                   [                   NUM_SEGS-1:0]                seg_uop_r;
+  dp_ringctl_t               [                   NUM_SEGS-1:0]                ring_ctl_r;
+
+  logic                      [                  NUM_SLOTS-1:0]                hold;
+  logic                      [                  NUM_SLOTS-1:0]                parked;
+  logic                      [                  NUM_SLOTS-1:0]                loading;
+  wdw_prog_pkg::ctx_regs_t   [                  NUM_SLOTS-1:0]                ctx_regs;
+  wdw_prog_pkg::bits_regs_t  [                  NUM_SLOTS-1:0]                buffer_regs;
+  wdw_prog_pkg::ctx_parked_t [                  NUM_SLOTS-1:0]                parked_op;
+  logic                      [                  NUM_SLOTS-1:0]                save_rd_en;
+  logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                save_rd_addr;
+  logic                      [                  NUM_SLOTS-1:0][         63:0] save_rd_data;
+  logic                      [                  NUM_SLOTS-1:0]                load;
+  wdw_prog_pkg::ctx_regs_t                                                    load_regs;
+  wdw_prog_pkg::bits_regs_t                                                   load_buffer_regs;
+  wdw_prog_pkg::ctx_parked_t                                                  load_parked_op;
+  logic                      [                  NUM_SLOTS-1:0]                load_wr_en;
+  logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                load_wr_addr;
+  logic                      [                           63:0]                load_wr_data;
+
+  // a context being loaded is held until its bit buffer is written
+  assign hold = i_ctx_hold | loading;
 
   // job start and completions by slot
   always_comb begin
@@ -162,47 +204,99 @@ module wdw_seq
         .WDW_HAS_4096  (WDW_HAS_4096),
         .WDW_HAS_X25519(WDW_HAS_X25519)
     ) u_core (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_start          (start[BASE+:NUM_BANKS]),
-        .i_job            (i_job_start),
-        .i_run            (i_ctx_run[BASE+:NUM_BANKS]),
-        .i_stop           (i_ctx_stop[BASE+:NUM_BANKS]),
-        .i_retire         (i_ctx_retire[BASE+:NUM_BANKS]),
-        .o_resident       (resident[BASE+:NUM_BANKS]),
-        .o_done           (o_ctx_done[BASE+:NUM_BANKS]),
-        .o_status         (o_ctx_status[BASE+:NUM_BANKS]),
-        .o_drained        (o_ctx_drained[BASE+:NUM_BANKS]),
-        .o_ready          (o_ctx_ready[BASE+:NUM_BANKS]),
-        .o_last           (o_ctx_last[BASE+:NUM_BANKS]),
-        .o_seg_mask       (seg_mask[BASE+:NUM_BANKS]),
-        .i_peer_done      (peer_done[BASE+:NUM_BANKS]),
-        .o_ld_valid       (ld_valid[BASE+:NUM_BANKS]),
-        .o_ld             (ld[BASE+:NUM_BANKS]),
-        .i_ld_grant       (ld_grant[BASE+:NUM_BANKS]),
-        .o_rev_valid      (rev_valid[BASE+:NUM_BANKS]),
-        .o_rev            (rev[BASE+:NUM_BANKS]),
-        .i_rev_grant      (rev_grant[BASE+:NUM_BANKS]),
-        .o_key_valid      (key_valid[BASE+:NUM_BANKS]),
-        .o_key            (key[BASE+:NUM_BANKS]),
-        .i_key_grant      (key_grant[BASE+:NUM_BANKS]),
-        .i_ld_done_valid  (ld_done_valid[BASE+:NUM_BANKS]),
-        .i_ld_done_dst    (i_ld_done.dst),
-        .i_ld_done_fail   (i_ld_done.range_fail),
-        .i_key_done_valid (key_done_valid[BASE+:NUM_BANKS]),
-        .i_rev_done_valid (rev_done_valid[BASE+:NUM_BANKS]),
-        .i_rev_done_flag  (i_rev_done.flag),
-        .i_rev_done_status(i_rev_done.status),
-        .i_bits_valid     (bits_valid[BASE+:NUM_BANKS]),
-        .i_bits_data      (bits_data[BASE+:NUM_BANKS]),
-        .i_bits_last      (bits_last[BASE+:NUM_BANKS]),
-        .o_uop            (core_uop[seg]),
-        .o_ring_ctl       (core_ring_ctl[seg]),
-        .o_active_mask    (active_mask[seg]),
-        .o_active_bank    (active_bank[seg]),
-        .o_bank_port_free (core_port_free[seg])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_start           (start[BASE+:NUM_BANKS]),
+        .i_job             (i_job_start),
+        .i_run             (i_ctx_run[BASE+:NUM_BANKS]),
+        .i_stop            (i_ctx_stop[BASE+:NUM_BANKS]),
+        .i_retire          (i_ctx_retire[BASE+:NUM_BANKS]),
+        .o_resident        (resident[BASE+:NUM_BANKS]),
+        .o_done            (o_ctx_done[BASE+:NUM_BANKS]),
+        .o_status          (o_ctx_status[BASE+:NUM_BANKS]),
+        .o_drained         (o_ctx_drained[BASE+:NUM_BANKS]),
+        .o_ready           (o_ctx_ready[BASE+:NUM_BANKS]),
+        .o_last            (o_ctx_last[BASE+:NUM_BANKS]),
+        .o_seg_mask        (seg_mask[BASE+:NUM_BANKS]),
+        .i_peer_done       (peer_done[BASE+:NUM_BANKS]),
+        .o_ld_valid        (ld_valid[BASE+:NUM_BANKS]),
+        .o_ld              (ld[BASE+:NUM_BANKS]),
+        .i_ld_grant        (ld_grant[BASE+:NUM_BANKS]),
+        .o_rev_valid       (rev_valid[BASE+:NUM_BANKS]),
+        .o_rev             (rev[BASE+:NUM_BANKS]),
+        .i_rev_grant       (rev_grant[BASE+:NUM_BANKS]),
+        .o_key_valid       (key_valid[BASE+:NUM_BANKS]),
+        .o_key             (key[BASE+:NUM_BANKS]),
+        .i_key_grant       (key_grant[BASE+:NUM_BANKS]),
+        .i_ld_done_valid   (ld_done_valid[BASE+:NUM_BANKS]),
+        .i_ld_done_dst     (i_ld_done.dst),
+        .i_ld_done_fail    (i_ld_done.range_fail),
+        .i_key_done_valid  (key_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_valid  (rev_done_valid[BASE+:NUM_BANKS]),
+        .i_rev_done_flag   (i_rev_done.flag),
+        .i_rev_done_status (i_rev_done.status),
+        .i_bits_valid      (bits_valid[BASE+:NUM_BANKS]),
+        .i_bits_data       (bits_data[BASE+:NUM_BANKS]),
+        .i_bits_last       (bits_last[BASE+:NUM_BANKS]),
+        .o_uop             (core_uop[seg]),
+        .o_ring_ctl        (core_ring_ctl[seg]),
+        .o_active_mask     (active_mask[seg]),
+        .o_active_bank     (active_bank[seg]),
+        .o_bank_port_free  (core_port_free[seg]),
+        .i_hold            (hold[BASE+:NUM_BANKS]),
+        .o_parked          (parked[BASE+:NUM_BANKS]),
+        .o_regs            (ctx_regs[BASE+:NUM_BANKS]),
+        .o_buffer_regs     (buffer_regs[BASE+:NUM_BANKS]),
+        .o_parked_op       (parked_op[BASE+:NUM_BANKS]),
+        .i_load            (load[BASE+:NUM_BANKS]),
+        .i_load_regs       (load_regs),
+        .i_load_buffer_regs(load_buffer_regs),
+        .i_load_parked_op  (load_parked_op),
+        .i_save_rd_en      (save_rd_en[BASE+:NUM_BANKS]),
+        .i_save_rd_addr    (save_rd_addr),
+        .o_save_rd_data    (save_rd_data[BASE+:NUM_BANKS]),
+        .i_load_wr_en      (load_wr_en[BASE+:NUM_BANKS]),
+        .i_load_wr_addr    (load_wr_addr),
+        .i_load_wr_data    (load_wr_data)
     );
   end
+
+  // context save and load
+  wdw_seq_save u_save (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_save_valid      (i_save_valid),
+      .o_save_ready      (o_save_ready),
+      .i_save_slot       (i_save_slot),
+      .o_save_word_valid (o_saved_valid),
+      .i_save_word_ready (i_saved_ready),
+      .o_save_word_slot  (o_saved_slot),
+      .o_save_word_last  (o_saved_last),
+      .o_save_word       (o_saved_word),
+      .i_load_valid      (i_load_valid),
+      .o_load_ready      (o_load_ready),
+      .i_load_slot       (i_load_slot),
+      .i_load_gen        (i_load_gen),
+      .i_load_word       (i_load_word),
+      .i_parked          (o_ctx_parked),
+      .i_free            (o_ctx_free),
+      .i_regs            (ctx_regs),
+      .i_buffer_regs     (buffer_regs),
+      .i_parked_op       (parked_op),
+      .o_save_rd_en      (save_rd_en),
+      .o_save_rd_addr    (save_rd_addr),
+      .i_save_rd_data    (save_rd_data),
+      .o_load            (load),
+      .o_load_regs       (load_regs),
+      .o_load_buffer_regs(load_buffer_regs),
+      .o_load_parked_op  (load_parked_op),
+      .o_load_wr_en      (load_wr_en),
+      .o_load_wr_addr    (load_wr_addr),
+      .o_load_wr_data    (load_wr_data),
+      .o_loading         (loading)
+  );
+
+  assign o_ctx_parked = parked & ~loading;
 
   // request ports
   wdw_seq_arb #(
@@ -297,6 +391,9 @@ module wdw_seq
       .i_rev_valid     (i_rev_xfer_valid),
       .o_rev_ready     (o_rev_xfer_ready),
       .i_rev           (i_rev_xfer),
+      .i_spill_valid   (i_spill_valid),
+      .o_spill_ready   (o_spill_ready),
+      .i_spill         (i_spill),
       .i_zero_start    (i_ctx_retire),
       .i_zero_mask     (seg_mask),
       .i_active        (seg_active),
@@ -321,7 +418,7 @@ module wdw_seq
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      o_ctx_free[slot] = !resident[slot] && !scrubbing;
+      o_ctx_free[slot] = !resident[slot] && !scrubbing && !loading[slot];
       for (int seg = 0; seg < NUM_SEGS; seg++) begin
         if ((zero_mask_r[slot][seg] || seg == slot / NUM_BANKS)
             && zero_pending[seg][slot%NUM_BANKS])
@@ -360,6 +457,54 @@ module wdw_seq
       i_job_start_valid |-> (WDW_HAS_4096 || i_job_start.cls != CLS_4096)
       && (WDW_HAS_X25519 || i_job_start.op != OP_X25519))
   else $error("wdw_seq: job of a class or operation left out of the build");
+
+  a_no_start_while_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_start_valid |-> !loading[i_job_start.slot])
+  else $error("wdw_seq: job started into a slot whose context is being loaded");
+
+  // a spill moves the bank of a held slot, or of a free slot whose zeroize has ended
+  logic spill_bank_owned;
+
+  always_comb begin
+    spill_bank_owned = zero_pending[i_spill.seg][i_spill.bank];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank)
+          && !hold[slot])
+        spill_bank_owned = 1'b1;
+    end
+  end
+
+  // a spill of a held slot stays inside the bank words of its job's program and class
+  int unsigned spill_limit;
+
+  always_comb begin
+    spill_limit = BANK_WORDS;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank))
+        spill_limit = wdw_prog_pkg::job_bank_words(
+          ctx_regs[slot].job.op,
+          ctx_regs[slot].job.cls,
+          key_type_e'(ctx_regs[slot].job.flags[7:4]),
+          WDW_HAS_4096,
+          WDW_HAS_X25519
+        );
+    end
+  end
+
+  a_spill_within_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spill_valid |-> int'(i_spill.addr) < spill_limit)
+  else $error("wdw_seq: spill address %0d past the bank words of its job", i_spill.addr);
+
+  a_spill_parked_or_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spill_valid |-> !spill_bank_owned)
+  else
+    $error(
+        "wdw_seq: spill of segment %0d bank %0d, which a job holds or a zeroize clears",
+        i_spill.seg,
+        i_spill.bank
+    );
 
   a_no_start_while_scrubbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrubbing |-> !i_job_start_valid)

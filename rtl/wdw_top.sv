@@ -582,6 +582,18 @@ module wdw_top
       .o_pair_slot          (pair_slot)
   );
 
+  // the context save and load port is idle while no spill unit is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SLOTS-1:0] ctx_parked;
+  logic                 save_ready;
+  logic                 saved_valid;
+  logic [   SLOT_W-1:0] saved_slot;
+  logic                 saved_last;
+  logic [   DATA_W-1:0] saved_word;
+  logic                 load_ready;
+  logic                 spill_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wdw_seq #(
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
@@ -633,7 +645,25 @@ module wdw_top
       .o_seg_xfer_valid (seg_xfer_valid),
       .o_seg_xfer       (seg_xfer),
       .o_seg_uop        (seg_uop),
-      .o_ring_ctl       (ring_ctl)
+      .o_ring_ctl       (ring_ctl),
+      .i_ctx_hold       ('0),
+      .o_ctx_parked     (ctx_parked),
+      .i_save_valid     (1'b0),
+      .o_save_ready     (save_ready),
+      .i_save_slot      ('0),
+      .o_saved_valid    (saved_valid),
+      .i_saved_ready    (1'b0),
+      .o_saved_slot     (saved_slot),
+      .o_saved_last     (saved_last),
+      .o_saved_word     (saved_word),
+      .i_load_valid     (1'b0),
+      .o_load_ready     (load_ready),
+      .i_load_slot      ('0),
+      .i_load_gen       ('0),
+      .i_load_word      ('0),
+      .i_spill_valid    (1'b0),
+      .o_spill_ready    (spill_ready),
+      .i_spill          ('0)
   );
 
   wdw_fwd #(
