@@ -912,6 +912,12 @@ output is asserted after the first clock of reset and that every control
 output is known in each of the 64 cycles after reset. For the DMA unit WLAST
 is checked only while WVALID is high, because it is the head of the W queue
 and is X while the queue is empty, which AXI allows while WVALID is low.
+The testbenches of ``wdw_spill_aes_rounds`` and ``wdw_spill_ghash`` drive the
+same checker and, after eight idle cycles, load the keys and compare one block
+with the state that starts round 8 in Appendix C.3 of FIPS 197 (Advanced
+Encryption Standard) and with the GHASH value of test case 2 of The
+Galois/Counter Mode of Operation (GCM), and both synthesized netlists pass
+(RTL of 747d95d).
 
 .. list-table::
    :header-rows: 1
