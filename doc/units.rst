@@ -2185,9 +2185,8 @@ the 3.125 ns clock.
 The whole cipher pipeline is past the 60,000 cells that one layout run
 routes, so ``make pnr`` lays out ``wdw_spill_aes_rounds`` with its default
 parameters (the larger half) and ``wdw_spill_ghash``. Neither has been laid
-out yet. Neither has a gate-level testbench either, so the gate-level step of
-``make pnr-spill_aes_rounds`` and ``make pnr-spill_ghash`` fails until one is
-written.
+out yet. The gate-level check of each synthesized netlist passes
+(``make gate-spill_aes_rounds`` and ``make gate-spill_ghash``).
 
 Not built
 ---------
