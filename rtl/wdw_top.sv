@@ -591,7 +591,7 @@ module wdw_top
   logic                 saved_last;
   logic [   DATA_W-1:0] saved_word;
   logic                 load_ready;
-  logic                 spill_ready;
+  logic                 spill_xfer_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wdw_seq #(
@@ -662,7 +662,7 @@ module wdw_top
       .i_load_gen       ('0),
       .i_load_word      ('0),
       .i_spill_valid    (1'b0),
-      .o_spill_ready    (spill_ready),
+      .o_spill_ready    (spill_xfer_ready),
       .i_spill          ('0)
   );
 
