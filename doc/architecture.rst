@@ -392,7 +392,7 @@ where s_q waits between the q half and the Garner step of a C4096 sign,
 which is why every such per-slot state is listed in the units document, saved
 in the record, cleared after every spill and written into the new slot at the
 restore. A job is spilled and restored whole, in one record. The largest
-record, a C4096 MODEXP or RSA_PUB job, is 99,392 bytes, and the records sit
+record, a C4096 MODEXP or RSA_PUB job, is 99,408 bytes, and the records sit
 131,072 bytes apart from SPILL_BASE.
 
 Cipher

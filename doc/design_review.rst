@@ -211,7 +211,7 @@ has run.
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time
      - medium
      - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, and the read address channel alternates between it and the other clients at each burst
-     - ``top_restore_rate`` (a 66,624-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
+     - ``top_restore_rate`` (a 66,640-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
      - not run, the tests do not exist yet
 
    * - DR-26

@@ -1468,7 +1468,7 @@ Spill area
 
 The spill area holds RECORDS records (1 to 8). Record r (0 to RECORDS - 1)
 starts at SPILL_BASE + r x 131,072. The stride of 131,072 bytes is the
-largest record, 99,392 bytes for a C4096 MODEXP or RSA_PUB job, rounded up to
+largest record, 99,408 bytes for a C4096 MODEXP or RSA_PUB job, rounded up to
 a power of two, and it is the same in both builds. The engine writes only the
 first bytes of a record, as many as the job's record size below, and never
 reads or writes outside the area. Which free record a spill uses is not
@@ -1505,46 +1505,45 @@ this order. Multi-byte words are little-endian.
      - Contents
    * - context
      - 0
-     - 64
-     - eight 64-bit words of sequencer state (program counter, loop and call stacks, bit register and bit counts, parked macro-instruction, last reverse-converter flag, bit-buffer fill and read position, operand count), laid out in the units document under wdw_spill. Unused bits are 0
-   * - bit buffer
-     - 64
-     - 512
-     - entry k (0 to 63) of the context's bit buffer at 64 + 8k. Entries that the job has not written are 0
+     - 576
+     - the 36 words of 16 bytes of the sequencer's saved context: four words of registers (job fields, program counter, loop and call stacks, parked macro-instruction, bit register and bit counts, bit-buffer fill and read position), then the 64 bit-buffer entries, two to a word, laid out in the units document under wdw_seq. Unused bits and entries that the job has not written are 0
    * - operand
      - 576
      - 512
      - beat k (0 to 31) of the operand that the reverse converter last received for the context's slot at 576 + 16k. Beats past the operand are 0
-   * - bank
+   * - operand status
      - 1,088
+     - 16
+     - the operand's word count in bits 8:0 and its fresh flag in bit 9, the rest 0
+   * - bank
+     - 1,104
      - 8 V F L
-     - bank word j at 1,088 + 8j, with j = (16a + n) s + k, for bank address a from 0 to V F - 1, lane n from 0 to 15 within its segment, and segment k of the context's s segments, counted from the lowest. Each word is {B2 residue in bits 63:32, B1 residue in bits 31:0}
+     - bank word j at 1,104 + 8j, with j = (16a + n) s + k, for bank address a from 0 to V F - 1, lane n from 0 to 15 within its segment, and segment k of the context's s segments, counted from the lowest. Each word is {B2 residue in bits 63:32, B1 residue in bits 31:0}
 
 F and L are the slots and lanes of the section's class (see Size classes), and
 s = L / 16. For RSA_SIGN and the RSA_CRT key setup the section's class is the
 half class: C1024 for C2048, C1536 for C3072, and C2048 on the whole ring for
-C4096. V is the number of variables the program keeps, variables 0 to V - 1
-(see the programs document, section Variables):
+C4096. V is the number of variables the program keeps, variables 0 to V - 1,
+which is the highest variable that the program's ROM tables name, plus one:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 12 38
+   :widths: 60 40
 
    * - Program
      - V
-     - Highest variable used
    * - MODEXP, RSA_PUB
      - 64
-     - entry 31 of the window table
    * - RSA_SIGN, each half
      - 69
-     - ``V_SIGN_HALF``
-   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH
      - 122
-     - ``V_XV``
-   * - KEY_SETUP of MOD, RSA_PUB and RSA_CRT keys, each half
+   * - X25519
+     - 46
+   * - KEY_SETUP of MOD and RSA_PUB keys
+     - 28
+   * - KEY_SETUP of RSA_CRT keys, each half
      - 32
-     - ``V_RAND_M``
 
 .. list-table:: Record size in bytes
    :header-rows: 1
@@ -1558,53 +1557,61 @@ C4096. V is the number of variables the program keeps, variables 0 to V - 1
      - C3072
      - C4096
    * - MODEXP
-     - 9,280
-     - 9,280
-     - 33,856
-     - 33,856
-     - 66,624
-     - 66,624
-     - 99,392
+     - 9,296
+     - 9,296
+     - 33,872
+     - 33,872
+     - 66,640
+     - 66,640
+     - 99,408
    * - RSA_PUB
      -
      -
      -
      -
-     - 66,624
-     - 66,624
-     - 99,392
+     - 66,640
+     - 66,640
+     - 99,408
    * - RSA_SIGN
      -
      -
      -
      -
-     - 72,832
-     - 72,832
-     - 71,744
-   * - curve programs
-     - 16,704
-     - 16,704
+     - 72,864
+     - 72,864
+     - 71,760
+   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH
+     - 16,720
+     - 16,720
+     -
+     -
+     -
+     -
+     -
+   * - X25519
+     - 6,992
+     -
      -
      -
      -
      -
      -
    * - KEY_SETUP MOD, RSA_PUB
-     - 5,184
-     - 5,184
-     - 17,472
-     - 17,472
-     - 33,856
-     - 33,856
-     - 50,240
+     - 4,688
+     - 4,688
+     - 15,440
+     - 15,440
+     - 29,776
+     - 29,776
+     - 44,112
    * - KEY_SETUP RSA_CRT
      -
      -
      -
      -
-     - 34,944
-     - 34,944
-     - 33,856
+     - 34,976
+     - 34,976
+     - 33,872
 
 KEY_DELETE, the KEY_SETUP of EC_PRIV and X25519_PRIV keys (which take no
 bank) and the start-up key setups are never spilled.
@@ -1678,7 +1685,7 @@ the same rules as the others.
 
 A record moves at up to 16 bytes per cycle, 8 bytes per cycle for a job on
 one segment. At a memory latency of 100 cycles a restore reaches at least
-12 bytes per cycle. A C2048 MODEXP record of 66,624 bytes therefore takes
+12 bytes per cycle. A C2048 MODEXP record of 66,640 bytes therefore takes
 about 4,300 cycles each way (an estimate, which no make target measures yet).
 
 Spill scheduling

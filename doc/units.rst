@@ -1789,10 +1789,9 @@ The AES pipeline has 14 round stages, each one AES-256 round with its round
 key, and takes one counter block per cycle. Only the forward cipher is
 built, because counter mode decrypts with it. For a record with IV ``iv``
 wdw_spill first enters J0 = {``iv``, 32'd1}, whose result masks the tag, and
-then {``iv``, k + 2} for cipher block k. A counter block enters only with a
-place kept for its result, in the write buffer of ``WR_SPILL`` on a spill and
-beside its ciphertext beat on a restore, so the pipeline never stalls in a
-stage.
+then {``iv``, k + 2} for cipher block k. The counter blocks enter as soon
+as the message starts, ahead of the data, and the pipeline holds as a whole
+while its last stage has a block that is not taken (see wdw_spill_gcm).
 
 The GHASH multiplier forms Y = (Y xor X) H in GF(2^128) on one block per
 cycle, with the multiply and its reduction in one stage. It takes the
@@ -1815,11 +1814,11 @@ From the request the contexts issue nothing. wdw_spill then:
 2. issues the ``WR_SPILL`` requests of the record at SPILL_BASE + r x 2^17
    with SYS_RID, at most 64 KB each,
 3. enters J0 and the identity block,
-4. streams the plaintext of each section in record order: the eight context
-   words and 64 bit-buffer entries from the context port of wdw_seq, the 32
-   operand beats and the count and fresh flag of the slot's entry from
-   wdw_rev, and the bank words by ``XF_READ`` with ``src = XS_SPILL`` on the
-   transfer bus of each of the section's segments,
+4. streams the plaintext of each section in record order: the 36 saved
+   context words from the context port of wdw_seq, the 32 operand beats and
+   the operand status block of the slot's entry from wdw_rev, and the bank
+   words by ``XF_READ`` through the sequencers' spill client on the transfer
+   bus of each of the section's segments,
 5. XORs each plaintext block with its keystream block and hands the
    ciphertext to ``WR_SPILL`` and to GHASH,
 6. after the last block, forms the tag and waits for the response of every
@@ -1849,26 +1848,25 @@ Restore
 ~~~~~~~
 
 The scheduler admits the spilled job into a free bank set with fresh slots
-and generations, loads its contexts with a job start in a restoring state
-that never runs, and sends a restore request {job, record, slots}. wdw_spill
+and generations and sends a restore request {job, record, slots}. wdw_spill
 then:
 
 1. sets ``SP_RESTORE`` and issues the ``RD_RESTORE`` requests of the record
-   with SYS_RID and the tag of the lead slot and its generation,
+   with SYS_RID,
 2. enters J0 and the identity block,
 3. takes each ciphertext beat from the restore buffer together with its
-   counter block, hands the beat to GHASH and XORs it with the keystream 14
-   cycles later,
-4. writes the plaintext back in record order: context words and bit-buffer
-   entries through the context port, the operand entry, its count and fresh
-   flag to wdw_rev, and the bank words by ``XF_WRITE`` with
-   ``src = XS_SPILL`` into the new slot's banks,
+   keystream block, hands the beat to GHASH and XORs it with the keystream,
+4. writes the plaintext back in record order: the 36 context words through
+   the context port into the new slot, which stays held and cannot run, the
+   operand beats and status to wdw_rev, and the bank words by ``XF_WRITE``
+   through the sequencers' spill client into the new slot's banks,
 5. after the last beat, forms the tag and compares it.
 
 It frees the record and reports the restore with OK, DMA_READ (an error on
 any beat, after every read has returned) or CONTEXT_INVALID (a tag mismatch,
-which also sets INTEGRITY). A context in its restoring state cannot run, so
-nothing of a record is used before its tag has matched. On a failure the
+which also sets INTEGRITY). The restored context stays held until the
+scheduler starts it after a restore with OK, so nothing of a record is used
+before its tag has matched. On a failure the
 scheduler stops and retires the job, which zeroizes the banks and clears the
 slot state that the restore wrote.
 
@@ -1889,41 +1887,33 @@ restore.
      - Unit
      - Record part
      - Cleared after a spill by
-   * - program counter, instruction register and its valid flag
+   * - program counter (the instruction register is fetched again after a load)
      - wdw_seq context
-     - context words 0 and 1
-     - context clear
+     - context word 2
+     - retirement of the held slot
    * - loop stack (depth, two start addresses, two counts) and call stack (depth, two return addresses)
      - wdw_seq context
-     - context words 0 and 3
-     - context clear
-   * - bit register, previous bit and public-bit flag
+     - context word 2
+     - retirement of the held slot
+   * - bit register, previous bit, public-bit flag and the bit-fetch counts (bit step, windows, leading bits to skip, first window length, constant-exponent position)
      - wdw_seq context
-     - context word 4
-     - context clear
-   * - bit-fetch counts: bit step, windows, leading bits to skip, first window length, constant-exponent position
+     - context word 3
+     - retirement of the held slot
+   * - flag of the last reverse-converter result (read by ``JC_ZERO`` and ``IK_FAIL``), signature-check kind of the last checked load, end flag and end status of a half of a split job that has ended
      - wdw_seq context
-     - context words 3 and 4
-     - context clear
-   * - last reverse-converter flag (read by ``JC_ZERO`` and ``IK_FAIL``) and the signature-check kind of checked loads
-     - wdw_seq context
-     - context word 4
-     - context clear
-   * - end flag and end status, for a half of a split job that has ended
-     - wdw_seq context
-     - context word 4
-     - context clear
+     - context word 0
+     - retirement of the held slot
    * - parked macro-instruction and its valid flag, a CHINV with its step number in imm[2:0] included
      - wdw_seq core, per bank
-     - context words 0 and 2
-     - context clear
-   * - bit-buffer entries, written-word count and read position
+     - context word 2
+     - retirement of the held slot
+   * - bit-buffer entries, stream words received, entries written, held stream word and read position
      - wdw_seq bit buffer
-     - bit-buffer part, context word 5
-     - context clear
+     - context words 3 to 35
+     - retirement of the held slot
    * - operand entry of the slot (s_q between the q half and the Garner step of a C4096 sign, the nonce of ``RV_BLIND``, the operand of ``RV_COMPARE``), its word count and its fresh flag
      - wdw_rev
-     - operand part, context word 6
+     - operand part and operand status
      - spill port clear (see wdw_rev, Spill port), which acts on the entry as a slot flush does
    * - bank words of variables 0 to V - 1
      - wdw_lane
@@ -1941,40 +1931,17 @@ swap. The descriptor fields, tenant and requester ID stay in the scheduler's
 job entry and reach the new context with the restore's job start, with the
 new slot and generation.
 
-Context words
-~~~~~~~~~~~~~
+Section layout
+~~~~~~~~~~~~~~
 
-The context part of a section is eight 64-bit words, word w at bytes 8w to
-8w + 7 of the section. Widths follow ``wdw_prog_pkg`` (``PC_W`` 10,
-``COUNT_W`` 13), ``instr_t`` and ``mac_op_t``. Bits not listed are 0.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - Word
-     - Bits
-   * - 0
-     - 9:0 program counter, 10 instruction valid, 11 parked valid, 13:12 loop depth, 15:14 call depth, 25:16 loop start 0, 35:26 loop start 1, 45:36 return address 0, 55:46 return address 1
-   * - 1
-     - 61:0 instruction register
-   * - 2
-     - 41:0 parked macro-instruction
-   * - 3
-     - 12:0 loop count 0, 25:13 loop count 1, 38:26 bit step, 51:39 windows
-   * - 4
-     - 12:0 leading bits to skip, 25:13 constant-exponent position, 28:26 first window length, 33:29 bit register, 34 previous bit, 35 public bit, 36 reverse-converter flag, 37 signature-check kind, 38 ended, 46:39 end status
-   * - 5
-     - 7:0 bit-buffer words written, 20:8 bit read position
-   * - 6
-     - 8:0 operand word count, 9 operand fresh
-   * - 7
-     - 0
-
-A spillable context has no failure recorded, has not taken its last
-macro-instruction and has no blinding pair half written, so those flags are
-not in the record and are 0 after a restore. The bit buffer's current word is
-read again from the restored entries at the read position.
+A section of the record holds, in this order: the 36 words of the
+sequencer's saved context (word w at bytes 16w to 16w + 15, as the wdw_seq
+section lists them under Context save and load), the 32 beats of the slot's
+operand entry, one operand status block with the entry's word count in bits
+8:0 and its fresh flag in bit 9, and the bank words. A spillable context has
+no failure recorded, has not taken its last macro-instruction and has no
+blinding pair half written, so those bits of context word 0 are 0 in every
+record.
 
 Signals
 ~~~~~~~
@@ -2009,7 +1976,7 @@ Signals
      - ciphertext of a spill
    * - ``o_rd_req``, ``i_rd_data``
      - dma ``RD_RESTORE``
-     - ciphertext of a restore, with the job tag of the lead slot
+     - ciphertext of a restore
    * - context port
      - seq
      - context words and bit-buffer entries of a slot, read at a spill and written at a restore, in record order
@@ -2018,7 +1985,7 @@ Signals
      - the 32 beats, count and fresh flag of a slot's operand entry, read at a spill and written at a restore
    * - ``o_xfer[seg]``, ``i_xfer_rsp[seg]``
      - seq
-     - one ``XF_READ`` or ``XF_WRITE`` request per segment with ``src = XS_SPILL``, and its read data
+     - one ``XF_READ`` or ``XF_WRITE`` request per segment through the sequencers' spill client, and its read data
    * - ``i_ent_valid``, ``i_ent_data``, ``o_ent_ready``
      - top port
      - the four key words after the scrub
@@ -2029,15 +1996,13 @@ Signals
 Size
 ~~~~
 
-Estimated sizes are about 45,000 cells for the AES pipeline (14 round
-stages, round keys in flops), about 35,000 for the one-cycle GHASH
-multiplier, and a few thousand for the record table and the block assembly.
-One layout run routes at most 60,000 cells on the build machine, so make pnr
-takes the AES pipeline and the GHASH multiplier as units of their own, and
-the scheduler with its 16 job entries must stay under 60,000 cells. One AES
-round or one carry-less multiply with its reduction fits a stage well within
-the 3.1 ns clock at the slow corner. None of these figures has been
-measured.
+The AES pipeline synthesizes to 68,509 cells and the GHASH multiplier to
+40,145 (``make synth-spill_aes`` and ``make synth-spill_ghash``, figures in
+wdw_spill_gcm below). One layout run routes at most 60,000 cells on the build
+machine, so make pnr takes each half of the AES pipeline (seven rounds,
+31,461 cells) and the GHASH multiplier as units of their own, and the
+scheduler with its 16 job entries must stay under 60,000 cells. The record
+table and the block assembly are not built yet.
 
 wdw_spill_gcm
 ~~~~~~~~~~~~~

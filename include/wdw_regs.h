@@ -103,10 +103,10 @@
 /* spill area: record r at SPILL_BASE + r * stride, ciphertext only */
 #define WDW_SPILL_STRIDE        0x00020000u
 #define WDW_SPILL_AREA_BYTES    (WDW_SPILL_RECORDS_MAX * WDW_SPILL_STRIDE)
-#define WDW_SPILL_CONTEXT_BYTES 64u
-#define WDW_SPILL_BITS_BYTES    512u
+#define WDW_SPILL_CONTEXT_BYTES 576u
 #define WDW_SPILL_OPERAND_BYTES 512u
-#define WDW_SPILL_FIXED_BYTES   (WDW_SPILL_CONTEXT_BYTES + WDW_SPILL_BITS_BYTES + WDW_SPILL_OPERAND_BYTES)
+#define WDW_SPILL_OPSTATUS_BYTES 16u
+#define WDW_SPILL_FIXED_BYTES   (WDW_SPILL_CONTEXT_BYTES + WDW_SPILL_OPERAND_BYTES + WDW_SPILL_OPSTATUS_BYTES)
 #define WDW_SPILL_TAG_BYTES     16u
 #define WDW_SPILL_IV_BYTES      12u
 #define WDW_SPILL_AAD_BYTES     16u
@@ -123,7 +123,9 @@
 #define WDW_SPILL_VARS_EXP      64u
 #define WDW_SPILL_VARS_RSA_SIGN 69u
 #define WDW_SPILL_VARS_CURVE    122u
-#define WDW_SPILL_VARS_SETUP    32u
+#define WDW_SPILL_VARS_X25519   46u
+#define WDW_SPILL_VARS_SETUP    28u
+#define WDW_SPILL_VARS_SETUP_CRT 32u
 
 /* queue registers */
 #define WDW_NUM_QUEUES          64u
@@ -300,13 +302,14 @@ static inline uint32_t wdw_spill_record_bytes(unsigned opcode, unsigned class_co
     case WDW_OP_ECDSA_SIGN:
     case WDW_OP_ECDSA_VERIFY:
     case WDW_OP_ECDH:
-    case WDW_OP_X25519:
         return wdw_spill_section_bytes(WDW_SPILL_VARS_CURVE, class_code);
+    case WDW_OP_X25519:
+        return wdw_spill_section_bytes(WDW_SPILL_VARS_X25519, class_code);
     case WDW_OP_KEY_SETUP:
         if (key_type == WDW_KEY_MOD || key_type == WDW_KEY_RSA_PUB)
             return wdw_spill_section_bytes(WDW_SPILL_VARS_SETUP, class_code);
         if (key_type == WDW_KEY_RSA_CRT)
-            return sections * wdw_spill_section_bytes(WDW_SPILL_VARS_SETUP, half);
+            return sections * wdw_spill_section_bytes(WDW_SPILL_VARS_SETUP_CRT, half);
         return 0;
     default:
         return 0;
