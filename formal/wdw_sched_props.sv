@@ -27,6 +27,7 @@ module wdw_sched_props
     input logic [SLICE_W-1:0] i_slice_count,
 
     // slot records
+    input logic                                   i_desc_write,
     input logic                                   i_kc_busy,
     input logic                                   i_kc_bankless,
     input logic        [SLOT_BITS-1:0]            i_kc_slot,
@@ -80,15 +81,15 @@ module wdw_sched_props
     input logic                        i_bankless_idle,
 
     // heads
-    input logic       [    QUEUES-1:0]            i_head_valid,
-    input head_info_t [    QUEUES-1:0]            i_head_info,
-    input logic       [    QUEUES-1:0]            i_took,
-    input logic       [QUEUE_BITS-1:0]            i_adm_queue,
-    input logic                                   i_adm_lost,
-    input logic                                   i_adm_take,
-    input logic       [    QUEUES-1:0]            i_head_valid_r,
-    input logic       [QUEUE_BITS-1:0]            i_cand_queue,
-    input logic       [     SLOTS-1:0][SLOTS-1:0] i_ahead,
+    input logic  [    QUEUES-1:0]            i_head_valid,
+    input need_e [    QUEUES-1:0]            i_need,
+    input logic  [    QUEUES-1:0]            i_took,
+    input logic  [QUEUE_BITS-1:0]            i_adm_queue,
+    input logic                              i_adm_lost,
+    input logic                              i_adm_take,
+    input logic  [    QUEUES-1:0]            i_head_valid_r,
+    input logic  [QUEUE_BITS-1:0]            i_cand_queue,
+    input logic  [     SLOTS-1:0][SLOTS-1:0] i_ahead,
 
     // swap unit inputs
     input logic [SLOTS-1:0] i_swap_resident,
@@ -190,12 +191,15 @@ module wdw_sched_props
 
   assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_slot[0]));
   assign cand_cells = CELLS'(mask_cells(NUM_SEGS'(i_cand_mask), i_cand_slot[0]));
-  assign adm_taking = ((i_adm_state == ADM_CHECK || i_admit_valid) && i_adm_kind == KIND_ADMIT
+  assign adm_taking = ((i_adm_state == ADM_READ || i_adm_state == ADM_CHECK || i_admit_valid)
+      && i_adm_kind == KIND_ADMIT
       && !i_adm_fail && !i_adm_bankless) || i_sys_ready;
   assign adm_set_free = (adm_cells & i_cell_busy) == '0 && adm_cells[i_adm_slot]
       && i_slot_state[i_adm_slot] == SLOT_FREE;
-  assign desc_slot = i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
-      || i_adm_bankless || i_adm_take || i_slot_state[i_adm_slot] == SLOT_DESC;
+  assign desc_slot = (i_adm_state != ADM_DESC || i_adm_kind != KIND_ADMIT || i_adm_fail
+      || i_adm_bankless || i_adm_take || i_slot_state[i_adm_slot] == SLOT_DESC)
+      && (!i_desc_write || (i_adm_state == ADM_SETTLE && i_adm_kind == KIND_ADMIT
+      && i_slot_state[i_adm_slot] == SLOT_DESC));
   assign key_cmd_slot = (!i_kc_busy || i_kc_bankless || i_slot_state[i_kc_slot] == SLOT_END
       || (i_slot_state[i_kc_slot] == SLOT_BEGIN && !i_slot_started[i_kc_slot])) && cmd_slots == '1
       && !(i_kc_busy && !i_kc_bankless && i_cmd_pend[i_kc_slot]);
@@ -253,16 +257,13 @@ module wdw_sched_props
   logic adm_matches_head;
   logic cand_matches_head;
 
-  assign adm_need = head_need(
-      i_head_info[i_adm_queue].op, i_head_info[i_adm_queue].cls, i_head_info[i_adm_queue].key_type
-  );
-  assign cand_need = head_need(
-      i_head_info[i_cand_queue].op,
-      i_head_info[i_cand_queue].cls,
-      i_head_info[i_cand_queue].key_type
-  );
-  assign encodings_valid = i_adm_state <= ADM_SETTLE && i_adm_kind <= KIND_UNMARK;
-  assign adm_matches_head = !(i_adm_state == ADM_CHECK && i_adm_kind == KIND_ADMIT)
+  assign adm_need = i_need[i_adm_queue];
+  assign cand_need = i_need[i_cand_queue];
+  assign encodings_valid = i_adm_state <= ADM_READ && i_adm_kind <= KIND_UNMARK
+      && (i_adm_kind != KIND_ADMIT || !i_adm_bankless)
+      && (!(i_adm_state inside {ADM_READ, ADM_CHECK}) || !i_adm_fail);
+  assign adm_matches_head = !((i_adm_state == ADM_CHECK || i_adm_state == ADM_READ)
+      && i_adm_kind == KIND_ADMIT)
       || i_adm_lost || !i_head_valid[i_adm_queue] || (!i_took[i_adm_queue]
           && set_fits(
       adm_need, NUM_SEGS'(i_adm_mask), i_adm_slot
@@ -638,25 +639,26 @@ bind wdw_sched wdw_sched_props #(
 ) u_props (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_slice_count    (SLICE_W'(u_swap.slice_count_r)),
-    .i_slot_wait      (slot_wait_r),
+    .i_slice_count    (SLICE_W'(u_slices.u_swap.slice_count_r)),
+    .i_desc_write     (desc_write_r),
+    .i_slot_wait      (slot_wait),
     .i_slot_job       (slot_job),
-    .i_kc_busy        (kc_busy_r),
-    .i_kc_bankless    (kc_bankless_r),
-    .i_kc_slot        (kc_slot_r),
-    .i_cmd_pend       (slot_cmd_pend_r),
-    .i_slot_state     (slot_state_r),
+    .i_kc_busy        (kc_busy),
+    .i_kc_bankless    (kc_bankless),
+    .i_kc_slot        (kc_slot),
+    .i_cmd_pend       (slot_cmd_pend),
+    .i_slot_state     (slot_state),
     .i_slot_cells     (slot_cells),
     .i_slot_masks     (slot_masks),
-    .i_slot_split     (slot_split_r),
+    .i_slot_split     (slot_split),
     .i_job_start_valid(o_job_start_valid),
     .i_start_slot     (o_job_start.slot),
     .i_start_mask     (o_job_start.seg_mask),
     .i_ctx_retire     (o_ctx_retire),
     .i_swap_run       (swap_run),
     .i_drain          (drain),
-    .i_claim          (u_swap.claim_r),
-    .i_eligible       (u_swap.eligible),
+    .i_claim          (u_slices.u_swap.claim_r),
+    .i_eligible       (u_slices.u_swap.eligible),
     .i_ring_cfg       (o_ring_cfg),
     .i_adm_state      (adm_state_r),
     .i_adm_settle     (u_admit.adm_settle_r),
@@ -665,8 +667,8 @@ bind wdw_sched wdw_sched_props #(
     .i_cand_valid     (cand_valid),
     .i_cand_slot      (cand_slot),
     .i_cand_mask      (cand_mask),
-    .i_slot_started   (slot_started_r),
-    .i_start_pend     (slot_start_pend_r),
+    .i_slot_started   (slot_started),
+    .i_start_pend     (slot_start_pend),
     .i_admit_valid    (o_admit_valid),
     .i_admit_queue    (o_admit_queue),
     .i_adm_kind       (adm_kind_r),
@@ -687,20 +689,20 @@ bind wdw_sched wdw_sched_props #(
     .i_unmark_pending (unmark_pending),
     .i_bankless_idle  (bl_idle),
     .i_head_valid     (i_head_valid),
-    .i_head_info      (i_head_info),
+    .i_need           (need_r),
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
     .i_adm_lost       (u_admit.adm_lost_r),
     .i_adm_take       (u_admit.take_r),
     .i_head_valid_r   (u_admit.head_valid_r),
     .i_cand_queue     (cand_queue),
-    .i_ahead          (u_swap.ahead_r),
+    .i_ahead          (u_slices.u_swap.ahead_r),
     .i_swap_resident  (resident_slot),
     .i_swap_live      (live),
-    .i_swap_stop      (slot_stop_r),
+    .i_swap_stop      (slot_stop),
     .i_swap_done      (ctx_done),
     .i_swap_drained   (ctx_drained),
-    .i_expiry_pend    (u_swap.expiry_pend_r),
+    .i_expiry_pend    (u_slices.u_swap.expiry_pend_r),
     .i_charge_pend    (charge_pend),
     .i_expiry         (expiry),
     .i_sweep          (u_drr.sweep_r),

@@ -32,6 +32,9 @@ module wdw_csr
     output logic                         o_boot_start,
     output queue_cfg_t  [NUM_QUEUES-1:0] o_queue_cfg,
     output logic        [NUM_QUEUES-1:0] o_queue_abort,
+    output logic                         o_weight_valid,
+    output logic        [   QUEUE_W-1:0] o_weight_queue,
+    output logic        [           7:0] o_weight,
 
     // status
     input queue_state_t [NUM_QUEUES-1:0] i_queue_state,
@@ -343,6 +346,11 @@ module wdw_csr
 
   assign o_queue_cfg = queue_r;
   assign o_queue_abort = abort_r;
+
+  // the scheduler's copy of WEIGHT is written in the cycle the register is
+  assign o_weight_valid = wr_store_r && wr_area_r == AREA_QUEUE && wr_reg_r == QR_WEIGHT;
+  assign o_weight_queue = wr_queue_r;
+  assign o_weight = w_data_r[7:0];
 
   // read address capture
   assign o_axil_arready = i_rst_n && !ar_held_r;

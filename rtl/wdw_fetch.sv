@@ -42,7 +42,15 @@ module wdw_fetch
 
     // scheduler
     output logic       [NUM_QUEUES-1:0] o_head_valid,
-    output head_info_t [NUM_QUEUES-1:0] o_head_info,
+    output logic                        o_head_write_valid,
+    output logic       [   QUEUE_W-1:0] o_head_write_queue,
+    output op_e                         o_head_write_op,
+    output cls_e                        o_head_write_cls,
+    output key_type_e                   o_head_write_key_type,
+    input  logic       [   QUEUE_W-1:0] i_head_queue,
+    output head_info_t                  o_head_info,
+    output logic       [  TENANT_W-1:0] o_head_tenant,
+    output logic       [     RID_W-1:0] o_head_rid,
     input  logic                        i_admit_valid,
     input  logic       [   QUEUE_W-1:0] i_admit_queue,
     output logic                        o_desc_valid,
@@ -271,7 +279,6 @@ module wdw_fetch
     assign local_taken[q] = slot_r[q] == SLOT_CPL;
     assign local_count[q] = stored_count[q] + (LOCAL_SLOT_W + 1)'(local_taken[q]);
     assign o_head_valid[q] = slot_r[q] == SLOT_READY && i_engine_ready && take_ok && !drop_head;
-    assign o_head_info[q] = info_r[q];
 
     assign o_queue_state[q] = '{
             head: head_r[q],
@@ -452,9 +459,20 @@ module wdw_fetch
     end
   end
 
-  assign o_desc_valid = desc_valid_r;
-  assign o_desc       = desc_r;
-  assign o_desc_index = desc_index_r;
+  // The scheduler keeps the shape of every head from the write of its summary, and reads the
+  // summary and the queue's tenant and requester ID by queue.
+  assign o_head_write_valid    = write_fire;
+  assign o_head_write_queue    = write_queue_r;
+  assign o_head_write_op       = write_info_r.op;
+  assign o_head_write_cls      = write_info_r.cls;
+  assign o_head_write_key_type = write_info_r.key_type;
+  assign o_head_info           = info_r[i_head_queue];
+  assign o_head_tenant         = i_queue_cfg[i_head_queue].tenant;
+  assign o_head_rid            = i_queue_cfg[i_head_queue].rid;
+
+  assign o_desc_valid          = desc_valid_r;
+  assign o_desc                = desc_r;
+  assign o_desc_index          = desc_index_r;
 
   // records of descriptors that fetch completes itself
   wdw_fetch_records u_records (

@@ -11,11 +11,14 @@ module wdw_sched_admit
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                  i_engine_ready,
-    input logic       [QUEUES-1:0][TENANT_W-1:0] i_tenant,
-    input logic       [QUEUES-1:0][   RID_W-1:0] i_rid,
-    input logic       [QUEUES-1:0]               i_head_valid,
-    input head_info_t [QUEUES-1:0]               i_head_info,
+    input logic i_engine_ready,
+    input logic [QUEUES-1:0] i_head_valid,
+
+    // head summary and queue identity, read by queue from fetch
+    output logic [QUEUE_BITS-1:0] o_head_queue,
+    input head_info_t i_head_info,
+    input logic [TENANT_W-1:0] i_head_tenant,
+    input logic [RID_W-1:0] i_head_rid,
 
     // candidates and bank state
     input logic                  i_cand_valid,
@@ -109,6 +112,7 @@ module wdw_sched_admit
   assign o_took            = took_r;
   assign o_held            = held_r | retry_r;
   assign o_unmark_pending  = unmark_r != '0;
+  assign o_head_queue      = adm_queue_r;
 
   // the check request, whose handle a release takes from the key marks
   key_chk_req_t key_chk_r;
@@ -148,24 +152,19 @@ module wdw_sched_admit
                 && !took_r[i_cand_queue] && !held_r[i_cand_queue] && !i_refilling && i_engine_ready;
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
-  // one read of the head summaries serves the release, the candidate and the probe
+  // The candidate and the probe read the head of their queue in ADM_READ, where the summary
+  // arrives from fetch in the cycle of the read.
   logic cand_take;
-  logic [QUEUE_BITS-1:0] check_queue;
-  head_info_t check_head;
-  logic [TENANT_W-1:0] check_tenant;
   key_chk_req_t check_req;
 
   assign cand_take = cand_ok && i_cpl_space && adm_settle_r == '0;
-  assign check_queue = (unmark_r != '0) ? unmark_queue : cand_take ? i_cand_queue : adm_probe_queue;
-  assign check_head = i_head_info[check_queue];
-  assign check_tenant = i_tenant[check_queue];
   assign check_req = '{
-          op: check_head.op,
-          cls: check_head.cls,
-          key_type: check_head.key_type,
-          key_in_buffer: check_head.key_in_buffer,
-          handle: check_head.key_handle,
-          tenant: check_tenant
+          op: i_head_info.op,
+          cls: i_head_info.cls,
+          key_type: i_head_info.key_type,
+          key_in_buffer: i_head_info.key_in_buffer,
+          handle: i_head_info.key_handle,
+          tenant: i_head_tenant
       };
 
   // A head can fall while it is checked or in the cycle it is taken, when its queue is disabled
@@ -221,7 +220,6 @@ module wdw_sched_admit
             o_key_chk_valid  <= 1'b1;
             key_chk_r        <= '0;
             key_chk_r.op     <= OP_NONE;
-            key_chk_r.tenant <= check_tenant;
             adm_state_r      <= ADM_SETTLE;
           end else if (i_sys_req_valid && !o_sys_req_ready && sys_open) begin
             o_sys_req_ready <= 1'b1;
@@ -229,28 +227,38 @@ module wdw_sched_admit
             adm_mask_r      <= SEGS'(sys_set[NUM_SEGS-1:0]);
             adm_state_r     <= ADM_SETTLE;
           end else if (cand_take) begin
-            adm_kind_r      <= KIND_ADMIT;
-            adm_queue_r     <= i_cand_queue;
-            adm_first_r     <= i_cand_first;
-            adm_slot_r      <= i_cand_slot;
-            adm_mask_r      <= i_cand_mask;
-            adm_bankless_r  <= 1'b0;
-            o_key_chk_valid <= !committed_r[i_cand_queue];
-            key_chk_r       <= check_req;
-            o_rid           <= i_rid[check_queue];
-            adm_state_r     <= ADM_CHECK;
+            adm_kind_r     <= KIND_ADMIT;
+            adm_queue_r    <= i_cand_queue;
+            adm_first_r    <= i_cand_first;
+            adm_slot_r     <= i_cand_slot;
+            adm_mask_r     <= i_cand_mask;
+            adm_bankless_r <= 1'b0;
+            adm_fail_r     <= 1'b0;
+            adm_state_r    <= ADM_READ;
           end else if (adm_probe_valid && i_cpl_space && adm_settle_r == '0 && i_engine_ready) begin
-            adm_kind_r <= KIND_PROBE;
-            adm_queue_r <= adm_probe_queue;
-            adm_bankless_r <= is_bankless(check_head.op, check_head.key_type);
+            adm_kind_r      <= KIND_PROBE;
+            adm_queue_r     <= adm_probe_queue;
+            adm_bankless_r  <= 1'b0;
+            adm_fail_r      <= 1'b0;
             probe_pointer_r <= adm_probe_queue + QUEUE_BITS'(1);
-            o_key_chk_valid <= 1'b1;
-            key_chk_r <= check_req;
-            o_rid <= i_rid[check_queue];
-            adm_state_r <= ADM_CHECK;
+            adm_state_r     <= ADM_READ;
           end
           if (i_refilling) adm_settle_r <= 2'(SETTLE_CYCLES);
           else if (adm_settle_r != '0) adm_settle_r <= adm_settle_r - 2'd1;
+        end
+
+        // a head that fell or a set reserved meanwhile ends the admission before any check
+        ADM_READ: begin
+          if (!i_head_valid[adm_queue_r] || set_reserved) begin
+            adm_state_r <= ADM_SETTLE;
+          end else begin
+            o_key_chk_valid <= adm_kind_r != KIND_ADMIT || !committed_r[adm_queue_r];
+            key_chk_r       <= check_req;
+            o_rid           <= i_head_rid;
+            if (adm_kind_r == KIND_PROBE)
+              adm_bankless_r <= is_bankless(i_head_info.op, i_head_info.key_type);
+            adm_state_r <= ADM_CHECK;
+          end
         end
 
         ADM_CHECK: begin
@@ -371,23 +379,38 @@ module wdw_sched_admit
     end
   end
 
-  // The handle a check marked is kept in a register file and read when the mark is released. The
-  // store answers in the cycle the release goes out.
+  // The handle and tenant a check marked are kept in a register file and read when the mark is
+  // released. The store answers in the cycle the release goes out. The write is staged a cycle
+  // behind the answer, which the step after a check always leaves before the next release.
   localparam int unsigned MARK_DEPTH = 64;
   localparam int unsigned MARK_WIDTH = 64;
+  localparam int unsigned MARK_USED = TENANT_W + GRANULE_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MARK_WIDTH-1:0] mark_word;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic mark_write_r;
+  logic [QUEUE_BITS-1:0] mark_queue_r;
+  logic [MARK_USED-1:0] mark_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mark_write_r <= 1'b0;
+    else mark_write_r <= marking;
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_queue_r <= adm_queue_r;
+    mark_data_r  <= {key_chk_r.tenant, key_chk_r.handle};
+  end
 
   wdw_ram_1r1w #(
       .DEPTH(MARK_DEPTH),
       .WIDTH(MARK_WIDTH)
   ) u_marks (
       .i_clk    (i_clk),
-      .i_wr_en  (marking),
-      .i_wr_addr($clog2(MARK_DEPTH)'(adm_queue_r)),
-      .i_wr_data(MARK_WIDTH'(key_chk_r.handle)),
+      .i_wr_en  (mark_write_r),
+      .i_wr_addr($clog2(MARK_DEPTH)'(mark_queue_r)),
+      .i_wr_data(MARK_WIDTH'(mark_data_r)),
       .i_rd_en  (adm_state_r == ADM_IDLE && unmark_r != '0),
       .i_rd_addr($clog2(MARK_DEPTH)'(unmark_queue)),
       .o_rd_data(mark_word)
@@ -395,7 +418,10 @@ module wdw_sched_admit
 
   always_comb begin
     o_key_chk = key_chk_r;
-    if (adm_kind_r == KIND_UNMARK) o_key_chk.handle = mark_word[GRANULE_W-1:0];
+    if (adm_kind_r == KIND_UNMARK) begin
+      o_key_chk.handle = mark_word[GRANULE_W-1:0];
+      o_key_chk.tenant = mark_word[MARK_USED-1:GRANULE_W];
+    end
   end
 
 `ifndef SYNTHESIS
@@ -408,6 +434,10 @@ module wdw_sched_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_key_chk_valid && o_key_chk.op == OP_NONE |=> !i_key_chk_valid)
   else $error("wdw_sched_admit: key store answered the release of a key mark");
+
+  a_mark_written_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_write_r |-> adm_state_r != ADM_IDLE)
+  else $error("wdw_sched_admit: key mark released before it was stored");
 
   a_admit_taken_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_admit_valid |-> i_head_valid[o_admit_queue])

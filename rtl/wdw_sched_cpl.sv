@@ -34,20 +34,34 @@ module wdw_sched_cpl
     logic [STORE_W-1:0] store;
   } order_t;
 
-  order_t [     DEPTH-1:0] entry_r;
-  logic   [       PTR_W:0] count_r;
-  logic   [     DEPTH-1:0] ready_entry;
-  logic                    pick_valid;
-  logic   [     PTR_W-1:0] pick_index;
-  logic   [     DEPTH-1:0] older_than_pick;
-  logic                    pop;
-  logic   [       PTR_W:0] count_after_pop;
-  logic                    out_valid_r;
-  logic   [QUEUE_BITS-1:0] out_queue_r;
+  order_t   [     DEPTH-1:0] entry_r;
+  logic     [       PTR_W:0] count_r;
+  logic     [     DEPTH-1:0] ready_entry;
+  logic                      pick_valid;
+  logic     [     PTR_W-1:0] pick_index;
+  logic     [     DEPTH-1:0] older_than_pick;
+  logic                      pop;
+  logic     [       PTR_W:0] count_after_pop;
+  logic                      out_valid_r;
+  logic     [QUEUE_BITS-1:0] out_queue_r;
 
-  logic   [       PTR_W:0] count_held;
+  logic     [       PTR_W:0] count_held;
 
-  assign count_held = count_r + (PTR_W + 1)'(i_pending);
+  // A push is staged in flops and lands in the store and the order a cycle later, so no input
+  // port reaches the store's write port. The staged record counts as held.
+  logic                      push_r;
+  cpl_req_t                  push_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) push_r <= 1'b0;
+    else push_r <= i_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_data_r <= i_push_data;
+  end
+
+  assign count_held = count_r + (PTR_W + 1)'(i_pending) + (PTR_W + 1)'(push_r);
   assign o_space    = count_held < (PTR_W + 1)'(DEPTH);
   assign o_open     = count_held < (PTR_W + 1)'(DEPTH - RESERVE);
 
@@ -116,7 +130,7 @@ module wdw_sched_cpl
       count_r     <= '0;
       out_valid_r <= 1'b0;
     end else begin
-      count_r <= count_after_pop + (PTR_W + 1)'(i_push);
+      count_r <= count_after_pop + (PTR_W + 1)'(push_r);
       if (pop) out_valid_r <= 1'b1;
       else if (i_ready) out_valid_r <= 1'b0;
     end
@@ -138,11 +152,11 @@ module wdw_sched_cpl
       stored_r <= '0;
     end else begin
       if (pop) stored_r[next_store_r] <= 1'b0;
-      if (i_push) stored_r[free_index] <= 1'b1;
+      if (push_r) stored_r[free_index] <= 1'b1;
     end
   end
 
-  assign store_wr_data = (2 * 64)'(i_push_data);
+  assign store_wr_data = (2 * 64)'(push_data_r);
   assign next_queue    = QUEUE_BITS'(store_rd_data[PAYLOAD_W+:QUEUE_W]);
 
   for (genvar half = 0; half < 2; half++) begin : g_store
@@ -151,7 +165,7 @@ module wdw_sched_cpl
         .WIDTH(64)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (i_push),
+        .i_wr_en  (push_r),
         .i_wr_addr(free_index),
         .i_wr_data(store_wr_data[half*64+:64]),
         .i_rd_en  (pick_valid),
@@ -171,8 +185,8 @@ module wdw_sched_cpl
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_push && (PTR_W + 1)'(i) == count_after_pop)
-        entry_r[i] <= '{QUEUE_BITS'(i_push_data.queue), free_index};
+      if (push_r && (PTR_W + 1)'(i) == count_after_pop)
+        entry_r[i] <= '{QUEUE_BITS'(push_data_r.queue), free_index};
       else if (pop && !older_than_pick[i]) entry_r[i] <= behind;
     end
   end
@@ -193,7 +207,7 @@ module wdw_sched_cpl
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < (PTR_W + 1)'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_r |-> count_r < (PTR_W + 1)'(DEPTH))
   else $error("wdw_sched_cpl: completion buffer overflow");
 
   a_request_stable :

@@ -508,7 +508,15 @@ module wdw_sched_drr
   end
 
   // Charges and refill steps share one adder per bank. The flags of a refill step come from its
-  // group, and those of a charge from its one queue.
+  // group, and those of a charge from its one queue. A step takes the backlog of the cycle
+  // before, so that no input port reaches the write data of the banks.
+  logic [QUEUES-1:0] backlogged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) backlogged_r <= '0;
+    else backlogged_r <= backlogged;
+  end
+
   logic [REFILL_GROUPS-1:0][BANKS-1:0] cleared_groups;
   logic [REFILL_GROUPS-1:0][BANKS-1:0] backlogged_groups;
   logic [REFILL_GROUPS-1:0][BANKS-1:0] positive_groups;
@@ -518,7 +526,7 @@ module wdw_sched_drr
   logic charge_cleared;
 
   assign cleared_groups    = cleared_r;
-  assign backlogged_groups = backlogged;
+  assign backlogged_groups = backlogged_r;
   assign positive_groups   = positive_r;
   assign step_cleared      = cleared_groups[product_group_r];
   assign step_backlogged   = backlogged_groups[product_group_r];

@@ -58,7 +58,8 @@ package wdw_sched_pkg;
     ADM_CHECK,
     ADM_DESC,
     ADM_FAIL,
-    ADM_SETTLE
+    ADM_SETTLE,
+    ADM_READ
   } adm_state_e;
 
   typedef enum logic [1:0] {

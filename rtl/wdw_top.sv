@@ -119,11 +119,26 @@ module wdw_top
 
   // fetch and scheduler
   logic         [NUM_QUEUES-1:0]            head_valid;
-  head_info_t   [NUM_QUEUES-1:0]            head_info;
+  logic                                     head_write_valid;
+  logic         [   QUEUE_W-1:0]            head_write_queue;
+  op_e                                      head_write_op;
+  cls_e                                     head_write_cls;
+  key_type_e                                head_write_key_type;
+  logic         [   QUEUE_W-1:0]            head_queue;
+  head_info_t                               head_info;
+  logic         [  TENANT_W-1:0]            head_tenant;
+  logic         [     RID_W-1:0]            head_rid;
+  logic         [NUM_QUEUES-1:0]            queue_enable;
+  logic                                     weight_valid;
+  logic         [   QUEUE_W-1:0]            weight_queue;
+  logic         [           7:0]            weight;
   logic                                     admit_valid;
   logic         [   QUEUE_W-1:0]            admit_queue;
   logic                                     desc_valid;
+  // fetch has checked the reserved and length fields, and the scheduler takes the fields it keeps
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                                    desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [          15:0]            desc_index;
   logic         [NUM_QUEUES-1:0]            cpl_space;
   logic                                     cpl_valid;
@@ -231,6 +246,10 @@ module wdw_top
 
   assign scrubbing = keys_scrubbing || seq_scrubbing || rev_scrubbing;
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_enable
+    assign queue_enable[q] = queue_cfg[q].enable;
+  end
+
   // descriptor fetch starts only after the scrub
   always_comb begin
     fetch_cfg        = global_cfg;
@@ -325,6 +344,9 @@ module wdw_top
       .o_boot_start  (boot_start),
       .o_queue_cfg   (queue_cfg),
       .o_queue_abort (queue_abort),
+      .o_weight_valid(weight_valid),
+      .o_weight_queue(weight_queue),
+      .o_weight      (weight),
       .i_queue_state (queue_state),
       .i_irq_cpl     (irq_cpl),
       .i_irq_err     (irq_err),
@@ -340,40 +362,48 @@ module wdw_top
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
   ) u_fetch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_global_cfg  (fetch_cfg),
-      .i_queue_cfg   (queue_cfg),
-      .i_queue_abort (queue_abort),
-      .o_queue_state (queue_state),
-      .o_irq_cpl     (irq_cpl),
-      .o_irq_err     (irq_err),
-      .i_engine_ready(engine_ready),
-      .o_rd_req_valid(rd_req_valid[RD_DESC]),
-      .i_rd_req_ready(rd_req_ready[RD_DESC]),
-      .o_rd_req      (rd_req[RD_DESC]),
-      .i_rd_valid    (rd_valid[RD_DESC]),
-      .o_rd_ready    (rd_ready[RD_DESC]),
-      .i_rd_data     (rd_data[RD_DESC]),
-      .o_wr_req_valid(wr_req_valid[WR_CPL]),
-      .i_wr_req_ready(wr_req_ready[WR_CPL]),
-      .o_wr_req      (wr_req[WR_CPL]),
-      .o_wr_valid    (wr_valid[WR_CPL]),
-      .i_wr_ready    (wr_ready[WR_CPL]),
-      .o_wr_data     (wr_data[WR_CPL]),
-      .i_wr_rsp_valid(wr_rsp_valid[WR_CPL]),
-      .i_wr_rsp      (wr_rsp[WR_CPL]),
-      .o_head_valid  (head_valid),
-      .o_head_info   (head_info),
-      .i_admit_valid (admit_valid),
-      .i_admit_queue (admit_queue),
-      .o_desc_valid  (desc_valid),
-      .o_desc        (desc),
-      .o_desc_index  (desc_index),
-      .o_cpl_space   (cpl_space),
-      .i_cpl_valid   (cpl_valid),
-      .o_cpl_ready   (cpl_ready),
-      .i_cpl         (cpl)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_global_cfg         (fetch_cfg),
+      .i_queue_cfg          (queue_cfg),
+      .i_queue_abort        (queue_abort),
+      .o_queue_state        (queue_state),
+      .o_irq_cpl            (irq_cpl),
+      .o_irq_err            (irq_err),
+      .i_engine_ready       (engine_ready),
+      .o_rd_req_valid       (rd_req_valid[RD_DESC]),
+      .i_rd_req_ready       (rd_req_ready[RD_DESC]),
+      .o_rd_req             (rd_req[RD_DESC]),
+      .i_rd_valid           (rd_valid[RD_DESC]),
+      .o_rd_ready           (rd_ready[RD_DESC]),
+      .i_rd_data            (rd_data[RD_DESC]),
+      .o_wr_req_valid       (wr_req_valid[WR_CPL]),
+      .i_wr_req_ready       (wr_req_ready[WR_CPL]),
+      .o_wr_req             (wr_req[WR_CPL]),
+      .o_wr_valid           (wr_valid[WR_CPL]),
+      .i_wr_ready           (wr_ready[WR_CPL]),
+      .o_wr_data            (wr_data[WR_CPL]),
+      .i_wr_rsp_valid       (wr_rsp_valid[WR_CPL]),
+      .i_wr_rsp             (wr_rsp[WR_CPL]),
+      .o_head_valid         (head_valid),
+      .o_head_write_valid   (head_write_valid),
+      .o_head_write_queue   (head_write_queue),
+      .o_head_write_op      (head_write_op),
+      .o_head_write_cls     (head_write_cls),
+      .o_head_write_key_type(head_write_key_type),
+      .i_head_queue         (head_queue),
+      .o_head_info          (head_info),
+      .o_head_tenant        (head_tenant),
+      .o_head_rid           (head_rid),
+      .i_admit_valid        (admit_valid),
+      .i_admit_queue        (admit_queue),
+      .o_desc_valid         (desc_valid),
+      .o_desc               (desc),
+      .o_desc_index         (desc_index),
+      .o_cpl_space          (cpl_space),
+      .i_cpl_valid          (cpl_valid),
+      .o_cpl_ready          (cpl_ready),
+      .i_cpl                (cpl)
   );
 
   wdw_dma u_dma (
@@ -436,16 +466,33 @@ module wdw_top
   ) u_sched (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_global_cfg         (global_cfg),
-      .i_queue_cfg          (queue_cfg),
+      .i_slice              (global_cfg.slice),
+      .i_quantum            (global_cfg.quantum[23:0]),
+      .i_sys_rid            (global_cfg.sys_rid),
+      .i_queue_enable       (queue_enable),
+      .i_weight_valid       (weight_valid),
+      .i_weight_queue       (weight_queue),
+      .i_weight             (weight),
       .i_queue_abort        (queue_abort),
       .i_engine_ready       (engine_ready),
+      .i_head_write_valid   (head_write_valid),
+      .i_head_write_queue   (head_write_queue),
+      .i_head_write_op      (head_write_op),
+      .i_head_write_cls     (head_write_cls),
+      .i_head_write_key_type(head_write_key_type),
       .i_head_valid         (head_valid),
+      .o_head_queue         (head_queue),
       .i_head_info          (head_info),
+      .i_head_tenant        (head_tenant),
+      .i_head_rid           (head_rid),
       .o_admit_valid        (admit_valid),
       .o_admit_queue        (admit_queue),
       .i_desc_valid         (desc_valid),
-      .i_desc               (desc),
+      .i_desc_flags         (desc.flags),
+      .i_desc_exp_bits      (desc.exp_bits),
+      .i_desc_in_addr       (desc.in_addr),
+      .i_desc_out_addr      (desc.out_addr),
+      .i_desc_cookie        (desc.cookie),
       .i_desc_index         (desc_index),
       .i_cpl_space          (cpl_space),
       .o_cpl_valid          (cpl_valid),
@@ -862,8 +909,8 @@ module wdw_top
     a_held_key_in_use :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         u_sched.u_admit.held_r[q] && u_sched.u_admit.i_head_valid[q]
-        && u_sched.i_head_info[q].key_handle < GRANULE_W'(NUM_GRANULES)
-        |-> u_keys.uses_r[u_sched.i_head_info[q].key_handle] != '0)
+        && u_fetch.info_r[q].key_handle < GRANULE_W'(NUM_GRANULES)
+        |-> u_keys.uses_r[u_fetch.info_r[q].key_handle] != '0)
     else $error("wdw_top: head of queue %0d held on a key nobody uses", q);
   end
 

@@ -14,46 +14,50 @@ module wdw_sched_formal
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_engine_ready,
-    input logic       [   QUEUES-1:0] i_head_valid,
-    input head_info_t [   QUEUES-1:0] i_head_info,
-    input logic       [   QUEUES-1:0] i_queue_abort,
-    input logic       [   QUEUES-1:0] i_cpl_space,
-    input logic                       i_cpl_ready,
-    input key_chk_e                   i_key_chk,
-    input logic                       i_key_cmd_ready,
-    input logic                       i_key_cmd_done,
-    input status_e                    i_key_cmd_status,
-    input logic                       i_sys_req_valid,
-    input logic       [GRANULE_W-1:0] i_sys_req_handle,
-    input cls_e                       i_sys_req_cls,
-    input logic       [    SLOTS-1:0] i_ctx_done,
-    input status_e    [    SLOTS-1:0] i_ctx_status,
-    input logic       [    SLOTS-1:0] i_ctx_drained,
-    input logic       [    SLOTS-1:0] i_ctx_ready,
-    input logic       [    SLOTS-1:0] i_ctx_last,
-    input logic       [    SLOTS-1:0] i_ctx_zeroed,
-    input logic       [    SLOTS-1:0] i_slot_busy,
-    input logic                       i_dma_err_valid,
-    input dma_err_t                   i_dma_err,
-    input logic                       i_pair_busy,
-    input logic       [SLOT_BITS-1:0] i_pair_slot
+    input logic                        i_engine_ready,
+    input logic                        i_head_write_valid,
+    input logic       [QUEUE_BITS-1:0] i_head_write_queue,
+    input head_info_t                  i_head_write_info,
+    input logic       [    QUEUES-1:0] i_head_valid,
+    input logic                        i_weight_valid,
+    input logic       [QUEUE_BITS-1:0] i_weight_queue,
+    input logic       [           7:0] i_weight,
+    input logic       [    QUEUES-1:0] i_queue_abort,
+    input logic       [    QUEUES-1:0] i_cpl_space,
+    input logic                        i_cpl_ready,
+    input key_chk_e                    i_key_chk,
+    input logic                        i_key_cmd_ready,
+    input logic                        i_key_cmd_done,
+    input status_e                     i_key_cmd_status,
+    input logic                        i_sys_req_valid,
+    input logic       [ GRANULE_W-1:0] i_sys_req_handle,
+    input cls_e                        i_sys_req_cls,
+    input logic       [     SLOTS-1:0] i_ctx_done,
+    input status_e    [     SLOTS-1:0] i_ctx_status,
+    input logic       [     SLOTS-1:0] i_ctx_drained,
+    input logic       [     SLOTS-1:0] i_ctx_ready,
+    input logic       [     SLOTS-1:0] i_ctx_last,
+    input logic       [     SLOTS-1:0] i_ctx_zeroed,
+    input logic       [     SLOTS-1:0] i_slot_busy,
+    input logic                        i_dma_err_valid,
+    input dma_err_t                    i_dma_err,
+    input logic                        i_pair_busy,
+    input logic       [ SLOT_BITS-1:0] i_pair_slot
 );
 
-  // four queues with the weights of the fairness mix
-  global_cfg_t global_cfg;
-  queue_cfg_t [QUEUES-1:0] queue_cfg;
+  // Head summaries as fetch holds them, written one a cycle through its port. The scheduler reads
+  // them by queue, with the queue number as tenant ID.
+  head_info_t [QUEUES-1:0] head_store_r;
+  logic [QUEUES-1:0] head_written_r;
+  logic [QUEUE_BITS-1:0] head_queue;
 
-  always_comb begin
-    global_cfg = '0;
-    global_cfg.slice = SLICE_W'(SLICE);
-    global_cfg.quantum = 32'd64;
-    queue_cfg = '0;
-    for (int q = 0; q < QUEUES; q++) begin
-      queue_cfg[q].enable = 1'b1;
-      queue_cfg[q].weight = (q < 2) ? 8'd1 : 8'(2 * (q - 1));
-      queue_cfg[q].quota  = 5'd4;
-      queue_cfg[q].tenant = 8'(q);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_store_r   <= '0;
+      head_written_r <= '0;
+    end else if (i_head_write_valid) begin
+      head_store_r[i_head_write_queue]   <= i_head_write_info;
+      head_written_r[i_head_write_queue] <= 1'b1;
     end
   end
 
@@ -125,16 +129,33 @@ module wdw_sched_formal
   ) dut (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_global_cfg         (global_cfg),
-      .i_queue_cfg          (queue_cfg),
+      .i_slice              (SLICE_W'(SLICE)),
+      .i_quantum            (24'd64),
+      .i_sys_rid            ('0),
+      .i_queue_enable       ('1),
+      .i_weight_valid       (i_weight_valid),
+      .i_weight_queue       (i_weight_queue),
+      .i_weight             (i_weight),
       .i_queue_abort        (i_queue_abort),
       .i_engine_ready       (i_engine_ready),
+      .i_head_write_valid   (i_head_write_valid),
+      .i_head_write_queue   (i_head_write_queue),
+      .i_head_write_op      (i_head_write_info.op),
+      .i_head_write_cls     (i_head_write_info.cls),
+      .i_head_write_key_type(i_head_write_info.key_type),
       .i_head_valid         (i_head_valid),
-      .i_head_info          (i_head_info),
+      .o_head_queue         (head_queue),
+      .i_head_info          (head_store_r[head_queue]),
+      .i_head_tenant        (TENANT_W'(head_queue)),
+      .i_head_rid           ('0),
       .o_admit_valid        (admit_valid),
       .o_admit_queue        (admit_queue),
       .i_desc_valid         (desc_pipe_r[1]),
-      .i_desc               ('0),
+      .i_desc_flags         ('0),
+      .i_desc_exp_bits      ('0),
+      .i_desc_in_addr       ('0),
+      .i_desc_out_addr      ('0),
+      .i_desc_cookie        ('0),
       .i_desc_index         ('0),
       .i_cpl_space          (i_cpl_space),
       .o_cpl_valid          (),
@@ -189,8 +210,6 @@ module wdw_sched_formal
   // history for the protocol rules
   logic reset_seen_r = 1'b0;
   logic [QUEUES-1:0] taken_r;
-  logic [QUEUES-1:0] head_valid_r;
-  head_info_t [QUEUES-1:0] head_info_r;
   logic [SLOTS-1:0] done_r;
   logic [SLOTS-1:0] last_r;
   logic [SLOTS-1:0] run_r;
@@ -202,8 +221,6 @@ module wdw_sched_formal
 
   always_ff @(posedge i_clk) begin
     reset_seen_r   <= reset_seen_r || !i_rst_n;
-    head_valid_r   <= i_head_valid;
-    head_info_r    <= i_head_info;
     done_r         <= i_ctx_done & resident_r;
     last_r         <= i_ctx_last & resident_r;
     run_r          <= ctx_run;
@@ -224,6 +241,26 @@ module wdw_sched_formal
     assert (reset_seen_r == dut.u_props.reset_seen_r);
     if (reset_seen_r && i_rst_n) begin
       assert (resident_r == dut.u_props.ctx_loaded_r);
+      // the shapes the scheduler keeps and the request of a head under check follow the summaries
+      for (int q = 0; q < QUEUES; q++) begin
+        if (head_written_r[q]) begin
+          assert (head_store_r[q].op inside {[OP_MODEXP : OP_KEY_DELETE]});
+          assert (head_store_r[q].cls != CLS_NONE);
+          assert (head_store_r[q].key_type inside {[KT_NONE : KT_X25519_PRIV]});
+        end else begin
+          assert (head_store_r[q] == '0);
+        end
+        assert (dut.need_r[q] == head_need(
+            head_store_r[q].op, head_store_r[q].cls, head_store_r[q].key_type
+        ));
+      end
+      if (dut.adm_kind_r == KIND_ADMIT && !dut.u_admit.adm_lost_r
+          && (dut.adm_state_r == ADM_CHECK || (dut.adm_state_r == ADM_DESC && dut.u_admit.take_r)))
+      begin
+        assert (key_chk.op == head_store_r[dut.adm_queue_r].op);
+        assert (key_chk.cls == head_store_r[dut.adm_queue_r].cls);
+        assert (key_chk.key_type == head_store_r[dut.adm_queue_r].key_type);
+      end
 `ifdef CHECK_ADMIT
       assert (dut.adm_state_r != ADM_DESC || dut.u_admit.take_r || desc_pipe_r != '0);
       assert (dut.adm_state_r != ADM_CHECK || (dut.adm_kind_r != KIND_UNMARK
@@ -237,19 +274,17 @@ module wdw_sched_formal
     if (!reset_seen_r) assume (!i_rst_n);
 
     // A head can fall in any cycle, because fetch drops it when its queue is disabled or halted,
-    // and a taken head falls in the next cycle. The contents of a head change only while it is
-    // not valid. The key handle is left free, which only adds behaviour and saves its history
-    // flops.
+    // and a taken head falls in the next cycle. Fetch writes a summary only into a queue whose
+    // head is not valid, and offers a head only after its summary is written.
+    if (i_head_write_valid) begin
+      assume (i_head_write_info.op inside {[OP_MODEXP : OP_KEY_DELETE]});
+      assume (i_head_write_info.cls != CLS_NONE);
+      assume (i_head_write_info.key_type inside {[KT_NONE : KT_X25519_PRIV]});
+      assume (!i_head_valid[i_head_write_queue]);
+    end
     for (int q = 0; q < QUEUES; q++) begin
-      assume (i_head_info[q].op inside {[OP_MODEXP : OP_KEY_DELETE]});
-      assume (i_head_info[q].cls != CLS_NONE);
-      assume (i_head_info[q].key_type inside {[KT_NONE : KT_X25519_PRIV]});
       if (taken_r[q]) assume (!i_head_valid[q]);
-      if (reset_seen_r && head_valid_r[q] && i_head_valid[q]) begin
-        assume (i_head_info[q].op == head_info_r[q].op && i_head_info[q].cls == head_info_r[q].cls);
-        assume (i_head_info[q].key_type == head_info_r[q].key_type);
-        assume (i_head_info[q].key_in_buffer == head_info_r[q].key_in_buffer);
-      end
+      if (i_head_valid[q]) assume (head_written_r[q]);
     end
 
     // start-up setups are requested until accepted, and the engine stays ready once it is

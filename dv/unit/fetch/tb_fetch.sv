@@ -82,7 +82,7 @@ module tb_fetch
   global_cfg_t                   global_cfg;
   queue_cfg_t   [NUM_QUEUES-1:0] queue_cfg;
   queue_state_t [NUM_QUEUES-1:0] queue_state;
-  head_info_t   [NUM_QUEUES-1:0] head_info;
+  head_info_t                    head_info;
   dma_req_t                      rd_req;
   dma_rdata_t                    rd_data;
   dma_req_t                      wr_req;
@@ -120,7 +120,7 @@ module tb_fetch
   assign o_state_cpl_write_fail = queue_state[i_state_queue].cpl_write_fail;
   assign o_state_fetch_fail = queue_state[i_state_queue].fetch_fail;
   assign o_state_busy = queue_state[i_state_queue].busy;
-  assign o_state_op = head_info[i_state_queue].op;
+  assign o_state_op = head_info.op;
 
   assign o_rd_req_addr = rd_req.addr;
   assign o_rd_req_nbytes = rd_req.nbytes;
@@ -146,40 +146,48 @@ module tb_fetch
       .WDW_HAS_4096  (WDW_HAS_4096),
       .WDW_HAS_X25519(WDW_HAS_X25519)
   ) u_fetch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_global_cfg  (global_cfg),
-      .i_queue_cfg   (queue_cfg),
-      .i_queue_abort (i_queue_abort),
-      .o_queue_state (queue_state),
-      .o_irq_cpl     (o_irq_cpl),
-      .o_irq_err     (o_irq_err),
-      .i_engine_ready(i_engine_ready),
-      .o_rd_req_valid(o_rd_req_valid),
-      .i_rd_req_ready(i_rd_req_ready),
-      .o_rd_req      (rd_req),
-      .i_rd_valid    (i_rd_valid),
-      .o_rd_ready    (o_rd_ready),
-      .i_rd_data     (rd_data),
-      .o_wr_req_valid(o_wr_req_valid),
-      .i_wr_req_ready(i_wr_req_ready),
-      .o_wr_req      (wr_req),
-      .o_wr_valid    (o_wr_valid),
-      .i_wr_ready    (i_wr_ready),
-      .o_wr_data     (wr_data),
-      .i_wr_rsp_valid(i_wr_rsp_valid),
-      .i_wr_rsp      (wr_rsp),
-      .o_head_valid  (o_head_valid),
-      .o_head_info   (head_info),
-      .i_admit_valid (i_admit_valid),
-      .i_admit_queue (i_admit_queue),
-      .o_desc_valid  (o_desc_valid),
-      .o_desc        (desc),
-      .o_desc_index  (o_desc_index),
-      .o_cpl_space   (o_cpl_space),
-      .i_cpl_valid   (i_cpl_valid),
-      .o_cpl_ready   (o_cpl_ready),
-      .i_cpl         (cpl)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_global_cfg         (global_cfg),
+      .i_queue_cfg          (queue_cfg),
+      .i_queue_abort        (i_queue_abort),
+      .o_queue_state        (queue_state),
+      .o_irq_cpl            (o_irq_cpl),
+      .o_irq_err            (o_irq_err),
+      .i_engine_ready       (i_engine_ready),
+      .o_rd_req_valid       (o_rd_req_valid),
+      .i_rd_req_ready       (i_rd_req_ready),
+      .o_rd_req             (rd_req),
+      .i_rd_valid           (i_rd_valid),
+      .o_rd_ready           (o_rd_ready),
+      .i_rd_data            (rd_data),
+      .o_wr_req_valid       (o_wr_req_valid),
+      .i_wr_req_ready       (i_wr_req_ready),
+      .o_wr_req             (wr_req),
+      .o_wr_valid           (o_wr_valid),
+      .i_wr_ready           (i_wr_ready),
+      .o_wr_data            (wr_data),
+      .i_wr_rsp_valid       (i_wr_rsp_valid),
+      .i_wr_rsp             (wr_rsp),
+      .o_head_valid         (o_head_valid),
+      .o_head_write_valid   (),
+      .o_head_write_queue   (),
+      .o_head_write_op      (),
+      .o_head_write_cls     (),
+      .o_head_write_key_type(),
+      .i_head_queue         (i_state_queue),
+      .o_head_info          (head_info),
+      .o_head_tenant        (),
+      .o_head_rid           (),
+      .i_admit_valid        (i_admit_valid),
+      .i_admit_queue        (i_admit_queue),
+      .o_desc_valid         (o_desc_valid),
+      .o_desc               (desc),
+      .o_desc_index         (o_desc_index),
+      .o_cpl_space          (o_cpl_space),
+      .i_cpl_valid          (i_cpl_valid),
+      .o_cpl_ready          (o_cpl_ready),
+      .i_cpl                (cpl)
   );
 
 endmodule

@@ -201,22 +201,22 @@ class Bench {
                 (unsigned long)r->wdw_sched__DOT__held_r, (unsigned long)r->wdw_sched__DOT__u_admit__DOT__probed_r,
                 (unsigned long)r->wdw_sched__DOT__positive, r->wdw_sched__DOT__cand_valid,
                 r->wdw_sched__DOT__cand_queue);
-    std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__u_bankless__DOT__state_r,
-                (unsigned long)r->wdw_sched__DOT__u_admit__DOT__committed_r, r->wdw_sched__DOT__kc_busy_r,
-                r->wdw_sched__DOT__kc_valid_r, r->wdw_sched__DOT__u_admit__DOT__adm_settle_r);
+    std::printf("bl_state %d committed %016lx kc_busy %d kc_valid %d settle %d\n", r->wdw_sched__DOT__u_keycmd__DOT__u_bankless__DOT__state_r,
+                (unsigned long)r->wdw_sched__DOT__u_admit__DOT__committed_r, r->wdw_sched__DOT__kc_busy,
+                r->wdw_sched__DOT__u_keycmd__DOT__kc_valid_r, r->wdw_sched__DOT__u_admit__DOT__adm_settle_r);
     for (int s = 0; s < kSlots; s++)
       std::printf("slot %d state %d stub %d done %d load %d rem %d run %d\n", s,
-                  r->wdw_sched__DOT__slot_state_r[s], slot_[s].state, slot_[s].done, slot_[s].load,
+                  r->wdw_sched__DOT__slot_state[s], slot_[s].state, slot_[s].done, slot_[s].load,
                   slot_[s].remaining, (dut_->o_ctx_run >> s) & 1);
     for (int q = 0; q < 8; q++)
       std::printf("queue %d ring %zu outstanding %d\n", q, ring_[q].size(), outstanding_[q]);
-    std::printf("completion buffer %d request %d\n", r->wdw_sched__DOT__u_cpl__DOT__count_r,
-                r->wdw_sched__DOT__u_cpl__DOT__out_valid_r);
+    std::printf("completion buffer %d request %d\n", r->wdw_sched__DOT__u_retire__DOT__u_cpl__DOT__count_r,
+                r->wdw_sched__DOT__u_retire__DOT__u_cpl__DOT__out_valid_r);
     std::printf("run %02x drain %02x claim %02x ready %02x eligible %02x expiry %d live %02x ctx ready %02x\n",
-                r->wdw_sched__DOT__u_swap__DOT__run_r, r->wdw_sched__DOT__u_swap__DOT__drain_r,
-                r->wdw_sched__DOT__u_swap__DOT__claim_r, r->wdw_sched__DOT__u_swap__DOT__ready,
-                r->wdw_sched__DOT__u_swap__DOT__eligible, r->wdw_sched__DOT__u_swap__DOT__expiry_r,
-                r->wdw_sched__DOT__u_swap__DOT__i_live, dut_->i_ctx_ready);
+                r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__run_r, r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__drain_r,
+                r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__claim_r, r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__ready,
+                r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__eligible, r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__expiry_r,
+                r->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__i_live, dut_->i_ctx_ready);
   }
 
   void deficits() {
@@ -226,7 +226,7 @@ class Bench {
     }
   }
 
-  int slot_state(int s) const { return dut_->rootp->wdw_sched__DOT__slot_state_r[s]; }
+  int slot_state(int s) const { return dut_->rootp->wdw_sched__DOT__slot_state[s]; }
   int segs_of_slot(int s) const { return slot_[s].seg_mask; }
 
   bool idle() const {
@@ -256,7 +256,10 @@ class Bench {
   bool dma_err_now_ = false;
   int dma_err_tag_ = 0;
   int head_seen_[kQueues] = {};
-  int shadow_[kQueues][4] = {};
+  int head_written_[kQueues] = {};
+  int weight_written_[kQueues] = {};
+  int write_pointer_ = 0;
+  bool weights_written_ = false;
   long reserve_free_since_ = -1;
   bool refilling_seen_ = false;
   bool first_refill_checked_ = false;
@@ -275,43 +278,69 @@ class Bench {
 
   // fetch offers a head only while its queue's completion ring has an entry left for the record
   // of every job taken from it and of this one
+  // The driver writes every weight before it enables a queue. Fetch offers a head once it has
+  // written the head's summary, and only while its queue's completion ring has an entry left for
+  // the record of every job taken from it and of this one.
+  bool queue_enabled(int q) const {
+    return enable_[q] && flicker_off_[q] == 0 && weights_written_;
+  }
+
   bool head_valid(int q) const {
     bool room = cpl_room_[q] < 0 || outstanding_[q] < cpl_room_[q];
-    return enable_[q] && flicker_off_[q] == 0 && !ring_[q].empty() && gap_[q] == 0 &&
-           outstanding_[q] < quota_[q] && room;
+    return queue_enabled(q) && !ring_[q].empty() && gap_[q] == 0 &&
+           outstanding_[q] < quota_[q] && room && head_written_[q] == head_info(q);
+  }
+
+  int head_info(int q) const {
+    if (ring_[q].empty()) return 0;
+    const Job& j = ring_[q].front();
+    return (j.op << 15) | (j.cls << 12) | (j.key_type << 8) | (j.key_in_buffer << 7) | j.handle;
   }
 
   void drive() {
-    // global configuration: quantum [31:0], slice [63:32], sys_rid [79:64]
-    set_bits(dut_->i_global_cfg, 0, 32, sc_.quantum);
-    set_bits(dut_->i_global_cfg, 32, 32, sc_.slice);
-    set_bits(dut_->i_global_cfg, 64, 16, 0x55aa);
-    for (int q = 0; q < kQueues; q++) {
-      int base = q * 207;
-      int enabled = enable_[q] && flicker_off_[q] == 0;
-      if (shadow_[q][0] != enabled || shadow_[q][1] != tenant_[q] || shadow_[q][2] != quota_[q] ||
-          shadow_[q][3] != weight_[q] || cycle_ < 2) {
-      shadow_[q][0] = enabled;
-      shadow_[q][1] = tenant_[q];
-      shadow_[q][2] = quota_[q];
-      shadow_[q][3] = weight_[q];
-      set_bits(dut_->i_queue_cfg, base + 0, 1, 0);
-      set_bits(dut_->i_queue_cfg, base + 1, 1, enable_[q] && flicker_off_[q] == 0);
-      set_bits(dut_->i_queue_cfg, base + 2, 16, 0x1000 + q);
-      set_bits(dut_->i_queue_cfg, base + 18, 8, tenant_[q]);
-      set_bits(dut_->i_queue_cfg, base + 26, 5, quota_[q]);
-      set_bits(dut_->i_queue_cfg, base + 31, 8, weight_[q]);
+    dut_->i_quantum = sc_.quantum;
+    dut_->i_slice = sc_.slice;
+    dut_->i_sys_rid = 0x55aa;
+
+    // one weight and one head summary written a cycle, as wdw_csr and fetch write them
+    dut_->i_weight_valid = 0;
+    dut_->i_head_write_valid = 0;
+    bool weight_sent = false, head_sent = false;
+    for (int i = 0; i < kQueues; i++) {
+      int q = (write_pointer_ + i) % kQueues;
+      if (!weight_sent && cycle_ >= 2 && weight_written_[q] != weight_[q]) {
+        dut_->i_weight_valid = 1;
+        dut_->i_weight_queue = q;
+        dut_->i_weight = weight_[q];
+        weight_written_[q] = weight_[q];
+        weight_sent = true;
       }
+      if (!head_sent && cycle_ >= 2 && head_written_[q] != head_info(q) && !head_valid(q)) {
+        int info = head_info(q);
+        dut_->i_head_write_valid = 1;
+        dut_->i_head_write_queue = q;
+        dut_->i_head_write_op = (info >> 15) & 0xf;
+        dut_->i_head_write_cls = (info >> 12) & 0x7;
+        dut_->i_head_write_key_type = (info >> 8) & 0xf;
+        head_written_[q] = info;
+        head_sent = true;
+      }
+    }
+    write_pointer_ = (write_pointer_ + 1) % kQueues;
+    if (!weights_written_ && !weight_sent && cycle_ >= 2) weights_written_ = true;
+
+    for (int q = 0; q < kQueues; q++) {
+      set_bits(dut_->i_queue_enable, q, 1, queue_enabled(q));
       bool hv = head_valid(q);
       set_bits(dut_->i_head_valid, q, 1, hv);
       head_seen_[q] = hv;
-      int info = 0;
-      if (!ring_[q].empty()) {
-        const Job& j = ring_[q].front();
-        info = (j.op << 15) | (j.cls << 12) | (j.key_type << 8) | (j.key_in_buffer << 7) | j.handle;
-      }
-      set_bits(dut_->i_head_info, q * 19, 19, info);
     }
+
+    // the summary and queue identity of the queue the scheduler reads
+    int read_queue = dut_->o_head_queue;
+    dut_->i_head_info = head_info(read_queue);
+    dut_->i_head_tenant = tenant_[read_queue];
+    dut_->i_head_rid = 0x1000 + read_queue;
     uint64_t abort = 0;
     for (int q : abort_at_) abort |= uint64_t(1) << q;
     dut_->i_queue_abort = abort;
@@ -320,9 +349,11 @@ class Bench {
 
     dut_->i_desc_valid = desc_now_;
     if (desc_now_) {
-      for (int w = 0; w < 16; w++) dut_->i_desc[w] = 0;
-      set_bits(dut_->i_desc, 256, 64, desc_job_.cookie);
-      set_bits(dut_->i_desc, 64, 64, desc_job_.cookie << 4);
+      dut_->i_desc_flags = 0;
+      dut_->i_desc_exp_bits = 0;
+      dut_->i_desc_in_addr = desc_job_.cookie << 4;
+      dut_->i_desc_out_addr = 0;
+      dut_->i_desc_cookie = desc_job_.cookie;
       dut_->i_desc_index = desc_job_.index;
     }
 
@@ -681,7 +712,7 @@ class Bench {
         finish_wait_[s] = 0;
       }
     }
-    cpl_buffer_most_ = std::max(cpl_buffer_most_, int(root->wdw_sched__DOT__u_cpl__DOT__count_r));
+    cpl_buffer_most_ = std::max(cpl_buffer_most_, int(root->wdw_sched__DOT__u_retire__DOT__u_cpl__DOT__count_r));
 
     // admissions whose head fell during the key check or in the cycle of the take
     int adm_queue = root->wdw_sched__DOT__adm_queue_r;
