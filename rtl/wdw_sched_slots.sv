@@ -179,8 +179,10 @@ module wdw_sched_slots
 
   // slot records
   logic adm_split;
+  logic [SLOT_BITS-1:0] sys_slot;
 
   assign adm_split = crt_split(i_adm_head.op, i_adm_head.cls, i_adm_head.key_type);
+  assign sys_slot  = i_adm_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,26 +233,26 @@ module wdw_sched_slots
 
       // admission of a start-up key setup
       if (i_sys_take) begin
-        slot_state_r[i_adm_slot]          <= SLOT_BEGIN;
-        slot_cmd_pend_r[i_adm_slot]       <= 1'b1;
-        slot_gen_r[i_adm_slot]            <= slot_gen_r[i_adm_slot] + GEN_W'(1);
-        slot_job_r[i_adm_slot]            <= '0;
-        slot_job_r[i_adm_slot].gen        <= slot_gen_r[i_adm_slot] + GEN_W'(1);
-        slot_job_r[i_adm_slot].seg_mask   <= NUM_SEGS'(i_adm_mask);
-        slot_job_r[i_adm_slot].cls        <= i_sys_cls;
-        slot_job_r[i_adm_slot].op         <= OP_SYS_SETUP;
-        slot_job_r[i_adm_slot].key_handle <= i_sys_handle;
-        slot_job_r[i_adm_slot].sys        <= 1'b1;
-        slot_key_type_r[i_adm_slot]       <= KT_MOD;
-        slot_uses_key_r[i_adm_slot]       <= 1'b0;
-        slot_lock_r[i_adm_slot]           <= 1'b0;
-        slot_setup_r[i_adm_slot]          <= 1'b1;
-        slot_started_r[i_adm_slot]        <= 1'b0;
-        slot_stop_r[i_adm_slot]           <= 1'b0;
-        slot_fixed_r[i_adm_slot]          <= 1'b0;
-        slot_status_r[i_adm_slot]         <= ST_OK;
-        slot_end_ok_r[i_adm_slot]         <= 1'b0;
-        slot_split_r[i_adm_slot]          <= 1'b0;
+        slot_state_r[sys_slot]          <= SLOT_BEGIN;
+        slot_cmd_pend_r[sys_slot]       <= 1'b1;
+        slot_gen_r[sys_slot]            <= slot_gen_r[sys_slot] + GEN_W'(1);
+        slot_job_r[sys_slot]            <= '0;
+        slot_job_r[sys_slot].gen        <= slot_gen_r[sys_slot] + GEN_W'(1);
+        slot_job_r[sys_slot].seg_mask   <= NUM_SEGS'(i_adm_mask);
+        slot_job_r[sys_slot].cls        <= i_sys_cls;
+        slot_job_r[sys_slot].op         <= OP_SYS_SETUP;
+        slot_job_r[sys_slot].key_handle <= i_sys_handle;
+        slot_job_r[sys_slot].sys        <= 1'b1;
+        slot_key_type_r[sys_slot]       <= KT_MOD;
+        slot_uses_key_r[sys_slot]       <= 1'b0;
+        slot_lock_r[sys_slot]           <= 1'b0;
+        slot_setup_r[sys_slot]          <= 1'b1;
+        slot_started_r[sys_slot]        <= 1'b0;
+        slot_stop_r[sys_slot]           <= 1'b0;
+        slot_fixed_r[sys_slot]          <= 1'b0;
+        slot_status_r[sys_slot]         <= ST_OK;
+        slot_end_ok_r[sys_slot]         <= 1'b0;
+        slot_split_r[sys_slot]          <= 1'b0;
       end
 
       // descriptor of an admitted job
