@@ -55,10 +55,11 @@ ifeq ($(WDW_BLOCK),ring_seg)
   export CORE_UTILIZATION = 12
 endif
 
-# The scheduler has 16,123 ports, the heads and configuration of 64 queues among them, and needs
-# a die edge of about 1,550 um for them at the default pin pitch.
+# The scheduler reads head summaries and queue registers by queue, so its 1,404 ports need about
+# 140 um of die edge at the default pin pitch. A core of its 55,600 cells and 16 register files at
+# the common utilization has about 750 um, so it is sized for its cells like the other units.
 ifeq ($(WDW_BLOCK),sched)
-  export CORE_UTILIZATION = 7
+  export CORE_UTILIZATION = 40
 endif
 
 # The DMA unit's second layout missed fast-corner hold by 7.8 ps on register-file write data,
