@@ -551,12 +551,12 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - ``make synth-ring``
      - f3b22d9
    * - wdw_sched
-     - 57,467
+     - 55,574
      - 16
-     - 10,403
-     - +571 ps
+     - 10,553
+     - +963.6 ps
      - ``make synth-sched``
-     - c519f84
+     - 10b2432
    * - wdw_dma
      - 27,791
      - 4
@@ -863,8 +863,13 @@ routed layout.
 
 The gate-level check passed on the routed netlist of the segment.
 
+The layouts below are of the scheduler before commit 10b2432, which reads
+head summaries and queue registers by queue (1,404 ports), writes its
+register files only from flops inside the unit and sizes its core at 40 %
+utilization. That unit has not been laid out yet.
+
 The scheduler (58,218 cells and 16 RAM macros after synthesis on this RTL)
-has 16,123 ports, so its core is sized for the pins at 7 % utilization, a
+had 16,123 ports, so its core is sized for the pins at 7 % utilization, a
 die of about 387 by 387 um. Neither of its two layouts was routed. Clock tree
 synthesis builds one tree for the 32 clock pins of the RAM macros and one for
 the 4,661 flops, and across this die the macro tree arrives at about 715 ps
@@ -879,9 +884,7 @@ repair to the step after global routing (``SKIP_CTS_REPAIR_TIMING=1``). Its
 worst setup slack after clock tree synthesis was +243.6 ps at the slow corner
 on placement parasitics, and global routing failed with congestion: 241
 overflowing edges, 147 of them on M6, at a mean usage of 6.9 %. The
-scheduler also has no gate-level testbench yet. Closing it needs flops inside
-the unit in front of the register files' write data, a macro tree balanced
-with the flops' tree and a pin placement that spreads the ports' routing.
+scheduler had no gate-level testbench then.
 
 .. list-table:: Scheduler, second layout after clock tree synthesis (``make pnr-sched``, RTL of ba2a0d3)
    :header-rows: 1

@@ -55,7 +55,10 @@ new address only after the previous response has been accepted.
      - CTRL.ENABLE, boot base, length and SYS_RID, SLICE, QUANTUM
    * - ``o_queue_cfg[q]``
      - fetch, sched
-     - ring and completion-ring registers, TAIL, CPL_HEAD, WEIGHT, QUOTA, tenant, requester ID, ENABLE, IRQ_EN
+     - ring and completion-ring registers, TAIL, CPL_HEAD, WEIGHT, QUOTA, tenant, requester ID, ENABLE, IRQ_EN. The scheduler takes only ENABLE of every queue
+   * - ``o_weight_valid``, ``o_weight_queue``, ``o_weight``
+     - sched
+     - a write of WEIGHT, in the cycle the register takes it, so the scheduler's copy changes on the same clock edge
    * - ``o_queue_abort[q]``
      - fetch, sched
      - one-cycle pulse on a write of 1 to CTRL.ABORT, and in the cycle after ERROR.CPL_WRITE_FAIL of the queue rises
@@ -125,15 +128,21 @@ for the next descriptor while the record waits for the completion ring.
    * - ``o_wr_req``, ``o_wr_data``, ``i_wr_rsp``
      - dma ``WR_CPL``
      - one 16-byte completion record per request
-   * - ``o_head_valid[q]``, ``o_head_info[q]``
+   * - ``o_head_valid[q]``
      - sched
-     - queue q has a checked head (enabled, engine ready, below QUOTA, a completion entry free for it) with this summary (operation, class, key type, KEY_IN_BUFFER, handle). It can fall in any cycle
+     - queue q has a checked head (enabled, engine ready, below QUOTA, a completion entry free for it). It can fall in any cycle
+   * - ``o_head_write_valid``, ``o_head_write_queue``, ``o_head_write_op``, ``o_head_write_cls``, ``o_head_write_key_type``
+     - sched
+     - a descriptor enters the head buffer of the queue, in the cycle before its summary is stored and before ``o_head_valid[q]`` can rise, so the scheduler keeps the shape of every head current
+   * - ``i_head_queue``, ``o_head_info``, ``o_head_tenant``, ``o_head_rid``
+     - sched
+     - the summary (operation, class, key type, KEY_IN_BUFFER, handle) of the head of queue ``i_head_queue`` with the queue's tenant ID and requester ID, combinational from flops in the same cycle
    * - ``i_admit_valid``, ``i_admit_queue``
      - sched
      - the scheduler takes the head of the queue, only in a cycle in which ``o_head_valid[q]`` is high. ``o_head_valid[q]`` falls in the next cycle
    * - ``o_desc_valid``, ``o_desc``, ``o_desc_index``
      - sched
-     - the admitted descriptor and its ring index, exactly two cycles after ``i_admit_valid``
+     - the admitted descriptor and its ring index, exactly two cycles after ``i_admit_valid``. The scheduler takes the flags, EXP_BITS, both addresses and the cookie
    * - ``i_cpl_valid``, ``o_cpl_ready``, ``i_cpl``
      - sched
      - completion request {queue, index, cookie, status}
@@ -275,11 +284,28 @@ charges lane-cycles, stops jobs on aborts and DMA errors, retires them and
 queues their completion records for wdw_fetch. It also admits the start-up
 key setups that wdw_keys asks for.
 
-The unit is split into ``wdw_sched_admit`` (admission steps and per-queue
-head flags), ``wdw_sched_drr`` (deficits, eligibility, admission pointer,
-reservation and refill), ``wdw_sched_swap`` (slice timer, hand-over of
-segments and lane-cycle accounts), ``wdw_sched_bankless`` (jobs that run in
-the key store alone) and ``wdw_sched_cpl`` (the completion buffer).
+``wdw_sched`` itself keeps the head shapes and weights, merges the two
+contexts of a split sign and connects the modules below by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contains
+   * - ``wdw_sched_admit``
+     - admission steps, per-queue head flags, probe and release picks, key marks
+   * - ``wdw_sched_drr``
+     - deficits and ranks, eligibility, admission pointer, reservation, refill
+   * - ``wdw_sched_slots``
+     - slot records, context starts, descriptor and record stores
+   * - ``wdw_sched_retire``
+     - retirement, key uses, completion pushes, and ``wdw_sched_cpl`` (the completion buffer)
+   * - ``wdw_sched_keycmd``
+     - key commands, and ``wdw_sched_bankless`` (jobs that run in the key store alone)
+   * - ``wdw_sched_slices``
+     - hand-over summaries, ring joins, statistics events, and ``wdw_sched_swap`` (slice timer, hand-over of segments and lane-cycle accounts)
+
 Per-queue flags (deficit sign, eligibility, held and taken) are in flops, and
 every choice over the queues is a rotating priority encoder built as a
 binary tree over those flags, so nothing searches a RAM. The deficits
@@ -292,15 +318,33 @@ themselves are in register files, described below.
    * - Signals
      - Peer
      - Meaning
-   * - ``i_head_valid[q]``, ``i_head_info[q]``
+   * - ``i_queue_enable[q]``
+     - csr
+     - CTRL.ENABLE of every queue
+   * - ``i_weight_valid``, ``i_weight_queue``, ``i_weight``
+     - csr
+     - a WEIGHT write, stored in the unit's copy on the edge at which wdw_csr stores it
+   * - ``i_slice``, ``i_quantum``, ``i_sys_rid``
+     - csr
+     - SLICE, QUANTUM and SYS_RID
+   * - ``i_queue_abort[q]``
+     - csr
+     - abort pulse of every queue
+   * - ``i_head_valid[q]``
      - fetch
-     - checked head summaries
+     - queue q has a checked head
+   * - ``i_head_write_valid``, ``i_head_write_queue``, ``i_head_write_op``, ``i_head_write_cls``, ``i_head_write_key_type``
+     - fetch
+     - a descriptor enters a head buffer. The unit stores the shape of the head (no bank, one segment, a pair or all four) on the same edge as fetch stores the summary
+   * - ``o_head_queue``, ``i_head_info``, ``i_head_tenant``, ``i_head_rid``
+     - fetch
+     - read by queue of a head summary with its queue's tenant ID and requester ID, answered in the same cycle. ``o_head_queue`` comes from a flop
    * - ``o_admit_valid``, ``o_admit_queue``
      - fetch
      - take the head of a queue, for admission or for a key-check failure
-   * - ``i_desc_valid``, ``i_desc``, ``i_desc_index``
+   * - ``i_desc_valid``, ``i_desc_flags``, ``i_desc_exp_bits``, ``i_desc_in_addr``, ``i_desc_out_addr``, ``i_desc_cookie``, ``i_desc_index``
      - fetch
-     - the taken descriptor, two cycles later
+     - the fields of the taken descriptor that the unit keeps, two cycles after the take
    * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
      - fetch
      - completion requests from the completion buffer
@@ -338,11 +382,49 @@ themselves are in register files, described below.
      - fwd, rev, keys
      - the slot retires, drop its state
 
-Admission handles one head at a time, and one read of the head summaries,
-tenants and requester IDs serves the release of a mark, the candidate and the
-probe. The key check request that this read builds also describes the head
-when it is taken, so the slot record is filled from it without a second read
-by queue. A head is first probed with a key check. A head whose key is locked, or a KEY_SETUP
+Only what the DRR unit needs in every cycle reaches the unit in parallel:
+head valid, ENABLE and the abort pulse of every queue. The shape of every
+head and the weight of every queue are kept in flops here, and everything
+else is read by queue when a head is admitted, 1,404 port bits in all. The
+table below gives the cycles a change needs to reach the scheduler, counted
+from the clock edge at which its source register changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Change
+     - Cycles
+     - Path
+   * - a head enters or leaves a head buffer
+     - 0
+     - the shape is stored on the edge at which fetch stores the summary, and ``i_head_valid[q]`` comes from the head-buffer state
+   * - WEIGHT
+     - 0
+     - the copy is written on the edge at which wdw_csr writes the register
+   * - ENABLE, ABORT
+     - 0
+     - ``i_queue_enable`` and ``i_queue_abort`` in parallel
+   * - TENANT, requester ID, QUOTA
+     - 0
+     - TENANT is written only while the queue is idle and has no head, so the read at admission always returns the value the head was fetched under. QUOTA acts in fetch alone
+   * - SLICE, QUANTUM, SYS_RID
+     - 0
+     - in parallel. SYS_RID is registered once more before the store, and QUANTUM waits for its registered triple as before
+
+Every rule of the interface document for requests that meet holds as
+before: a QUOTA, WEIGHT, TENANT or ENABLE write, an abort, and a head that
+arrives or falls during its admission have the same outcome, because each of
+them reaches the scheduler in the cycle it did when the whole configuration
+and every head summary were ports.
+
+Admission handles one head at a time. A candidate or a probe names its queue
+in ``ADM_IDLE`` and reads the head's summary, tenant and requester ID in the
+next step, ``ADM_READ``, which sends the key check. A head that falls in that
+step, or a set reserved meanwhile, ends the admission before a check is sent.
+This step adds one cycle to every admission. The key check request that the
+read builds also describes the head when it is taken, so the slot record is
+filled from it without a second read by queue. A head is first probed with a key check. A head whose key is locked, or a KEY_SETUP
 or KEY_DELETE that waits for the use count, is marked held and left out of the pointer, the
 reservation and the refill until a key is released. A key release in the
 cycle a check is sent or answered makes a WAIT answer stale, so that head is
@@ -373,8 +455,8 @@ This keeps the time from issue to completion of a constant-time job
 independent of the slice phase.
 
 A head can fall in any cycle, when its queue is disabled or halted. An
-admission whose head falls during its key check, or in the cycle of its
-take, is dropped. The take is not made, so no slot is written and the
+admission whose head falls during its read or key check, or in the cycle
+of its take, is dropped. The take is not made, so no slot is written and the
 bank set stays free, the key use is acquired only with the take, and a mark
 that the check left on a key is released with an ``OP_NONE`` check like that
 of any dropped head.
@@ -424,8 +506,9 @@ retires only if its queue shows space, and otherwise stays in its slot.
 
 Retirement takes one slot per cycle. It pulses ``o_ctx_retire`` and
 ``o_flush_valid``, releases the key use and pushes the completion record in
-the next cycle, when the record store has answered. The buffer counts that
-record as held from the retirement on.
+the next cycle, when the record store has answered. A push is staged in
+flops and enters the buffer one cycle later. The buffer counts that record
+as held from the retirement on, and a staged push as held until it lands.
 Start-up setups push no record and answer ``o_sys_done`` instead. KEY_DELETE
 and the KEY_SETUP of EC_PRIV and X25519_PRIV keys need no bank. They go
 through ``wdw_sched_bankless``, which sends the key command (the blob read
@@ -486,52 +569,27 @@ admission of a start-up setup) and read at a context start or a key command.
 A key command that would read in the cycle of a context start waits one
 cycle, and its tenant, requester ID and blob address come from the store in
 the cycle after the take. Index and cookie are in two more register files,
-read at retirement. The handle that a key check marked is kept for each queue
-in one register file and read when the mark is released.
+read at retirement. The handle and tenant that a key check marked are kept
+for each queue in one register file and read when the mark is released.
+
+No write port of a register file in the unit is driven from an input port
+without a flop between them. The descriptor, its index and cookie are
+registered when they arrive and written one cycle later, and the slot leaves
+``SLOT_DESC`` on that same edge, so a context start or key command never
+reads a word that is still being written. A key mark is written in the cycle
+after the check answer, and the next release can only read it from
+``ADM_IDLE`` after ``ADM_SETTLE``. A refill step writes a deficit with the
+backlog of the cycle before. The completion buffer writes a staged push.
 
 The completion buffer keeps the queue and the rest of each record in a
 register file (two fakeregfile_64x64), and its order entries hold the queue
 and the store index.
 
-The scheduler is synthesized on its own by make synth-sched. The split by
-module below comes from the same flow with ``SYNTH_HIERARCHICAL=1``, which
-keeps the module boundaries and so counts more cells than the flat run (the
-small ``wdw_sched_bankless`` is merged into ``wdw_sched`` there). Before is the
-unit of commit 9acfd41, with whole slot records and the key marks in flops and
-the products formed bit by bit, and after is the unit as described here.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 46 15 15
-
-   * - Module
-     - Contains
-     - Cells before
-     - Cells after
-   * - ``wdw_sched``
-     - slot records, lookups by the queue of each slot, retirement, key commands, bankless jobs
-     - 30,779
-     - 11,833
-   * - ``wdw_sched_drr``
-     - deficits and ranks, eligibility, 64-way picks, reservation, refill with eight weight x quantum products
-     - 27,568
-     - 25,636
-   * - ``wdw_sched_admit``
-     - admission steps, per-queue head flags, probe and release picks
-     - 10,267
-     - 9,635
-   * - ``wdw_sched_cpl``
-     - completion buffer, 40 entries with a queue lookup each
-     - 8,866
-     - 8,834
-   * - ``wdw_sched_swap``
-     - slice timer, hand-over, lane-cycle accounts
-     - 5,413
-     - 5,057
-   * - sum of the modules
-     -
-     - 82,913
-     - 61,027
+The scheduler is synthesized on its own by make synth-sched. Before is the
+unit of commit c519f84, with every head summary and the configuration of all
+queues as ports, and after is the unit as described here (commit 10b2432).
+The split of the cells by module has not been measured since the module
+split.
 
 .. list-table::
    :header-rows: 1
@@ -540,18 +598,28 @@ the products formed bit by bit, and after is the unit as described here.
    * - make synth-sched
      - Before
      - After
+   * - ports (bits)
+     - 16,123
+     - 1,404
    * - cells
-     - 74,914
      - 57,467
+     - 55,574
    * - RAM macros
-     - 10
      - 16
+     - 16
+   * - cell area
+     - 10,403 um2
+     - 10,553 um2
    * - worst setup slack at 320 MHz
-     - +795 ps
      - +571 ps
+     - +964 ps
 
 The unit is below the 60,000 cells that one layout run can route on the
-build machine. It has not been laid out with make pnr-sched.
+build machine, and its layout configuration sizes the core for its cells at
+40 % utilization. It has not been laid out since its ports were narrowed.
+Its gate-level testbench (make gate-sched) starts the synthesized netlist
+from X with every input idle, and passed: no valid rises in reset and every
+control output is known in the 64 cycles after it.
 
 Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
@@ -577,9 +645,9 @@ dv/unit/sched_fairness (make test), which checks every share to 5% of the
 weight share on seeds 1 to 8. Its shares are given in the results document,
 section Fair share. Every run checks that an eligible job waits no longer
 than SLICE + 828 + 56 cycles
-with its sequencer model, and the longest wait seen was 4,418 cycles at the
-default slice of 4,096. The late queues were admitted 20, 31 and 42 cycles
-after their arrival.
+with its sequencer model. On commit 10b2432 the longest wait in the cases of
+dv/unit/sched was 4,349 cycles at the default slice of 4,096, and every late
+queue was admitted within its 300 cycles.
 
 The assertions ``a_exclusive_banks``, ``a_admission_progress`` (an eligible
 head with an open bank set is taken within 64 cycles) and

@@ -138,11 +138,11 @@ details and the figures that no target states are in `doc/results.rst`.
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
-| scheduler synthesis | 57,467 cells, 16 RAM macros, +571 ps setup slack (c519f84), and 58,218 cells on the merged tree with the admission fixes (synthesis step of `make pnr-sched`, 8c5de7a), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
+| scheduler synthesis | 55,574 cells, 16 RAM macros, +963.6 ps setup slack and 1,404 ports (10b2432), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup met, fast-corner hold slack -7.8 ps on register-file write data, missed after two layouts (DMA RTL of 9acfd41) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
-| layout of the scheduler | not routed after two layouts: global routing failed with congestion (241 overflowing edges), and after clock tree synthesis hold missed by 375.8 ps on register-file write data driven from input ports, setup +243.6 ps (ba2a0d3) | no negative slack | `make pnr-sched` |
+| layout of the scheduler | not routed after two layouts of the former 16,123-port unit: global routing failed with congestion (241 overflowing edges), and after clock tree synthesis hold missed by 375.8 ps on register-file write data driven from input ports, setup +243.6 ps (ba2a0d3); not yet laid out with 1,404 ports and its register files written from flops (10b2432) | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 45 faults: 41 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
