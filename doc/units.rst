@@ -408,9 +408,12 @@ from the clock edge at which its source register changes.
    * - TENANT, requester ID, QUOTA
      - 0
      - TENANT is written only while the queue is idle and has no head, so the read at admission always returns the value the head was fetched under. QUOTA acts in fetch alone
-   * - SLICE, QUANTUM, SYS_RID
+   * - SLICE, QUANTUM
      - 0
-     - in parallel. SYS_RID is registered once more before the store, and QUANTUM waits for its registered triple as before
+     - in parallel. A refill waits for the registered triple of QUANTUM as before
+   * - SYS_RID
+     - 1
+     - in parallel, registered once more before the descriptor store. It is read only when wdw_keys asks for a start-up setup
 
 Every rule of the interface document for requests that meet holds as
 before: a QUOTA, WEIGHT, TENANT or ENABLE write, an abort, and a head that

@@ -82,7 +82,17 @@ module tb_fetch
   global_cfg_t                   global_cfg;
   queue_cfg_t   [NUM_QUEUES-1:0] queue_cfg;
   queue_state_t [NUM_QUEUES-1:0] queue_state;
+  // the scheduler's head ports, of which the bench reads only the operation
+  /* verilator lint_off UNUSEDSIGNAL */
   head_info_t                    head_info;
+  logic                          head_write_valid;
+  logic         [   QUEUE_W-1:0] head_write_queue;
+  op_e                           head_write_op;
+  cls_e                          head_write_cls;
+  key_type_e                     head_write_key_type;
+  logic         [  TENANT_W-1:0] head_tenant;
+  logic         [     RID_W-1:0] head_rid;
+  /* verilator lint_on UNUSEDSIGNAL */
   dma_req_t                      rd_req;
   dma_rdata_t                    rd_data;
   dma_req_t                      wr_req;
@@ -170,15 +180,15 @@ module tb_fetch
       .i_wr_rsp_valid       (i_wr_rsp_valid),
       .i_wr_rsp             (wr_rsp),
       .o_head_valid         (o_head_valid),
-      .o_head_write_valid   (),
-      .o_head_write_queue   (),
-      .o_head_write_op      (),
-      .o_head_write_cls     (),
-      .o_head_write_key_type(),
+      .o_head_write_valid   (head_write_valid),
+      .o_head_write_queue   (head_write_queue),
+      .o_head_write_op      (head_write_op),
+      .o_head_write_cls     (head_write_cls),
+      .o_head_write_key_type(head_write_key_type),
       .i_head_queue         (i_state_queue),
       .o_head_info          (head_info),
-      .o_head_tenant        (),
-      .o_head_rid           (),
+      .o_head_tenant        (head_tenant),
+      .o_head_rid           (head_rid),
       .i_admit_valid        (i_admit_valid),
       .i_admit_queue        (i_admit_queue),
       .o_desc_valid         (o_desc_valid),
