@@ -909,7 +909,7 @@ Gate-level check
 named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. The testbench is
 ``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
-it. The DMA unit, the lane, the ring and the ring segment have one, and each drives the reset
+it. The DMA unit, the lane, the ring, the ring segment and the scheduler have one, and each drives the reset
 checker of ``dv/common/gate_reset_check.v``. It checks that no ready or valid
 output is asserted after the first clock of reset and that every control
 output is known in each of the 64 cycles after reset. For the DMA unit WLAST
@@ -934,6 +934,9 @@ and is X while the queue is empty, which AXI allows while WVALID is low.
    * - ring segment, routed (``make pnr-ring_seg``)
      - passed
      - ring RTL of 73c1984
+   * - scheduler, synthesized (``make gate-sched``)
+     - passed
+     - 10b2432
 
 Runs on ba2a0d3
 ---------------

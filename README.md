@@ -100,7 +100,7 @@ builds, the full default and the build without the 4096 class and X25519.
 | `make mutant-proofs` | the proofs of surviving mutants that are equivalent (eqy, and SymbiYosys for mutant 35) | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
 | `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler and the DMA unit, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring and ring segment) | no |
+| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment and scheduler) | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
 when lint, elab, test or mutants fails, or a proof that the known-issues list
