@@ -382,10 +382,11 @@ themselves are in register files, described below.
      - fwd, rev, keys
      - the slot retires, drop its state
 
-Only what the DRR unit needs in every cycle reaches the unit in parallel:
-head valid, ENABLE and the abort pulse of every queue. The shape of every
-head and the weight of every queue are kept in flops here, and everything
-else is read by queue when a head is admitted, 1,404 port bits in all. The
+Of each queue only head valid, ENABLE, the abort pulse and the completion
+space reach the unit in parallel, because the DRR unit and the slot records
+need them in every cycle. The shape of every head and the weight of every
+queue are kept in flops here, and everything else is read by queue when a
+head is admitted, 1,404 port bits in all. The
 table below gives the cycles a change needs to reach the scheduler, counted
 from the clock edge at which its source register changes.
 
