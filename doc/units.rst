@@ -584,6 +584,9 @@ reads a word that is still being written. A key mark is written in the cycle
 after the check answer, and the next release can only read it from
 ``ADM_IDLE`` after ``ADM_SETTLE``. A refill step writes a deficit with the
 backlog of the cycle before. The completion buffer writes a staged push.
+In the netlist of make synth-sched on commit 10b2432, OpenSTA finds no path
+from an input port to any of the 1,136 write-enable, address and data pins
+of the 16 register files.
 
 The completion buffer keeps the queue and the rest of each record in a
 register file (two fakeregfile_64x64), and its order entries hold the queue
