@@ -595,8 +595,7 @@ and the store index.
 The scheduler is synthesized on its own by make synth-sched. Before is the
 unit of commit c519f84, with every head summary and the configuration of all
 queues as ports, and after is the unit as described here (commit 10b2432).
-The split of the cells by module has not been measured since the module
-split.
+The cells of each module have not been counted since the split.
 
 .. list-table::
    :header-rows: 1
