@@ -17,14 +17,14 @@ create_clock -name io_clock -period $clk_period
 # corner, the mean clock arrival at its flops and macros in the routed layout (tree_wc_mean and
 # tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
-#   dma   slow corner 262.2 ps, fast corner 146.7 ps (make pnr-dma)
+#   dma   slow corner 265.5 ps, fast corner 149.6 ps (make pnr-dma)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
 #   ring_seg  slow corner 150.7 ps, fast corner 82.7 ps (make pnr-ring_seg)
 set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
-    dict set io_latency WC 262.2
-    dict set io_latency BC 146.7
+    dict set io_latency WC 265.5
+    dict set io_latency BC 149.6
   }
   lane {
     dict set io_latency WC 280.5
