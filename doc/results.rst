@@ -819,6 +819,42 @@ took about two hours on two threads beside other runs.
    * - DRC violations after detailed routing
      - 0
 
+The third layout (the same DMA RTL, make pnr-dma on commit 419f6b4) repaired
+hold with a margin of 25 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``),
+which covers the shift that the routed wires gave the second layout's worst
+path. It routes every net with no DRC violation left and meets setup and
+hold at both corners, and the gate-level check passes on its routed netlist.
+Its routed tree reached the flops and macros at a mean of 265.5 ps (slow)
+and 149.6 ps (fast), which the SDC now holds. The sign-off step run again
+with them gives the same figures. The layout took 77 minutes on three cores
+beside other work. The DMA unit has since gained the spill write and restore
+read clients (33,964 cells in synthesis against 27,791 before), and that RTL
+has not been laid out.
+
+.. list-table:: DMA unit, third layout (``make pnr-dma``, ``syn/report.py``, DMA RTL of 419f6b4)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells, with tap, tie, hold and buffer cells, and RAM macros
+     - 33,164 and 4
+   * - cell area and utilization
+     - 5,323.0 um2 and 44.6 %
+   * - worst setup slack, slow and fast corner
+     - +1,078.4 ps and +1,302.6 ps
+   * - worst hold slack, slow and fast corner
+     - +97.5 ps and +14.2 ps
+   * - total negative setup and hold slack
+     - 0
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 218.8, 265.5 and 274.1 ps
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 145.0, 149.6 and 170.6 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
+
 A ring segment has about 2,750 ports and is placed at 12 % core utilization,
 so that its die edge holds its pins at the default pitch on M4 and M5. Its
 first layout was timed with the insertion delay of its tree after CTS
