@@ -146,14 +146,16 @@ module wdw_keys
 
   // key check
   function automatic key_type_e needed_type(op_e op);
+    key_type_e key_type;
     case (op)
-      OP_MODEXP: return KT_MOD;
-      OP_RSA_PUB: return KT_RSA_PUB;
-      OP_RSA_SIGN: return KT_RSA_CRT;
-      OP_ECDSA_SIGN, OP_ECDH: return KT_EC_PRIV;
-      OP_X25519: return KT_X25519_PRIV;
-      default: return KT_NONE;
+      OP_MODEXP: key_type = KT_MOD;
+      OP_RSA_PUB: key_type = KT_RSA_PUB;
+      OP_RSA_SIGN: key_type = KT_RSA_CRT;
+      OP_ECDSA_SIGN, OP_ECDH: key_type = KT_EC_PRIV;
+      OP_X25519: key_type = KT_X25519_PRIV;
+      default: key_type = KT_NONE;
     endcase
+    return key_type;
   endfunction
 
   logic [GRANULE_W-1:0] chk_handle;

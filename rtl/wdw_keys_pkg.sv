@@ -25,12 +25,14 @@ package wdw_keys_pkg;
   localparam logic [GRANULE_W-1:0] SYS_25519 = 7'd95;
 
   function automatic cls_e half_cls(cls_e cls);
+    cls_e half;
     case (cls)
-      CLS_2048: return CLS_1024;
-      CLS_3072: return CLS_1536;
-      CLS_4096: return CLS_2048;
-      default:  return CLS_NONE;
+      CLS_2048: half = CLS_1024;
+      CLS_3072: half = CLS_1536;
+      CLS_4096: half = CLS_2048;
+      default:  half = CLS_NONE;
     endcase
+    return half;
   endfunction
 
   function automatic int unsigned cls_words(cls_e cls);
@@ -38,50 +40,54 @@ package wdw_keys_pkg;
   endfunction
 
   function automatic int unsigned key_granules(key_type_e key_type, cls_e cls);
+    int unsigned granules;
     case (key_type)
       KT_MOD, KT_RSA_PUB:
       case (cls)
-        CLS_256:  return 1;
-        CLS_384:  return 2;
-        CLS_1024: return 4;
-        CLS_1536: return 5;
-        CLS_2048: return 7;
-        CLS_3072: return 10;
-        CLS_4096: return 14;
-        default:  return 0;
+        CLS_256:  granules = 1;
+        CLS_384:  granules = 2;
+        CLS_1024: granules = 4;
+        CLS_1536: granules = 5;
+        CLS_2048: granules = 7;
+        CLS_3072: granules = 10;
+        CLS_4096: granules = 14;
+        default:  granules = 0;
       endcase
       KT_RSA_CRT:
       case (cls)
-        CLS_2048: return 11;
-        CLS_3072: return 15;
-        CLS_4096: return 20;
-        default:  return 0;
+        CLS_2048: granules = 11;
+        CLS_3072: granules = 15;
+        CLS_4096: granules = 20;
+        default:  granules = 0;
       endcase
-      KT_EC_PRIV, KT_X25519_PRIV: return 1;
-      default: return 0;
+      KT_EC_PRIV, KT_X25519_PRIV: granules = 1;
+      default: granules = 0;
     endcase
+    return granules;
   endfunction
 
   // words of a binary component
   function automatic int unsigned comp_words(key_type_e key_type, cls_e cls, key_comp_e comp);
+    int unsigned words;
     case (key_type)
-      KT_MOD: return (comp == KC_N || comp == KC_E) ? cls_words(cls) : 0;
+      KT_MOD: words = (comp == KC_N || comp == KC_E) ? cls_words(cls) : 0;
       KT_RSA_PUB:
       case (comp)
-        KC_N: return cls_words(cls);
-        KC_E: return 2;
-        default: return 0;
+        KC_N: words = cls_words(cls);
+        KC_E: words = 2;
+        default: words = 0;
       endcase
       KT_RSA_CRT:
       case (comp)
-        KC_N: return cls_words(cls);
-        KC_E: return 2;
-        default: return cls_words(cls) / 2;
+        KC_N: words = cls_words(cls);
+        KC_E: words = 2;
+        default: words = cls_words(cls) / 2;
       endcase
-      KT_EC_PRIV: return (comp == KC_D) ? cls_words(cls) : 0;
-      KT_X25519_PRIV: return (comp == KC_D) ? 8 : 0;
-      default: return 0;
+      KT_EC_PRIV: words = (comp == KC_D) ? cls_words(cls) : 0;
+      KT_X25519_PRIV: words = (comp == KC_D) ? 8 : 0;
+      default: words = 0;
     endcase
+    return words;
   endfunction
 
   // An RSA_CRT key keeps the Fermat exponents p - 2 and q - 2 after its fourteen vectors, at
@@ -89,33 +95,37 @@ package wdw_keys_pkg;
   // selecting p - 2 or q - 2. The offsets are listed per class, because Yosys loses the drivers of
   // the nested class functions when this is called from a case default.
   function automatic int unsigned fermat_base(cls_e cls, logic half);
+    int unsigned base;
     case (cls)
-      CLS_2048: return half ? 1182 : 1150;
-      CLS_3072: return half ? 1758 : 1710;
-      CLS_4096: return half ? 2334 : 2270;
-      default:  return 0;
+      CLS_2048: base = half ? 1182 : 1150;
+      CLS_3072: base = half ? 1758 : 1710;
+      CLS_4096: base = half ? 2334 : 2270;
+      default:  base = 0;
     endcase
+    return base;
   endfunction
 
   // word offset of a binary component inside the key
   function automatic int unsigned comp_base(key_type_e key_type, cls_e cls, key_comp_e comp);
     int unsigned words;
+    int unsigned base;
     words = cls_words(cls);
     case (key_type)
-      KT_MOD, KT_RSA_PUB: return (comp == KC_E) ? words : 0;
+      KT_MOD, KT_RSA_PUB: base = (comp == KC_E) ? words : 0;
       KT_RSA_CRT:
       case (comp)
-        KC_N: return 0;
-        KC_E: return words;
-        KC_P: return words + 2;
-        KC_Q: return words + 2 + words / 2;
-        KC_DP: return words + 2 + words;
-        KC_DQ: return words + 2 + 3 * words / 2;
-        KC_QINV: return words + 2 + 2 * words;
-        default: return fermat_base(cls, 1'b0);
+        KC_N: base = 0;
+        KC_E: base = words;
+        KC_P: base = words + 2;
+        KC_Q: base = words + 2 + words / 2;
+        KC_DP: base = words + 2 + words;
+        KC_DQ: base = words + 2 + 3 * words / 2;
+        KC_QINV: base = words + 2 + 2 * words;
+        default: base = fermat_base(cls, 1'b0);
       endcase
-      default: return 0;
+      default: base = 0;
     endcase
+    return base;
   endfunction
 
   // residue vectors follow the binary components, two words per channel
@@ -123,50 +133,62 @@ package wdw_keys_pkg;
                                            key_vec_e vec);
     int unsigned words;
     int unsigned index;
+    int unsigned base;
     words = cls_words(cls);
     if (key_type == KT_RSA_CRT) begin
       index = (half ? CRT_VECTORS : 0) + int'(vec);
-      return words + 2 + 5 * words / 2 + index * 2 * cls_channels(half_cls(cls));
+      base  = words + 2 + 5 * words / 2 + index * 2 * cls_channels(half_cls(cls));
+    end else begin
+      index = (vec == KV_CURVE_B) ? 4 : int'(vec);
+      base  = 2 * words + index * 2 * cls_channels(cls);
     end
-    index = (vec == KV_CURVE_B) ? 4 : int'(vec);
-    return 2 * words + index * 2 * cls_channels(cls);
+    return base;
   endfunction
 
   function automatic key_comp_e field_comp(key_type_e key_type, logic [2:0] field);
-    if (key_type == KT_EC_PRIV || key_type == KT_X25519_PRIV) return KC_D;
-    case (field)
-      3'd0: return KC_N;
-      3'd1: return KC_E;
-      3'd2: return KC_P;
-      3'd3: return KC_Q;
-      3'd4: return KC_DP;
-      3'd5: return KC_DQ;
-      default: return KC_QINV;
-    endcase
+    key_comp_e comp;
+    if (key_type == KT_EC_PRIV || key_type == KT_X25519_PRIV) begin
+      comp = KC_D;
+    end else begin
+      case (field)
+        3'd0: comp = KC_N;
+        3'd1: comp = KC_E;
+        3'd2: comp = KC_P;
+        3'd3: comp = KC_Q;
+        3'd4: comp = KC_DP;
+        3'd5: comp = KC_DQ;
+        default: comp = KC_QINV;
+      endcase
+    end
+    return comp;
   endfunction
 
   function automatic int unsigned blob_bytes(key_type_e key_type, cls_e cls);
+    int unsigned bytes;
     case (key_type)
-      KT_MOD, KT_EC_PRIV: return cls_bytes(cls);
-      KT_RSA_PUB: return cls_bytes(cls) + 8;
-      KT_RSA_CRT: return 7 * cls_bytes(cls) / 2 + 8;
-      KT_X25519_PRIV: return 32;
-      default: return 0;
+      KT_MOD, KT_EC_PRIV: bytes = cls_bytes(cls);
+      KT_RSA_PUB: bytes = cls_bytes(cls) + 8;
+      KT_RSA_CRT: bytes = 7 * cls_bytes(cls) / 2 + 8;
+      KT_X25519_PRIV: bytes = 32;
+      default: bytes = 0;
     endcase
+    return bytes;
   endfunction
 
   // a modulus of the class has a set bit at or above word (lower bound - 1) / 32
   function automatic int unsigned low_words(cls_e cls);
+    int unsigned words;
     case (cls)
-      CLS_256:  return 4;
-      CLS_384:  return 8;
-      CLS_1024: return 12;
-      CLS_1536: return 32;
-      CLS_2048: return 48;
-      CLS_3072: return 64;
-      CLS_4096: return 96;
-      default:  return 0;
+      CLS_256:  words = 4;
+      CLS_384:  words = 8;
+      CLS_1024: words = 12;
+      CLS_1536: words = 32;
+      CLS_2048: words = 48;
+      CLS_3072: words = 64;
+      CLS_4096: words = 96;
+      default:  words = 0;
     endcase
+    return words;
   endfunction
 
   // generator of the curve-prime system keys, placed after the five residue vectors
@@ -209,6 +231,7 @@ package wdw_keys_pkg;
     logic [255:0] c25519;
     int unsigned p256_g;
     int unsigned p384_g;
+    logic [GRANULE_W+KEY_OFFSET_W+WORD_W-1:0] word;
     p256_p = 256'hffffffff_00000001_00000000_00000000_00000000_ffffffff_ffffffff_ffffffff;
     p256_n = 256'hffffffff_00000000_ffffffff_ffffffff_bce6faad_a7179e84_f3b9cac2_fc632551;
     p256_b = 256'h5ac635d8_aa3a93e7_b3ebbd55_769886bc_651d06b0_cc53b0f6_3bce3c3e_27d2604b;
@@ -244,26 +267,28 @@ package wdw_keys_pkg;
     p384_g = gen_base(CLS_384, KC_P);
 
     // moduli, b and orders
-    if (index < 8) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_p[32*index+:32]};
-    if (index < 16) return {SYS_P256_P, KEY_OFFSET_W'(index), p256_b[32*(index-8)+:32]};
-    if (index < 24) return {SYS_P256_N, KEY_OFFSET_W'(index - 16), p256_n[32*(index-16)+:32]};
-    if (index < 36) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_p[32*(index-24)+:32]};
-    if (index < 48) return {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_b[32*(index-36)+:32]};
-    if (index < 60) return {SYS_P384_N, KEY_OFFSET_W'(index - 48), p384_n[32*(index-48)+:32]};
+    if (index < 8) word = {SYS_P256_P, KEY_OFFSET_W'(index), p256_p[32*index+:32]};
+    else if (index < 16) word = {SYS_P256_P, KEY_OFFSET_W'(index), p256_b[32*(index-8)+:32]};
+    else if (index < 24) word = {SYS_P256_N, KEY_OFFSET_W'(index - 16), p256_n[32*(index-16)+:32]};
+    else if (index < 36) word = {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_p[32*(index-24)+:32]};
+    else if (index < 48) word = {SYS_P384_P, KEY_OFFSET_W'(index - 24), p384_b[32*(index-36)+:32]};
+    else if (index < 60) word = {SYS_P384_N, KEY_OFFSET_W'(index - 48), p384_n[32*(index-48)+:32]};
 
     // generators
-    if (index < 68)
-      return {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gx[32*(index-60)+:32]};
-    if (index < 76)
-      return {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gy[32*(index-68)+:32]};
-    if (index < 88)
-      return {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gx[32*(index-76)+:32]};
-    if (index < 100)
-      return {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gy[32*(index-88)+:32]};
+    else if (index < 68)
+      word = {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gx[32*(index-60)+:32]};
+    else if (index < 76)
+      word = {SYS_P256_P, KEY_OFFSET_W'(p256_g + index - 60), p256_gy[32*(index-68)+:32]};
+    else if (index < 88)
+      word = {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gx[32*(index-76)+:32]};
+    else if (index < 100)
+      word = {SYS_P384_P, KEY_OFFSET_W'(p384_g + index - 76), p384_gy[32*(index-88)+:32]};
 
     // 2^255 - 19 and a24, left out without X25519
-    if (index < 108) return {SYS_25519, KEY_OFFSET_W'(index - 100), c25519[32*(index-100)+:32]};
-    return {SYS_25519, KEY_OFFSET_W'(8), 32'd121665};
+    else if (index < 108)
+      word = {SYS_25519, KEY_OFFSET_W'(index - 100), c25519[32*(index-100)+:32]};
+    else word = {SYS_25519, KEY_OFFSET_W'(8), 32'd121665};
+    return word;
   endfunction
 
 endpackage

@@ -59,13 +59,15 @@ module wdw_mme_prog
 
   function automatic logic [STEP_W-1:0] op_length(mac_opcode_e op, logic [1:0] slot_count,
                                                   logic [STEP_W-1:0] chain_last);
+    logic [STEP_W-1:0] steps;
     case (op)
-      MO_PMUL:  return STEP_W'(4 * slot_count + 8);
-      MO_LDC:   return STEP_W'(4 * slot_count + 7);
-      MO_TSEL:  return STEP_W'(TABLE_STRIDE * slot_count);
-      MO_CHINV: return chain_last + STEP_W'(1 + 3 * slot_count);
-      default:  return STEP_W'(1);
+      MO_PMUL:  steps = STEP_W'(4 * slot_count + 8);
+      MO_LDC:   steps = STEP_W'(4 * slot_count + 7);
+      MO_TSEL:  steps = STEP_W'(TABLE_STRIDE * slot_count);
+      MO_CHINV: steps = chain_last + STEP_W'(1 + 3 * slot_count);
+      default:  steps = STEP_W'(1);
     endcase
+    return steps;
   endfunction
 
   assign length = op_length(op_r.op, slots, chain_end);

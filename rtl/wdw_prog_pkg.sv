@@ -208,13 +208,14 @@ package wdw_prog_pkg;
 
   // the 2^255 - 19 exponent is one bit shorter and starts at index 0 like the others
   function automatic logic const_exp_bit(cls_e cls, const_exp_e table_index, logic [8:0] index);
-    if (table_index == CE_25519_MINUS_2) return P25519_MINUS_2[8'd254-index[7:0]];
-    if (cls == CLS_384) begin
-      if (table_index == CE_N_MINUS_2) return P384_N_MINUS_2[9'd383-index];
-      return P384_P_MINUS_2[9'd383-index];
-    end
-    if (table_index == CE_N_MINUS_2) return P256_N_MINUS_2[8'd255-index[7:0]];
-    return P256_P_MINUS_2[8'd255-index[7:0]];
+    logic exponent_bit;
+    if (table_index == CE_25519_MINUS_2) exponent_bit = P25519_MINUS_2[8'd254-index[7:0]];
+    else if (cls == CLS_384) begin
+      if (table_index == CE_N_MINUS_2) exponent_bit = P384_N_MINUS_2[9'd383-index];
+      else exponent_bit = P384_P_MINUS_2[9'd383-index];
+    end else if (table_index == CE_N_MINUS_2) exponent_bit = P256_N_MINUS_2[8'd255-index[7:0]];
+    else exponent_bit = P256_P_MINUS_2[8'd255-index[7:0]];
+    return exponent_bit;
   endfunction
 
   // instruction builders
@@ -689,12 +690,14 @@ package wdw_prog_pkg;
 
   // whole class of a sign from the half class its jobs run in
   function automatic cls_e crt_whole(cls_e half);
+    cls_e whole;
     case (half)
-      CLS_1024: return CLS_2048;
-      CLS_1536: return CLS_3072;
-      CLS_2048: return CLS_4096;
-      default:  return CLS_NONE;
+      CLS_1024: whole = CLS_2048;
+      CLS_1536: whole = CLS_3072;
+      CLS_2048: whole = CLS_4096;
+      default:  whole = CLS_NONE;
     endcase
+    return whole;
   endfunction
 
   // key setup of an odd modulus N (MOD keys and the system keys)
@@ -1521,81 +1524,89 @@ package wdw_prog_pkg;
 
   // operations left out of the build end with UNSUPPORTED here as well as in the fetch unit
   function automatic logic [PC_W-1:0] entry_pc(op_e op, cls_e cls, bit has_4096, bit has_x25519);
-    if ((cls == CLS_4096 && !has_4096) || (op == OP_X25519 && !has_x25519)) return PC_W'(REFUSE_PC);
+    logic [PC_W-1:0] pc;
     // a sign job arrives in the half class, so C2048 here is the whole C4096 sign
-    if (op == OP_RSA_SIGN) begin
-      if (cls == CLS_2048) return has_4096 ? PC_W'(SIGN_WHOLE_PC) : PC_W'(REFUSE_PC);
-      if (cls == CLS_1024 || cls == CLS_1536) return PC_W'(SIGN_HALF_PC);
+    if ((cls == CLS_4096 && !has_4096) || (op == OP_X25519 && !has_x25519)) pc = PC_W'(REFUSE_PC);
+    else if (op == OP_RSA_SIGN && cls == CLS_2048)
+      pc = has_4096 ? PC_W'(SIGN_WHOLE_PC) : PC_W'(REFUSE_PC);
+    else if (op == OP_RSA_SIGN && (cls == CLS_1024 || cls == CLS_1536)) pc = PC_W'(SIGN_HALF_PC);
+    else begin
+      case (op)
+        OP_KEY_SETUP, OP_SYS_SETUP: pc = PC_W'(SETUP_PC);
+        OP_ECDH:                    pc = PC_W'(ECDH_PC);
+        OP_ECDSA_SIGN:              pc = PC_W'(ECDSA_SIGN_PC);
+        OP_ECDSA_VERIFY:            pc = PC_W'(ECDSA_VERIFY_PC);
+        OP_MODEXP:                  pc = PC_W'(MODEXP_PC);
+        OP_RSA_PUB:                 pc = PC_W'(RSA_PUB_PC);
+        OP_X25519:                  pc = PC_W'(X25519_PC);
+        default:                    pc = PC_W'(REFUSE_PC);
+      endcase
     end
-    case (op)
-      OP_KEY_SETUP, OP_SYS_SETUP: return PC_W'(SETUP_PC);
-      OP_ECDH:                    return PC_W'(ECDH_PC);
-      OP_ECDSA_SIGN:              return PC_W'(ECDSA_SIGN_PC);
-      OP_ECDSA_VERIFY:            return PC_W'(ECDSA_VERIFY_PC);
-      OP_MODEXP:                  return PC_W'(MODEXP_PC);
-      OP_RSA_PUB:                 return PC_W'(RSA_PUB_PC);
-      OP_X25519:                  return PC_W'(X25519_PC);
-      default:                    return PC_W'(REFUSE_PC);
-    endcase
+    return pc;
   endfunction
 
   // Key setup picks its program by the key type in the descriptor flags. An RSA_CRT setup arrives
   // in the half class, so C2048 here is the whole C4096 key.
   function automatic logic [PC_W-1:0] job_entry_pc(op_e op, cls_e cls, key_type_e key_type,
                                                    bit has_4096, bit has_x25519);
+    logic [PC_W-1:0] pc;
     if (op == OP_KEY_SETUP && key_type == KT_RSA_CRT) begin
-      if (cls == CLS_1024 || cls == CLS_1536) return PC_W'(SETUP_CRT_PC);
-      if (cls == CLS_2048 && has_4096) return PC_W'(SETUP_CRT_WHOLE_PC);
-      return PC_W'(REFUSE_PC);
+      if (cls == CLS_1024 || cls == CLS_1536) pc = PC_W'(SETUP_CRT_PC);
+      else if (cls == CLS_2048 && has_4096) pc = PC_W'(SETUP_CRT_WHOLE_PC);
+      else pc = PC_W'(REFUSE_PC);
+    end else begin
+      pc = entry_pc(op, cls, has_4096, has_x25519);
     end
-    return entry_pc(op, cls, has_4096, has_x25519);
+    return pc;
   endfunction
 
   function automatic instr_t fetch(logic [PC_W-1:0] pc);
     int unsigned address;
+    instr_t word;
     address = int'(pc);
-    if (address < SETUP_SUBS_PC) return SETUP[address-SETUP_PC];
-    if (address < ECDH_PC) return SETUP_SUBS[address-SETUP_SUBS_PC];
-    if (address < ECDH_SLOT_PC) return ECDH_HEAD[address-ECDH_PC];
-    if (address < ECDH_BUFFER_PC) return ECDH_SLOT[address-ECDH_SLOT_PC];
-    if (address < ECDH_BODY_PC) return ECDH_BUFFER[address-ECDH_BUFFER_PC];
-    if (address < LADDER_STEP_PC) return ECDH_BODY[address-ECDH_BODY_PC];
-    if (address < LADDER_FINISH_PC) return LADDER_STEP[address-LADDER_STEP_PC];
-    if (address < AFFINE_X_PC) return LADDER_FINISH[address-LADDER_FINISH_PC];
-    if (address < EC_SUBS_PC) return AFFINE_X[address-AFFINE_X_PC];
-    if (address < ECDSA_SIGN_PC) return EC_SUBS[address-EC_SUBS_PC];
-    if (address < ECDSA_VERIFY_PC) return ECDSA_SIGN[address-ECDSA_SIGN_PC];
-    if (address < VERIFY_POINTS_PC) return ECDSA_VERIFY[address-ECDSA_VERIFY_PC];
-    if (address < MODEXP_PC) return VERIFY_POINTS[address-VERIFY_POINTS_PC];
-    if (address < RSA_PUB_PC) return MODEXP[address-MODEXP_PC];
-    if (address < EXP_BODY_PC) return RSA_PUB[address-RSA_PUB_PC];
-    if (address < WINDOW_POWER_PC) return EXP_BODY[address-EXP_BODY_PC];
-    if (address < X25519_PC) return WINDOW_POWER[address-WINDOW_POWER_PC];
-    if (address < X25519_SLOT_PC) return X25519_HEAD[address-X25519_PC];
-    if (address < X25519_BUFFER_PC) return X25519_SLOT[address-X25519_SLOT_PC];
-    if (address < X25519_BODY_PC) return X25519_BUFFER[address-X25519_BUFFER_PC];
-    if (address < REFUSE_PC) return X25519_BODY[address-X25519_BODY_PC];
-    if (address < SIGN_HALF_PC) return REFUSE[0];
-    if (address < SIGN_WHOLE_PC) return SIGN_HALF[address-SIGN_HALF_PC];
-    if (address < SIGN_KEYS_PC) return SIGN_WHOLE[address-SIGN_WHOLE_PC];
-    if (address < SIGN_POWER_PC) return SIGN_KEYS[address-SIGN_KEYS_PC];
-    if (address < SIGN_END_PC) return SIGN_POWER[address-SIGN_POWER_PC];
-    if (address < SETUP_CRT_TAIL_PC) return SETUP_CRT_HEAD[address-SETUP_CRT_PC];
-    if (address < SETUP_CRT_WHOLE_PC) return SETUP_CRT_TAIL[address-SETUP_CRT_TAIL_PC];
-    if (address < SETUP_CRT_P_TAIL_PC)
-      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_WHOLE_PC], 1'b0, PC_W'(SETUP_CRT_P_TAIL_PC));
-    if (address + 1 < SETUP_CRT_Q_PC)
-      return crt_pass(
+    if (address < SETUP_SUBS_PC) word = SETUP[address-SETUP_PC];
+    else if (address < ECDH_PC) word = SETUP_SUBS[address-SETUP_SUBS_PC];
+    else if (address < ECDH_SLOT_PC) word = ECDH_HEAD[address-ECDH_PC];
+    else if (address < ECDH_BUFFER_PC) word = ECDH_SLOT[address-ECDH_SLOT_PC];
+    else if (address < ECDH_BODY_PC) word = ECDH_BUFFER[address-ECDH_BUFFER_PC];
+    else if (address < LADDER_STEP_PC) word = ECDH_BODY[address-ECDH_BODY_PC];
+    else if (address < LADDER_FINISH_PC) word = LADDER_STEP[address-LADDER_STEP_PC];
+    else if (address < AFFINE_X_PC) word = LADDER_FINISH[address-LADDER_FINISH_PC];
+    else if (address < EC_SUBS_PC) word = AFFINE_X[address-AFFINE_X_PC];
+    else if (address < ECDSA_SIGN_PC) word = EC_SUBS[address-EC_SUBS_PC];
+    else if (address < ECDSA_VERIFY_PC) word = ECDSA_SIGN[address-ECDSA_SIGN_PC];
+    else if (address < VERIFY_POINTS_PC) word = ECDSA_VERIFY[address-ECDSA_VERIFY_PC];
+    else if (address < MODEXP_PC) word = VERIFY_POINTS[address-VERIFY_POINTS_PC];
+    else if (address < RSA_PUB_PC) word = MODEXP[address-MODEXP_PC];
+    else if (address < EXP_BODY_PC) word = RSA_PUB[address-RSA_PUB_PC];
+    else if (address < WINDOW_POWER_PC) word = EXP_BODY[address-EXP_BODY_PC];
+    else if (address < X25519_PC) word = WINDOW_POWER[address-WINDOW_POWER_PC];
+    else if (address < X25519_SLOT_PC) word = X25519_HEAD[address-X25519_PC];
+    else if (address < X25519_BUFFER_PC) word = X25519_SLOT[address-X25519_SLOT_PC];
+    else if (address < X25519_BODY_PC) word = X25519_BUFFER[address-X25519_BUFFER_PC];
+    else if (address < REFUSE_PC) word = X25519_BODY[address-X25519_BODY_PC];
+    else if (address < SIGN_HALF_PC) word = REFUSE[0];
+    else if (address < SIGN_WHOLE_PC) word = SIGN_HALF[address-SIGN_HALF_PC];
+    else if (address < SIGN_KEYS_PC) word = SIGN_WHOLE[address-SIGN_WHOLE_PC];
+    else if (address < SIGN_POWER_PC) word = SIGN_KEYS[address-SIGN_KEYS_PC];
+    else if (address < SIGN_END_PC) word = SIGN_POWER[address-SIGN_POWER_PC];
+    else if (address < SETUP_CRT_TAIL_PC) word = SETUP_CRT_HEAD[address-SETUP_CRT_PC];
+    else if (address < SETUP_CRT_WHOLE_PC) word = SETUP_CRT_TAIL[address-SETUP_CRT_TAIL_PC];
+    else if (address < SETUP_CRT_P_TAIL_PC)
+      word = crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_WHOLE_PC], 1'b0, PC_W'(SETUP_CRT_P_TAIL_PC));
+    else if (address + 1 < SETUP_CRT_Q_PC)
+      word = crt_pass(
           SETUP_CRT_TAIL[address-SETUP_CRT_P_TAIL_PC], 1'b0, PC_W'(SETUP_CRT_P_TAIL_PC)
       );
-    if (address < SETUP_CRT_Q_PC) return zero(V_ZERO);
-    if (address < SETUP_CRT_Q_TAIL_PC)
-      return crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_Q_PC], 1'b1, PC_W'(SETUP_CRT_Q_TAIL_PC));
-    if (address < SETUP_CRT_END_PC)
-      return crt_pass(
+    else if (address < SETUP_CRT_Q_PC) word = zero(V_ZERO);
+    else if (address < SETUP_CRT_Q_TAIL_PC)
+      word = crt_pass(SETUP_CRT_HEAD[address-SETUP_CRT_Q_PC], 1'b1, PC_W'(SETUP_CRT_Q_TAIL_PC));
+    else if (address < SETUP_CRT_END_PC)
+      word = crt_pass(
           SETUP_CRT_TAIL[address-SETUP_CRT_Q_TAIL_PC], 1'b1, PC_W'(SETUP_CRT_Q_TAIL_PC)
       );
-    return REFUSE[0];
+    else word = REFUSE[0];
+    return word;
   endfunction
 
 endpackage

@@ -184,8 +184,10 @@ module wdw_seq_ctx
   assign parity = (loop_sp_r != '0) && loop_count_r[loop_top][0];
 
   function automatic logic [VAR_W-1:0] rename(logic [VAR_W-1:0] index, logic enable);
-    if (enable && index[VAR_W-1:4] == 3'b001) return index ^ VAR_W'(8);
-    return index;
+    logic [VAR_W-1:0] renamed;
+    if (enable && index[VAR_W-1:4] == 3'b001) renamed = index ^ VAR_W'(8);
+    else renamed = index;
+    return renamed;
   endfunction
 
   assign dst   = rename(ir_r.dst, ir_r.pingpong && parity);
