@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/coverage/run.sh BUILD_DIR [JOBS]
 # WDW_LIST names the top-level list (dv/tests/list.txt by default)
+# WDW_UNITS names the unit testbenches to run, separated by spaces (all of dv/unit by default)
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -8,6 +9,7 @@ mkdir -p "$1"
 out=$(cd "$1" && pwd)
 jobs=${2:-2}
 list=${WDW_LIST:-$root/dv/tests/list.txt}
+units=${WDW_UNITS:-$(cd "$root/dv/unit" && ls -d */run.sh | cut -d/ -f1)}
 failed=0
 
 rm -rf "$out/data" "$out/runs" "$out/unit" "$out/top/reduced"
@@ -83,9 +85,8 @@ builds=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     echo "$out/top/$build/wdw_sim:"
     echo "	bash $root/dv/coverage/build_top.sh $out/top 1 $build"
   done
-  for dir in "$root"/dv/unit/*/; do
-    [ -f "$dir/run.sh" ] || continue
-    name=$(basename "$dir")
+  for name in $units; do
+    [ -f "$root/dv/unit/$name/run.sh" ] || { echo "FAIL no unit testbench dv/unit/$name" >&2; exit 1; }
     echo "$out/unit/$name.result:"
     echo "	bash $out/unit_one.sh $root $out $name"
     echo "all: $out/unit/$name.result"
