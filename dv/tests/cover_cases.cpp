@@ -298,6 +298,98 @@ WDW_TEST(cover_rsa_sign_faults_c4096) {
   rsa_sign_faults(bench, C4096, {Fault::Read, Fault::Abort, Fault::Write}, "cover_rsa_sign_faults_c4096");
 }
 
+// A C2048 RSA_SIGN fails the first beat of its signature while a C2048 MODEXP of another tenant
+// shares the segments with it on a 256-cycle slice. At the first expiry after the sign's last
+// multiplication the MODEXP takes the segments, and the sign's lead half ends from its bank, so
+// the Garner write-back and its error meet that half in standby. The monitor events must show
+// the write error found there and no later run of the half.
+WDW_TEST(cover_rsa_sign_write_standby) {
+  FaultQueue run(bench, 44, 0x7E);
+  World& world = run.world;
+  const Watch& watch = run.watch;
+  const uint64_t limit = 4000000;
+  bench.watchdog = 12000000;
+  bench.write(reg::SLICE, 256);
+  bench.write(reg::QUANTUM, 0xFFFFFF);
+  const int other = 48;
+  world.queue(other, 0x7D, 4);
+
+  // Both queues get a weight of 16, so that neither is overdrawn before the sign ends. An
+  // overdrawn MODEXP is not eligible at an expiry and would leave the sign on its segments.
+  for (int q : {run.queue, other}) bench.write(reg::queue(q, reg::Q_WEIGHT), 16);
+
+  RsaKey key = case_rsa_key(C2048, 3);
+  world.run(run.queue, world.key_setup(KEY_RSA_CRT, C2048, 50, rsa_crt_blob(key, 256)), ST_OK, limit);
+  Bn modulus = modulus_of_bits(bench, 2048);
+  setup_modulus(world, other, C2048, 0, modulus.get());
+
+  // A MODEXP with a 2048-bit exponent outlasts the sign's last multiplication when the two share
+  // the segments, while one with a 1024-bit exponent ends about 1,300 cycles before it.
+  int hits = 0;
+  int round = 0;
+  for (; round < 3 && hits == 0; round++) {
+    Bn base = bn_random_below(bench.rng, modulus.get());
+    Bn exponent = bn_from_be(bench.rng.bytes(256));
+    BN_set_bit(exponent.get(), 2047);
+    size_t mark = watch.size();
+    world.submit(other, modexp_job(world, C2048, 0, base.get(), exponent.get(), 2048));
+    const size_t modexp = wait_event(bench, watch, mark, started_for(other, kJobModexp), 200000, "the MODEXP start");
+
+    Bn m = bn_random_below(bench.rng, key.n.get());
+    Descriptor sign = world.job(OP_RSA_SIGN, C2048, bn_to_be(m.get(), 256), 256);
+    sign.handle = 50;
+    bench.axi.faults.push_back(FaultRange{sign.out_addr, sign.out_addr + 16, kRespSlverr, false, true});
+    mark = watch.size();
+    world.submit(run.queue, sign);
+    const size_t start = wait_event(bench, watch, mark, started_for(run.queue, kJobRsaSign), 200000, "the sign's start");
+    const int slot = watch.events()[start].slot;
+
+    for (const Done& done : world.host.wait_all({run.queue, other}, 2, limit)) {
+      world.check(done);
+      expect_status(done, done.queue == run.queue ? ST_DMA_WRITE : ST_OK);
+    }
+    bench.axi.faults.clear();
+
+    // the write error of the lead half and where the monitor placed it
+    const size_t retire = find_event(watch, start, of_slot(EV_RETIRE, slot));
+    const size_t last = find_event(watch, start, of_slot(EV_LAST_RISE, slot));
+    const size_t fall = find_event(watch, last, of_slot(EV_RUN_FALL, slot));
+    const size_t error = find_event(watch, last, of_slot(EV_DMA_ERROR, slot));
+    const size_t done = find_event(watch, mark, of_slot(EV_RETIRE, watch.events()[modexp].slot));
+    auto at = [&](size_t index) {
+      return index < watch.size() ? std::to_string(watch.events()[index].cycle - watch.events()[start].cycle) : "never";
+    };
+    std::printf("cover_rsa_sign_write_standby: round %d, from the sign's start: last multiplication %s, run fall %s, "
+                "write error %s, MODEXP retired %s\n",
+                round, at(last).c_str(), at(fall).c_str(), at(error).c_str(), at(done).c_str());
+    std::string states;
+    for (size_t i = start; i < retire; i++) {
+      const WatchEvent& event = watch.events()[i];
+      if (event.kind != EV_FAULT || event.slot != slot || fault_seen(event).source != kFoundDma) continue;
+      if (fault_seen(event).status != 1) continue;
+      states += std::string(states.empty() ? "" : ", ") + job_state_name(fault_seen(event).state);
+      if (fault_seen(event).state != kStateStandby) continue;
+      hits++;
+      expect(find_event(watch, i, of_slot(EV_RUN_RISE, slot)) > retire,
+             "the lead half ran again after its write error was found in standby");
+      break;
+    }
+    std::printf("cover_rsa_sign_write_standby: round %d, lead half in slot %d, write error found in %s\n", round, slot,
+                states.empty() ? "no state" : states.c_str());
+  }
+  expect(hits > 0, "no round met the lead half of the sign in standby");
+
+  // the key still signs once the faults are gone
+  Bn m = bn_random_below(bench.rng, key.n.get());
+  Descriptor clean = world.job(OP_RSA_SIGN, C2048, bn_to_be(m.get(), 256), 256);
+  clean.handle = 50;
+  world.submit(run.queue, clean);
+  Done done = world.host.wait(run.queue, limit);
+  world.check(done);
+  expect_status(done, ST_OK);
+  run.finish("cover_rsa_sign_write_standby");
+}
+
 // The C4096 RSA_CRT key setup runs both halves in one context, with the gap word between
 // them, which no other setup of the make test list reaches.
 WDW_TEST(cover_key_setup_rsa_crt_c4096) {
