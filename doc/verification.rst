@@ -16,7 +16,9 @@ Running it
 builds, as the list assigns its tests, and every unit testbench in
 ``dv/unit``, then writes the report to ``$(BUILD)/coverage/report.txt`` and
 prints it. ``WDW_LIST`` names another top-level list, for example
-``dv/coverage/short_list.txt``. The schedule uses ``JOBS`` cores. The full
+``dv/coverage/short_list.txt``, and ``WDW_UNITS`` names the unit testbenches
+to run, separated by spaces, so that one unit can be measured with the runs
+that reach it. The schedule uses ``JOBS`` cores. The full
 model is built first on all of them. The reduced model is then built on one
 job beside the unit testbenches and the runs, and the runs start shortest
 first, so that a schedule cut short has covered the most tests.
@@ -48,7 +50,9 @@ Each RTL file belongs to the unit whose file list in ``rtl/f`` names it, so
 memory wrappers are reported as their own groups. A line is covered when any
 instance of its module executes it in any run. Verilator places branch points
 on ``if`` and ``?:``, but not on the arms of a ``case``, so an uncovered
-``default`` arm shows as an uncovered line.
+``default`` arm shows as an uncovered line. An ``if`` whose ``else`` is
+another ``if`` gets no branch point either, and each arm of the chain is
+counted as a line.
 
 Every uncovered line is listed in ``dv/coverage/exclusions.txt`` with one of
 three kinds and its reason:
@@ -78,14 +82,17 @@ Note that Verilator 5.052 records no hit on a ``case`` item whose statement
 is a ``return``, nor on the branch of an ``if`` whose statement is a
 ``return``, although the function runs. This holds with and without its
 optimizations (``-O0``, ``-fno-inline-funcs``), and an item that assigns a
-result variable is counted normally. Some other functions with runtime callers
-(``cls_bytes``, ``cls_channels``, ``decode_opcode``) also record no hit in
-their bodies. These lines stay counted as missing-test, and their reason
-begins with "no test is missing". The report counts the uncovered ``return``
-items and ``if`` branches of each unit in its columns Return lines and Return
-branches. The ``set_open`` arms for two and four segments read 0 although
-``rsa_pub_2048`` places jobs that need all four segments. The cause is not
-known, so they stay counted as well.
+result variable is counted normally. The functions of ``wdw_keys``,
+``wdw_seq`` and ``wdw_mme`` are therefore written with a result variable that
+each branch assigns and one ``return`` at the end. Those of the other units
+and of the shared packages still return from their items. Some other
+functions with runtime callers (``cls_bytes``, ``cls_channels``,
+``decode_opcode``) also record no hit in their bodies. These lines stay
+counted as missing-test, and their reason begins with "no test is missing".
+The report counts the uncovered ``return`` items and ``if`` branches of each
+unit in its columns Return lines and Return branches. The ``set_open`` arms
+for two and four segments read 0 although ``rsa_pub_2048`` places jobs that
+need all four segments. The cause is not known, so they stay counted as well.
 
 A line that only one build elaborates has coverage points in that build's
 runs alone, and the merged data counts it once.
@@ -471,29 +478,36 @@ The packages are marked under target in the report but are not held to it.
 266 of the 1,134 covergroup bins are hit, and the cg_completion holes have
 not all been given a case or a reason.
 
-All 78 uncovered lines of ``wdw_keys`` lie in functions that return from a
-``case`` (``needed_type``, ``half_cls``, ``key_granules``, ``comp_words``,
-``fermat_base``, ``comp_base``, ``field_comp``, ``blob_bytes`` and
-``low_words``, and the RSA_CRT branch of ``vec_base``): 68 are ``return``
-items and the others open an inner ``case`` whose items return. The keys
-testbench alone gives the same 413 covered lines, and so does its merge with
-every run above, so no test can raise the figure. It can reach the
-target only once these functions assign a result variable in each item, which
-is an RTL change that has not been made. Of its 23 uncovered branch points, 12 are
-``if`` branches that return (``sys_word``, ``field_comp``) and one is the
-RSA_CRT branch of ``vec_base``, which returns as well. Five are waits for the
+In that run all 78 uncovered lines of ``wdw_keys`` lay in functions that
+returned from a ``case`` (``needed_type``, ``half_cls``, ``key_granules``,
+``comp_words``, ``fermat_base``, ``comp_base``, ``field_comp``,
+``blob_bytes`` and ``low_words``, and the RSA_CRT branch of ``vec_base``):
+68 were ``return`` items and the others opened an inner ``case`` whose items
+returned. The keys testbench alone gave the same 413 covered lines, and so
+did its merge with every run above, so no test could raise the figure. Of
+its 23 uncovered branch points, 12 were ``if`` branches that returned
+(``sys_word``, ``field_comp``) and one was the RSA_CRT branch of
+``vec_base``, which returned as well. Five are waits for the
 key RAM grant in ``wdw_keys_cmd``, which the runs above never withheld at
 those states. The other five (a failed system key setup, a use count at
 either limit, a flush of the key sequence and the last-word test of a
 sequence read) have not been worked through.
 
-``wdw_seq`` meets the line target. Of its 48 uncovered branch points, 44 are
-``if`` branches that return (``fetch``, ``entry_pc``, ``job_entry_pc``,
+``wdw_seq`` met the line target. Of its 48 uncovered branch points, 44 were
+``if`` branches that returned (``fetch``, ``entry_pc``, ``job_entry_pc``,
 ``const_exp_bit``, ``rename``). The case ``cover_key_setup_rsa_crt_c4096``
 (``dv/tests/cover_cases.cpp``) runs the C4096 RSA_CRT key setup, which
 covers ``mac``, ``other_half``, ``crt_pass`` and the p to q swaps of
 ``wdw_seq_ctx``. The q to p and dq to dp swaps of
 a q context are not reached by the RSA_SIGN runs either.
+
+These functions, ``op_length`` of ``wdw_mme`` and the functions of
+``wdw_prog_pkg`` that run in simulation have since been rewritten to assign
+a result variable in each branch and to return it once. The exclusions that
+named only their ``return`` items were removed. Their ``default`` arms and
+the items that only some classes or builds reach are listed again with
+their own reasons. ``make coverage`` has not been run whole on the rewritten
+RTL, so the table above still holds the figures of 0a3ed3f.
 
 The whole run hit 266 of the 1,134 covergroup bins. They are the 1,071 bins
 of ``cg_completion`` (1,040 in its cross and 31 in its coverpoints), the 59
@@ -545,10 +559,10 @@ operation and class with the bin's status and checks that status:
      - 0
    * - ``cg_fault``
      - 45
-     - 19
+     - 20
      - 1
      - 24
-     - 1
+     - 0
 
 Of the 292 ``cg_completion`` bins of ``make test``, 201 are take statuses,
 admission failures and KEY_DELETE completions, which the group counts, and 91
@@ -588,7 +602,7 @@ refuses. They were written after the whole run. The 36 bins of
 
 ``make coverage`` leaves these out unless ``WDW_LIST`` names the long list.
 
-Of the 19 ``cg_fault`` bins of ``make test``, 8 are named in
+Of the 20 ``cg_fault`` bins of ``make test``, 9 are named in
 ``dv/coverage/holes.txt`` with the test that aims at them, among them an
 abort while loading, which ``cover_faults_while_loading`` reaches with a C256
 job that waits in the bank next to a running C2048 job. The other 11 have no
@@ -597,11 +611,13 @@ case), a write error in writing back, and an abort and a range failure while
 running were hit in the coverage runs of the new cases. Every take status at
 admission, a point failure while running and an abort at admission are
 expected from the tests of those statuses, which do not check the job state.
-A write error of an RSA_SIGN is placed in running, because it writes through
-``RV_GARNER`` and the monitor counts only ``RV_STORE`` as the start of the
-write-back. Whether such an error can meet the context after it stops
-running, which would place it in standby, has not been worked out, so that
-bin is open.
+A write error of an RSA_SIGN that has the segments to itself is placed in
+running, because it writes through ``RV_GARNER`` and the monitor counts only
+``RV_STORE`` as the start of the write-back. ``cover_rsa_sign_write_standby``
+places one in standby. A C2048 MODEXP of another tenant shares the segments
+with a C2048 sign on a 256-cycle slice, and at the first expiry after the
+sign's last multiplication the lead half leaves the segments and is never
+started again, so the write error of its Garner step meets it in its bank.
 
 The new cases were run one by one with the full coverage model of
 ``dv/coverage/build_top.sh``, built from this tree's testbench on the RTL of
@@ -659,6 +675,11 @@ outputs were checked against the model, except that an aborted job is only
 checked to leave its output untouched. ``make coverage`` has not been run
 again with them, and ``$(BUILD)/coverage/report.txt`` of such a run lists
 every hole with its reason.
+
+``cover_rsa_sign_write_standby`` was run the same way on the RTL with the
+rewritten functions. It passed in 2,247,635 cycles and 225 CPU seconds, met
+the lead half in standby in its first round and hit ``dma_write`` x
+``standby`` of ``cg_fault``.
 
 Runs
 ~~~~
