@@ -1016,6 +1016,15 @@ context is not the engine owner or the engine is idle. A context reports
 done once it has ended or failed (or was stopped), has no request
 outstanding and is drained.
 
+A stream of wdw_rev (``RV_TO_FWD``, ``RV_KEY_TO_FWD``, ``RV_MOD_N``,
+``RV_PEER_TO_FWD`` and ``RV_M1_MOD_N``) starts only once the ``LS_REV`` load
+that takes its words waits in wdw_fwd. A stop or failure that meets a context
+after such a request is granted and before its load is issued is therefore
+held until the load is issued. Otherwise the request would never end and the
+context would never report done. That load of a stopping context waits only
+for the engine to leave the bank, because a parked instruction of a stopped
+context never runs.
+
 A macro-instruction that waits in the core's register when the drain begins
 is not handed to the engine while its context is unfinished. It is parked in
 a register of the context's bank and issued first when that context runs

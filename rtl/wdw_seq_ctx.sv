@@ -126,11 +126,13 @@ module wdw_seq_ctx
   logic    [              1:0] key_tail_r;
   logic                        flag_r;
   logic                        pair_open_r;
+  logic                        fwd_open_r;
 
 
   // decode
   logic                        loop_top;
   logic                        call_top;
+  logic                        stopping;
   logic                        halted;
   logic                        active;
   logic                        parity;
@@ -166,8 +168,11 @@ module wdw_seq_ctx
   logic                        key_pop;
 
   // A stop or failure waits while the blinding pair is half written, so the key store always
-  // holds a whole pair.
-  assign halted = (failed_r || (i_stop && !ended_r)) && !pair_open_r;
+  // holds a whole pair. It also waits for the load of a stream that the reverse converter has
+  // taken, because the converter starts a stream only for a waiting load and the job would
+  // otherwise never see that request end.
+  assign stopping = failed_r || (i_stop && !ended_r);
+  assign halted   = stopping && !pair_open_r && !fwd_open_r;
 
   // rsa crt halves
   logic      crt_job;
@@ -321,8 +326,10 @@ module wdw_seq_ctx
     o_ld.to_bits = ir_r.to_bits;
   end
 
-  assign o_ld_valid = active && ir_valid_r && ir_r.kind == IK_LD && i_engine_quiet
-      && (ld_count_r != '1);
+  // a macro-instruction that the drain parked never runs once the job stops, so the stream load
+  // of a stopping job waits only for the engine to leave the bank
+  assign o_ld_valid = active && ir_valid_r && ir_r.kind == IK_LD
+      && (i_engine_quiet || (fwd_open_r && stopping && i_drained)) && (ld_count_r != '1);
 
   // reverse converter
   always_comb begin
@@ -479,6 +486,7 @@ module wdw_seq_ctx
       const_pos_r   <= '0;
       flag_r        <= 1'b0;
       pair_open_r   <= 1'b0;
+      fwd_open_r    <= 1'b0;
       windows_r     <= '0;
       skip_r        <= '0;
       first_r       <= '0;
@@ -507,6 +515,7 @@ module wdw_seq_ctx
       const_pos_r  <= '0;
       flag_r       <= 1'b0;
       pair_open_r  <= 1'b0;
+      fwd_open_r   <= 1'b0;
       windows_r    <= window_count;
       skip_r       <= stream_length - exp_length;
       first_r      <= 3'(exp_length - 3'd5 * (window_count - 1'b1));
@@ -514,6 +523,14 @@ module wdw_seq_ctx
       if (i_fetch_grant) begin
         ir_r       <= i_fetch_word;
         ir_valid_r <= 1'b1;
+      end
+
+      // a stream request stays open until the load that takes its words is issued
+      if (i_rev_grant && rev_op_e'(ir_r.sub) inside {RV_M1_MOD_N, RV_TO_FWD, RV_KEY_TO_FWD, RV_MOD_N,
+                                                      RV_PEER_TO_FWD}) begin
+        fwd_open_r <= 1'b1;
+      end else if (i_ld_grant && ld_src_e'(ir_r.sub[1:0]) == LS_REV) begin
+        fwd_open_r <= 1'b0;
       end
 
       // a signature component outside [1, n - 1] makes the signature invalid
@@ -727,6 +744,11 @@ module wdw_seq_ctx
   a_no_run_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) left_on_last_r |-> !i_run)
   else $error("wdw_seq_ctx: slot %0d runs again after it left on its last macro-instruction", SLOT);
+
+  a_stop_stream_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stopping && fwd_open_r |-> !o_mac_valid && !o_rev_valid && !o_key_valid)
+  else $error("wdw_seq_ctx: slot %0d issued past an open stream while stopping", SLOT);
 
   a_loop_stack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
