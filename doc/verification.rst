@@ -275,6 +275,17 @@ test that relies on them fails when they report nothing.
        exponentiation of each half. The skipped exponent bits are fetched
        before the windows. Bins ``dma_read_x_writing_back`` and
        ``range_x_writing_back``
+   * - Abort or DMA error between a stream request and its load
+     - ``top_abort_stream_load``
+     - a P-384 ECDH with its key in the buffer is aborted at each of the
+       first 100 cycles after its start, once clean and once with SLVERR on
+       its first input beat. Every job must write its record within 200,000
+       cycles, with ABORTED and an untouched output buffer or with the
+       status and output of the model. On the RTL of 419f6b4 the abort
+       written 67 cycles after the start (reduced build, seed 1) reached the
+       context after wdw_rev had taken a stream request and before the
+       context issued the ``LS_REV`` load of that stream, and the job wrote
+       no record
    * - Take statuses of every operation and class
      - ``top_fault_states_completion_take``
      - before boot, one descriptor for each opcode (an unknown one included),
