@@ -281,11 +281,9 @@ test that relies on them fails when they report nothing.
        first 100 cycles after its start, once clean and once with SLVERR on
        its first input beat. Every job must write its record within 200,000
        cycles, with ABORTED and an untouched output buffer or with the
-       status and output of the model. On the RTL of 419f6b4 the abort
-       written 67 cycles after the start (reduced build, seed 1) reached the
-       context after wdw_rev had taken a stream request and before the
-       context issued the ``LS_REV`` load of that stream, and the job wrote
-       no record
+       status and output of the model. On the RTL of 419f6b4 the job aborted
+       67 cycles after its start (reduced build, seed 1) wrote no record
+       (``weakness:isolation_stall``)
    * - Take statuses of every operation and class
      - ``top_fault_states_completion_take``
      - before boot, one descriptor for each opcode (an unknown one included),
