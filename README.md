@@ -51,33 +51,50 @@ over two bases of primes 2^32 - c with basis extension on a segmentable ring, as
 
 ## Release
 
-This is release 1.0. It contains the RTL of the features above, its
-testbench and reference model, the SymbiYosys proofs of the scheduler, the
-synthesis and layout flow and the register header `include/wdw_regs.h`. Its
-RTL is that of commit ba2a0d3, on which `make acceptance` passed all 120 keys.
-The release adds test cases and documents to that commit and changes no RTL,
-harness, model or acceptance test. `make test-long` ran whole on the tests of
-the release (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds
-2, 4 and 7 missed as known. On the same commit `.ci/run` passed in 51.7
-minutes on two cores, with `make test` at 113 passed, 0 failed and 4 known.
+Release 1.0 is commit 0b9b5ac. Its RTL is that of commit ba2a0d3, on which
+`make acceptance` passed all 120 keys, and `make test-long` ran whole on its
+tests (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds 2, 4
+and 7 missed as known.
+
+This tree is not a release. Since release 1.0 it has gained:
+
+- the scheduler's narrow boundary, with 1,404 ports instead of 16,123, head
+  summaries and queue registers read by queue, and register files written
+  from flops inside the unit, and its split into modules,
+- a fix of a hang in which a queue abort or a DMA error stopped a sequencer
+  context after wdw_rev had taken one of its stream requests and before the
+  context issued the load of that stream (`top_abort_stream_load`),
+- `BOOT_CTRL.START` capturing BOOT_BASE, BOOT_LEN and SYS_RID at its write,
+  also during the scrub (`reg_boot_scrub`),
+- key-store, sequencer and MM-engine functions with one return each, so that
+  coverage counts their branches,
+- the first parts of encrypted context spill, each tested on its own and tied
+  off in `wdw_top`: the AES-256-GCM engine, the DMA spill write and restore
+  read clients, the sequencers' context save and load port with its spill
+  transfer client, and the operand-entry port of wdw_rev. The whole feature
+  is specified in `doc/interface.rst` (Context spill). Its control, its
+  registers and the scheduler's spill decisions are not built, so the
+  engine behaves as release 1.0 and the fair share is still missed.
+
+`make acceptance` and `make test-long` have not been run on this RTL.
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
 
-- The 5 % fair share is a stated limit of two resident jobs per segment:
-  `top_fairness` misses by 11.3 % on seed 1 and by up to 15.8 % on seeds
-  2, 4 and 7, and `top_fairness_small` by 12.9 %.
-- Layout is closed for the lane and the ring segment only. The DMA unit
-  misses fast-corner hold by 7.8 ps, and the scheduler is not routed after
-  two layouts (hold -375.8 ps after clock tree synthesis, global routing
-  congested).
-- Line coverage of wdw_keys is 84.1 % and branch coverage of wdw_seq 83.3 %,
-  under the 90 % target, and the covergroup figures of the whole run predate
-  a fix of the completion sampling.
-- A `BOOT_CTRL.START` written during the scrub takes the boot registers as
-  they are when the scrub ends (`reg_boot_scrub`), where the interface
-  specification contradicts itself.
-- CI takes 52 to 63 minutes on two cores against an aim of half an hour.
+- The 5 % fair share is a stated limit of two resident jobs per segment,
+  which context spill is to lift: `top_fairness` misses by 12.4 % on seed 1
+  of the narrowed scheduler, and `top_fairness_small` and seed 2 of
+  `dv/unit/sched_fairness` miss too.
+- Layout is closed for the lane, the ring segment and the DMA unit, the last
+  on its RTL before the spill clients were added. SCHED_LAYOUT
+- `make coverage` has not run whole since the functions were rewritten. A
+  run of the testbenches that reach wdw_keys and wdw_seq gives 100.0 % of
+  lines and 93.6 % of branches for wdw_keys and 98.6 % and 99.0 % for
+  wdw_seq, against 84.1 % of lines and 83.3 % of branches in the last whole
+  run.
+- Beside four busy job read clients the restore client reaches 9.28 bytes
+  per cycle, below the 12 it reaches alone.
+- CI takes CI_TIME on two cores against an aim of half an hour.
 
 ## Building and testing
 
@@ -140,12 +157,12 @@ details and the figures that no target states are in `doc/results.rst`.
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 55,574 cells, 16 RAM macros, +963.6 ps setup slack and 1,404 ports (10b2432), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
-| layout of the DMA unit | all nets routed, 0 DRC, setup met, fast-corner hold slack -7.8 ps on register-file write data, missed after two layouts (DMA RTL of 9acfd41) | no negative slack | `make pnr-dma` |
+| layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
 | layout of the scheduler | not routed after two layouts of the former 16,123-port unit: global routing failed with congestion (241 overflowing edges), and after clock tree synthesis hold missed by 375.8 ps on register-file write data driven from input ports, setup +243.6 ps (ba2a0d3); not yet laid out with 1,404 ports and its register files written from flops (10b2432) | no negative slack | `make pnr-sched` |
-| line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f) | 90 % | `make coverage` |
+| line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f). After the functions were rewritten with one return, a run of the keys, seq and chan testbenches and 27 top-level runs gives wdw_keys 100.0 % of lines and 93.6 % of branches and wdw_seq 98.6 % and 99.0 % (5b294ef), not a whole run | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
-| one-line RTL faults | 45 faults: 41 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
+| one-line RTL faults | 49 faults: 45 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, four of them in the spill engine | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 | the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
