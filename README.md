@@ -116,8 +116,8 @@ builds, the full default and the build without the 4096 class and X25519.
 | `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | yes |
 | `make mutant-proofs` | the proofs of surviving mutants that are equivalent (eqy, and SymbiYosys for mutant 35) | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
-| `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler and the DMA unit, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment and scheduler) | no |
+| `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler, the DMA unit, one half of the spill AES pipeline and the spill GHASH multiplier, unit by unit, with the gate-level check of each routed netlist | no |
+| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment, scheduler and the two spill cipher blocks) | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
 when lint, elab, test or mutants fails, or a proof that the known-issues list
@@ -133,8 +133,11 @@ comparisons other than `x25519_constant_time`, the figures that no target
 states, and the reduced build of every operation.
 
 `make pnr` runs the stock OpenROAD flow on the lane, a ring segment, the
-scheduler and the DMA unit one at a time, from one config and SDC, because the full design is
-far past 40,000 cells. The full design is synthesized and timed by `make synth`.
+scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
+the spill GHASH multiplier one at a time, from one config and SDC, because the
+full design is far past 40,000 cells. The full design is synthesized and timed
+by `make synth`, which does not yet take the spill engine, since `wdw_top`
+does not instantiate it.
 
 ## Results
 
