@@ -2240,7 +2240,6 @@ Not built
 ---------
 
 * The use of ``RV_MOD_N``.
-* The statistics counters of the register window 0x0100 to 0x0FFF.
 * The context spill's control: wdw_spill around its GCM engine, the spill
   registers and counters, and the scheduler's spill decisions and 16 job
   entries. The GCM engine, the DMA clients ``RD_RESTORE`` and ``WR_SPILL``,
