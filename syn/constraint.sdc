@@ -20,6 +20,7 @@ create_clock -name io_clock -period $clk_period
 #   dma   slow corner 265.5 ps, fast corner 149.6 ps (make pnr-dma)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
 #   ring_seg  slow corner 150.7 ps, fast corner 82.7 ps (make pnr-ring_seg)
+#   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
 set io_latency [dict create WC $tree_latency BC $tree_latency]
 switch -- $::env(WDW_BLOCK) {
   dma {
@@ -33,6 +34,10 @@ switch -- $::env(WDW_BLOCK) {
   ring_seg {
     dict set io_latency WC 150.7
     dict set io_latency BC 82.7
+  }
+  sched {
+    dict set io_latency WC 335.9
+    dict set io_latency BC 193.1
   }
 }
 
