@@ -66,11 +66,11 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler and the DMA unit, every net routed, no DRC violation, no negative slack at either corner
-     - the lane and the ring segment meet every check at sign-off with their measured clock arrivals. The DMA unit misses fast-corner hold by 7.8 ps after two layouts. The scheduler is not routed after two layouts: global routing failed with congestion, and hold missed by 375.8 ps after clock tree synthesis, see `Layout`_
+     - the lane, the ring segment, the DMA unit and the scheduler meet every check at sign-off with their measured clock arrivals, the DMA unit on its RTL before the spill clients were added. The spill cipher blocks are not laid out, see `Layout`_
      - as stated
-     - missed
-     - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``
-     - e3f4534, 73c1984
+     - met for the four units
+     - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
+     - e3f4534, 73c1984, 419f6b4, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -899,10 +899,61 @@ routed layout.
 
 The gate-level check passed on the routed netlist of the segment.
 
-The layouts below are of the scheduler before commit 10b2432, which reads
-head summaries and queue registers by queue (1,404 ports), writes its
-register files only from flops inside the unit and sizes its core at 40 %
-utilization. That unit has not been laid out yet.
+The scheduler of commit 10b2432 reads head summaries and queue registers by
+queue (1,404 ports), writes its register files only from flops inside the
+unit and sizes its core at 40 % utilization. Its first layout (make
+pnr-sched on the scheduler RTL of 1de2cb9, the RTL of this tree) routes every
+net with no DRC violation left. With 250 ps of port clock latency it met
+setup at both corners and hold at the slow corner, and missed fast-corner
+hold by 19.2 ps (total -1,624.2 ps) on output ports, for the reason the lane
+and the DMA unit did: the path from the flop of ``o_cpl[88]``, clocked at
+185.7 ps, reached the port at 250.8 ps against 270 ps required. Its measured
+tree arrivals, 335.9 ps (slow) and 193.1 ps (fast), were then entered in the
+SDC and the sign-off step was run again on the same routed layout. With them
+the scheduler meets every check, and the gate-level check passes on its
+routed netlist. Clock tree synthesis placed 3,140 hold buffers and the
+repair after global routing found no hold violation. The clock arrival at
+the flops and macros spans 258.6 to 356.7 ps at the slow corner, against
+about 450 ps at the flops and 715 ps at the macros in the layouts of the
+former unit below, and the arrivals of macros and flops were not reported
+apart. The layout took 87 minutes on four cores beside other work and peaked
+at 19.3 GB in detailed routing.
+
+.. list-table:: Scheduler after routing (``make pnr-sched``, ``syn/report.py``, scheduler RTL of 1de2cb9)
+   :header-rows: 1
+
+   * - Quantity
+     - With 250 ps at both corners
+     - With the measured tree arrivals
+   * - standard cells, with tap, tie, hold and buffer cells, and RAM macros
+     - 58,814 and 16
+     - the same layout
+   * - cell area and utilization
+     - 10,969.2 um2 and 41.5 %
+     - the same layout
+   * - worst setup slack, slow and fast corner
+     - +523.6 ps and +1,265.1 ps
+     - +437.7 ps and +1,265.1 ps
+   * - worst hold slack, slow and fast corner
+     - +65.4 ps and -19.2 ps (missed)
+     - +65.4 ps and +26.3 ps
+   * - total negative setup and hold slack
+     - 0 setup, -1,624.2 ps hold at the fast corner
+     - 0
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 258.6, 335.9 and 356.7 ps
+     - the same layout
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 156.7, 193.1 and 205.8 ps
+     - the same layout
+   * - nets routed
+     - all
+     - all
+   * - DRC violations after detailed routing
+     - 0
+     - 0
+
+The two layouts below are of the scheduler before commit 10b2432.
 
 The scheduler (58,218 cells and 16 RAM macros after synthesis on this RTL)
 had 16,123 ports, so its core is sized for the pins at 7 % utilization, a

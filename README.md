@@ -85,8 +85,11 @@ reason each. The main ones are:
   which context spill is to lift: `top_fairness` misses by 12.4 % on seed 1
   of the narrowed scheduler, and `top_fairness_small` and seed 2 of
   `dv/unit/sched_fairness` miss too.
-- Layout is closed for the lane, the ring segment and the DMA unit, the last
-  on its RTL before the spill clients were added. SCHED_LAYOUT
+- Layout is closed for the lane, the ring segment, the DMA unit and the
+  scheduler, each with its measured clock arrivals in the SDC and the
+  sign-off step run again on the routed layout, the DMA unit on its RTL
+  before the spill clients were added. The lane has not been laid out again
+  with the committed SDC, and the spill cipher blocks not at all.
 - `make coverage` has not run whole since the functions were rewritten. A
   run of the testbenches that reach wdw_keys and wdw_seq gives 100.0 % of
   lines and 93.6 % of branches for wdw_keys and 98.6 % and 99.0 % for
@@ -162,7 +165,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
-| layout of the scheduler | not routed after two layouts of the former 16,123-port unit: global routing failed with congestion (241 overflowing edges), and after clock tree synthesis hold missed by 375.8 ps on register-file write data driven from input ports, setup +243.6 ps (ba2a0d3); not yet laid out with 1,404 ports and its register files written from flops (10b2432) | no negative slack | `make pnr-sched` |
+| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports); the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f). After the functions were rewritten with one return, a run of the keys, seq and chan testbenches and 27 top-level runs gives wdw_keys 100.0 % of lines and 93.6 % of branches and wdw_seq 98.6 % and 99.0 % (5b294ef), not a whole run | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 49 faults: 45 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, four of them in the spill engine | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
