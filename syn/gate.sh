@@ -9,8 +9,9 @@ bench=$root/dv/unit/$unit/gate
 cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
 mkdir -p "$out"
 
-# the testbench folder also holds the models of the unit's RAM macros
+# the models of the RAM macros serve every unit
 iverilog -g2012 -o "$out/sim" -s tb_gate "$bench"/*.v "$root/dv/common/gate_reset_check.v" \
+  "$root"/dv/common/macros/*.v \
   "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
   >"$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
