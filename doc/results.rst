@@ -468,7 +468,19 @@ runs on the design of 3d5a359 gave 249,649, 557,767, 1,614,087, 373,446 and
 CI time and simulation speed
 ----------------------------
 
-``.ci/run`` of commit 0a3ed3f ran on a clean clone with an empty HOME, an
+``.ci/run`` of commit f914c03 ran on a clean clone with an empty HOME, an
+empty environment apart from PATH, FLOW_HOME and CI=true, pinned to two cores
+(``taskset -c 0,1``) while the other cores ran the scheduler's layout and
+``top_isolation`` seeds. It passed in 60.7 minutes (3,641 seconds), with the
+four proofs PASS, ``make test`` at 118 passed, 0 failed and 3 known
+(``unit/sched_fairness``, ``top_fairness`` and ``top_fairness_small``) and
+``make mutants`` at 49 passed, 0 failed. The commits after it change
+documents, the known-issues text, the SDC and the gate-level macro models,
+none of which ``make ci`` reads but the known-issues list, whose named tests
+are the same. It meets the 75-minute budget and misses the aim of half an
+hour.
+
+Before that, ``.ci/run`` of commit 0a3ed3f ran on a clean clone with an empty HOME, an
 empty environment apart from PATH and CI=true, pinned to two cores
 (``taskset -c 0,1``) while the other six cores ran two layouts, a coverage
 run and test reruns. It passed in 62.8 minutes (3,766 seconds): about 48.8

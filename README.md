@@ -97,7 +97,7 @@ reason each. The main ones are:
   run.
 - Beside four busy job read clients the restore client reaches 9.28 bytes
   per cycle, below the 12 it reaches alone.
-- CI takes CI_TIME on two cores against an aim of half an hour.
+- CI takes 60.7 minutes on two cores against an aim of half an hour.
 
 ## Building and testing
 
@@ -171,6 +171,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | one-line RTL faults | 49 faults: 45 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, four of them in the spill engine | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 | the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| the same on this tree | 60.7 minutes (3,641 s), passed, missed the aim (f914c03), with `make test` at 118 passed, 0 failed and 3 known and `make mutants` at 49 passed, measured while the other cores ran the scheduler's layout and `top_isolation` seeds | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
