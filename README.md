@@ -156,6 +156,8 @@ details and the figures that no target states are in `doc/results.rst`.
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (ba2a0d3) | at most 5 % | `make test`, `top_p256_sign_x4` |
 | fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190, ba2a0d3), missed, a stated limit; 1.8 % on 9acfd41, before the scheduler moved its descriptor fields into register files | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 %, a stated limit (ba2a0d3) | within 5 % | `make test-long`, `top_fairness` |
+| the same on this tree, seed 1 | worst error 12.4 % (queue 51 share 0.1095), missed, a stated limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness` |
+| the same with one weight-1 queue of C256 jobs only, on this tree | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
 | the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
 | the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
