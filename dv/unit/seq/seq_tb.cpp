@@ -1884,6 +1884,25 @@ void report(const std::string& name, size_t errors_before) {
 
 }  // namespace
 
+// reset with every model and source queue emptied
+void restart_bench(Bench& bench) {
+  bench.reset();
+  g_fwd = FwdModel();
+  g_rev = RevModel();
+  g_key = KeyModel();
+  g_xfer_fwd.queue.clear();
+  g_xfer_keys.queue.clear();
+  g_xfer_rev.queue.clear();
+  for (int seg = 0; seg < 4; seg++) {
+    bench.running[seg] = -1;
+    for (int bank = 0; bank < 2; bank++) {
+      bench.zero_count[seg][bank].clear();
+      bench.zero_total[seg][bank] = 0;
+    }
+  }
+  bench.jobs.clear();
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   build_bases();
@@ -2630,23 +2649,6 @@ int main(int argc, char** argv) {
   }
   report("spill transfers", before);
 
-  auto restart = [&]() {
-    bench.reset();
-    g_fwd = FwdModel();
-    g_rev = RevModel();
-    g_key = KeyModel();
-    g_xfer_fwd.queue.clear();
-    g_xfer_keys.queue.clear();
-    g_xfer_rev.queue.clear();
-    for (int seg = 0; seg < 4; seg++) {
-      bench.running[seg] = -1;
-      for (int bank = 0; bank < 2; bank++) {
-        bench.zero_count[seg][bank].clear();
-        bench.zero_total[seg][bank] = 0;
-      }
-    }
-    bench.jobs.clear();
-  };
 
   // a load that names a resident slot is refused by an assertion
   before = g_errors.size();
@@ -2669,7 +2671,7 @@ int main(int argc, char** argv) {
     if (context->errorCount() == errors) error("load into a resident slot was not refused");
     context->errorCount(0);
     context->errorLimit(1);
-    restart();
+    restart_bench(bench);
     while (top->o_scrubbing) bench.tick();
   }
   report("context load into a resident slot refused", before);
@@ -2689,7 +2691,7 @@ int main(int argc, char** argv) {
     bench.jobs = {lost};
     for (int cycle = 0; cycle < 2000000 && !bench.reset_due; cycle++) bench.tick();
     if (!bench.reset_due) error("save never reached its tenth word");
-    restart();
+    restart_bench(bench);
     top->i_clk = 0;
     top->eval();
     if (top->o_saved_valid || !top->o_save_ready || !top->o_load_ready ||
@@ -2724,21 +2726,7 @@ int main(int argc, char** argv) {
     bench.preempt = true;
     for (int cycle = 0; cycle < 30000; cycle++) bench.tick();
     bench.preempt = false;
-    bench.reset();
-    g_fwd = FwdModel();
-    g_rev = RevModel();
-    g_key = KeyModel();
-    g_xfer_fwd.queue.clear();
-    g_xfer_keys.queue.clear();
-    g_xfer_rev.queue.clear();
-    for (int seg = 0; seg < 4; seg++) {
-      bench.running[seg] = -1;
-      for (int bank = 0; bank < 2; bank++) {
-        bench.zero_count[seg][bank].clear();
-        bench.zero_total[seg][bank] = 0;
-      }
-    }
-    bench.jobs.clear();
+    restart_bench(bench);
     uint64_t scrub = 0;
     while (top->o_scrubbing && scrub < 5000) {
       bench.tick();
