@@ -244,6 +244,7 @@ module wdw_csr
       global_r.slice     <= DEFAULT_SLICE;
       global_r.quantum   <= DEFAULT_QUANTUM;
       boot_start_r       <= 1'b0;
+      boot_cfg_r         <= '0;
     end else begin
       boot_start_r <= 1'b0;
       if (wr_store_r && wr_area_r == AREA_GLOBAL) begin
@@ -252,7 +253,15 @@ module wdw_csr
           REG_BOOT_BASE_LO: global_r.boot_base[31:0] <= {w_data_r[31:4], 4'h0};
           REG_BOOT_BASE_HI: global_r.boot_base[63:32] <= w_data_r;
           REG_BOOT_LEN: global_r.boot_len <= w_data_r;
-          REG_BOOT_CTRL: boot_start_r <= boot_accept;
+          // START takes the boot registers as they are at its write, also during the scrub
+          REG_BOOT_CTRL: begin
+            boot_start_r <= boot_accept;
+            if (boot_accept) begin
+              boot_cfg_r.base <= global_r.boot_base;
+              boot_cfg_r.len  <= global_r.boot_len;
+              boot_cfg_r.rid  <= global_r.sys_rid;
+            end
+          end
           REG_SYS_RID: global_r.sys_rid <= w_data_r[15:0];
           REG_SLICE:
           global_r.slice <= SLICE_W'((w_data_r[23:0] < SLICE_FLOOR) ? SLICE_FLOOR : w_data_r[23:0]);
@@ -265,17 +274,6 @@ module wdw_csr
   end
 
   assign boot_accept = w_data_r[0] && !boot_busy && !i_boot_status.done;
-
-  // START takes the boot registers as they are at its write, also during the scrub
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      boot_cfg_r <= '0;
-    end else if (wr_store_r && wr_area_r == AREA_GLOBAL && wr_offset_r == REG_BOOT_CTRL && boot_accept) begin
-      boot_cfg_r.base <= global_r.boot_base;
-      boot_cfg_r.len  <= global_r.boot_len;
-      boot_cfg_r.rid  <= global_r.sys_rid;
-    end
-  end
 
   assign o_boot_cfg = boot_cfg_r;
 
