@@ -2026,55 +2026,118 @@ no failure recorded, has not taken its last macro-instruction and has no
 blinding pair half written, so those bits of context word 0 are 0 in every
 record.
 
+Scheduler handshake
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler owns the job entries and the contexts' hold and run flags, and
+wdw_spill moves the data. The types are in ``wdw_pkg`` (``spill_req_t``,
+``restore_req_t``, ``spill_done_t``, ``restore_done_t``).
+
+A spill goes as follows. At the spill decision the scheduler raises
+``i_ctx_hold`` of every slot of the job, with its run flag low, and waits
+until ``o_ctx_parked`` of each is high. It then picks the lowest record of
+``o_record_free`` and sends the spill request with the job's slots, their
+segment masks and the job's identity. wdw_spill answers with one spill done
+{job, record, ok}. With ok the scheduler retires the held slots, which
+zeroizes their banks, clears the operand entries (``i_ob_clear_valid`` of
+wdw_rev) and marks the job spilled. Without ok it drops the hold and the job
+is a resident standby job again. wdw_spill never drives the hold, run, stop
+or retire flags.
+
+A restore goes as follows. The scheduler admits the spilled job into free
+slots of its shape with new generations, raises their hold and sends the
+restore request with those slots, segment masks and generations. wdw_spill
+loads the context words into each slot (the first word takes the free slot,
+which is then resident and held), the operand entries and the bank words,
+and answers with one restore done {job, record, status}. With ``ST_OK`` the
+scheduler drops the hold, and the job is a standby job that can become ready.
+With any other status it stops and retires the job with that status. A
+restore never waits for a spill, and wdw_spill runs one transfer at a time in
+the order the requests were taken.
+
 Signals
 ~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 40 12 48
 
    * - Signals
      - Peer
      - Meaning
+   * - ``i_spill_cfg``, ``i_status_clear[1:0]``
+     - csr
+     - SPILL_BASE, SPILL_CTRL and SYS_RID (``spill_cfg_t``), and W1C writes of INTEGRITY (bit 1) and WRITE_ERROR (bit 0)
+   * - ``o_spill_status``
+     - csr, sched
+     - KEY_READY, WRITE_ERROR, INTEGRITY and IN_USE (``spill_status_t``)
+   * - ``o_event_valid``, ``o_event``
+     - csr
+     - one count of Q_SPILLS, Q_RESTORES or Q_RESTORE_FAILS for a queue (``spill_event_t``)
+   * - ``o_record_free[7:0]``
+     - sched
+     - records free and below RECORDS
    * - ``i_spill_req_valid``, ``o_spill_req_ready``, ``i_spill_req``
      - sched
-     - spill of a drained job into a free record
+     - spill of a parked job into a free record
    * - ``i_restore_req_valid``, ``o_restore_req_ready``, ``i_restore_req``
      - sched
      - restore of a held record into the job's new slots
    * - ``o_spill_done_valid``, ``o_spill_done``
      - sched
-     - {job, record, ok}, after the last write response
+     - one cycle, after the last write response of the spill
    * - ``o_restore_done_valid``, ``o_restore_done``
      - sched
-     - {job, record, status}: OK, DMA_READ or CONTEXT_INVALID
-   * - ``o_record_free``, ``o_key_ready``, ``o_write_error``
-     - sched, csr
-     - free records below RECORDS, KEY_READY and WRITE_ERROR, which together allow a spill decision
-   * - ``i_spill_cfg``, ``i_status_clear``, ``o_spill_status``, ``o_spill_events``
-     - csr
-     - SPILL_BASE, SPILL_CTRL and SYS_RID, W1C writes, SPILL_STATUS, and per-queue events for Q_SPILLS, Q_RESTORES and Q_RESTORE_FAILS
-   * - ``o_wr_req``, ``o_wr_data``, ``i_wr_rsp``
+     - one cycle, after the tag compare or the last read of a failed restore
+   * - ``i_scrubbing``
+     - top
+     - the key is drawn when it falls
+   * - ``i_ent_valid``, ``i_ent_data``, ``o_ent_ready``, ``o_ent_owned``
+     - top port
+     - entropy words. ``o_ent_owned`` is high from reset until the fourth key word is taken, and wdw_fwd gets no word while it is high
+   * - ``o_save_valid``, ``i_save_ready``, ``o_save_slot``, ``i_saved_valid``, ``o_saved_ready``, ``i_saved_slot``, ``i_saved_last``, ``i_saved_word``
+     - seq
+     - save of a parked context, 36 words
+   * - ``o_load_valid``, ``i_load_ready``, ``o_load_slot``, ``o_load_gen``, ``o_load_word``
+     - seq
+     - load of 36 context words into a free slot
+   * - ``o_xfer_valid``, ``i_xfer_ready``, ``o_xfer``
+     - seq
+     - one ``XF_READ`` or ``XF_WRITE`` of the sequencers' spill client, src ``XS_SEQ``
+   * - ``i_xfer_rsp_valid[3:0]``, ``i_xfer_rsp[3:0]``
+     - ring
+     - the segments' transfer responses, of which those with src ``XS_SEQ`` answer the reads
+   * - ``o_ob_read_valid``, ``i_ob_read_ready``, ``o_ob_read_slot``, ``i_ob_beat_*``, ``o_ob_beat_ready``
+     - rev
+     - read-out of a slot's operand entry
+   * - ``o_ob_load_valid``, ``i_ob_load_ready``, ``o_ob_load_slot``, ``o_ob_load_index``, ``o_ob_load_data``, ``o_ob_load_words``, ``o_ob_load_fresh``
+     - rev
+     - load of a restored operand entry
+   * - ``o_wr_req_valid``, ``i_wr_req_ready``, ``o_wr_req``, ``o_wr_valid``, ``i_wr_ready``, ``o_wr_data``, ``i_wr_done``, ``i_wr_err``
      - dma ``WR_SPILL``
      - ciphertext of a spill
-   * - ``o_rd_req``, ``i_rd_data``
+   * - ``o_rd_req_valid``, ``i_rd_req_ready``, ``o_rd_req``, ``i_rd_valid``, ``o_rd_ready``, ``i_rd_data``
      - dma ``RD_RESTORE``
      - ciphertext of a restore
-   * - context port
-     - seq
-     - context words and bit-buffer entries of a slot, read at a spill and written at a restore, in record order
-   * - ``o_ob_*``, ``i_ob_*``
-     - rev
-     - the 32 beats, count and fresh flag of a slot's operand entry, read at a spill and written at a restore
-   * - ``o_xfer[seg]``, ``i_xfer_rsp[seg]``
-     - seq
-     - one ``XF_READ`` or ``XF_WRITE`` request per segment through the sequencers' spill client, and its read data
-   * - ``i_ent_valid``, ``i_ent_data``, ``o_ent_ready``
-     - top port
-     - the four key words after the scrub
-   * - ``i_scrubbing``
-     - csr
-     - the key is drawn when it falls
+
+Monitor signals
+~~~~~~~~~~~~~~~
+
+The testbench binds a monitor into wdw_spill that reads these signals of its
+body, so their names and meaning are fixed. The key needs none, because the
+monitor takes the four words that pass ``i_ent_valid`` and ``o_ent_ready``
+while ``o_ent_owned`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Meaning
+   * - ``mon_spill_start``, ``mon_spill_record``, ``mon_spill_iv[63:0]``
+     - one cycle at the start of every spill, an abandoned one included, with its record and spill counter value
+   * - ``mon_tag_store``, ``mon_tag_record``, ``mon_tag[127:0]``
+     - one cycle when a spill's tag is stored, with the tag as the byte string of the GCM tag (byte k on bits 8k + 7 to 8k)
 
 Size
 ~~~~

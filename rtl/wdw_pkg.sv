@@ -700,4 +700,86 @@ package wdw_pkg;
     return cls_segs(cls);
   endfunction
 
+
+  // context spill (interface specification, section Context spill)
+  localparam int unsigned SPILL_RECORDS = 8;
+  localparam int unsigned SPILL_RECORD_W = 3;
+  localparam int unsigned SPILL_STRIDE_W = 17;
+  localparam int unsigned JOB_ENTRIES = 16;
+  localparam int unsigned JOB_W = 4;
+
+  // SPILL_BASE, SPILL_CTRL and SYS_RID as wdw_csr holds them; base bits 16:0 are zero
+  typedef struct packed {
+    logic [ADDR_W-1:0] base;
+    logic              enable;
+    logic [3:0]        hold;
+    logic [3:0]        records;
+    logic [RID_W-1:0]  sys_rid;
+  } spill_cfg_t;
+
+  typedef struct packed {
+    logic                     key_ready;
+    logic                     write_error;
+    logic                     integrity;
+    logic [SPILL_RECORDS-1:0] in_use;
+  } spill_status_t;
+
+  // one count of Q_SPILLS, Q_RESTORES or Q_RESTORE_FAILS, at most one a cycle
+  typedef enum logic [1:0] {
+    SPE_SPILL        = 2'd0,
+    SPE_RESTORE      = 2'd1,
+    SPE_RESTORE_FAIL = 2'd2
+  } spill_event_e;
+
+  typedef struct packed {
+    spill_event_e       kind;
+    logic [QUEUE_W-1:0] queue;
+  } spill_event_t;
+
+  // one section of a record: the sequencer slot of a context and the segments of its banks
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    logic [NUM_SEGS-1:0] seg_mask;
+  } spill_sec_t;
+
+  // what the record's identity block and layout are formed from; flags is descriptor byte 2
+  typedef struct packed {
+    logic [QUEUE_W-1:0]  queue;
+    logic [TENANT_W-1:0] tenant;
+    cls_e                cls;
+    op_e                 op;
+    key_type_e           key_type;
+    logic [7:0]          flags;
+  } spill_ident_t;
+
+  // spill of a job whose contexts are parked; sec[1] is used when split is set (the q half)
+  typedef struct packed {
+    logic [JOB_W-1:0]          job;
+    logic [SPILL_RECORD_W-1:0] record;
+    logic                      split;
+    spill_sec_t [1:0]          sec;
+    spill_ident_t              ident;
+  } spill_req_t;
+
+  // restore of a held record into free slots of the job's shape, with their new generations
+  typedef struct packed {
+    logic [JOB_W-1:0]          job;
+    logic [SPILL_RECORD_W-1:0] record;
+    spill_sec_t [1:0]          sec;
+    logic [1:0][GEN_W-1:0]     gen;
+  } restore_req_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]          job;
+    logic [SPILL_RECORD_W-1:0] record;
+    logic                      ok;
+  } spill_done_t;
+
+  // status is ST_OK, ST_DMA_READ or ST_CONTEXT_INVALID
+  typedef struct packed {
+    logic [JOB_W-1:0]          job;
+    logic [SPILL_RECORD_W-1:0] record;
+    status_e                   status;
+  } restore_done_t;
+
 endpackage
