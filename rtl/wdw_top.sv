@@ -118,16 +118,40 @@ module wdw_top
   logic                                     dma_err_valid;
   dma_err_t                                 dma_err;
 
-  // spill and restore clients of wdw_dma, unused until the spill unit is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // context spill
+  spill_cfg_t                               spill_cfg;
+  logic         [           1:0]            spill_status_clear;
+  spill_status_t                            spill_status;
+  logic                                     spill_event_valid;
+  spill_event_t                             spill_event;
+  logic                                     spill_ent_valid;
+  logic                                     spill_ent_ready;
+  logic                                     spill_ent_owned;
+  logic         [SPILL_RECORDS-1:0]         record_free;
+  logic                                     spill_req_valid;
   logic                                     spill_req_ready;
-  logic                                     spill_ready;
-  logic                                     spill_done;
-  logic                                     spill_err;
+  spill_req_t                               spill_req;
+  logic                                     restore_req_valid;
   logic                                     restore_req_ready;
-  logic                                     restore_valid;
-  dma_restore_t                             restore_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  restore_req_t                             restore_req;
+  logic                                     spill_done_valid;
+  spill_done_t                              spill_done;
+  logic                                     restore_done_valid;
+  restore_done_t                            restore_done;
+  logic                                     spill_wr_req_valid;
+  logic                                     spill_wr_req_ready;
+  dma_spill_req_t                           spill_wr_req;
+  logic                                     spill_wr_valid;
+  logic                                     spill_wr_ready;
+  dma_wdata_t                               spill_wr_data;
+  logic                                     spill_wr_done;
+  logic                                     spill_wr_err;
+  logic                                     spill_rd_req_valid;
+  logic                                     spill_rd_req_ready;
+  dma_spill_req_t                           spill_rd_req;
+  logic                                     spill_rd_valid;
+  logic                                     spill_rd_ready;
+  dma_restore_t                             spill_rd_data;
 
   // fetch and scheduler
   logic         [NUM_QUEUES-1:0]            head_valid;
@@ -273,8 +297,10 @@ module wdw_top
   assign o_axi_bready = dma_bready && !scrubbing;
   assign dma_rvalid = i_axi_rvalid && !scrubbing;
   assign dma_bvalid = i_axi_bvalid && !scrubbing;
-  assign o_ent_ready = fwd_ent_ready && !scrubbing;
-  assign fwd_ent_valid = i_ent_valid && !scrubbing;
+  // the spill key takes the first four entropy words after the scrub, and wdw_fwd the rest
+  assign spill_ent_valid = i_ent_valid && spill_ent_owned;
+  assign fwd_ent_valid = i_ent_valid && !scrubbing && !spill_ent_owned;
+  assign o_ent_ready = spill_ent_owned ? spill_ent_ready : fwd_ent_ready && !scrubbing;
   assign engine_ready = boot_status.done && sys_ready && !scrubbing;
 
   // statistics events
@@ -368,6 +394,11 @@ module wdw_top
       .i_sys_ready   (sys_ready),
       .i_sys_error   (sys_error),
       .i_stat_events (stat_events),
+      .o_spill_cfg        (spill_cfg),
+      .o_spill_status_clear(spill_status_clear),
+      .i_spill_status     (spill_status),
+      .i_spill_event_valid(spill_event_valid),
+      .i_spill_event      (spill_event),
       .o_irq         (o_irq)
   );
 
@@ -467,21 +498,20 @@ module wdw_top
       .i_wr_data          (wr_data),
       .o_wr_rsp_valid     (wr_rsp_valid),
       .o_wr_rsp           (wr_rsp),
-      // the spill unit drives the spill and restore clients
-      .i_spill_req_valid  (1'b0),
-      .o_spill_req_ready  (spill_req_ready),
-      .i_spill_req        ('0),
-      .i_spill_valid      (1'b0),
-      .o_spill_ready      (spill_ready),
-      .i_spill_data       ('0),
-      .o_spill_done       (spill_done),
-      .o_spill_err        (spill_err),
-      .i_restore_req_valid(1'b0),
-      .o_restore_req_ready(restore_req_ready),
-      .i_restore_req      ('0),
-      .o_restore_valid    (restore_valid),
-      .i_restore_ready    (1'b1),
-      .o_restore_data     (restore_data),
+      .i_spill_req_valid  (spill_wr_req_valid),
+      .o_spill_req_ready  (spill_wr_req_ready),
+      .i_spill_req        (spill_wr_req),
+      .i_spill_valid      (spill_wr_valid),
+      .o_spill_ready      (spill_wr_ready),
+      .i_spill_data       (spill_wr_data),
+      .o_spill_done       (spill_wr_done),
+      .o_spill_err        (spill_wr_err),
+      .i_restore_req_valid(spill_rd_req_valid),
+      .o_restore_req_ready(spill_rd_req_ready),
+      .i_restore_req      (spill_rd_req),
+      .o_restore_valid    (spill_rd_valid),
+      .i_restore_ready    (spill_rd_ready),
+      .o_restore_data     (spill_rd_data),
       .i_sys_rid          (global_cfg.sys_rid),
       .i_slot_gen         (slot_gen),
       .o_slot_busy        (slot_busy),
@@ -570,7 +600,26 @@ module wdw_top
       .o_dbg_seg_valid      (o_dbg_seg_valid),
       .o_dbg_seg_queue      (o_dbg_seg_queue),
       .i_pair_busy          (pair_busy),
-      .i_pair_slot          (pair_slot)
+      .i_pair_slot          (pair_slot),
+      .i_spill_enable       (spill_cfg.enable),
+      .i_spill_hold         (spill_cfg.hold),
+      .i_spill_key_ready    (spill_status.key_ready),
+      .i_spill_write_error  (spill_status.write_error),
+      .i_record_free        (record_free),
+      .o_spill_req_valid    (spill_req_valid),
+      .i_spill_req_ready    (spill_req_ready),
+      .o_spill_req          (spill_req),
+      .o_restore_req_valid  (restore_req_valid),
+      .i_restore_req_ready  (restore_req_ready),
+      .o_restore_req        (restore_req),
+      .i_spill_done_valid   (spill_done_valid),
+      .i_spill_done         (spill_done),
+      .i_restore_done_valid (restore_done_valid),
+      .i_restore_done       (restore_done),
+      .o_ctx_hold           (ctx_hold),
+      .i_ctx_parked         (ctx_parked),
+      .o_ob_clear_valid     (ob_clear_valid),
+      .o_ob_clear_slot      (ob_clear_slot)
   );
 
   wdw_keys #(
@@ -629,17 +678,25 @@ module wdw_top
       .o_pair_slot          (pair_slot)
   );
 
-  // the context save and load port is idle while no spill unit is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // context save and load
+  logic [NUM_SLOTS-1:0] ctx_hold;
   logic [NUM_SLOTS-1:0] ctx_parked;
+  logic                 save_valid;
   logic                 save_ready;
+  logic [   SLOT_W-1:0] save_slot;
   logic                 saved_valid;
+  logic                 saved_ready;
   logic [   SLOT_W-1:0] saved_slot;
   logic                 saved_last;
   logic [   DATA_W-1:0] saved_word;
+  logic                 load_valid;
   logic                 load_ready;
+  logic [   SLOT_W-1:0] load_slot;
+  logic [    GEN_W-1:0] load_gen;
+  logic [   DATA_W-1:0] load_word;
+  logic                 spill_xfer_valid;
   logic                 spill_xfer_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  xfer_req_t            spill_xfer;
 
   wdw_seq #(
       .WDW_HAS_4096  (WDW_HAS_4096),
@@ -693,24 +750,24 @@ module wdw_top
       .o_seg_xfer       (seg_xfer),
       .o_seg_uop        (seg_uop),
       .o_ring_ctl       (ring_ctl),
-      .i_ctx_hold       ('0),
+      .i_ctx_hold       (ctx_hold),
       .o_ctx_parked     (ctx_parked),
-      .i_save_valid     (1'b0),
+      .i_save_valid     (save_valid),
       .o_save_ready     (save_ready),
-      .i_save_slot      ('0),
+      .i_save_slot      (save_slot),
       .o_saved_valid    (saved_valid),
-      .i_saved_ready    (1'b0),
+      .i_saved_ready    (saved_ready),
       .o_saved_slot     (saved_slot),
       .o_saved_last     (saved_last),
       .o_saved_word     (saved_word),
-      .i_load_valid     (1'b0),
+      .i_load_valid     (load_valid),
       .o_load_ready     (load_ready),
-      .i_load_slot      ('0),
-      .i_load_gen       ('0),
-      .i_load_word      ('0),
-      .i_spill_valid    (1'b0),
+      .i_load_slot      (load_slot),
+      .i_load_gen       (load_gen),
+      .i_load_word      (load_word),
+      .i_spill_valid    (spill_xfer_valid),
       .o_spill_ready    (spill_xfer_ready),
-      .i_spill          ('0)
+      .i_spill          (spill_xfer)
   );
 
   wdw_fwd #(
@@ -758,17 +815,26 @@ module wdw_top
       .i_flush_slot    (flush_slot)
   );
 
-  // operand entry spill port, not used yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                               rev_ob_read_ready;
-  logic                               rev_ob_beat_valid;
-  logic [                 SLOT_W-1:0] rev_ob_beat_slot;
-  logic [wdw_rev_pkg::BEAT_IDX_W-1:0] rev_ob_beat_index;
-  logic [                 DATA_W-1:0] rev_ob_beat_data;
-  logic [   wdw_rev_pkg::OB_WORD_W:0] rev_ob_beat_words;
-  logic                               rev_ob_beat_fresh;
-  logic                               rev_ob_load_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // operand entry spill port
+  logic                               ob_read_valid;
+  logic                               ob_read_ready;
+  logic [                 SLOT_W-1:0] ob_read_slot;
+  logic                               ob_beat_valid;
+  logic                               ob_beat_ready;
+  logic [                 SLOT_W-1:0] ob_beat_slot;
+  logic [wdw_rev_pkg::BEAT_IDX_W-1:0] ob_beat_index;
+  logic [                 DATA_W-1:0] ob_beat_data;
+  logic [   wdw_rev_pkg::OB_WORD_W:0] ob_beat_words;
+  logic                               ob_beat_fresh;
+  logic                               ob_clear_valid;
+  logic [                 SLOT_W-1:0] ob_clear_slot;
+  logic                               ob_load_valid;
+  logic                               ob_load_ready;
+  logic [                 SLOT_W-1:0] ob_load_slot;
+  logic [wdw_rev_pkg::BEAT_IDX_W-1:0] ob_load_index;
+  logic [                 DATA_W-1:0] ob_load_data;
+  logic [   wdw_rev_pkg::OB_WORD_W:0] ob_load_words;
+  logic                               ob_load_fresh;
 
   wdw_rev u_rev (
       .i_clk           (i_clk),
@@ -809,27 +875,105 @@ module wdw_top
       .o_krd           (krd),
       .i_krd_valid     (krd_rsp_valid),
       .i_krd_data      (krd_rsp_data),
-      .i_ob_read_valid (1'b0),
-      .o_ob_read_ready (rev_ob_read_ready),
-      .i_ob_read_slot  ('0),
-      .o_ob_beat_valid (rev_ob_beat_valid),
-      .i_ob_beat_ready (1'b0),
-      .o_ob_beat_slot  (rev_ob_beat_slot),
-      .o_ob_beat_index (rev_ob_beat_index),
-      .o_ob_beat_data  (rev_ob_beat_data),
-      .o_ob_beat_words (rev_ob_beat_words),
-      .o_ob_beat_fresh (rev_ob_beat_fresh),
-      .i_ob_clear_valid(1'b0),
-      .i_ob_clear_slot ('0),
-      .i_ob_load_valid (1'b0),
-      .o_ob_load_ready (rev_ob_load_ready),
-      .i_ob_load_slot  ('0),
-      .i_ob_load_index ('0),
-      .i_ob_load_data  ('0),
-      .i_ob_load_words ('0),
-      .i_ob_load_fresh (1'b0),
+      .i_ob_read_valid (ob_read_valid),
+      .o_ob_read_ready (ob_read_ready),
+      .i_ob_read_slot  (ob_read_slot),
+      .o_ob_beat_valid (ob_beat_valid),
+      .i_ob_beat_ready (ob_beat_ready),
+      .o_ob_beat_slot  (ob_beat_slot),
+      .o_ob_beat_index (ob_beat_index),
+      .o_ob_beat_data  (ob_beat_data),
+      .o_ob_beat_words (ob_beat_words),
+      .o_ob_beat_fresh (ob_beat_fresh),
+      .i_ob_clear_valid(ob_clear_valid),
+      .i_ob_clear_slot (ob_clear_slot),
+      .i_ob_load_valid (ob_load_valid),
+      .o_ob_load_ready (ob_load_ready),
+      .i_ob_load_slot  (ob_load_slot),
+      .i_ob_load_index (ob_load_index),
+      .i_ob_load_data  (ob_load_data),
+      .i_ob_load_words (ob_load_words),
+      .i_ob_load_fresh (ob_load_fresh),
       .i_flush_valid   (flush_valid),
       .i_flush_slot    (flush_slot)
+  );
+
+  wdw_spill #(
+      .WDW_HAS_4096  (WDW_HAS_4096),
+      .WDW_HAS_X25519(WDW_HAS_X25519)
+  ) u_spill (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_spill_cfg         (spill_cfg),
+      .i_status_clear      (spill_status_clear),
+      .o_spill_status      (spill_status),
+      .o_event_valid       (spill_event_valid),
+      .o_event             (spill_event),
+      .o_record_free       (record_free),
+      .i_spill_req_valid   (spill_req_valid),
+      .o_spill_req_ready   (spill_req_ready),
+      .i_spill_req         (spill_req),
+      .i_restore_req_valid (restore_req_valid),
+      .o_restore_req_ready (restore_req_ready),
+      .i_restore_req       (restore_req),
+      .o_spill_done_valid  (spill_done_valid),
+      .o_spill_done        (spill_done),
+      .o_restore_done_valid(restore_done_valid),
+      .o_restore_done      (restore_done),
+      .i_scrubbing         (scrubbing),
+      .i_ent_valid         (spill_ent_valid),
+      .i_ent_data          (i_ent_data),
+      .o_ent_ready         (spill_ent_ready),
+      .o_ent_owned         (spill_ent_owned),
+      .o_save_valid        (save_valid),
+      .i_save_ready        (save_ready),
+      .o_save_slot         (save_slot),
+      .i_saved_valid       (saved_valid),
+      .o_saved_ready       (saved_ready),
+      .i_saved_slot        (saved_slot),
+      .i_saved_last        (saved_last),
+      .i_saved_word        (saved_word),
+      .o_load_valid        (load_valid),
+      .i_load_ready        (load_ready),
+      .o_load_slot         (load_slot),
+      .o_load_gen          (load_gen),
+      .o_load_word         (load_word),
+      .o_xfer_valid        (spill_xfer_valid),
+      .i_xfer_ready        (spill_xfer_ready),
+      .o_xfer              (spill_xfer),
+      .i_xfer_rsp_valid    (seg_xfer_rsp_valid),
+      .i_xfer_rsp          (seg_xfer_rsp),
+      .o_ob_read_valid     (ob_read_valid),
+      .i_ob_read_ready     (ob_read_ready),
+      .o_ob_read_slot      (ob_read_slot),
+      .i_ob_beat_valid     (ob_beat_valid),
+      .o_ob_beat_ready     (ob_beat_ready),
+      .i_ob_beat_slot      (ob_beat_slot),
+      .i_ob_beat_index     (ob_beat_index),
+      .i_ob_beat_data      (ob_beat_data),
+      .i_ob_beat_words     (ob_beat_words),
+      .i_ob_beat_fresh     (ob_beat_fresh),
+      .o_ob_load_valid     (ob_load_valid),
+      .i_ob_load_ready     (ob_load_ready),
+      .o_ob_load_slot      (ob_load_slot),
+      .o_ob_load_index     (ob_load_index),
+      .o_ob_load_data      (ob_load_data),
+      .o_ob_load_words     (ob_load_words),
+      .o_ob_load_fresh     (ob_load_fresh),
+      .o_wr_req_valid      (spill_wr_req_valid),
+      .i_wr_req_ready      (spill_wr_req_ready),
+      .o_wr_req            (spill_wr_req),
+      .o_wr_valid          (spill_wr_valid),
+      .i_wr_ready          (spill_wr_ready),
+      .o_wr_data           (spill_wr_data),
+      .i_wr_done           (spill_wr_done),
+      .i_wr_err            (spill_wr_err),
+      .o_rd_req_valid      (spill_rd_req_valid),
+      .i_rd_req_ready      (spill_rd_req_ready),
+      .o_rd_req            (spill_rd_req),
+      .i_rd_valid          (spill_rd_valid),
+      .o_rd_ready          (spill_rd_ready),
+      .i_rd_data           (spill_rd_data)
   );
 
   // lanes and ring
