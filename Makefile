@@ -18,9 +18,9 @@ include formal/formal.mk
 
 all: lint elab test
 
-# wdw_top does not instantiate the spill engine yet, so it is linted from its own top and list
-SPILL_TOP := wdw_spill_gcm
-SPILL_FILES := -F rtl/f/spill.f
+# wdw_top does not instantiate the spill unit yet, so it is linted from its own top and list
+SPILL_TOP := wdw_spill
+SPILL_FILES := rtl/wdw_primes_pkg.sv rtl/wdw_pkg.sv -F rtl/f/spill.f
 
 lint: $(addprefix lint-,$(BUILDS)) lint-spill
 
