@@ -20,8 +20,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "text", "test", "result", "note", "kill"]
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 UNITS = ["csr", "fetch", "dma", "sched", "keys", "fwd", "rev", "seq", "lane", "ring", "spill"]
-# the spill unit is its GCM engine until the spill control is built around it
-UNIT_TOPS = {"spill": "wdw_spill_gcm"}
+# units whose top module is not wdw_<unit>
+UNIT_TOPS = {}
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
