@@ -739,6 +739,7 @@ SpillResult spill(const Job& job, int record, uint64_t stop_after = 0) {
   result.done = spill_done.valid;
   result.ok = spill_done.valid && spill_done.value;
   if (!result.done) fail("spill did not end");
+  if (result.ok && write_error()) fail("WRITE_ERROR set by a spill that ended ok");
   if (spill_done.job != job.job || spill_done.record != record) fail("spill done for another job or record");
   if (starts.empty()) {
     fail("no monitor event at the spill start");
