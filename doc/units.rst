@@ -1807,16 +1807,35 @@ It holds the spill key and the record table, runs AES-256-GCM at one 128-bit
 block per cycle, and moves the plaintext between the record and the job's
 banks, sequencer contexts and reverse-converter operand entries. The
 scheduler decides what is spilled and restored and keeps the job entries,
-and wdw_dma carries the ciphertext. The unit is not built yet (see Not
-built), and the record layout seen at the AXI4 port is in the interface
-document, section Context spill.
+and wdw_dma carries the ciphertext. The record layout seen at the AXI4 port
+is in the interface document, section Context spill. ``wdw_top`` does not
+instantiate the unit yet (see Not built).
 
 The cipher is the GCM engine ``wdw_spill_gcm`` with its AES-256 counter
 pipeline and its GHASH multiplier, each a module of its own. wdw_spill feeds
-it counter blocks, the identity block and data blocks, and takes keystream
+it the IV, the identity block and data blocks, and takes the output blocks
 and the tag. The DMA clients ``RD_RESTORE`` and ``WR_SPILL`` are described
 under wdw_dma and the context port of the sequencers under wdw_seq. This
 section gives how wdw_spill uses them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``wdw_spill``
+     - the unit, its ports and the monitor signals
+   * - ``wdw_spill_table``
+     - record table, SPILL_STATUS and the queue counts
+   * - ``wdw_spill_key``
+     - key draw from the entropy port and the spill counter
+   * - ``wdw_spill_ctrl``
+     - request order, DMA requests, message start, tag and tag compare, done
+   * - ``wdw_spill_block``
+     - block assembly of a spill and write-back of a restore
+   * - ``wdw_spill_rec_pkg``
+     - record layout, identity block and IV
 
 Record table
 ~~~~~~~~~~~~
@@ -1840,7 +1859,7 @@ The table has eight entries in flops, one per record.
      - 48
      - record, queue, tenant, class, opcode and descriptor byte 2, the first six bytes of the identity block
    * - layout
-     - 16
+     - 11
      - sections (1 or 2), section class and V, from which the record length follows
    * - IV
      - 64
@@ -1851,19 +1870,29 @@ The table has eight entries in flops, one per record.
 
 An entry is in use (SPILL_STATUS.IN_USE) in every state but ``SP_FREE``. The
 table, the spill counter, the key, the round keys and the hash key are reset
-to zero, so a reset loses every record. wdw_spill offers the lowest free
-record below RECORDS to the scheduler.
+to zero, so a reset loses every record. ``o_record_free`` shows every free
+record below RECORDS, and the scheduler takes the lowest. The entry is
+written in the cycle after the request is taken, so the record shows as
+free in that cycle.
+
+WRITE_ERROR and INTEGRITY are set by the end of a failed transfer and
+cleared by a 1 in ``i_status_clear``. In a cycle with both, the bit is set.
+Each spill that ends with OKAY gives one ``SPE_SPILL`` event and each restore
+one ``SPE_RESTORE`` or ``SPE_RESTORE_FAIL`` event, for the queue in the
+identity. An abandoned spill gives none.
 
 Key draw
 ~~~~~~~~
 
 When the scrub ends, wdw_spill takes the first four entropy words through
 the top-level port, whose ready it drives until then, and only after that
-hands the port to wdw_fwd. The GCM engine expands the 15 round keys into
+hands the port to wdw_fwd. The ready rises only after ``i_scrubbing`` has
+been seen high and then low, so no word is taken before the scrub. The GCM engine expands the 15 round keys into
 flops, one per cycle, encrypts the zero block to form the hash key H, and
-wdw_spill then raises KEY_READY and clears the spill counter. The key words
-are cleared once the round keys are formed, so the key exists only as round
-keys.
+wdw_spill then raises KEY_READY, 33 cycles after the fourth word. The spill
+counter is cleared when the key goes to the engine. The key words are
+cleared once the round keys are formed, so the key exists only as round
+keys. No spill or restore request is taken before KEY_READY.
 
 Cipher pipeline
 ~~~~~~~~~~~~~~~
@@ -1894,8 +1923,9 @@ From the request the contexts issue nothing. wdw_spill then:
 
 1. writes the identity and takes the spill counter as IV, which then counts
    up,
-2. issues the ``WR_SPILL`` requests of the record at SPILL_BASE + r x 2^17
-   with SYS_RID, at most 64 KB each,
+2. issues one ``WR_SPILL`` request for the whole record at
+   SPILL_BASE + r x 2^17 (the client takes up to 8,191 beats, and the
+   largest record has 6,213),
 3. enters J0 and the identity block,
 4. streams the plaintext of each section in record order: the 36 saved
    context words from the context port of wdw_seq, the 32 operand beats and
@@ -1907,18 +1937,23 @@ From the request the contexts issue nothing. wdw_spill then:
 6. after the last block, forms the tag and waits for the response of every
    write.
 
+The tag is taken from the engine after the last block, and the spill ends
+with the client's ``i_wr_done``, which comes after the B of every burst.
 With every response OKAY it stores the tag, sets ``SP_HELD`` and reports the
 spill done. The scheduler then clears every per-slot state of the job (see
 Per-slot state) and zeroizes its banks, as at a retirement but without a
 completion record and without releasing the key. With an error response it
 sets WRITE_ERROR, holds the record in ``SP_ABANDON`` until the last response,
-frees it and reports the spill failed, and the job stays resident.
+frees it and reports the spill failed, and the job stays resident. The
+client reports an error only with its end, which follows the last response,
+so the entry is in ``SP_ABANDON`` for one cycle and is free from the cycle
+of the spill done.
 
 The bank words of a section are read with segment k of word j on the bus of
-that segment, so a two-segment section keeps both buses busy at 16 bytes per
-cycle, a four-segment section uses each bus every other cycle, and a
-one-segment section moves 8 bytes per cycle. ``XF_READ`` returns its word a
-fixed 4 cycles after it is issued. The transfers go to a bank that runs no
+that segment. The sequencers' spill client takes one request a cycle, so
+bank words move at 8 bytes per cycle at most in either direction, whatever
+the section's segments. ``XF_READ`` returns its word a fixed 4 cycles after
+it reaches the bus. The transfers go to a bank that runs no
 context and take a turn in the bus arbitration like any other source, so the
 other bank's loads and key transfers can slow a spill but never stop it. The
 bit-buffer entries at or above the context's fill count and the operand beats
@@ -1934,8 +1969,8 @@ The scheduler admits the spilled job into a free bank set with fresh slots
 and generations and sends a restore request {job, record, slots}. wdw_spill
 then:
 
-1. sets ``SP_RESTORE`` and issues the ``RD_RESTORE`` requests of the record
-   with SYS_RID,
+1. sets ``SP_RESTORE`` and issues one ``RD_RESTORE`` request for the whole
+   record,
 2. enters J0 and the identity block,
 3. takes each ciphertext beat from the restore buffer together with its
    keystream block, hands the beat to GHASH and XORs it with the keystream,
@@ -1947,11 +1982,41 @@ then:
 
 It frees the record and reports the restore with OK, DMA_READ (an error on
 any beat, after every read has returned) or CONTEXT_INVALID (a tag mismatch,
-which also sets INTEGRITY). The restored context stays held until the
+which also sets INTEGRITY). A read error takes precedence over the tag. The
+done follows the last bank write that the spill client has taken, so no
+write of the record reaches a bank after the scheduler has seen the done. The restored context stays held until the
 scheduler starts it after a restore with OK, so nothing of a record is used
 before its tag has matched. On a failure the
 scheduler stops and retires the job, which zeroizes the banks and clears the
 slot state that the restore wrote.
+
+Block assembly
+~~~~~~~~~~~~~~
+
+``wdw_spill_ctrl`` takes one request at a time. Of a spill and a restore
+request that both wait, the one that was valid alone first is taken first.
+The control reads the table entry in the cycle after the request, forms the
+block count in the next, and then offers the message start to the engine and
+the request to the DMA client. Block assembly starts with the message.
+
+On a spill ``wdw_spill_block`` fills one input register of the engine from
+the part of the section under way: saved context words, operand beats, the
+status block, then bank word pairs. The bank reads run ahead of the context
+and operand parts. Each segment has a response buffer of eight words, and a
+read is issued to a segment only while it has fewer than eight words
+issued and not yet taken, because the responses cannot be stalled. The
+buffers are read in word order, segment k after segment k - 1, so responses
+that come back on different buses in another order still form the blocks in
+record order. Responses with a source other than ``XS_SEQ`` are ignored. The
+engine output goes straight to ``WR_SPILL``, with ``last`` on the final
+block.
+
+On a restore the ciphertext beats pass through the same input register, and
+each output block is held in one register until its part of the section has
+taken it: the load port for the context words, the operand load port for
+beats 0 to 30, and two ``XF_WRITE`` transfers for a bank block. Beat 31 of the
+operand is held until the status block arrives, because the operand load
+port takes the word count and fresh flag with that beat.
 
 Per-slot state
 ~~~~~~~~~~~~~~
@@ -2139,16 +2204,48 @@ while ``o_ent_owned`` is high.
    * - ``mon_tag_store``, ``mon_tag_record``, ``mon_tag[127:0]``
      - one cycle when a spill's tag is stored, with the tag as the byte string of the GCM tag (byte k on bits 8k + 7 to 8k)
 
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit testbench ``dv/unit/spill`` (make test) is described in the
+verification document, section Unit testbenches. Every case passes on the
+RTL of this section. The restore rate is checked on its own by
+``dv/unit/spill_rate`` (make test), which fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - fourth key word to KEY_READY
+     - 33 cycles (limit 100)
+   * - restore of a C2048 MODEXP record (66,640 bytes), memory latency 100 cycles
+     - 8,379 cycles, 7.95 bytes per cycle (target 12)
+   * - restore of a C256 ECDH record (16,720 bytes), memory latency 100 cycles
+     - 2,139 cycles, 7.82 bytes per cycle
+
+The restore rate misses the 12 bytes per cycle of the interface document
+(Context spill), because the bank words, 98 % of a C2048 record, pass the
+spill client of the sequencers at one 8-byte word per cycle. The DMA client
+alone reaches 15.59 bytes per cycle (wdw_dma, Spill and restore). The miss is
+listed in the known issues.
+
 Size
 ~~~~
 
 The AES pipeline synthesizes to 68,509 cells and the GHASH multiplier to
 40,145 (``make synth-spill_aes`` and ``make synth-spill_ghash``, figures in
-wdw_spill_gcm below). One layout run routes at most 60,000 cells on the build
-machine, so make pnr takes each half of the AES pipeline (seven rounds,
-31,461 cells) and the GHASH multiplier as units of their own, and the
-scheduler with its 16 job entries must stay under 60,000 cells. The record
-table and the block assembly are not built yet.
+wdw_spill_gcm below). The whole unit synthesizes to 123,395 cells with a
+setup slack of 1,264 ps at the slow corner before placement
+(``make synth-spill``, mapped for area as the cipher blocks are), so its
+control adds about 25,400 cells to the GCM engine. The worst path runs from
+``i_restore_req_valid`` through the request choice to ``o_spill_req_ready``.
+One layout run routes at most 60,000 cells on the build machine, so make pnr
+takes each half of the AES pipeline (seven rounds, 31,461 cells) and the
+GHASH multiplier as units of their own, and the scheduler with its 16 job
+entries must stay under 60,000 cells. The control of wdw_spill has not been
+laid out.
 
 wdw_spill_gcm
 ~~~~~~~~~~~~~
@@ -2303,9 +2400,9 @@ Not built
 ---------
 
 * The use of ``RV_MOD_N``.
-* The context spill's control: wdw_spill around its GCM engine, the spill
-  registers and counters, and the scheduler's spill decisions and 16 job
-  entries. The GCM engine, the DMA clients ``RD_RESTORE`` and ``WR_SPILL``,
-  the sequencers' context port and spill transfer client, and the operand
-  entry port of wdw_rev are built and tested on their own, and wdw_top ties
-  their ports off.
+* The context spill at the top level: the spill registers and counters, the
+  scheduler's spill decisions and 16 job entries, and the instance of
+  wdw_spill in wdw_top. wdw_spill with its GCM engine, the DMA clients
+  ``RD_RESTORE`` and ``WR_SPILL``, the sequencers' context port and spill
+  transfer client, and the operand entry port of wdw_rev are built and
+  tested on their own, and wdw_top ties their ports off.

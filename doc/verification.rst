@@ -1203,3 +1203,126 @@ figures.
      - 99,195
    * - build and run, two compile jobs on the shared machine
      - 50 s wall, of which 12 s simulation
+
+wdw_spill unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/spill`` drives wdw_spill with its GCM engine through its ports. C++
+models stand in for its peers:
+
+* the sequencers' context port, which holds 36 random words per slot, sends
+  a saved context at one word per cycle for the four register words and one
+  every four cycles for the bit-buffer words, and records the loaded words
+  with their slot and generation,
+* the spill transfer client, which keeps the bank memories of every segment,
+  bank, lane and address, answers each ``XF_READ`` on its segment 5 to 8
+  cycles after the request is taken (a fixed delay per segment, in order on
+  each segment), writes each ``XF_WRITE``, and puts responses of source
+  ``XS_FWD`` with random data on idle buses,
+* the operand entry port of wdw_rev, which sends 32 beats from 3 cycles after
+  a read request and records the loaded beats, word count and fresh flag,
+* the ``WR_SPILL`` client, which writes the beats into a host memory model
+  and ends the request 20 to 80 cycles after its last beat, with the error
+  flag when a case injects one,
+* the ``RD_RESTORE`` client, which follows the rules of wdw_dma (bursts of at
+  most 16 beats, at most eight in flight, one every second cycle, room in a
+  128-beat buffer reserved for each, each beat delivered four cycles after
+  its R), with a memory latency of 40 cycles, 100 in the rate case, and an
+  error from a chosen beat to the last.
+
+The entropy words come from the testbench, so the testbench knows the key.
+A monitor bound into wdw_spill reads ``mon_spill_start``, ``mon_spill_iv``
+and ``mon_tag`` and their records. Outside the rate case the peers' readies
+are random.
+
+After every spill the record in host memory is decrypted with OpenSSL's
+``EVP_aes_256_gcm`` under the key of the entropy words, the IV of the
+monitor's counter value and the identity block built from the request. The
+tag must be the monitor's tag and the plaintext must equal the state of the
+models, laid out as the interface document gives it (Context spill, Record
+layout). After a restore the words loaded into the new slots, the operand
+beats, word count and fresh flag and the bank words of the new slot's
+segments must give the same plaintext again, and every context word must
+carry the generation of the request. The record sizes of the interface
+document's table are checked against the testbench's layout first.
+
+.. list-table:: Cases of the wdw_spill testbench
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Stimulus and check
+   * - reset and key draw
+     - after reset, no ready on the entropy port and no request taken with
+       every valid asserted, status 0, no word taken during a 20-cycle scrub,
+       ``o_ent_owned`` low after the fourth word and KEY_READY within 100
+       cycles of it
+   * - RECORDS
+     - ``o_record_free`` is 0x07 with RECORDS 3 and 0xff with 8
+   * - classes and programs
+     - a C256 P-256 ECDH, a C256 X25519, a C384 MODEXP, a C1024 MODEXP, a
+       C1536 KEY_SETUP of a MOD key, a C2048 RSA_SIGN (two sections), a C3072
+       KEY_SETUP of an RSA_CRT key (two sections), a C2048 MODEXP, a C4096
+       RSA_SIGN (one section) and a C4096 MODEXP, each spilled and restored
+       into another bank or segment pair, with its event, in-use bit and
+       generation
+   * - flipped bit
+     - one ciphertext bit of a C1024 record flipped in host memory: restore
+       ends CONTEXT_INVALID, INTEGRITY is set, the record is freed and
+       ``SPE_RESTORE_FAIL`` is counted
+   * - status bits
+     - a W1C write of INTEGRITY held until the cycle in which a failed
+       restore sets it leaves it set, a write of WRITE_ERROR leaves
+       INTEGRITY, and a later write clears it
+   * - replay and swap
+     - a record saved, restored, spilled again into the same record and
+       replaced by the saved copy, and two records of the same size swapped:
+       each restore ends CONTEXT_INVALID
+   * - read error
+     - an error from a random beat on: DMA_READ without INTEGRITY, after the
+       last beat, record freed
+   * - write error
+     - an error on the spill write, with a WRITE_ERROR clear written until
+       the done: spill done not ok, WRITE_ERROR set, the record in use until
+       the done and free after it, no event
+   * - eight records
+     - all eight records held at once, then restored in the reverse order
+   * - reset in mid transfer
+     - a reset 500 cycles into a spill and one 800 cycles into a restore,
+       each followed by a new key: the records are gone, the counter starts
+       at 0 again, and the same context gives other ciphertext under the new
+       key, which restores
+   * - request order
+     - a restore request raised during a spill and a spill request a cycle
+       later: the restore is taken first
+   * - spill counter
+     - two spills in a row take counter values one apart
+   * - restore rate (``dv/unit/spill_rate``)
+     - a C2048 MODEXP and a C256 ECDH record restored with every ready held
+       high and a memory latency of 100 cycles, 12 bytes per cycle required
+
+Every transfer must end within 200,000 cycles. Every spill transfer is
+checked for source ``XS_SEQ``, both halves enabled, a segment mask of its own
+segment and an address inside the bank. The stimulus comes from one
+``std::mt19937_64`` seeded with 20261223.
+
+.. list-table:: wdw_spill figures (``dv/unit/spill`` and ``dv/unit/spill_rate``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - fourth entropy word to KEY_READY
+     - 33 cycles
+   * - C2048 MODEXP restore, 66,640 bytes, latency 100
+     - 8,379 cycles, 7.95 bytes per cycle
+   * - C256 ECDH restore, 16,720 bytes, latency 100
+     - 2,139 cycles, 7.82 bytes per cycle
+   * - restore reads in flight at the peak
+     - 8
+
+The restore rate misses its target (see the units document, wdw_spill), so
+``unit/spill_rate`` fails and is listed in the known issues. Not run: a
+restore beside job reads on the DMA unit, a spill or restore against the RTL
+of wdw_seq, wdw_rev and wdw_dma (the testbench uses models of them), and the
+unit at the top level, which does not instantiate it yet.

@@ -578,7 +578,9 @@ void reset_and_draw(int scrub_cycles = 20) {
   top->i_ent_valid = 0;
   if (top->o_ent_owned) fail("entropy port still owned after the fourth word");
   for (int i = 0; i < 200 && !key_ready_cycle; i++) tick();
-  if (!key_ready_cycle || key_ready_cycle - fourth_word_cycle > kKeyReadyLimit)
+  if (!key_ready_cycle)
+    fail("KEY_READY did not rise after the fourth word");
+  else if (key_ready_cycle - fourth_word_cycle > kKeyReadyLimit)
     fail("KEY_READY " + std::to_string(key_ready_cycle - fourth_word_cycle) + " cycles after the fourth word");
 }
 
