@@ -47,6 +47,13 @@ module wdw_csr
     input logic                          i_sys_error,
     input stat_events_t                  i_stat_events,
 
+    // context spill
+    output spill_cfg_t          o_spill_cfg,
+    output logic          [1:0] o_spill_status_clear,
+    input  spill_status_t       i_spill_status,
+    input  logic                i_spill_event_valid,
+    input  spill_event_t        i_spill_event,
+
     output logic [NUM_QUEUES-1:0] o_irq
 );
 
@@ -99,6 +106,8 @@ module wdw_csr
   logic                               wr_legal;
   logic                               wr_store;
   logic                               wr_store_r;
+  logic                               wr_spill_guard;
+  logic                               wr_spill_guard_r;
   area_e                              wr_area_r;
   logic         [   QUEUE_W-1:0]      wr_queue_r;
   queue_reg_e                         wr_reg_r;
@@ -154,6 +163,14 @@ module wdw_csr
     end
   end
 
+  // spill registers
+  logic [ADDR_W-1:SPILL_STRIDE_W] spill_base_r;
+  logic                           spill_enable_r;
+  logic [                    3:0] spill_hold_r;
+  logic [                    3:0] spill_records_r;
+  logic                           spill_idle;
+  logic                           spill_refused;
+
   // write decode
   assign wr_area  = decode_area(aw_addr_r[15:8]);
   assign wr_queue = aw_addr_r[11:6];
@@ -165,6 +182,8 @@ module wdw_csr
     case (wr_area)
       AREA_GLOBAL: begin
         wr_legal = global_mapped(aw_addr_r[11:2]);
+        if ({aw_addr_r[11:2], 2'b00} == REG_SPILL_CTRL)
+          wr_legal = spill_ctrl_legal(w_data_r[11:8], w_data_r[19:16]);
         wr_store = wr_legal;
       end
       AREA_STATS: wr_store = {aw_addr_r[11:2], 2'b00} == REG_STATS_CTRL;
@@ -191,6 +210,20 @@ module wdw_csr
     if (!wr_legal) wr_store = 1'b0;
   end
 
+  // base and record count writes that depend on the spill being idle
+  always_comb begin
+    wr_spill_guard = 1'b0;
+    if (wr_area == AREA_GLOBAL) begin
+      case ({
+        aw_addr_r[11:2], 2'b00
+      })
+        REG_SPILL_BASE_LO, REG_SPILL_BASE_HI: wr_spill_guard = 1'b1;
+        REG_SPILL_CTRL: wr_spill_guard = w_data_r[19:16] != spill_records_r;
+        default: wr_spill_guard = 1'b0;
+      endcase
+    end
+  end
+
   // write sequencing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,6 +241,7 @@ module wdw_csr
           wr_state_r <= WR_APPLY;
         end
         WR_APPLY: begin
+          if (spill_refused) bresp_r <= RESP_SLVERR;
           bvalid_r   <= 1'b1;
           wr_state_r <= WR_RESP;
         end
@@ -228,6 +262,7 @@ module wdw_csr
       wr_queue_r  <= wr_queue;
       wr_reg_r    <= wr_reg;
       wr_offset_r <= {aw_addr_r[11:2], 2'b00};
+      wr_spill_guard_r <= wr_spill_guard;
     end
   end
 
@@ -286,6 +321,44 @@ module wdw_csr
   assign boot_busy    = i_boot_status.busy || boot_pending_r;
   assign o_global_cfg = global_r;
   assign o_boot_start = (boot_pending_r || boot_start_r) && !i_scrubbing;
+
+  // A record can come into use between the decode and the apply cycle of a write, so the idle
+  // state is taken in the apply cycle.
+  assign spill_idle    = !spill_enable_r && !(|i_spill_status.in_use);
+  assign spill_refused = wr_store_r && wr_spill_guard_r && !spill_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_base_r    <= '0;
+      spill_enable_r  <= 1'b0;
+      spill_hold_r    <= SPILL_HOLD_RESET;
+      spill_records_r <= SPILL_RECORDS_MAX;
+    end else if (wr_store_r && wr_area_r == AREA_GLOBAL && !spill_refused) begin
+      case (wr_offset_r)
+        REG_SPILL_BASE_LO: spill_base_r[31:SPILL_STRIDE_W] <= w_data_r[31:SPILL_STRIDE_W];
+        REG_SPILL_BASE_HI: spill_base_r[ADDR_W-1:32] <= w_data_r;
+        REG_SPILL_CTRL: begin
+          spill_enable_r  <= w_data_r[0];
+          spill_hold_r    <= w_data_r[11:8];
+          spill_records_r <= w_data_r[19:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign o_spill_cfg = '{
+          base: {spill_base_r, SPILL_STRIDE_W'(0)},
+          enable: spill_enable_r,
+          hold: spill_hold_r,
+          records: spill_records_r,
+          sys_rid: global_r.sys_rid
+      };
+
+  // WRITE_ERROR and INTEGRITY are held in wdw_spill, which lets a set win over these clears
+  assign o_spill_status_clear =
+      (wr_store_r && wr_area_r == AREA_GLOBAL && wr_offset_r == REG_SPILL_STATUS) ?
+      {w_data_r[2], w_data_r[1]} : 2'b00;
 
   // queue registers
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -458,6 +531,19 @@ module wdw_csr
       REG_SYS_RID: global_rdata = {16'd0, global_r.sys_rid};
       REG_SLICE: global_rdata = global_r.slice;
       REG_QUANTUM: global_rdata = global_r.quantum;
+      REG_SPILL_BASE_LO: global_rdata = {spill_base_r[31:SPILL_STRIDE_W], SPILL_STRIDE_W'(0)};
+      REG_SPILL_BASE_HI: global_rdata = spill_base_r[ADDR_W-1:32];
+      REG_SPILL_CTRL:
+      global_rdata = {12'd0, spill_records_r, 4'd0, spill_hold_r, 7'd0, spill_enable_r};
+      REG_SPILL_STATUS:
+      global_rdata = {
+        16'd0,
+        i_spill_status.in_use,
+        5'd0,
+        i_spill_status.integrity,
+        i_spill_status.write_error,
+        i_spill_status.key_ready
+      };
       default: global_rdata = '0;
     endcase
   end
@@ -518,15 +604,17 @@ module wdw_csr
   end
 
   wdw_csr_stats u_stats (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (stats_clear_r),
-      .i_scrubbing (i_scrubbing),
-      .i_events    (i_stat_events),
-      .i_read_valid(rd_state_r == RD_SELECT && rd_area == AREA_STATS),
-      .i_read_word (ar_addr_r[11:2]),
-      .o_read_done (stats_read_done),
-      .o_read_data (stats_read_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (stats_clear_r),
+      .i_scrubbing  (i_scrubbing),
+      .i_events     (i_stat_events),
+      .i_spill_valid(i_spill_event_valid),
+      .i_spill_event(i_spill_event),
+      .i_read_valid (rd_state_r == RD_SELECT && rd_area == AREA_STATS),
+      .i_read_word  (ar_addr_r[11:2]),
+      .o_read_done  (stats_read_done),
+      .o_read_data  (stats_read_data)
   );
 
 `ifndef SYNTHESIS
@@ -553,6 +641,19 @@ module wdw_csr
   a_slice_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) global_r.slice >= SLICE_W'(MIN_SLICE))
   else $error("wdw_csr: time slice below its floor");
+
+  a_spill_ranges :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spill_hold_r != 4'd0 && spill_records_r inside {[4'd1 : SPILL_RECORDS_MAX]})
+  else $error("wdw_csr: spill register out of range");
+
+  a_spill_area_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !spill_idle |=> $stable(
+      spill_base_r
+  ) && $stable(
+      spill_records_r
+  ))
+  else $error("wdw_csr: spill area changed while a record may be in use");
 
   a_queue_ranges :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,6 +16,10 @@ package wdw_csr_pkg;
   localparam logic [11:0] REG_SYS_RID = 12'h034;
   localparam logic [11:0] REG_SLICE = 12'h040;
   localparam logic [11:0] REG_QUANTUM = 12'h044;
+  localparam logic [11:0] REG_SPILL_BASE_LO = 12'h050;
+  localparam logic [11:0] REG_SPILL_BASE_HI = 12'h054;
+  localparam logic [11:0] REG_SPILL_CTRL = 12'h058;
+  localparam logic [11:0] REG_SPILL_STATUS = 12'h05c;
   localparam logic [11:0] REG_STATS_CTRL = 12'h100;
   localparam logic [11:0] REG_STATS_ENGINE = 12'h200;
 
@@ -74,6 +78,8 @@ package wdw_csr_pkg;
   localparam logic [3:0] RING_SIZE_MAX = 4'd12;
   localparam logic [4:0] QUOTA_MAX = 5'd16;
   localparam logic [23:0] SLICE_FLOOR = 24'd256;
+  localparam logic [3:0] SPILL_HOLD_RESET = 4'd1;
+  localparam logic [3:0] SPILL_RECORDS_MAX = 4'(SPILL_RECORDS);
 
   function automatic area_e decode_area(logic [15:8] page);
     if (page[15:12] == 4'h1) return AREA_QUEUE;
@@ -87,10 +93,15 @@ package wdw_csr_pkg;
       word, 2'b00
     })
       REG_ID, REG_VERSION, REG_BUILD, REG_CTRL, REG_STATUS, REG_BOOT_BASE_LO, REG_BOOT_BASE_HI,
-      REG_BOOT_LEN, REG_BOOT_CTRL, REG_BOOT_STATUS, REG_SYS_RID, REG_SLICE, REG_QUANTUM:
+      REG_BOOT_LEN, REG_BOOT_CTRL, REG_BOOT_STATUS, REG_SYS_RID, REG_SLICE, REG_QUANTUM,
+      REG_SPILL_BASE_LO, REG_SPILL_BASE_HI, REG_SPILL_CTRL, REG_SPILL_STATUS:
       return 1'b1;
       default: return 1'b0;
     endcase
+  endfunction
+
+  function automatic logic spill_ctrl_legal(logic [3:0] hold, logic [3:0] records);
+    return hold != 4'd0 && records != 4'd0 && records <= SPILL_RECORDS_MAX;
   endfunction
 
 endpackage

@@ -24,7 +24,8 @@ const int kQueueStateBits = 35;
 enum Global : uint32_t {
   G_ID = 0x000, G_VERSION = 0x004, G_BUILD = 0x008, G_CTRL = 0x00c, G_STATUS = 0x010,
   G_BOOT_BASE_LO = 0x020, G_BOOT_BASE_HI = 0x024, G_BOOT_LEN = 0x028, G_BOOT_CTRL = 0x02c,
-  G_BOOT_STATUS = 0x030, G_SYS_RID = 0x034, G_SLICE = 0x040, G_QUANTUM = 0x044
+  G_BOOT_STATUS = 0x030, G_SYS_RID = 0x034, G_SLICE = 0x040, G_QUANTUM = 0x044,
+  G_SPILL_BASE_LO = 0x050, G_SPILL_BASE_HI = 0x054, G_SPILL_CTRL = 0x058, G_SPILL_STATUS = 0x05c
 };
 
 enum QueueReg {
@@ -34,17 +35,34 @@ enum QueueReg {
 
 const uint32_t kGlobalMapped[] = {G_ID, G_VERSION, G_BUILD, G_CTRL, G_STATUS,
                                   G_BOOT_BASE_LO, G_BOOT_BASE_HI, G_BOOT_LEN, G_BOOT_CTRL,
-                                  G_BOOT_STATUS, G_SYS_RID, G_SLICE, G_QUANTUM};
+                                  G_BOOT_STATUS, G_SYS_RID, G_SLICE, G_QUANTUM,
+                                  G_SPILL_BASE_LO, G_SPILL_BASE_HI, G_SPILL_CTRL, G_SPILL_STATUS};
+const int kGlobalCount = sizeof kGlobalMapped / sizeof kGlobalMapped[0];
 
 uint32_t queue_addr(int q, int reg) { return 0x1000 + q * 0x40 + reg * 4; }
 
 // statistics window
 const uint32_t S_CTRL = 0x100;
 const int kEngineStats = 6;
+const int kQueueStats = 6;
 const uint64_t kStatMask = (uint64_t(1) << 48) - 1;
 
+// queue counters: lane-cycles, jobs OK, jobs in error, restore failures, spills, restores
+enum QueueStat { QS_LANES, QS_JOBS_OK, QS_JOBS_ERROR, QS_RESTORE_FAILS, QS_SPILLS, QS_RESTORES };
+
+// spill event kinds as spill_event_e
+enum SpillKind { SPE_SPILL, SPE_RESTORE, SPE_RESTORE_FAIL };
+
 uint32_t engine_stat_addr(int c) { return 0x200 + c * 8; }
-uint32_t queue_stat_addr(int q, int field) { return 0x400 + q * 0x20 + field * 8; }
+uint32_t queue_stat_addr(int q, int field) {
+  if (field >= QS_SPILLS) return 0xc00 + q * 0x10 + (field - QS_SPILLS) * 8;
+  return 0x400 + q * 0x20 + field * 8;
+}
+
+int spill_stat(int kind) {
+  if (kind == SPE_SPILL) return QS_SPILLS;
+  return kind == SPE_RESTORE ? QS_RESTORES : QS_RESTORE_FAILS;
+}
 
 // one cycle of events, packed as i_stat_events
 struct StatEvents {
@@ -57,6 +75,9 @@ struct StatEvents {
   bool record = false;
   int record_queue = 0;
   bool record_ok = false;
+  bool spill = false;
+  int spill_kind = SPE_SPILL;
+  int spill_queue = 0;
 
   uint64_t packed() const {
     return uint64_t(record_ok) | (uint64_t(record_queue) << 1) | (uint64_t(record) << 7) |
@@ -68,14 +89,15 @@ struct StatEvents {
 // counters as the host should read them
 struct Stats {
   uint64_t engine[kEngineStats] = {};
-  uint64_t queue[kQueues][3] = {};
+  uint64_t queue[kQueues][kQueueStats] = {};
 
   void count(const StatEvents& e) {
     for (int s = 0; s < 4; s++) engine[s] += (e.seg_busy >> s) & 1;
     engine[4] += __builtin_popcount(e.swapped);
     engine[5] += e.dma_errors;
     if (e.charge) queue[e.charge_queue][0] += e.amount;
-    if (e.record) queue[e.record_queue][e.record_ok ? 1 : 2]++;
+    if (e.record) queue[e.record_queue][e.record_ok ? QS_JOBS_OK : QS_JOBS_ERROR]++;
+    if (e.spill) queue[e.spill_queue][spill_stat(e.spill_kind)]++;
   }
 };
 
@@ -91,9 +113,22 @@ struct BootStatus {
   bool busy = false, done = false, dma_error = false, len_error = false, param_error = false;
 };
 
+// the sticky bits are held by wdw_spill, which the bench stands in for
+struct SpillStatus {
+  bool key_ready = false, write_error = false, integrity = false;
+  uint32_t in_use = 0;
+
+  uint32_t packed() const {
+    return in_use | (integrity << 8) | (write_error << 9) | (key_ready << 10);
+  }
+
+  uint32_t value() const { return (in_use << 8) | (integrity << 2) | (write_error << 1) | key_ready; }
+};
+
 struct Inputs {
   QueueState queue[kQueues];
   BootStatus boot;
+  SpillStatus spill;
   bool scrubbing = true;
   bool sys_ready = false;
   bool sys_error = false;
@@ -123,6 +158,10 @@ struct Model {
   uint32_t sys_rid = 0;
   uint32_t slice = 4096;
   uint32_t quantum = 65536;
+  uint64_t spill_base = 0;
+  bool spill_enable = false;
+  uint32_t spill_hold = 1;
+  uint32_t spill_records = 8;
   Queue queue[kQueues];
   long aborts[kQueues] = {};
   long boot_starts = 0;
@@ -131,6 +170,9 @@ struct Model {
   // boot registers as the accepted START write found them, one entry per start issued
   std::array<uint64_t, 3> start_cfg = {};
   std::deque<std::array<uint64_t, 3>> started_cfg;
+
+  // WRITE_ERROR (bit 0) and INTEGRITY (bit 1) clears owed to wdw_spill
+  std::deque<uint32_t> status_clears;
 
   bool boot_busy(const Inputs& in) const { return in.boot.busy || boot_pending; }
 
@@ -198,6 +240,10 @@ struct Model {
       case G_SYS_RID: return sys_rid;
       case G_SLICE: return slice;
       case G_QUANTUM: return quantum;
+      case G_SPILL_BASE_LO: return uint32_t(spill_base);
+      case G_SPILL_BASE_HI: return uint32_t(spill_base >> 32);
+      case G_SPILL_CTRL: return (spill_records << 16) | (spill_hold << 8) | spill_enable;
+      case G_SPILL_STATUS: return in.spill.value();
       default: *resp = SLVERR; return 0;
     }
   }
@@ -228,7 +274,39 @@ struct Model {
       case G_SYS_RID: sys_rid = data & 0xffff; break;
       case G_SLICE: slice = low24 < 256 ? 256 : low24; break;
       case G_QUANTUM: quantum = low24 < 256 ? 256 : low24; break;
+      case G_SPILL_BASE_LO:
+      case G_SPILL_BASE_HI:
+      case G_SPILL_CTRL:
+      case G_SPILL_STATUS: return write_spill(addr, data, in);
       default: break;
+    }
+    return OKAY;
+  }
+
+  // in is the state of the cycle in which the write is applied
+  uint32_t write_spill(uint32_t addr, uint32_t data, const Inputs& in) {
+    bool idle = !spill_enable && in.spill.in_use == 0;
+    uint32_t hold = (data >> 8) & 0xf;
+    uint32_t records = (data >> 16) & 0xf;
+    switch (addr) {
+      case G_SPILL_BASE_LO:
+        if (!idle) return SLVERR;
+        spill_base = (spill_base & ~0xffffffffull) | (data & 0xfffe0000u);
+        break;
+      case G_SPILL_BASE_HI:
+        if (!idle) return SLVERR;
+        spill_base = (spill_base & 0xffffffffull) | (uint64_t(data) << 32);
+        break;
+      case G_SPILL_CTRL:
+        if (hold == 0 || records == 0 || records > 8) return SLVERR;
+        if (records != spill_records && !idle) return SLVERR;
+        spill_enable = data & 1;
+        spill_hold = hold;
+        spill_records = records;
+        break;
+      default:
+        if ((data >> 1) & 3) status_clears.push_back((data >> 1) & 3);
+        break;
     }
     return OKAY;
   }
@@ -341,6 +419,9 @@ class Bench {
     dut_->i_irq_cpl = irq_cpl_;
     dut_->i_irq_err = irq_err_;
     dut_->i_stat_events = events_.packed();
+    dut_->i_spill_status = in_.spill.packed();
+    dut_->i_spill_event_valid = events_.spill;
+    dut_->i_spill_event = (events_.spill_kind << 6) | events_.spill_queue;
   }
 
   void drive_bus() {
@@ -368,6 +449,9 @@ class Bench {
     bool ar = dut_->i_axil_arvalid && dut_->o_axil_arready;
     bool b = dut_->o_axil_bvalid && dut_->i_axil_bready;
     bool r = dut_->o_axil_rvalid && dut_->i_axil_rready;
+    bool bvalid_before = dut_->o_axil_bvalid;
+    uint32_t driven_in_use = in_.spill.in_use;
+    uint32_t clears = dut_->o_spill_status_clear;
     if (!in_reset_) {
       check_stable();
       count_pulses();
@@ -382,6 +466,14 @@ class Bench {
       reset_edges_++;
       return;
     }
+
+    // the write is applied in the cycle before its response rises
+    if (!bvalid_before && dut_->o_axil_bvalid) apply_in_use_ = driven_in_use;
+
+    // wdw_spill takes the clears on this edge, and a set in the same cycle wins
+    SpillStatus& spill = in_.spill;
+    spill.write_error = (spill.write_error && !(clears & 1)) || (spill_set_ & 1);
+    spill.integrity = (spill.integrity && !(clears & 2)) || (spill_set_ & 2);
 
     // hardware interrupt sets land on this edge
     for (int q = 0; q < kQueues; q++) {
@@ -432,7 +524,10 @@ class Bench {
     wr.addr = open_aw_.front();
     open_aw_.pop_front();
     open_w_.pop_front();
-    uint32_t expect = model_.write(wr.addr, wr.data, wr.strb, in_);
+    Inputs at_apply = in_;
+    at_apply.spill.in_use = apply_in_use_;
+    uint32_t expect = model_.write(wr.addr, wr.data, wr.strb, at_apply);
+    write_resp_ = dut_->o_axil_bresp;
     if (dut_->o_axil_bresp != expect) {
       char text[160];
       snprintf(text, sizeof text, "write %04x data %08x strb %x: bresp %u, expected %u", wr.addr,
@@ -503,6 +598,22 @@ class Bench {
     for (int q = 0; q < kQueues; q++) seen_aborts_[q] += (dut_->o_queue_abort >> q) & 1;
     seen_boot_starts_ += dut_->o_boot_start;
 
+    // every accepted SPILL_STATUS write with bit 1 or 2 set clears in exactly one cycle
+    if (dut_->o_spill_status_clear) {
+      seen_clears_.push_back(dut_->o_spill_status_clear);
+      seen_clear_cycles_++;
+    }
+    while (!seen_clears_.empty() && !model_.status_clears.empty()) {
+      if (seen_clears_.front() != model_.status_clears.front()) {
+        char text[120];
+        snprintf(text, sizeof text, "SPILL_STATUS clear pulse %u, expected %u", seen_clears_.front(),
+                 model_.status_clears.front());
+        fail(text);
+      }
+      seen_clears_.pop_front();
+      model_.status_clears.pop_front();
+    }
+
     // the load takes the boot registers of its START write, whatever was written since
     if (dut_->o_boot_start)
       seen_boot_cfg_.push_back({get_bits(dut_->o_boot_cfg, 48, 64), get_bits(dut_->o_boot_cfg, 16, 32),
@@ -572,6 +683,27 @@ class Bench {
                seen_boot_starts_, model_.boot_starts);
       fail(text);
     }
+    if (!seen_clears_.empty() || !model_.status_clears.empty()) {
+      snprintf(text, sizeof text, "%s: %zu SPILL_STATUS clear pulses not written, %zu not seen", where,
+               seen_clears_.size(), model_.status_clears.size());
+      fail(text);
+      seen_clears_.clear();
+      model_.status_clears.clear();
+    }
+
+    // spill_cfg_t: base, enable, hold, records, sys_rid
+    uint64_t c[5] = {get_bits(dut_->o_spill_cfg, 25, 64), get_bits(dut_->o_spill_cfg, 24, 1),
+                     get_bits(dut_->o_spill_cfg, 20, 4), get_bits(dut_->o_spill_cfg, 16, 4),
+                     get_bits(dut_->o_spill_cfg, 0, 16)};
+    uint64_t m[5] = {model_.spill_base, model_.spill_enable, model_.spill_hold, model_.spill_records,
+                     model_.sys_rid};
+    for (int i = 0; i < 5; i++) {
+      if (c[i] != m[i]) {
+        snprintf(text, sizeof text, "%s: spill field %d is %llx, expected %llx", where, i,
+                 (unsigned long long)c[i], (unsigned long long)m[i]);
+        fail(text);
+      }
+    }
   }
 
   // host side
@@ -626,6 +758,8 @@ class Bench {
     in_reset_ = true;
     reset_edges_ = 0;
     for (int q = 0; q < kQueues; q++) in_.queue[q].cpl_write_fail = false;
+    in_.spill = SpillStatus();
+    apply_in_use_ = 0;
     aw_.clear();
     w_.clear();
     ar_.clear();
@@ -646,6 +780,7 @@ class Bench {
     }
     fresh.boot_starts = seen_boot_starts_;
     seen_boot_cfg_.clear();
+    seen_clears_.clear();
     model_ = fresh;
   }
 
@@ -654,7 +789,7 @@ class Bench {
   void test_reset_values() {
     reset(10);
     drain("reset");
-    for (uint32_t a = 0; a < 0x50; a += 4) read(a);
+    for (uint32_t a = 0; a < 0x60; a += 4) read(a);
     for (int q = 0; q < kQueues; q++)
       for (int reg = 0; reg < 16; reg++) read(queue_addr(q, reg));
     drain("reset values");
@@ -663,7 +798,7 @@ class Bench {
   void test_every_register() {
     const uint32_t patterns[] = {0xffffffff, 0x00000000, 0xa5a5a5a5, 0x5a5a5a5a, 0x00000007,
                                  0x12345678, 0x0000000c, 0x000000ff};
-    for (uint32_t a = 0; a < 0x50; a += 4) {
+    for (uint32_t a = 0; a < 0x60; a += 4) {
       if (a == G_BOOT_CTRL) continue;
       for (uint32_t p : patterns) {
         write(a, p);
@@ -818,6 +953,227 @@ class Bench {
     drain("idle registers");
   }
 
+  // context spill
+
+  void expect_write(uint32_t addr, uint32_t data, uint32_t resp, const char* what) {
+    write(addr, data);
+    if (write_resp_ != resp) {
+      char text[160];
+      snprintf(text, sizeof text, "%s: write %04x data %08x answered %u, expected %u", what, addr, data,
+               write_resp_, resp);
+      fail(text);
+    }
+  }
+
+  void expect_read(uint32_t addr, uint32_t value, const char* what) {
+    uint32_t got = read(addr);
+    if (got != value) {
+      char text[160];
+      snprintf(text, sizeof text, "%s: read %04x gave %08x, expected %08x", what, addr, got, value);
+      fail(text);
+    }
+  }
+
+  void set_in_use(uint32_t in_use) {
+    in_.spill.in_use = in_use;
+    idle_cycles(2);
+  }
+
+  void test_spill_registers() {
+    reset(8);
+    drain("spill reset");
+    expect_read(G_SPILL_BASE_LO, 0, "reset");
+    expect_read(G_SPILL_BASE_HI, 0, "reset");
+    expect_read(G_SPILL_CTRL, 0x00080100, "reset");
+    expect_read(G_SPILL_STATUS, 0, "reset");
+
+    // idle: the area and the record count can be written
+    expect_write(G_SPILL_BASE_LO, 0x12345678, OKAY, "idle base");
+    expect_read(G_SPILL_BASE_LO, 0x12340000, "idle base");
+    expect_write(G_SPILL_BASE_HI, 0x80000001, OKAY, "idle base");
+    expect_write(G_SPILL_CTRL, 0x00030200, OKAY, "idle records");
+    expect_read(G_SPILL_CTRL, 0x00030200, "idle records");
+    expect_write(G_SPILL_CTRL, 0x00050301, OKAY, "enable with new records");
+    expect_read(G_SPILL_CTRL, 0x00050301, "enable with new records");
+
+    // enabled: both refused as a whole, HOLD and ENABLE accepted
+    expect_write(G_SPILL_BASE_LO, 0xfffe0000, SLVERR, "enabled base");
+    expect_write(G_SPILL_BASE_HI, 0x00000000, SLVERR, "enabled base");
+    expect_write(G_SPILL_CTRL, 0x00060301, SLVERR, "enabled records");
+    expect_write(G_SPILL_CTRL, 0x00010f00, SLVERR, "enabled records with disable");
+    expect_read(G_SPILL_BASE_LO, 0x12340000, "enabled base kept");
+    expect_read(G_SPILL_BASE_HI, 0x80000001, "enabled base kept");
+    expect_read(G_SPILL_CTRL, 0x00050301, "enabled records kept");
+    expect_write(G_SPILL_CTRL, 0x00050f01, OKAY, "enabled hold");
+    expect_write(G_SPILL_CTRL, 0x00050f00, OKAY, "disable");
+    expect_read(G_SPILL_CTRL, 0x00050f00, "disable");
+
+    // a record in use: the same, whichever record it is
+    for (int record = 0; record < 8; record++) {
+      set_in_use(1u << record);
+      expect_write(G_SPILL_BASE_LO, 0x00020000, SLVERR, "in use base");
+      expect_write(G_SPILL_BASE_HI, 0x00000002, SLVERR, "in use base");
+      expect_write(G_SPILL_CTRL, 0x00010f00, SLVERR, "in use records");
+      expect_write(G_SPILL_CTRL, 0x00050100 | ((record + 1) << 8), OKAY, "in use hold");
+      expect_write(G_SPILL_CTRL, 0x00050101, OKAY, "in use enable");
+      expect_write(G_SPILL_CTRL, 0x00070101, SLVERR, "in use and enabled records");
+      expect_write(G_SPILL_CTRL, 0x00050100, OKAY, "in use disable");
+    }
+    expect_read(G_SPILL_BASE_LO, 0x12340000, "in use base kept");
+    expect_read(G_SPILL_BASE_HI, 0x80000001, "in use base kept");
+    set_in_use(0xff);
+    expect_write(G_SPILL_CTRL, 0x00080101, SLVERR, "all in use");
+    set_in_use(0);
+
+    // idle again, and ENABLE = 1 with a new RECORDS in one write
+    expect_write(G_SPILL_BASE_LO, 0xfffe0000, OKAY, "idle again");
+    expect_write(G_SPILL_CTRL, 0x00010201, OKAY, "enable with new records");
+    expect_read(G_SPILL_CTRL, 0x00010201, "enable with new records");
+    expect_write(G_SPILL_CTRL, 0x00010200, OKAY, "disable");
+
+    // out of range fields are refused at any time, reserved bits are ignored
+    for (int busy = 0; busy < 3; busy++) {
+      if (busy == 1) set_in_use(0x20);
+      if (busy == 2) expect_write(G_SPILL_CTRL, 0x00010201, OKAY, "enable");
+      expect_write(G_SPILL_CTRL, 0x00010000 | busy, SLVERR, "SPILL_HOLD 0");
+      expect_write(G_SPILL_CTRL, 0x00000100 | busy, SLVERR, "RECORDS 0");
+      expect_write(G_SPILL_CTRL, 0x00090100 | busy, SLVERR, "RECORDS 9");
+      expect_write(G_SPILL_CTRL, 0x000f0f00 | busy, SLVERR, "RECORDS 15");
+      expect_read(G_SPILL_CTRL, 0x00010200 | (busy == 2), "out of range kept");
+      expect_write(G_SPILL_CTRL, 0xfff1f3fe | (busy == 2), OKAY, "reserved bits");
+      expect_read(G_SPILL_CTRL, 0x00010300 | (busy == 2), "reserved bits");
+      set_in_use(0);
+      expect_write(G_SPILL_CTRL, 0x00010200, OKAY, "disable");
+    }
+    expect_write(G_SPILL_CTRL, 0x00080f00, OKAY, "eight records");
+    expect_write(G_SPILL_CTRL, 0x00080101, OKAY, "enable");
+
+    // sys_rid of the spill follows SYS_RID
+    for (uint32_t rid : {0x0000abcdu, 0x1234ffffu, 0x00000001u, 0x00000000u}) {
+      write(G_SYS_RID, rid);
+      if (get_bits(dut_->o_spill_cfg, 0, 16) != (rid & 0xffff)) fail("spill sys_rid does not follow SYS_RID");
+    }
+    expect_write(G_SPILL_CTRL, 0x00080100, OKAY, "disable");
+    drain("spill registers");
+  }
+
+  // in_use changes a chosen number of cycles after the write is posted, the write must see the
+  // state of its apply cycle
+  void spill_race(bool rising, int delay, uint32_t addr, uint32_t data) {
+    set_in_use(rising ? 0 : 0x40);
+    post_write(addr, data);
+    int apply = -1;
+    for (int i = 0; i < 2000 && !idle(); i++) {
+      if (i == delay) in_.spill.in_use = rising ? 0x40 : 0;
+      bool before = dut_->o_axil_bvalid;
+      tick();
+      if (apply < 0 && !before && dut_->o_axil_bvalid) apply = i;
+    }
+    drain("spill race");
+    bool busy = rising ? delay <= apply : delay > apply;
+    if (write_resp_ != (busy ? SLVERR : OKAY)) {
+      char text[160];
+      snprintf(text, sizeof text, "in_use %s %d cycles after the write, applied at %d: answered %u",
+               rising ? "rising" : "falling", delay, apply, write_resp_);
+      fail(text);
+    }
+    set_in_use(0);
+  }
+
+  void test_spill_races() {
+    set_traffic(0, 100, 100);
+    write(G_SPILL_CTRL, 0x00080100);
+    for (int delay = 0; delay < 10; delay++) {
+      for (int rising = 0; rising < 2; rising++) {
+        spill_race(rising, delay, G_SPILL_BASE_LO, 0x00020000u * (delay + 1));
+        spill_race(rising, delay, G_SPILL_CTRL, 0x00000100 | ((model_.spill_records % 8 + 1) << 16));
+      }
+    }
+    write(G_SPILL_CTRL, 0x00080100);
+    drain("spill races");
+  }
+
+  void test_spill_clears() {
+    // the clears reach wdw_spill as one-cycle pulses of bits 1 and 2
+    in_.spill.key_ready = true;
+    for (uint32_t data : {0x2u, 0x4u, 0x6u, 0x0u, 0x1u, 0xffffffffu, 0xfffffff9u, 0x00ff0001u, 0x0000ff02u}) {
+      in_.spill.write_error = in_.spill.integrity = true;
+      in_.spill.in_use = 0x81;
+      idle_cycles(2);
+      expect_read(G_SPILL_STATUS, 0x8107, "before clear");
+      size_t before = seen_clear_cycles_;
+      expect_write(G_SPILL_STATUS, data, OKAY, "clear");
+      size_t pulses = seen_clear_cycles_ - before;
+      if (pulses != ((data & 6) ? 1u : 0u)) fail("SPILL_STATUS write gave " + std::to_string(pulses) + " clear cycles");
+      expect_read(G_SPILL_STATUS, 0x8101 | (~data & 6), "after clear");
+    }
+
+    // no clear from a partial write or a write elsewhere
+    in_.spill.write_error = in_.spill.integrity = true;
+    size_t before = seen_clear_cycles_;
+    write(G_SPILL_STATUS, 0x6, 0x7);
+    if (write_resp_ != SLVERR) fail("partial SPILL_STATUS write not answered with SLVERR");
+    write(G_SPILL_STATUS, 0x6, 0x1);
+    write(G_SPILL_CTRL, 0x00080106);
+    write(G_SPILL_BASE_LO, 0x6);
+    write(queue_addr(3, Q_IRQ_STATUS), 0x6);
+    write(S_CTRL + 0x100, 0x6);
+    if (seen_clear_cycles_ != before) fail("SPILL_STATUS clear from another write");
+    expect_read(G_SPILL_STATUS, 0x8107, "no clear");
+    write(G_SPILL_CTRL, 0x00080100);
+    in_.spill = SpillStatus();
+    drain("spill clears");
+  }
+
+  // back-to-back spill events of several queues, each count through its RAM
+  void test_spill_counters() {
+    start_stats("spill counters after reset");
+
+    struct Step {
+      int kind, queue, gap;
+    };
+    const Step steps[] = {
+        {SPE_SPILL, 5, 0},        {SPE_SPILL, 5, 0},        {SPE_SPILL, 5, 0},
+        {SPE_RESTORE, 5, 0},      {SPE_RESTORE, 5, 0},      {SPE_RESTORE_FAIL, 5, 0},
+        {SPE_RESTORE_FAIL, 5, 0}, {SPE_SPILL, 0, 0},        {SPE_SPILL, 63, 0},
+        {SPE_SPILL, 0, 0},        {SPE_RESTORE, 63, 0},     {SPE_RESTORE_FAIL, 0, 0},
+        {SPE_SPILL, 5, 1},        {SPE_RESTORE, 5, 1},      {SPE_SPILL, 5, 2},
+        {SPE_RESTORE_FAIL, 63, 1}, {SPE_RESTORE_FAIL, 63, 0}, {SPE_SPILL, 31, 0},
+        {SPE_RESTORE, 32, 0},     {SPE_RESTORE_FAIL, 33, 0}};
+    counting_ = true;
+    for (int round = 0; round < 3; round++) {
+      for (const Step& step : steps) {
+        StatEvents e;
+        e.spill = true;
+        e.spill_kind = step.kind;
+        e.spill_queue = step.queue;
+        events_ = e;
+        tick();
+        events_ = StatEvents();
+        idle_cycles(step.gap);
+      }
+      idle_cycles(4);
+      if (stats_.queue[5][QS_SPILLS] != uint64_t(5 * (round + 1))) fail("spill model miscounted");
+      check_counters("spill counters");
+    }
+
+    // spill events on top of the other queue events, every cycle
+    stat_queue_ = 9;
+    traffic_ = true;
+    for (int i = 0; i < 200; i++) {
+      next_events();
+      events_.spill = true;
+      tick();
+    }
+    stop_events();
+    check_counters("spill counters under traffic");
+    write(S_CTRL, 1);
+    wait_clear("spill counters clear");
+    stats_ = Stats();
+    check_counters("spill counters after clear");
+    end_stats("spill counters");
+  }
+
   void random_inputs() {
     for (int q = 0; q < kQueues; q++) {
       QueueState& s = in_.queue[q];
@@ -836,6 +1192,10 @@ class Bench {
     in_.scrubbing = chance(30);
     in_.sys_ready = chance(50);
     in_.sys_error = chance(15);
+    in_.spill.key_ready = chance(70);
+    in_.spill.write_error = chance(30);
+    in_.spill.integrity = chance(30);
+    in_.spill.in_use = chance(50) ? 0 : rng_() & 0xff;
   }
 
   void test_status() {
@@ -859,6 +1219,10 @@ class Bench {
     if (chance(40)) return edges[rng_() % (sizeof edges / sizeof edges[0])];
     uint32_t v = rng_();
     if ((addr & 0x3f) == Q_CTRL * 4 && addr >= 0x1000 && chance(70)) v &= 0x5;
+    if (addr == G_SPILL_CTRL && chance(70)) {
+      uint32_t records = chance(50) ? model_.spill_records : 1 + rng_() % 8;
+      v = (v & 0xfff0f0ff) | (records << 16) | ((1 + rng_() % 15) << 8);
+    }
     return v;
   }
 
@@ -869,7 +1233,7 @@ class Bench {
       int q = chance(70) ? hot[rng_() % 5] : int(rng_() % kQueues);
       return queue_addr(q, rng_() % 16);
     }
-    if (pick < 85) return kGlobalMapped[rng_() % 13];
+    if (pick < 85) return kGlobalMapped[rng_() % kGlobalCount];
     if (pick < 92) return (rng_() % 0x40) * 4;
     if (pick < 96) return 0x100 + (rng_() % 0x3c0) * 4;
     return 0x2000 + (rng_() % 0x3800) * 4;
@@ -907,7 +1271,7 @@ class Bench {
   void first_cycle_access() {
     uint32_t a = random_addr();
     post_write(a, random_value(a));
-    post_read(kGlobalMapped[rng_() % 13]);
+    post_read(kGlobalMapped[rng_() % kGlobalCount]);
     drive_bus();
     dut_->i_rst_n = 1;
     dut_->i_clk = 0;
@@ -931,6 +1295,9 @@ class Bench {
     e.record = chance(40);
     e.record_queue = chance(50) ? stat_queue_ : int(rng_() % kQueues);
     e.record_ok = chance(50);
+    e.spill = chance(30);
+    e.spill_kind = rng_() % 3;
+    e.spill_queue = chance(50) ? stat_queue_ : int(rng_() % kQueues);
     events_ = e;
   }
 
@@ -970,10 +1337,17 @@ class Bench {
 
   void preset_queue(int q, int field, uint64_t value) {
     Vwdw_csr___024root* root = dut_->rootp;
-    if (field == 0)
-      root->wdw_csr__DOT__u_stats__DOT__u_lanes__DOT__u_ram__DOT__mem[q] = value;
-    else
-      root->wdw_csr__DOT__u_stats__DOT__u_jobs__DOT__u_ram__DOT__mem[q * 2 + field - 1] = value;
+    switch (field) {
+      case QS_LANES: root->wdw_csr__DOT__u_stats__DOT__u_lanes__DOT__u_ram__DOT__mem[q] = value; break;
+      case QS_JOBS_OK:
+      case QS_JOBS_ERROR:
+        root->wdw_csr__DOT__u_stats__DOT__u_jobs__DOT__u_ram__DOT__mem[q * 2 + field - 1] = value;
+        break;
+      case QS_RESTORE_FAILS: root->wdw_csr__DOT__u_stats__DOT__u_fails__DOT__u_ram__DOT__mem[q] = value; break;
+      default:
+        root->wdw_csr__DOT__u_stats__DOT__u_spills__DOT__u_ram__DOT__mem[q * 2 + field - QS_SPILLS] = value;
+        break;
+    }
     stats_.queue[q][field] = value;
   }
 
@@ -1007,7 +1381,7 @@ class Bench {
       }
     }
     for (int q = 0; q < kQueues; q++) {
-      for (int f = 0; f < 3; f++) {
+      for (int f = 0; f < kQueueStats; f++) {
         uint64_t got = read_counter(queue_stat_addr(q, f));
         if (got != (stats_.queue[q][f] & kStatMask)) {
           snprintf(text, sizeof text, "%s: queue %d counter %d is %llx, expected %llx", where, q, f,
@@ -1018,12 +1392,22 @@ class Bench {
     }
   }
 
-  void test_stats() {
+  void start_stats(const char* where) {
     in_.scrubbing = false;
     stats_free_ = true;
     reset(8);
-    wait_clear("statistics after reset");
+    wait_clear(where);
     stats_ = Stats();
+  }
+
+  void end_stats(const char* where) {
+    in_.scrubbing = true;
+    drain(where);
+    stats_free_ = false;
+  }
+
+  void test_stats() {
+    start_stats("statistics after reset");
     check_counters("statistics after reset");
 
     // counting, with repeated charges of one queue to exercise the forwarding
@@ -1048,10 +1432,11 @@ class Bench {
     check_counters("statistics after moving reads");
 
     // holes read as zero, and writes other than CLEAR change nothing
-    for (uint32_t a : {0x104u, 0x1fcu, 0x230u, 0x234u, 0x3fcu, 0x418u, 0x41cu, 0xbf8u, 0xc00u, 0xffcu}) {
+    for (uint32_t a : {0x104u, 0x1fcu, 0x230u, 0x234u, 0x3fcu}) {
       write(a, 0xffffffff);
       if (read(a) != 0) fail("statistics hole reads non-zero");
     }
+    for (uint32_t a : {0x418u, 0x41cu, 0xbf8u, 0xbfcu, 0xc00u, 0xc0cu, 0xff8u, 0xffcu}) write(a, 0xffffffff);
     write(S_CTRL, 0xfffffffe);
     check_counters("statistics after other writes");
 
@@ -1075,9 +1460,7 @@ class Bench {
     write(S_CTRL, 1);
     wait_clear("statistics clear");
     check_counters("statistics after clear");
-    in_.scrubbing = true;
-    drain("statistics");
-    stats_free_ = false;
+    end_stats("statistics");
   }
 
   // one event across bit 32, between the LO and the HI read
@@ -1097,11 +1480,7 @@ class Bench {
 
   void test_stats_carry() {
     const uint64_t top = uint64_t(1) << 32;
-    in_.scrubbing = false;
-    stats_free_ = true;
-    reset(8);
-    wait_clear("carry after reset");
-    stats_ = Stats();
+    start_stats("carry after reset");
 
     // single carries of an engine counter and of each queue counter
     int q = int(rng_() % 63);
@@ -1121,23 +1500,34 @@ class Bench {
     check_carry(queue_stat_addr(q, 1), stats_.queue[q][1], ok, "Q_JOBS_OK");
     preset_queue(q, 2, top - 1);
     check_carry(queue_stat_addr(q, 2), stats_.queue[q][2], error, "Q_JOBS_ERROR");
+    const char* spill_names[] = {"Q_SPILLS", "Q_RESTORES", "Q_RESTORE_FAILS"};
+    for (int kind = SPE_SPILL; kind <= SPE_RESTORE_FAIL; kind++) {
+      StatEvents spill;
+      spill.spill = true;
+      spill.spill_kind = kind;
+      spill.spill_queue = q;
+      int field = spill_stat(kind);
+      preset_queue(q, field, top - 1);
+      check_carry(queue_stat_addr(q, field), stats_.queue[q][field], spill, spill_names[kind]);
+    }
     check_counters("after the single carries");
 
     // every engine counter and one queue's job counters carry under traffic
     for (int c = 0; c < kEngineStats; c++) preset_engine(c, top - 1 - 40 * c);
-    preset_queue(q, 1, top - 25);
-    preset_queue(q, 2, top - 25);
+    for (int f = QS_JOBS_OK; f < kQueueStats; f++) preset_queue(q, f, top - 12);
     stat_queue_ = q;
     counting_ = traffic_ = true;
     next_events();
-    for (int i = 0; i < 40; i++) {
+    for (int i = 0; i < 60; i++) {
+      int f = QS_JOBS_OK + i % (kQueueStats - 1);
       read_moving(engine_stat_addr(i % kEngineStats), stats_.engine[i % kEngineStats]);
-      read_moving(queue_stat_addr(q, 1 + i % 2), stats_.queue[q][1 + i % 2]);
+      read_moving(queue_stat_addr(q, f), stats_.queue[q][f]);
     }
     stop_events();
     for (int c = 0; c < kEngineStats; c++)
       if (stats_.engine[c] < top) fail("engine counter " + std::to_string(c) + " did not reach 2^32");
-    if (stats_.queue[q][1] < top || stats_.queue[q][2] < top) fail("job counters did not reach 2^32");
+    for (int f = QS_JOBS_OK; f < kQueueStats; f++)
+      if (stats_.queue[q][f] < top) fail("queue counter " + std::to_string(f) + " did not reach 2^32");
     check_counters("counters past 2^32");
 
     // the snapshot returns to 0 at reset and at a clear
@@ -1153,9 +1543,7 @@ class Bench {
     if (read(engine_stat_addr(2) + 4) != 0) fail("snapshot not 0 after a clear");
     stats_ = Stats();
     check_counters("after the clear");
-    in_.scrubbing = true;
-    drain("carry");
-    stats_free_ = false;
+    end_stats("carry");
   }
 
   void set_traffic(int wait, int bready, int rready) {
@@ -1172,8 +1560,12 @@ class Bench {
     test_pulses();
     test_idle_registers();
     test_status();
+    test_spill_registers();
+    test_spill_races();
+    test_spill_clears();
     test_stats();
     test_stats_carry();
+    test_spill_counters();
     set_traffic(0, 100, 100);
     test_random(3000, false);
     set_traffic(40, 30, 30);
@@ -1196,6 +1588,11 @@ class Bench {
   uint64_t irq_err_ = 0;
   StatEvents events_;
   Stats stats_;
+  uint32_t spill_set_ = 0;
+  uint32_t apply_in_use_ = 0;
+  uint32_t write_resp_ = 0;
+  std::deque<uint32_t> seen_clears_;
+  size_t seen_clear_cycles_ = 0;
   bool counting_ = false;
   bool traffic_ = false;
   bool stats_free_ = false;
