@@ -33,9 +33,11 @@ number in the low six bits.
 wdw_csr
 -------
 
-wdw_csr is the AXI4-Lite subordinate. It holds the global registers and the
-registers of the 64 queues in flops, owns IRQ_STATUS and drives ``o_irq``.
-The register map and its access rules are in the interface document.
+wdw_csr is the AXI4-Lite subordinate. It holds the global registers, the
+spill registers and the registers of the 64 queues in flops, owns IRQ_STATUS
+and drives ``o_irq``. The statistics counters are in its submodule
+``wdw_csr_stats``. The register map and its access rules are in the interface
+document.
 
 A write waits until both its address and its data have been taken, then
 passes through a decode cycle and an apply cycle before ``o_axil_bvalid``
@@ -68,6 +70,12 @@ new address only after the previous response has been accepted.
    * - ``o_boot_cfg``
      - fwd
      - BOOT_BASE, BOOT_LEN and SYS_RID as the accepted START write found them
+   * - ``o_spill_cfg``
+     - spill
+     - SPILL_BASE, SPILL_CTRL.ENABLE, SPILL_HOLD and RECORDS, and the current SYS_RID (``spill_cfg_t``)
+   * - ``o_spill_status_clear[1:0]``
+     - spill
+     - one-cycle pulse in the apply cycle of a SPILL_STATUS write, bit 1 for INTEGRITY and bit 0 for WRITE_ERROR, each set where the written bit is 1
    * - ``i_queue_state[q]``
      - fetch
      - HEAD, CPL_TAIL, ERROR and CTRL.BUSY
@@ -83,18 +91,97 @@ new address only after the previous response has been accepted.
    * - ``i_sys_ready``, ``i_sys_error``
      - keys
      - STATUS.SYSKEYS_READY and SYSKEY_ERROR
+   * - ``i_stat_events``
+     - top
+     - the events of one cycle for the engine and queue counters (``stat_events_t``)
+   * - ``i_spill_status``
+     - spill
+     - KEY_READY, WRITE_ERROR, INTEGRITY and IN_USE (``spill_status_t``), read as SPILL_STATUS
+   * - ``i_spill_event_valid``, ``i_spill_event``
+     - spill
+     - one count of Q_SPILLS, Q_RESTORES or Q_RESTORE_FAILS for a queue (``spill_event_t``), at most one a cycle
 
-The unit has no RAM. Writing CTRL.ENABLE from 0 to 1 clears TAIL and
-CPL_HEAD here and HEAD and CPL_TAIL in wdw_fetch. BOOT_STATUS bit 4 reports a
-boot-table parameter word that differs from 0x0200_000A (see wdw_fwd), and
-STATUS.BOOT_ERROR includes it. The statistics window reads as zero, and no
-statistics counter is built.
+Writing CTRL.ENABLE from 0 to 1 clears TAIL and CPL_HEAD here and HEAD and
+CPL_TAIL in wdw_fetch. BOOT_STATUS bit 4 reports a boot-table parameter word
+that differs from 0x0200_000A (see wdw_fwd), and STATUS.BOOT_ERROR includes
+it.
+
+Spill registers
+~~~~~~~~~~~~~~~
+
+SPILL_BASE (bits 63:17), ENABLE, SPILL_HOLD and RECORDS are flops of wdw_csr.
+The range check of SPILL_HOLD and RECORDS is made in the decode cycle. The
+idle check of a write to SPILL_BASE_LO, SPILL_BASE_HI, or to SPILL_CTRL with a
+RECORDS that differs from the stored one, is made in the apply cycle from
+ENABLE and from ``i_spill_status.in_use`` of that same cycle. A write that
+fails it stores nothing and turns the response into SLVERR. Because of this,
+IN_USE reaches the write enables of these registers without a flop in
+between, and wdw_spill must drive it from flops.
+
+WRITE_ERROR and INTEGRITY are held in wdw_spill, which lets a set win over a
+clear in the same cycle. wdw_csr only sends the clear pulse, one cycle before
+``o_axil_bvalid`` rises, so a read issued after the response sees the
+cleared bit. A write to SPILL_STATUS with partial strobes is refused and sends
+no pulse. The ``sys_rid`` field of ``o_spill_cfg`` follows SYS_RID at every
+write, unlike the boot parameters, which are captured by START.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+The engine counters (SEG_BUSY, SWAPS and DMA_ERRORS) are flops. The queue
+counters are 48-bit words in four 1R1W RAMs of 64-bit words, each behind a
+``wdw_csr_count`` that adds one event a cycle in a three-stage
+read-add-write pipeline, forwards the two additions not yet written, and
+answers a host read in a cycle without an addition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - RAM
+     - Words
+     - Counters, word address
+   * - ``u_lanes``
+     - 64
+     - Q_LANE_CYCLES, q
+   * - ``u_jobs``
+     - 128
+     - Q_JOBS_OK at 2q, Q_JOBS_ERROR at 2q + 1
+   * - ``u_spills``
+     - 128
+     - Q_SPILLS at 2q, Q_RESTORES at 2q + 1
+   * - ``u_fails``
+     - 64
+     - Q_RESTORE_FAILS, q
+
+A clear, and a reset, writes zero into every word at one word a cycle, so
+CLEARING falls 128 cycles after it starts. While any RAM clears, and while
+the engine scrubs, no event is counted. A counter read during a clear
+returns 0.
+
+``make synth-csr`` maps the unit to 100,945 cells and four register-file
+macros (13,704 um2) with a worst setup slack of +1,442 ps at the slow corner
+and 320 MHz. The worst path runs from ``i_scrubbing`` into the engine
+counters.
+
+Tests
+~~~~~
 
 Measured by dv/unit/csr (make test) against a model of the register file:
 reset values, every register, unmapped addresses, interrupt set and clear in
 the same cycle, the abort and boot-start pulses, the idle-only registers,
 STATUS, random accesses with resets and back-pressure, and an access in the
-first cycle after reset.
+first cycle after reset. For the spill registers it runs every case of the
+idle rule (base and RECORDS written while idle, refused with SLVERR and
+without effect while ENABLE is 1 or any one IN_USE bit is set, ENABLE = 1
+with a new RECORDS accepted while idle, SPILL_HOLD and ENABLE written at any
+time), SPILL_HOLD 0 and RECORDS 0, 9 and 15 refused in every state, IN_USE
+rising and falling 0 to 9 cycles after a write is posted against the apply
+cycle of that write, the clear pulses of every SPILL_STATUS value, and
+``sys_rid`` against SYS_RID. The counters are checked against a model under
+random events of every kind, back-to-back spill events of one and of several
+queues, LO then HI reads across bit 32 of every counter kind, the stop during
+the scrub and the clear. The run takes about 190,000 cycles.
 
 wdw_fetch
 ---------
