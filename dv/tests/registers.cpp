@@ -562,4 +562,128 @@ WDW_TEST(axil_backpressure) {
   for (int q = 0; q < 64; q++) expect_read(bench, reg::queue(q, reg::Q_WEIGHT), weights[q], "WEIGHT");
 }
 
+namespace {
+
+uint16_t spill_counter(int kind, int q) {
+  if (kind == 0) return static_cast<uint16_t>(WDW_STATS_SPILL(q) + WDW_STATS_Q_SPILLS);
+  if (kind == 1) return static_cast<uint16_t>(WDW_STATS_SPILL(q) + WDW_STATS_Q_RESTORES);
+  return static_cast<uint16_t>(WDW_STATS_QUEUE(q) + WDW_STATS_Q_RESTORE_FAILS);
+}
+
+const char* const kSpillCounterNames[] = {"Q_SPILLS", "Q_RESTORES", "Q_RESTORE_FAILS"};
+
+}  // namespace
+
+WDW_TEST(spill_reg_reset_values) {
+  static_assert(WDW_SPILL_BASE_LO == 0x050 && WDW_SPILL_BASE_HI == 0x054 && WDW_SPILL_CTRL == 0x058 &&
+                WDW_SPILL_STATUS == 0x05C && WDW_SPILL_CTRL_RESET == 0x00080100u);
+  static_assert(WDW_STATS_QUEUE(63) + WDW_STATS_Q_RESTORE_FAILS == 0x418 + 63 * 0x20 &&
+                WDW_STATS_SPILL(63) + WDW_STATS_Q_SPILLS == 0xC00 + 63 * 0x10 &&
+                WDW_STATS_SPILL(63) + WDW_STATS_Q_RESTORES == 0xC08 + 63 * 0x10);
+  bench.reset(8);
+  expect(bench.read(reg::STATUS) & reg::STATUS_SCRUBBING, "the scrub ended before the spill registers were read");
+  expect_read(bench, WDW_SPILL_BASE_LO, 0, "SPILL_BASE_LO");
+  expect_read(bench, WDW_SPILL_BASE_HI, 0, "SPILL_BASE_HI");
+  expect_read(bench, WDW_SPILL_CTRL, WDW_SPILL_CTRL_RESET, "SPILL_CTRL");
+  expect_read(bench, WDW_SPILL_STATUS, 0, "SPILL_STATUS during the scrub");
+
+  // every spill counter is 0 once the clear of reset is over, and a write leaves it so
+  bench.wait_until([&] { return !(bench.read(stats::CTRL) & stats::CTRL_CLEARING); }, stats::CLEAR_CYCLES + 40,
+                   "CLEARING to fall after reset");
+  for (int q = 0; q < 64; q++) {
+    for (int kind = 0; kind < 3; kind++) {
+      const std::string name = std::string(kSpillCounterNames[kind]) + "[" + std::to_string(q) + "]";
+      expect_read(bench, spill_counter(kind, q), 0, name);
+      expect_read(bench, spill_counter(kind, q) + WDW_STATS_HI, 0, name + " HI");
+    }
+  }
+  for (int q : {0, 37, 63}) {
+    for (int kind = 0; kind < 3; kind++) {
+      const std::string name = std::string(kSpillCounterNames[kind]) + "[" + std::to_string(q) + "]";
+      expect_write(bench, spill_counter(kind, q), 0xFFFFFFFF, kOkay, name);
+      expect_write(bench, spill_counter(kind, q) + WDW_STATS_HI, 0xFFFFFFFF, kOkay, name + " HI");
+      expect_read(bench, spill_counter(kind, q), 0, name + " after a write");
+    }
+  }
+  bench.check_protocol();
+}
+
+WDW_TEST(spill_reg_slverr) {
+  bench.reset(8);
+
+  // idle: the area and the record count take their writes, reserved bits read 0
+  expect_write(bench, WDW_SPILL_BASE_LO, 0xFFFFFFFF, kOkay, "SPILL_BASE_LO while idle");
+  expect_read(bench, WDW_SPILL_BASE_LO, WDW_SPILL_BASE_LO_MASK, "SPILL_BASE_LO");
+  expect_write(bench, WDW_SPILL_BASE_LO, 0x40060000, kOkay, "SPILL_BASE_LO while idle");
+  expect_write(bench, WDW_SPILL_BASE_HI, 0x00000123, kOkay, "SPILL_BASE_HI while idle");
+  expect_read(bench, WDW_SPILL_BASE_HI, 0x00000123, "SPILL_BASE_HI");
+  expect_write(bench, WDW_SPILL_CTRL, 0xFFF2F3FE, kOkay, "SPILL_CTRL with reserved bits while idle");
+  expect_read(bench, WDW_SPILL_CTRL, 0x00020300, "SPILL_CTRL");
+
+  // out of range fields are refused whole
+  for (uint32_t value : {0x00020001u, 0x00000301u, 0x00090301u, 0x000F0F01u}) {
+    expect_write(bench, WDW_SPILL_CTRL, value, kSlverr, "SPILL_CTRL " + hex(value));
+    expect_read(bench, WDW_SPILL_CTRL, 0x00020300, "SPILL_CTRL after a refused write");
+  }
+
+  // ENABLE = 1 together with a new RECORDS is accepted while idle
+  expect_write(bench, WDW_SPILL_CTRL, 0x00040201, kOkay, "SPILL_CTRL enable with new RECORDS");
+  expect_read(bench, WDW_SPILL_CTRL, 0x00040201, "SPILL_CTRL");
+
+  // enabled: the area and the record count are refused, SPILL_HOLD and ENABLE are not
+  expect_write(bench, WDW_SPILL_BASE_LO, 0x00020000, kSlverr, "SPILL_BASE_LO while enabled");
+  expect_write(bench, WDW_SPILL_BASE_HI, 0, kSlverr, "SPILL_BASE_HI while enabled");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00080201, kSlverr, "SPILL_CTRL RECORDS while enabled");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00030100, kSlverr, "SPILL_CTRL RECORDS with ENABLE 0 while enabled");
+  expect_read(bench, WDW_SPILL_BASE_LO, 0x40060000, "SPILL_BASE_LO after a refused write");
+  expect_read(bench, WDW_SPILL_BASE_HI, 0x00000123, "SPILL_BASE_HI after a refused write");
+  expect_read(bench, WDW_SPILL_CTRL, 0x00040201, "SPILL_CTRL after a refused write");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00040F01, kOkay, "SPILL_HOLD while enabled");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00090001, kSlverr, "SPILL_CTRL out of range while enabled");
+  expect_read(bench, WDW_SPILL_CTRL, 0x00040F01, "SPILL_CTRL");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00040F00, kOkay, "ENABLE 0");
+  expect_read(bench, WDW_SPILL_STATUS, 0, "SPILL_STATUS with no spill");
+
+  // idle again once ENABLE is 0 with no record in use
+  expect_write(bench, WDW_SPILL_BASE_HI, 0xFFFFFFFF, kOkay, "SPILL_BASE_HI after ENABLE 0");
+  expect_write(bench, WDW_SPILL_CTRL, 0x00080100, kOkay, "SPILL_CTRL RECORDS after ENABLE 0");
+  expect_read(bench, WDW_SPILL_BASE_HI, 0xFFFFFFFF, "SPILL_BASE_HI");
+  expect_read(bench, WDW_SPILL_CTRL, WDW_SPILL_CTRL_RESET, "SPILL_CTRL");
+
+  // partial strobes are refused on every spill register
+  for (uint16_t address : {WDW_SPILL_BASE_LO, WDW_SPILL_BASE_HI, WDW_SPILL_CTRL, WDW_SPILL_STATUS}) {
+    uint8_t resp = 0;
+    bench.write(address, 0x00010201, &resp, 0x7);
+    expect(resp == kSlverr, "partial-strobe write to " + hex(address) + " not answered with SLVERR");
+  }
+  expect_read(bench, WDW_SPILL_BASE_LO, 0x40060000, "SPILL_BASE_LO after a partial write");
+  expect_read(bench, WDW_SPILL_CTRL, WDW_SPILL_CTRL_RESET, "SPILL_CTRL after a partial write");
+  bench.check_protocol();
+}
+
+WDW_TEST(spill_status_w1c) {
+  bench.reset(8);
+
+  // writes of ones change no bit, read-only KEY_READY and IN_USE included
+  expect_write(bench, WDW_SPILL_STATUS, 0xFFFFFFFF, kOkay, "SPILL_STATUS during the scrub");
+  expect_read(bench, WDW_SPILL_STATUS, 0, "SPILL_STATUS during the scrub");
+  bench.wait_until([&] { return !(bench.read(reg::STATUS) & reg::STATUS_SCRUBBING); }, 16384 + 200,
+                   "the scrub to end within 16,384 cycles");
+  const uint32_t after_scrub = bench.read(WDW_SPILL_STATUS);
+  expect(!(after_scrub & ~WDW_SPILL_STATUS_KEY_READY), "SPILL_STATUS reads " + hex(after_scrub) + " with no spill");
+  expect_write(bench, WDW_SPILL_STATUS, 0xFFFFFFFF, kOkay, "SPILL_STATUS after the scrub");
+  const uint32_t written = bench.read(WDW_SPILL_STATUS);
+  expect(!(written & ~WDW_SPILL_STATUS_KEY_READY), "SPILL_STATUS reads " + hex(written) + " after a write of ones");
+
+  // the spill key is drawn from the first entropy words after the scrub
+  bench.wait_until([&] { return bench.read(WDW_SPILL_STATUS) & WDW_SPILL_STATUS_KEY_READY; }, 2000,
+                   "SPILL_STATUS.KEY_READY after the scrub");
+  for (uint32_t value : {0xFFFFFFFFu, WDW_SPILL_STATUS_WRITE_ERROR | WDW_SPILL_STATUS_INTEGRITY, 0u,
+                         WDW_SPILL_STATUS_KEY_READY | WDW_SPILL_STATUS_IN_USE_MASK}) {
+    expect_write(bench, WDW_SPILL_STATUS, value, kOkay, "SPILL_STATUS " + hex(value));
+    expect_read(bench, WDW_SPILL_STATUS, WDW_SPILL_STATUS_KEY_READY, "SPILL_STATUS after a write of " + hex(value));
+  }
+  bench.check_protocol();
+}
+
 }  // namespace wdw
