@@ -10,7 +10,7 @@ REDUCED := WDW_HAS_4096=0 WDW_HAS_X25519=0
 BUILDS := full reduced
 params = $(if $(filter full,$(1)),$(FULL),$(REDUCED))
 
-.PHONY: all lint lint-spill elab test test-long ci clean mutants acceptance
+.PHONY: all lint elab test test-long ci clean mutants acceptance
 
 include syn/synth.mk
 include dv/coverage/coverage.mk
@@ -18,15 +18,7 @@ include formal/formal.mk
 
 all: lint elab test
 
-# wdw_top does not instantiate the spill unit yet, so it is linted from its own top and list
-SPILL_TOP := wdw_spill
-SPILL_FILES := rtl/wdw_primes_pkg.sv rtl/wdw_pkg.sv -F rtl/f/spill.f
-
-lint: $(addprefix lint-,$(BUILDS)) lint-spill
-
-lint-spill:
-	verilator --lint-only -Wall --top-module $(SPILL_TOP) rtl/lint/waivers.vlt $(SPILL_FILES)
-	slang --quiet --top $(SPILL_TOP) $(SPILL_FILES)
+lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt $(FILES) \

@@ -13,4 +13,5 @@ rtl/mem/wdw_ram_1r1w.sv
 -F rtl/f/lane.f
 -F rtl/f/seq.f
 -F rtl/f/ring.f
+-F rtl/f/spill.f
 rtl/wdw_top.sv

@@ -600,27 +600,22 @@ module wdw_top
       .o_dbg_seg_valid      (o_dbg_seg_valid),
       .o_dbg_seg_queue      (o_dbg_seg_queue),
       .i_pair_busy          (pair_busy),
-      .i_pair_slot          (pair_slot),
-      .i_spill_enable       (spill_cfg.enable),
-      .i_spill_hold         (spill_cfg.hold),
-      .i_spill_key_ready    (spill_status.key_ready),
-      .i_spill_write_error  (spill_status.write_error),
-      .i_record_free        (record_free),
-      .o_spill_req_valid    (spill_req_valid),
-      .i_spill_req_ready    (spill_req_ready),
-      .o_spill_req          (spill_req),
-      .o_restore_req_valid  (restore_req_valid),
-      .i_restore_req_ready  (restore_req_ready),
-      .o_restore_req        (restore_req),
-      .i_spill_done_valid   (spill_done_valid),
-      .i_spill_done         (spill_done),
-      .i_restore_done_valid (restore_done_valid),
-      .i_restore_done       (restore_done),
-      .o_ctx_hold           (ctx_hold),
-      .i_ctx_parked         (ctx_parked),
-      .o_ob_clear_valid     (ob_clear_valid),
-      .o_ob_clear_slot      (ob_clear_slot)
+      .i_pair_slot          (pair_slot)
   );
+
+  // the scheduler makes no spill decision yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic spill_stage_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign spill_stage_unused = ^{record_free, spill_req_ready, restore_req_ready, spill_done_valid, spill_done,
+                                restore_done_valid, restore_done, ctx_parked, spill_cfg.hold, spill_status};
+  assign spill_req_valid = 1'b0;
+  assign spill_req = '0;
+  assign restore_req_valid = 1'b0;
+  assign restore_req = '0;
+  assign ctx_hold = '0;
+  assign ob_clear_valid = 1'b0;
+  assign ob_clear_slot = '0;
 
   wdw_keys #(
       .WDW_HAS_X25519(WDW_HAS_X25519)
@@ -898,10 +893,7 @@ module wdw_top
       .i_flush_slot    (flush_slot)
   );
 
-  wdw_spill #(
-      .WDW_HAS_4096  (WDW_HAS_4096),
-      .WDW_HAS_X25519(WDW_HAS_X25519)
-  ) u_spill (
+  wdw_spill u_spill (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_spill_cfg         (spill_cfg),

@@ -11,11 +11,6 @@ wdw_list = $(abspath $(addprefix $(dir $(1)),$(shell sed -e 's://.*::' $(1))))
 WDW_SHARED := $(filter-out %/wdw_top.sv,$(addprefix $(WDW_ROOT)/,$(shell sed -e 's://.*::' -e '/^ *-/d' $(WDW_ROOT)/rtl/wdw.f)))
 WDW_UNIT_LISTS := $(addprefix $(WDW_ROOT)/,$(shell sed -n 's:^ *-F *::p' $(WDW_ROOT)/rtl/wdw.f))
 
-# the spill unit is not in wdw_top yet, so its list is read only for its own blocks
-ifneq ($(filter spill spill_%,$(WDW_BLOCK)),)
-  WDW_UNIT_LISTS += $(WDW_ROOT)/rtl/f/spill.f
-endif
-
 # The spill blocks are mostly XOR and AND networks, which ABC's delay script maps to 29 % more
 # cells than its area script (40,701 against 31,461 for half the AES pipeline) for a setup slack
 # within 20 ps of each other, so they are mapped for area.

@@ -2,9 +2,9 @@ FLOW_HOME ?= /opt/orfs/flow
 BUILD ?= build
 SYN_BUILD := $(abspath $(BUILD))/syn
 SYN_CORES ?= 3
-SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr
-# the spill unit is not in wdw_top yet, and its cipher and GHASH are laid out on their own
-SPILL_BLOCKS := spill spill_aes spill_aes_rounds spill_ghash spill_gcm
+SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr spill
+# the spill cipher and GHASH are synthesized and laid out on their own too
+SPILL_BLOCKS := spill_aes spill_aes_rounds spill_ghash spill_gcm
 PNR_UNITS := lane ring_seg sched dma spill_aes_rounds spill_ghash
 SYN_BLOCKS := $(SYN_UNITS) ring_seg ram_sp ram_1r1w $(SPILL_BLOCKS)
 GATE_UNITS := $(patsubst dv/unit/%/gate/tb_gate.v,%,$(wildcard dv/unit/*/gate/tb_gate.v))

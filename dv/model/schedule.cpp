@@ -19,6 +19,9 @@ std::vector<uint16_t> counter_addresses() {
     out.push_back(lane_cycles(q));
     out.push_back(jobs_ok(q));
     out.push_back(jobs_error(q));
+    out.push_back(restore_fails(q));
+    out.push_back(spills(q));
+    out.push_back(restores(q));
   }
   return out;
 }

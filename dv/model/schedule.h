@@ -22,6 +22,9 @@ constexpr uint16_t seg_busy(int segment) { return static_cast<uint16_t>(0x200 + 
 constexpr uint16_t lane_cycles(int queue) { return static_cast<uint16_t>(0x400 + queue * 0x20); }
 constexpr uint16_t jobs_ok(int queue) { return static_cast<uint16_t>(0x408 + queue * 0x20); }
 constexpr uint16_t jobs_error(int queue) { return static_cast<uint16_t>(0x410 + queue * 0x20); }
+constexpr uint16_t restore_fails(int queue) { return static_cast<uint16_t>(0x418 + queue * 0x20); }
+constexpr uint16_t spills(int queue) { return static_cast<uint16_t>(0xC00 + queue * 0x10); }
+constexpr uint16_t restores(int queue) { return static_cast<uint16_t>(0xC08 + queue * 0x10); }
 
 // every LO address of the window, each HI word at LO + 4
 std::vector<uint16_t> counter_addresses();

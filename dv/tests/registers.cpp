@@ -303,7 +303,8 @@ WDW_TEST(reg_unmapped_slverr) {
   bench.reset(8);
   const std::vector<uint16_t> mapped = {reg::ID, reg::VERSION, reg::BUILD, reg::CTRL, reg::STATUS,
                                         reg::BOOT_BASE_LO, reg::BOOT_BASE_HI, reg::BOOT_LEN, reg::BOOT_CTRL,
-                                        reg::BOOT_STATUS, reg::SYS_RID, reg::SLICE, reg::QUANTUM};
+                                        reg::BOOT_STATUS, reg::SYS_RID, reg::SLICE, reg::QUANTUM,
+                                        WDW_SPILL_BASE_LO, WDW_SPILL_BASE_HI, WDW_SPILL_CTRL, WDW_SPILL_STATUS};
   std::vector<uint16_t> addresses = {0x2000, 0x2003, 0xFFFC, 0x8000};
   for (uint16_t address = 0; address < reg::STATS_BASE; address += 4)
     if (std::find(mapped.begin(), mapped.end(), address) == mapped.end()) addresses.push_back(address);
