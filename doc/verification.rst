@@ -1321,6 +1321,11 @@ segment and an address inside the bank. The stimulus comes from one
    * - restore reads in flight at the peak
      - 8
 
+Mutants 53 to 56 of ``dv/mutants.tsv`` lie in the control of wdw_spill and
+are killed by this testbench. The eight spill rows (48, 49 and 51 to 56) were
+run with ``scripts/mutants.py run --only``, and each was killed. The whole of
+``make mutants`` was not run.
+
 The restore rate misses its target (see the units document, wdw_spill), so
 ``unit/spill_rate`` fails and is listed in the known issues. Not run: a
 restore beside job reads on the DMA unit, a spill or restore against the RTL

@@ -6,7 +6,7 @@ module wdw_spill
     input logic i_clk,
     input logic i_rst_n,
 
-    // registers; ENABLE and SPILL_HOLD are the scheduler's and SYS_RID is sampled by wdw_dma
+    // registers, of which ENABLE and SPILL_HOLD go to the scheduler and SYS_RID to wdw_dma
     /* verilator lint_off UNUSEDSIGNAL */
     input  spill_cfg_t          i_spill_cfg,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -80,7 +80,7 @@ module wdw_spill_block
   localparam int unsigned BUFFER_COUNT_W = BUFFER_PTR_W + 1;
   localparam logic [LANE_W-1:0] LAST_LANE = '1;
 
-  // walk over the bank words of a section, word j = (16 a + n) s + k
+  // bank word j = (16 a + n) s + k
   typedef struct packed {
     logic [ADDRESS_W-1:0] address;
     logic [LANE_W-1:0]    lane;
@@ -99,7 +99,7 @@ module wdw_spill_block
   logic       [      SEG_W-1:0]                                    last_offset;
   logic                                                            read_error_r;
 
-  // producer side: plaintext into the GCM on a spill
+  // spill sources
   logic                                                            section_r;
   part_e                                                           part_r;
   logic                                                            request_sent_r;
@@ -135,7 +135,7 @@ module wdw_spill_block
   logic                                                            take_fire;
   logic                                                            take_end;
 
-  // consumer side: plaintext out of the GCM on a restore
+  // restore write-back
   logic                                                            dist_valid_r;
   block_t                                                          dist_data_r;
   logic                                                            dist_section_r;
@@ -152,7 +152,7 @@ module wdw_spill_block
   logic       [DMA_BEATS_W-1:0]                                    out_left_r;
   logic                                                            out_fire;
 
-  // words captured from the operand read-out
+  // operand status
   logic       [ OB_COUNT_W-1:0]                                    ob_words_r;
   logic                                                            ob_fresh_r;
 
@@ -213,7 +213,7 @@ module wdw_spill_block
 
   assign o_busy  = run_r;
 
-  // GCM input register, fed by the spill's sources or the restore's ciphertext
+  // GCM input register
   assign in_free = !in_valid_r || i_in_ready;
 
   always_ff @(posedge i_clk) begin
@@ -233,7 +233,7 @@ module wdw_spill_block
   assign o_in_valid = in_valid_r;
   assign o_in_data  = in_data_r;
 
-  // spill sources, one part of a section after the other
+  // spill parts in record order
   logic spill_run;
   logic saved_fire;
   logic beat_fire;
@@ -283,7 +283,7 @@ module wdw_spill_block
     end
   end
 
-  // bank reads run ahead of the context and operand parts, as far as the buffers have room
+  // Bank reads run ahead of the context and operand parts, as far as the buffers have room.
   assign issue_seg = lead_r[issue_section_r] + issue_pos_r.offset;
   assign read_fire  = spill_run && issue_active_r && credit_r[issue_seg] != BUFFER_COUNT_W'(BUFFER_DEPTH);
 
@@ -391,7 +391,7 @@ module wdw_spill_block
     end
   end
 
-  // restore ciphertext, with the error of any beat kept for the end
+  // restore ciphertext
   assign o_rd_ready = run_r && restore_r && in_free;
 
   always_ff @(posedge i_clk) begin
@@ -404,7 +404,7 @@ module wdw_spill_block
 
   assign o_read_error = read_error_r;
 
-  // spill ciphertext to WR_SPILL
+  // spill ciphertext
   assign o_wr_valid = spill_run && i_out_valid;
   assign o_wr_data = '{data: i_out_data, last: out_left_r == DMA_BEATS_W'(1)};
   assign out_fire = o_wr_valid && i_wr_ready;
@@ -419,7 +419,7 @@ module wdw_spill_block
     end
   end
 
-  // restore plaintext, written back in record order
+  // restore plaintext
   logic load_fire;
   logic ob_load_fire;
   logic dist_take;

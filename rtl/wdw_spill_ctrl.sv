@@ -113,7 +113,7 @@ module wdw_spill_ctrl
   logic                                        take_restore;
   logic                                        idle;
 
-  // one transfer at a time; of two waiting requests the one that waited alone first goes first
+  // Of two waiting requests, the one that was valid alone first is taken first.
   assign idle = i_rst_n && state_r == CT_IDLE && i_key_ready;
   assign take_spill = idle && i_spill_req_valid && (!i_restore_req_valid || !prefer_restore_r);
   assign take_restore = idle && i_restore_req_valid && (!i_spill_req_valid || prefer_restore_r);
@@ -187,7 +187,7 @@ module wdw_spill_ctrl
     end
   end
 
-  // record length and address, a cycle after the layout
+  // record length and address
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       blocks_r     <= '0;

@@ -2,7 +2,7 @@ package wdw_spill_rec_pkg;
 
   import wdw_pkg::*;
 
-  // the first six bytes of the identity block are all that can be nonzero
+  // nonzero bytes of the identity block
   localparam int unsigned IDENTITY_W = 48;
 
   // parts of a section, in record order
@@ -11,7 +11,7 @@ package wdw_spill_rec_pkg;
   localparam int unsigned HEAD_BLOCKS = CTX_BLOCKS + OPERAND_BLOCKS + 1;
   localparam int unsigned ADDRESS_W = 8;
 
-  // operand entry port of wdw_rev: beat index, and a word count of 0 to 128
+  // operand entry port of wdw_rev
   localparam int unsigned OB_INDEX_W = $clog2(OPERAND_BLOCKS);
   localparam int unsigned OB_COUNT_W = 9;
 
@@ -22,7 +22,7 @@ package wdw_spill_rec_pkg;
     PART_BANK    = 2'd3
   } part_e;
 
-  // what the record length follows from: section count, section class and variables V
+  // record layout
   typedef struct packed {
     logic             split;
     cls_e             cls;

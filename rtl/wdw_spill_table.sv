@@ -10,7 +10,7 @@ module wdw_spill_table
     input logic [1:0] i_status_clear,
     input logic       i_key_ready,
 
-    // spill start, end with its tag, and abandon
+    // spill events
     input logic                         i_open_valid,
     input logic    [SPILL_RECORD_W-1:0] i_open_record,
     input logic    [         JOB_W-1:0] i_open_job,
@@ -22,14 +22,14 @@ module wdw_spill_table
     input logic                         i_abandon_valid,
     input logic                         i_write_error,
 
-    // restore start and end
+    // restore events
     input logic                      i_restore_valid,
     input logic [SPILL_RECORD_W-1:0] i_restore_record,
     input logic                      i_free_valid,
     input logic                      i_free_ok,
     input logic                      i_integrity,
 
-    // the record being moved, from its start to its end
+    // record under way
     input  logic    [SPILL_RECORD_W-1:0] i_read_record,
     output logic    [    IDENTITY_W-1:0] o_read_identity,
     output layout_t                      o_read_layout,

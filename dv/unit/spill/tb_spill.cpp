@@ -814,20 +814,17 @@ bool check_record(const Job& job, int record, uint64_t iv, const std::string& na
 }
 
 // the new slots hold exactly what the old ones held
-void check_restored(const Job& from, const Job& to, const Bytes& expected, const std::string& name) {
-  Job probe = to;
+void check_restored(const Job& to, const Bytes& expected, const std::string& name) {
   for (int s = 0; s < to.sections(); s++) {
     int slot = to.slot[s];
     if (seq.loaded_count[slot] != kContextWords) fail(name + ": context words loaded " + std::to_string(seq.loaded_count[slot]));
     if (rev.loaded_count[slot] != kOperandBeats) fail(name + ": operand beats loaded " + std::to_string(rev.loaded_count[slot]));
   }
-  // the plaintext of the new slots must equal the old record's plaintext
   for (int s = 0; s < to.sections(); s++) {
     seq.ctx[to.slot[s]] = seq.loaded[to.slot[s]];
     rev.entry[to.slot[s]] = rev.loaded[to.slot[s]];
   }
-  if (expected_plaintext(probe) != expected) fail(name + ": restored state differs from the spilled state");
-  (void)from;
+  if (expected_plaintext(to) != expected) fail(name + ": restored state differs from the spilled state");
 }
 
 void clear_slots(const Job& job) {
@@ -854,7 +851,6 @@ bool expect_event(int kind, int queue, const std::string& name) {
   return found;
 }
 
-// one job spilled and restored into other slots
 Job make_job(int job_id, int cls, int op, int key_type, int queue) {
   Job j;
   j.job = job_id;
@@ -894,6 +890,7 @@ int expected_size(int cls, int op, int key_type) {
   return j.record_bytes();
 }
 
+// one job spilled and restored into other slots
 bool round_trip(const Job& job, int record, const Job& target, const std::string& name, RestoreResult* timing = nullptr) {
   fill_job(job);
   Bytes expected = expected_plaintext(job);
@@ -918,7 +915,7 @@ bool round_trip(const Job& job, int record, const Job& target, const std::string
   for (int sct = 0; sct < target.sections(); sct++)
     if (seq.loaded_gen[target.slot[sct]] != gen[sct]) fail(name + ": context loaded with another generation");
   if (in_use() >> record & 1) fail(name + ": record still in use after its restore");
-  check_restored(job, target, expected, name);
+  check_restored(target, expected, name);
   return true;
 }
 
