@@ -570,6 +570,27 @@ module wdw_spill_block
       i_rd_valid && o_rd_ready |-> rd_left_r != '0 && i_rd_data.last == (rd_left_r == DMA_BEATS_W'(1)))
   else $error("wdw_spill_block: restore beats do not end with the record");
 
+  a_load_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_valid && !i_load_ready |=> o_load_valid && $stable(
+      {o_load_slot, o_load_gen, o_load_word}
+  ))
+  else $error("wdw_spill_block: context load word changed before it was taken");
+
+  a_ob_load_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ob_load_valid && !i_ob_load_ready |=> o_ob_load_valid && $stable(
+      {o_ob_load_slot, o_ob_load_index, o_ob_load_data, o_ob_load_words, o_ob_load_fresh}
+  ))
+  else $error("wdw_spill_block: operand load beat changed before it was taken");
+
+  a_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_data
+  ))
+  else $error("wdw_spill_block: spill beat changed before it was taken");
+
   a_xfer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_xfer_valid && !i_xfer_ready |=> o_xfer_valid && $stable(

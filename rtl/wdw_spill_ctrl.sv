@@ -352,6 +352,14 @@ module wdw_spill_ctrl
   ))
   else $error("wdw_spill_ctrl: restore request changed while waiting");
 
+  a_dma_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_req_valid && !i_wr_req_ready) || (o_rd_req_valid && !i_rd_req_ready) |=>
+      (o_wr_req_valid || o_rd_req_valid) && $stable(
+      {o_wr_req, o_rd_req}
+  ))
+  else $error("wdw_spill_ctrl: DMA request changed before it was taken");
+
   a_write_end_in_spill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_done |-> state_r == CT_DATA && !restore_r && !wr_done_r)
