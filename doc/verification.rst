@@ -1304,7 +1304,8 @@ document's table are checked against the testbench's layout first.
 Every transfer must end within 200,000 cycles. Every spill transfer is
 checked for source ``XS_SEQ``, both halves enabled, a segment mask of its own
 segment and an address inside the bank. The stimulus comes from one
-``std::mt19937_64`` seeded with 20261223.
+``std::mt19937_64`` seeded with 20261223 (``+seed=`` selects another). Every
+case passed with the default seed and with ``+seed=1`` to ``+seed=3``.
 
 .. list-table:: wdw_spill figures (``dv/unit/spill`` and ``dv/unit/spill_rate``)
    :header-rows: 1
@@ -1320,6 +1321,10 @@ segment and an address inside the bank. The stimulus comes from one
      - 2,139 cycles, 7.82 bytes per cycle
    * - restore reads in flight at the peak
      - 8
+   * - simulated cycles of ``dv/unit/spill``
+     - 239,894
+   * - simulation of ``dv/unit/spill`` on the shared machine
+     - 3.5 s
 
 Mutants 53 to 56 of ``dv/mutants.tsv`` lie in the control of wdw_spill and
 are killed by this testbench. The eight spill rows (48, 49 and 51 to 56) were

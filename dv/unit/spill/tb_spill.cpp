@@ -948,6 +948,8 @@ int main(int argc, char** argv) {
   top = std::make_unique<Vwdw_spill>(context.get());
   for (int s = 0; s < kSegs; s++) seq.seg_delay[s] = pick(4);
 
+  const char* seed = context->commandArgsPlusMatch("seed=");
+  if (seed && *seed) rng.seed(std::strtoull(seed + 6, nullptr, 10));
   const char* chosen = context->commandArgsPlusMatch("case=");
   std::string only = chosen && *chosen ? std::string(chosen).substr(6) : "";
 
@@ -1250,6 +1252,7 @@ int main(int argc, char** argv) {
 
   if (seq.bad_xfer) fail("malformed spill transfers: " + std::to_string(seq.bad_xfer));
   top->final();
+  std::printf("cycles %llu\n", (unsigned long long)cycle);
   if (failures) {
     std::printf("FAIL unit/spill (%d errors)\n", failures);
     return 1;
