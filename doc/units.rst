@@ -1869,8 +1869,9 @@ The table has eight entries in flops, one per record.
      - the tag computed at the end of the spill, valid in ``SP_HELD``
 
 An entry is in use (SPILL_STATUS.IN_USE) in every state but ``SP_FREE``. The
-table, the spill counter, the key, the round keys and the hash key are reset
-to zero, so a reset loses every record. ``o_record_free`` shows every free
+table, the spill counter and the key words are reset to zero. The round keys
+and the hash key are not reset, but the engine stays unready after a reset
+until a new key has been expanded, so a reset loses every record. ``o_record_free`` shows every free
 record below RECORDS, and the scheduler takes the lowest. The entry is
 written in the cycle after the request is taken, so the record shows as
 free in that cycle.
@@ -1887,9 +1888,10 @@ Key draw
 When the scrub ends, wdw_spill takes the first four entropy words through
 the top-level port, whose ready it drives until then, and only after that
 hands the port to wdw_fwd. The ready rises only after ``i_scrubbing`` has
-been seen high and then low, so no word is taken before the scrub. The GCM engine expands the 15 round keys into
-flops, one per cycle, encrypts the zero block to form the hash key H, and
-wdw_spill then raises KEY_READY, 33 cycles after the fourth word. The spill
+been seen high and then low, so no word is taken before the scrub. The GCM
+engine expands the 15 round keys into flops, one per cycle, encrypts the
+zero block to form the hash key H, and wdw_spill then raises KEY_READY, 33
+cycles after the fourth word. The spill
 counter is cleared when the key goes to the engine. The key words are
 cleared once the round keys are formed, so the key exists only as round
 keys. No spill or restore request is taken before KEY_READY.
@@ -1917,9 +1919,11 @@ does not depend on where the tags differ.
 Spill
 ~~~~~
 
-The scheduler sends a spill request {job, record, slots, sections, classes,
-V, identity} once the job's contexts have drained and its run flags are low.
-From the request the contexts issue nothing. wdw_spill then:
+The scheduler sends a spill request {job, record, split, slot and segment
+mask of each section, identity} once the job's contexts have drained and its
+run flags are low. From the request the contexts issue nothing. wdw_spill
+takes V from the operation and key type, and the section class from the
+class, halved for RSA_SIGN and the RSA_CRT key setup. It then:
 
 1. writes the identity and takes the spill counter as IV, which then counts
    up,
@@ -1953,10 +1957,10 @@ The bank words of a section are read with segment k of word j on the bus of
 that segment. The sequencers' spill client takes one request a cycle, so
 bank words move at 8 bytes per cycle at most in either direction, whatever
 the section's segments. ``XF_READ`` returns its word a fixed 4 cycles after
-it reaches the bus. The transfers go to a bank that runs no
-context and take a turn in the bus arbitration like any other source, so the
-other bank's loads and key transfers can slow a spill but never stop it. The
-bit-buffer entries at or above the context's fill count and the operand beats
+it reaches the bus. The transfers go to a bank that runs no context and take
+a turn in the bus arbitration like any other source, so the other bank's
+loads and key transfers can slow a spill but never stop it. The bit-buffer
+entries at or above the context's fill count and the operand beats
 past the slot's operand are sent as zero. Operand beat k is word k of the
 slot's entry in the operand buffer, the most significant 128 bits of the
 operand first, as wdw_rev holds it, and bank word j is sent as the 64-bit
@@ -1966,8 +1970,8 @@ Restore
 ~~~~~~~
 
 The scheduler admits the spilled job into a free bank set with fresh slots
-and generations and sends a restore request {job, record, slots}. wdw_spill
-then:
+and generations and sends a restore request {job, record, slot, segment
+mask and generation of each section}. wdw_spill then:
 
 1. sets ``SP_RESTORE`` and issues one ``RD_RESTORE`` request for the whole
    record,
@@ -1984,11 +1988,13 @@ It frees the record and reports the restore with OK, DMA_READ (an error on
 any beat, after every read has returned) or CONTEXT_INVALID (a tag mismatch,
 which also sets INTEGRITY). A read error takes precedence over the tag. The
 done follows the last bank write that the spill client has taken, so no
-write of the record reaches a bank after the scheduler has seen the done. The restored context stays held until the
-scheduler starts it after a restore with OK, so nothing of a record is used
-before its tag has matched. On a failure the
-scheduler stops and retires the job, which zeroizes the banks and clears the
-slot state that the restore wrote.
+write of the record reaches a bank after the scheduler has seen the done.
+
+Note that the plaintext is written into the new slot before the tag is
+known. The restored context stays held until the scheduler starts it after a
+restore with OK, so nothing of a record is used before its tag has matched.
+On a failure the scheduler stops and retires the job, which zeroizes the
+banks and clears the slot state that the restore wrote.
 
 Block assembly
 ~~~~~~~~~~~~~~
