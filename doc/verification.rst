@@ -1216,8 +1216,8 @@ models stand in for its peers:
   with their slot and generation,
 * the spill transfer client, which keeps the bank memories of every segment,
   bank, lane and address, answers each ``XF_READ`` on its segment 5 to 8
-  cycles after the request is taken (a fixed delay per segment, in order on
-  each segment), writes each ``XF_WRITE``, and puts responses of source
+  cycles after the request is taken (a delay per segment, drawn again for
+  each job, in order on each segment), writes each ``XF_WRITE``, and puts responses of source
   ``XS_FWD`` with random data on idle buses,
 * the operand entry port of wdw_rev, which sends 32 beats from 3 cycles after
   a read request and records the loaded beats, word count and fresh flag,
@@ -1322,7 +1322,7 @@ case passed with the default seed and with ``+seed=1`` to ``+seed=3``.
    * - restore reads in flight at the peak
      - 8
    * - simulated cycles of ``dv/unit/spill``
-     - 239,894
+     - 239,613
    * - simulation of ``dv/unit/spill`` on the shared machine
      - 3.5 s
 

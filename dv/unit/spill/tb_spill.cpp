@@ -593,6 +593,8 @@ std::array<uint8_t, 32> spill_key() {
 
 // contents of a job's slots in the models
 void fill_job(const Job& job) {
+  if (backpressure)
+    for (int s = 0; s < kSegs; s++) seq.seg_delay[s] = pick(4);
   for (int s = 0; s < job.sections(); s++) {
     int slot = job.slot[s];
     for (auto& w : seq.ctx[slot].words) w = random_block();
@@ -946,8 +948,6 @@ int main(int argc, char** argv) {
   context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   top = std::make_unique<Vwdw_spill>(context.get());
-  for (int s = 0; s < kSegs; s++) seq.seg_delay[s] = pick(4);
-
   const char* seed = context->commandArgsPlusMatch("seed=");
   if (seed && *seed) rng.seed(std::strtoull(seed + 6, nullptr, 10));
   const char* chosen = context->commandArgsPlusMatch("case=");
