@@ -2242,10 +2242,10 @@ Size
 
 The AES pipeline synthesizes to 68,509 cells and the GHASH multiplier to
 40,145 (``make synth-spill_aes`` and ``make synth-spill_ghash``, figures in
-wdw_spill_gcm below). The whole unit synthesizes to 123,395 cells with a
-setup slack of 1,264 ps at the slow corner before placement
+wdw_spill_gcm below). The whole unit synthesizes to 122,821 cells with a
+setup slack of 1,293 ps at the slow corner before placement
 (``make synth-spill``, mapped for area as the cipher blocks are), so its
-control adds about 25,400 cells to the GCM engine. The worst path runs from
+control adds about 24,850 cells to the GCM engine. The worst path runs from
 ``i_restore_req_valid`` through the request choice to ``o_spill_req_ready``.
 One layout run routes at most 60,000 cells on the build machine, so make pnr
 takes each half of the AES pipeline (seven rounds, 31,461 cells) and the

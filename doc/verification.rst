@@ -1331,6 +1331,10 @@ are killed by this testbench. The eight spill rows (48, 49 and 51 to 56) were
 run with ``scripts/mutants.py run --only``, and each was killed. The whole of
 ``make mutants`` was not run.
 
+``make elab`` reads ``wdw_top``, which does not hold the unit yet, so the
+checks of ``syn/elab.ys`` were run by hand with wdw_spill as the top. Yosys
+found no latch, combinational loop, undriven or multiply driven net.
+
 The restore rate misses its target (see the units document, wdw_spill), so
 ``unit/spill_rate`` fails and is listed in the known issues. Not run: a
 restore beside job reads on the DMA unit, a spill or restore against the RTL
