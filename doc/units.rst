@@ -1873,8 +1873,8 @@ table, the spill counter and the key words are reset to zero. The round keys
 and the hash key are not reset, but the engine stays unready after a reset
 until a new key has been expanded, so a reset loses every record. ``o_record_free`` shows every free
 record below RECORDS, and the scheduler takes the lowest. The entry is
-written in the cycle after the request is taken, so the record shows as
-free in that cycle.
+written at the clock edge that takes the request, so the record is no longer
+free from the next cycle on.
 
 WRITE_ERROR and INTEGRITY are set by the end of a failed transfer and
 cleared by a 1 in ``i_status_clear``. In a cycle with both, the bit is set.
