@@ -1216,8 +1216,8 @@ models stand in for its peers:
   with their slot and generation,
 * the spill transfer client, which keeps the bank memories of every segment,
   bank, lane and address, answers each ``XF_READ`` on its segment 5 to 8
-  cycles after the request is taken (a fixed delay per segment, in order on
-  each segment), writes each ``XF_WRITE``, and puts responses of source
+  cycles after the request is taken (a delay per segment, drawn again for
+  each job, in order on each segment), writes each ``XF_WRITE``, and puts responses of source
   ``XS_FWD`` with random data on idle buses,
 * the operand entry port of wdw_rev, which sends 32 beats from 3 cycles after
   a read request and records the loaded beats, word count and fresh flag,
@@ -1304,7 +1304,8 @@ document's table are checked against the testbench's layout first.
 Every transfer must end within 200,000 cycles. Every spill transfer is
 checked for source ``XS_SEQ``, both halves enabled, a segment mask of its own
 segment and an address inside the bank. The stimulus comes from one
-``std::mt19937_64`` seeded with 20261223.
+``std::mt19937_64`` seeded with 20261223 (``+seed=`` selects another). Every
+case passed with the default seed and with ``+seed=1`` to ``+seed=3``.
 
 .. list-table:: wdw_spill figures (``dv/unit/spill`` and ``dv/unit/spill_rate``)
    :header-rows: 1
@@ -1320,6 +1321,19 @@ segment and an address inside the bank. The stimulus comes from one
      - 2,139 cycles, 7.82 bytes per cycle
    * - restore reads in flight at the peak
      - 8
+   * - simulated cycles of ``dv/unit/spill``
+     - 239,613
+   * - simulation of ``dv/unit/spill`` on the shared machine
+     - 3.5 s
+
+Mutants 53 to 56 of ``dv/mutants.tsv`` lie in the control of wdw_spill and
+are killed by this testbench. The eight spill rows (48, 49 and 51 to 56) were
+run with ``scripts/mutants.py run --only``, and each was killed. The whole of
+``make mutants`` was not run.
+
+``make elab`` reads ``wdw_top``, which does not hold the unit yet, so the
+checks of ``syn/elab.ys`` were run by hand with wdw_spill as the top. Yosys
+found no latch, combinational loop, undriven or multiply driven net.
 
 The restore rate misses its target (see the units document, wdw_spill), so
 ``unit/spill_rate`` fails and is listed in the known issues. Not run: a
