@@ -166,6 +166,12 @@ module wdw_sched
   cpl_req_t                                bl_cpl;
   logic                                    bl_push;
 
+  // job numbers
+  logic         [     SLOTS-1:0][JOB_W-1:0] slot_number;
+  logic         [JOB_ENTRIES-1:0]           job_used;
+  logic         [     JOB_W-1:0]            new_job;
+  logic         [     JOB_W-1:0]            record_job;
+
   // retirement and completion queue
   logic                                    retire_valid;
   logic         [ SLOT_BITS-1:0]           retire_slot;
@@ -411,6 +417,20 @@ module wdw_sched
       .o_unmark_pending(unmark_pending)
   );
 
+  // A job keeps its number from admission to retirement, and a new job takes the lowest free one.
+  always_comb begin
+    job_used = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_state[s] != SLOT_FREE) job_used[slot_number[s]] = 1'b1;
+    end
+    new_job = '0;
+    for (int j = JOB_ENTRIES - 1; j >= 0; j--) begin
+      if (!job_used[j]) new_job = JOB_W'(j);
+    end
+  end
+
+  assign record_job = slot_number[retire_slot];
+
   // slot records and descriptor store
   wdw_sched_slots #(
       .QUEUES(QUEUES),
@@ -425,6 +445,7 @@ module wdw_sched
       .i_adm_head       (adm_head),
       .i_adm_rid        (adm_rid),
       .i_adm_uses_key   (acquire_uses),
+      .i_new_job        (new_job),
       .i_sys_take       (o_sys_req_ready),
       .i_sys_handle     (i_sys_req_handle),
       .i_sys_cls        (i_sys_req_cls),
@@ -451,6 +472,7 @@ module wdw_sched
       .i_retire_valid   (retire_valid),
       .i_retire_slot    (retire_slot),
       .i_record_read    (record_read),
+      .i_record_job     (record_job),
       .i_dma_err_valid  (i_dma_err_valid),
       .i_dma_err        (i_dma_err),
       .i_queue_abort    (i_queue_abort),
@@ -468,6 +490,7 @@ module wdw_sched
       .o_split          (slot_split),
       .o_wait           (slot_wait),
       .o_gen            (o_slot_gen),
+      .o_job_number     (slot_number),
       .o_desc_write     (desc_write_r),
       .o_view           (slot_job),
       .o_start_valid    (start_valid),

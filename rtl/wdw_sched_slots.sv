@@ -22,6 +22,7 @@ module wdw_sched_slots
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [     RID_W-1:0] i_adm_rid,
     input logic                          i_adm_uses_key,
+    input logic         [     JOB_W-1:0] i_new_job,
     input logic                          i_sys_take,
     input logic         [ GRANULE_W-1:0] i_sys_handle,
     input cls_e                          i_sys_cls,
@@ -56,6 +57,7 @@ module wdw_sched_slots
     input logic                     i_retire_valid,
     input logic     [SLOT_BITS-1:0] i_retire_slot,
     input logic                     i_record_read,
+    input logic     [    JOB_W-1:0] i_record_job,
     input logic                     i_dma_err_valid,
     input dma_err_t                 i_dma_err,
     input logic     [   QUEUES-1:0] i_queue_abort,
@@ -75,6 +77,7 @@ module wdw_sched_slots
     output logic        [SLOTS-1:0]            o_split,
     output logic        [      1:0]            o_wait      [SLOTS],
     output logic        [SLOTS-1:0][GEN_W-1:0] o_gen,
+    output logic        [SLOTS-1:0][JOB_W-1:0] o_job_number,
     output logic                               o_desc_write,
     output job_t                               o_view      [SLOTS],
 
@@ -104,6 +107,7 @@ module wdw_sched_slots
   logic        [SLOTS-1:0][GEN_W-1:0] slot_gen_r;
   logic        [      1:0]            slot_wait_r       [SLOTS];
   logic        [SLOTS-1:0]            slot_split_r;
+  logic        [SLOTS-1:0][JOB_W-1:0] slot_number_r;
 
   assign o_state      = slot_state_r;
   assign o_job        = slot_job_r;
@@ -119,6 +123,7 @@ module wdw_sched_slots
   assign o_split      = slot_split_r;
   assign o_wait       = slot_wait_r;
   assign o_gen        = slot_gen_r;
+  assign o_job_number = slot_number_r;
 
   // job starts, one a cycle
   logic start_valid;
@@ -202,6 +207,7 @@ module wdw_sched_slots
       slot_gen_r        <= '0;
       slot_wait_r       <= '{default: '0};
       slot_split_r      <= '0;
+      slot_number_r     <= '0;
     end else begin
       // admission of a tenant job
       if (i_admit) begin
@@ -224,6 +230,7 @@ module wdw_sched_slots
         slot_status_r[i_adm_slot]         <= ST_OK;
         slot_end_ok_r[i_adm_slot]         <= 1'b0;
         slot_split_r[i_adm_slot]          <= adm_split;
+        slot_number_r[i_adm_slot]         <= i_new_job;
 
         if (adm_split) begin
           slot_gen_r[i_adm_slot^PEER_SLOT_BIT] <= slot_gen_r[i_adm_slot^PEER_SLOT_BIT] + GEN_W'(1);
@@ -253,6 +260,7 @@ module wdw_sched_slots
         slot_status_r[sys_slot]         <= ST_OK;
         slot_end_ok_r[sys_slot]         <= 1'b0;
         slot_split_r[sys_slot]          <= 1'b0;
+        slot_number_r[sys_slot]         <= i_new_job;
       end
 
       // descriptor of an admitted job
@@ -422,8 +430,10 @@ module wdw_sched_slots
     end
   end
 
-  // Descriptor fields, tenant and requester ID of the slots. A tenant job writes them with its
+  // Descriptor fields, tenant and requester ID of the jobs. A tenant job writes them with its
   // descriptor and a start-up setup at its admission.
+  // Descriptor fields and records are kept by job number, so they stay with a job that leaves
+  // its slot.
   localparam int unsigned STORE_DEPTH = 64;
   localparam int unsigned STORE_WORD = 64;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
@@ -432,6 +442,7 @@ module wdw_sched_slots
 
   logic desc_read;
   logic [SLOT_BITS-1:0] desc_read_slot;
+  logic [JOB_W-1:0] store_write_job;
   logic [DESC_WORDS*STORE_WORD-1:0] desc_wr_data;
   logic [RECORD_WORDS*STORE_WORD-1:0] record_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -445,6 +456,7 @@ module wdw_sched_slots
   // a context start reads the fields and a key command its own, a start first
   assign desc_read      = start_valid || i_kc_take;
   assign desc_read_slot = start_valid ? start_source : i_kc_take_slot;
+  assign store_write_job = i_sys_take ? i_new_job : slot_number_r[i_adm_slot];
 
   for (genvar word = 0; word < DESC_WORDS; word++) begin : g_desc_store
     wdw_ram_1r1w #(
@@ -453,10 +465,10 @@ module wdw_sched_slots
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (store_write),
-        .i_wr_addr(STORE_ADDR_W'(i_adm_slot)),
+        .i_wr_addr(STORE_ADDR_W'(store_write_job)),
         .i_wr_data(desc_wr_data[word*STORE_WORD+:STORE_WORD]),
         .i_rd_en  (desc_read),
-        .i_rd_addr(STORE_ADDR_W'(desc_read_slot)),
+        .i_rd_addr(STORE_ADDR_W'(slot_number_r[desc_read_slot])),
         .o_rd_data(desc_rd_data[word*STORE_WORD+:STORE_WORD])
     );
   end
@@ -468,10 +480,10 @@ module wdw_sched_slots
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (desc_write_r),
-        .i_wr_addr(STORE_ADDR_W'(i_adm_slot)),
+        .i_wr_addr(STORE_ADDR_W'(slot_number_r[i_adm_slot])),
         .i_wr_data(record_wr_data[word*STORE_WORD+:STORE_WORD]),
         .i_rd_en  (i_record_read),
-        .i_rd_addr(STORE_ADDR_W'(i_retire_slot)),
+        .i_rd_addr(STORE_ADDR_W'(i_record_job)),
         .o_rd_data(record_rd_data[word*STORE_WORD+:STORE_WORD])
     );
   end
