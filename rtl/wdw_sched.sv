@@ -119,7 +119,32 @@ module wdw_sched
 
     // a blinding pair being written back from a slot's bank holds the slot like a transfer
     input logic                 i_pair_busy,
-    input logic [SLOT_BITS-1:0] i_pair_slot
+    input logic [SLOT_BITS-1:0] i_pair_slot,
+
+    // context spill: SPILL_CTRL, SPILL_STATUS and the records of wdw_spill
+    input logic                     i_spill_enable,
+    input logic [              3:0] i_spill_hold,
+    input logic                     i_spill_key_ready,
+    input logic                     i_spill_write_error,
+    input logic [SPILL_RECORDS-1:0] i_record_free,
+
+    // wdw_spill
+    output logic                      o_spill_req_valid,
+    input  logic                      i_spill_req_ready,
+    output spill_req_t                o_spill_req,
+    output logic                      o_restore_req_valid,
+    input  logic                      i_restore_req_ready,
+    output restore_req_t              o_restore_req,
+    input  logic                      i_spill_done_valid,
+    input  spill_done_t               i_spill_done,
+    input  logic                      i_restore_done_valid,
+    input  restore_done_t             i_restore_done,
+    output logic                      o_record_release_valid,
+    output logic [SPILL_RECORD_W-1:0] o_record_release,
+
+    // contexts held for a spill or restore
+    output logic [SLOTS-1:0] o_ctx_hold,
+    input  logic [SLOTS-1:0] i_ctx_parked
 );
 
   localparam logic [SLOT_BITS-1:0] PEER_SLOT_BIT = SLOT_BITS'(SLOTS / 2);
@@ -171,6 +196,32 @@ module wdw_sched
   logic         [JOB_ENTRIES-1:0]           job_used;
   logic         [     JOB_W-1:0]            new_job;
   logic         [     JOB_W-1:0]            record_job;
+
+  // spill and restore
+  logic         [    QUEUES-1:0]            spilled;
+  need_e        [    QUEUES-1:0]            spilled_need;
+  spill_entry_t                             restore_entry;
+  logic                                     restore_take;
+  logic                                     restore_fit;
+  logic                                     restore_busy;
+  logic                                     spill_desc_read;
+  logic         [ SLOT_BITS-1:0]            spill_desc_slot;
+  logic                                     out_valid;
+  logic         [ SLOT_BITS-1:0]            out_slot;
+  logic                                     end_valid;
+  logic         [ SLOT_BITS-1:0]            end_slot;
+  status_e                                  end_status;
+  logic         [     SLOTS-1:0]            spilling;
+  logic         [     SLOTS-1:0]            transfer;
+  logic         [     SLOTS-1:0]            leaving;
+  logic                                     drop_valid;
+  spill_entry_t                             drop;
+  logic                                     drop_taken;
+  logic         [JOB_ENTRIES-1:0]           spilled_jobs;
+  logic         [     SLOTS-1:0]            slot_fixed;
+  logic                                     swap_now;
+  logic                                     spill_desc_grant;
+  logic         [     SLOTS-1:0]            slot_stop_raw;
 
   // retirement and completion queue
   logic                                    retire_valid;
@@ -243,7 +294,14 @@ module wdw_sched
     end
   end
 
-  assign waiting = i_head_valid & ~held_r & ~took_r;
+  // A spilled job is the waiting job of its queue ahead of the head, with the shape of its own.
+  need_e [QUEUES-1:0] need_now;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) need_now[q] = spilled[q] ? spilled_need[q] : need_r[q];
+  end
+
+  assign waiting = (i_head_valid & ~held_r & ~took_r) | spilled;
 
   // The head taken is the one its key check described, so the check request serves as its
   // summary and no second read by queue is made.
@@ -334,8 +392,9 @@ module wdw_sched
       .i_enable       (i_queue_enable),
       .i_quantum      (i_quantum),
       .i_waiting      (waiting),
-      .i_need         (need_r),
+      .i_need         (need_now),
       .i_resident     (resident),
+      .i_spilled      (spilled),
       .i_cell_free    (~cell_busy),
       .i_cell_busy    (cell_busy),
       .i_cell_rank    (cell_rank),
@@ -345,8 +404,8 @@ module wdw_sched
       .i_charge_queue (slot_queue[charge_slot]),
       .i_charge_amount(charge_amount),
       .i_hold         (adm_state_r != ADM_IDLE || expiry),
-      .i_admit_valid  (o_admit_valid && adm_kind_r == KIND_ADMIT),
-      .i_admit_queue  (o_admit_queue),
+      .i_admit_valid  ((o_admit_valid && adm_kind_r == KIND_ADMIT) || restore_take),
+      .i_admit_queue  (restore_take ? adm_queue_r : o_admit_queue),
       .i_admit_first  (adm_first_r),
       .o_cand_valid   (cand_valid),
       .o_cand_queue   (cand_queue),
@@ -388,6 +447,10 @@ module wdw_sched
       .i_res_queue     (res_queue),
       .i_bankless_idle (bl_idle),
       .i_cpl_space     (cpl_space),
+      .i_spilled       (spilled),
+      .i_restore_fit   (restore_fit),
+      .i_restore_busy  (restore_busy),
+      .o_restore_take  (restore_take),
       .i_sys_req_valid (i_sys_req_valid),
       .i_sys_req_cls   (i_sys_req_cls),
       .o_sys_req_ready (o_sys_req_ready),
@@ -419,7 +482,7 @@ module wdw_sched
 
   // A job keeps its number from admission to retirement, and a new job takes the lowest free one.
   always_comb begin
-    job_used = '0;
+    job_used = spilled_jobs;
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_state[s] != SLOT_FREE) job_used[slot_number[s]] = 1'b1;
     end
@@ -429,7 +492,10 @@ module wdw_sched
     end
   end
 
-  assign record_job = slot_number[retire_slot];
+  assign record_job = retire_valid ? slot_number[retire_slot] : drop.job;
+  assign restore_fit = restore_entry.need != NEED_NONE && need_mask(
+      restore_entry.need, SEG_W'(adm_slot_r >> 1), SEGS
+  ) == NUM_SEGS'(adm_mask_r);
 
   // slot records and descriptor store
   wdw_sched_slots #(
@@ -446,6 +512,18 @@ module wdw_sched
       .i_adm_rid        (adm_rid),
       .i_adm_uses_key   (acquire_uses),
       .i_new_job        (new_job),
+      .i_restore_take   (restore_take),
+      .i_restore_entry  (restore_entry),
+      .i_restore_abort  (i_queue_abort[QUEUE_BITS'(restore_entry.queue_id)]),
+      .i_out_valid      (out_valid),
+      .i_out_slot       (out_slot),
+      .i_end_valid      (end_valid),
+      .i_end_slot       (end_slot),
+      .i_end_status     (end_status),
+      .i_transfer       (transfer),
+      .i_spill_read     (spill_desc_read),
+      .i_spill_read_slot(spill_desc_slot),
+      .o_spill_grant    (spill_desc_grant),
       .i_sys_take       (o_sys_req_ready),
       .i_sys_handle     (i_sys_req_handle),
       .i_sys_cls        (i_sys_req_cls),
@@ -467,6 +545,7 @@ module wdw_sched
       .i_job_done       (ctx_done),
       .i_job_status     (ctx_status),
       .i_job_free       (ctx_free),
+      .i_ctx_free       (i_ctx_free),
       .i_holding        (holding),
       .i_charge_pend    (charge_pend),
       .i_retire_valid   (retire_valid),
@@ -485,6 +564,8 @@ module wdw_sched
       .o_started        (slot_started),
       .o_start_pend     (slot_start_pend),
       .o_stop           (slot_stop),
+      .o_stop_raw       (slot_stop_raw),
+      .o_fixed          (slot_fixed),
       .o_cmd_pend       (slot_cmd_pend),
       .o_end_ok         (slot_end_ok),
       .o_split          (slot_split),
@@ -518,6 +599,10 @@ module wdw_sched
       .i_split         (slot_split),
       .i_slot_busy     (slot_busy),
       .i_record        (slot_record),
+      .i_leaving       (leaving),
+      .i_drop_valid    (drop_valid),
+      .i_drop          (drop),
+      .o_drop_taken    (drop_taken),
       .o_retire_valid  (retire_valid),
       .o_retire_slot   (retire_slot),
       .o_record_read   (record_read),
@@ -589,6 +674,81 @@ module wdw_sched
       .i_bankless_cpl_take(bl_push)
   );
 
+  // spill decisions, spilled jobs and restores
+  wdw_sched_spill #(
+      .QUEUES(QUEUES),
+      .SEGS  (SEGS)
+  ) u_spill (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_spill_enable        (i_spill_enable),
+      .i_spill_hold          (i_spill_hold),
+      .i_spill_key_ready     (i_spill_key_ready),
+      .i_spill_write_error   (i_spill_write_error),
+      .i_record_free         (i_record_free),
+      .i_state               (slot_state),
+      .i_job                 (slot_entry),
+      .i_key_type            (slot_key_type),
+      .i_uses_key            (slot_uses_key),
+      .i_lock                (slot_lock),
+      .i_split               (slot_split),
+      .i_started             (slot_started),
+      .i_stop                (slot_stop_raw),
+      .i_fixed               (slot_fixed),
+      .i_job_number          (slot_number),
+      .i_cells               (slot_cells),
+      .i_gen                 (o_slot_gen),
+      .i_ctx_done            (ctx_done),
+      .i_ctx_last            (ctx_last),
+      .i_slot_busy           (slot_busy),
+      .i_ctx_parked          (i_ctx_parked),
+      .i_run                 (swap_run),
+      .i_drain               (drain),
+      .i_swap_now            (swap_now),
+      .i_positive            (positive),
+      .i_res_cells           (res_cells),
+      .i_queue_abort         (i_queue_abort),
+      .i_admit               (admit_tenant),
+      .i_admit_slot          (adm_slot_r),
+      .o_spilled             (spilled),
+      .o_spilled_need        (spilled_need),
+      .i_restore_queue       (adm_queue_r),
+      .o_restore_entry       (restore_entry),
+      .i_restore_take        (restore_take),
+      .i_restore_slot        (adm_slot_r),
+      .i_restore_mask        (adm_mask_r),
+      .o_restore_busy        (restore_busy),
+      .o_desc_read           (spill_desc_read),
+      .o_desc_slot           (spill_desc_slot),
+      .i_desc_grant          (spill_desc_grant),
+      .i_desc                (slot_desc),
+      .o_out_valid           (out_valid),
+      .o_out_slot            (out_slot),
+      .o_end_valid           (end_valid),
+      .o_end_slot            (end_slot),
+      .o_end_status          (end_status),
+      .o_spilling            (spilling),
+      .o_transfer            (transfer),
+      .o_leaving             (leaving),
+      .o_ctx_hold            (o_ctx_hold),
+      .o_drop_valid          (drop_valid),
+      .o_drop                (drop),
+      .i_drop_taken          (drop_taken),
+      .o_jobs                (spilled_jobs),
+      .o_spill_req_valid     (o_spill_req_valid),
+      .i_spill_req_ready     (i_spill_req_ready),
+      .o_spill_req           (o_spill_req),
+      .o_restore_req_valid   (o_restore_req_valid),
+      .i_restore_req_ready   (i_restore_req_ready),
+      .o_restore_req         (o_restore_req),
+      .i_spill_done_valid    (i_spill_done_valid),
+      .i_spill_done          (i_spill_done),
+      .i_restore_done_valid  (i_restore_done_valid),
+      .i_restore_done        (i_restore_done),
+      .o_record_release_valid(o_record_release_valid),
+      .o_record_release      (o_record_release)
+  );
+
   // slices, hand-over and lane-cycle accounts
   wdw_sched_slices #(
       .QUEUES     (QUEUES),
@@ -605,6 +765,7 @@ module wdw_sched
       .i_started           (slot_started),
       .i_stop              (slot_stop),
       .i_split             (slot_split),
+      .i_spilling          (spilling),
       .i_cells             (slot_cells),
       .i_rank              (slot_rank),
       .i_positive          (positive),
@@ -620,6 +781,7 @@ module wdw_sched
       .o_drain             (drain),
       .o_holding           (holding),
       .o_expiry            (expiry),
+      .o_swap_now          (swap_now),
       .o_eligible          (eligible),
       .o_charge_valid      (charge_valid),
       .i_charge_ready      (charge_ready),
@@ -664,11 +826,14 @@ module wdw_sched
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_retire_quiet :
+    // a context held for a spill or restore retires without being done
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_retire[s] |-> !$past(
         i_slot_busy[s]
-    ) && $past(
+    ) && ($past(
         i_ctx_done[s]
-    ))
+    ) || $past(
+        o_ctx_hold[s]
+    )))
     else $error("wdw_sched: retire with transfers outstanding");
 
     a_slot_lead_aligned :
@@ -681,7 +846,8 @@ module wdw_sched
   logic [7:0] stall_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !cand_valid || o_admit_valid || adm_state_r != ADM_IDLE || refilling) begin
+    if (!i_rst_n || !cand_valid || o_admit_valid || adm_state_r != ADM_IDLE || refilling
+        || restore_busy) begin
       stall_count_r <= '0;
     end else if (stall_count_r != 8'hff) begin
       stall_count_r <= stall_count_r + 8'd1;

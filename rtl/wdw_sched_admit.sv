@@ -33,6 +33,12 @@ module wdw_sched_admit
     input logic                  i_bankless_idle,
     input logic                  i_cpl_space,
 
+    // spilled jobs, which come before the head of their queue
+    input  logic [QUEUES-1:0] i_spilled,
+    input  logic              i_restore_fit,
+    input  logic              i_restore_busy,
+    output logic              o_restore_take,
+
     // start-up key setups
     input  logic i_sys_req_valid,
     input  cls_e i_sys_req_cls,
@@ -149,15 +155,19 @@ module wdw_sched_admit
   // The candidate was chosen from the head of two cycles before, and fetch can put another head
   // in its place once it has fallen, so the head must also have been valid in the last cycle.
   assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && head_valid_r[i_cand_queue]
-                && !took_r[i_cand_queue] && !held_r[i_cand_queue] && !i_refilling && i_engine_ready;
+                && !took_r[i_cand_queue] && !held_r[i_cand_queue] && !i_refilling && i_engine_ready
+                && !i_spilled[i_cand_queue];
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
   // The candidate and the probe read the head of their queue in ADM_READ, where the summary
   // arrives from fetch in the cycle of the read.
   logic cand_take;
+  logic restore_cand;
   key_chk_req_t check_req;
 
   assign cand_take = cand_ok && i_cpl_space && adm_settle_r == '0;
+  assign restore_cand = i_cand_valid && i_spilled[i_cand_queue] && !i_refilling && i_engine_ready
+      && !i_restore_busy && adm_settle_r == '0;
   assign check_req = '{
           op: i_head_info.op,
           cls: i_head_info.cls,
@@ -173,10 +183,13 @@ module wdw_sched_admit
   // A reservation can also land on the set while it is checked, because the reservation is chosen
   // from the busy cells alone. The admission is dropped the same way and its head tried again.
   assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(adm_mask_r), adm_slot_r[0]));
-  assign set_reserved = adm_kind_r == KIND_ADMIT && adm_queue_r != i_res_queue
-      && (adm_cells & i_res_cells) != '0;
+  assign set_reserved = (adm_kind_r == KIND_ADMIT || adm_kind_r == KIND_RESTORE)
+      && adm_queue_r != i_res_queue && (adm_cells & i_res_cells) != '0;
   assign head_here = i_head_valid[adm_queue_r] && !adm_lost_r && !set_reserved;
   assign o_admit_valid = take_r && head_here;
+  // a restore is an admission without a head, check or descriptor
+  assign o_restore_take = adm_state_r == ADM_READ && adm_kind_r == KIND_RESTORE && !set_reserved
+      && i_spilled[adm_queue_r] && i_restore_fit;
   assign marking = check_answered && adm_kind_r != KIND_UNMARK
       && (o_key_chk.op == OP_KEY_SETUP || o_key_chk.op == OP_KEY_DELETE)
       && (i_key_chk == KCHK_OK || i_key_chk == KCHK_WAIT);
@@ -226,6 +239,15 @@ module wdw_sched_admit
             adm_slot_r      <= SLOT_BITS'(sys_set[SLOT_W+NUM_SEGS-1:NUM_SEGS]);
             adm_mask_r      <= SEGS'(sys_set[NUM_SEGS-1:0]);
             adm_state_r     <= ADM_SETTLE;
+          end else if (restore_cand) begin
+            adm_kind_r     <= KIND_RESTORE;
+            adm_queue_r    <= i_cand_queue;
+            adm_first_r    <= i_cand_first;
+            adm_slot_r     <= i_cand_slot;
+            adm_mask_r     <= i_cand_mask;
+            adm_bankless_r <= 1'b0;
+            adm_fail_r     <= 1'b0;
+            adm_state_r    <= ADM_READ;
           end else if (cand_take) begin
             adm_kind_r     <= KIND_ADMIT;
             adm_queue_r    <= i_cand_queue;
@@ -249,7 +271,9 @@ module wdw_sched_admit
 
         // a head that fell or a set reserved meanwhile ends the admission before any check
         ADM_READ: begin
-          if (!i_head_valid[adm_queue_r] || set_reserved) begin
+          if (adm_kind_r == KIND_RESTORE || (adm_kind_r == KIND_ADMIT && i_spilled[adm_queue_r])) begin
+            adm_state_r <= ADM_SETTLE;
+          end else if (!i_head_valid[adm_queue_r] || set_reserved) begin
             adm_state_r <= ADM_SETTLE;
           end else begin
             o_key_chk_valid <= adm_kind_r != KIND_ADMIT || !committed_r[adm_queue_r];

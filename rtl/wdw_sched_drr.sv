@@ -20,6 +20,8 @@ module wdw_sched_drr
     input logic  [QUEUES-1:0] i_waiting,
     input need_e [QUEUES-1:0] i_need,
     input logic  [QUEUES-1:0] i_resident,
+    // queues with a spilled job, backlogged while disabled
+    input logic  [QUEUES-1:0] i_spilled,
 
     // bank cells {segment, bank}
     input logic [CELLS-1:0]             i_cell_free,
@@ -116,7 +118,8 @@ module wdw_sched_drr
   logic [CHARGE_W-1:0] charge_amount_r;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_backlogged
-    assign backlogged[q] = i_enable[q] && ((i_waiting[q] && i_need[q] != NEED_NONE) || i_resident[q]);
+    assign backlogged[q] = (i_enable[q] && ((i_waiting[q] && i_need[q] != NEED_NONE) || i_resident[q]))
+        || i_spilled[q];
   end
 
   assign o_positive = positive;

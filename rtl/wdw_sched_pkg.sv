@@ -65,7 +65,8 @@ package wdw_sched_pkg;
   typedef enum logic [1:0] {
     KIND_ADMIT,
     KIND_PROBE,
-    KIND_UNMARK
+    KIND_UNMARK,
+    KIND_RESTORE
   } adm_kind_e;
 
   // bank-set shapes
@@ -75,6 +76,20 @@ package wdw_sched_pkg;
     NEED_PAIR = 2'd2,
     NEED_ALL  = 2'd3
   } need_e;
+
+  // a spilled job, with the fields its slot record takes back at the restore
+  typedef struct packed {
+    logic [JOB_W-1:0]     job;
+    logic [QUEUE_W-1:0]   queue_id;
+    cls_e                 cls;
+    op_e                  op;
+    key_type_e            key_type;
+    logic [GRANULE_W-1:0] key_handle;
+    logic                 uses_key;
+    logic                 lock;
+    logic                 split;
+    need_e                need;
+  } spill_entry_t;
 
   // operations that run in the key store alone
   function automatic logic is_bankless(op_e op, key_type_e key_type);

@@ -23,6 +23,14 @@ module wdw_sched_retire
     input logic         [SLOTS-1:0] i_split,
     input logic         [SLOTS-1:0] i_slot_busy,
     input slot_record_t             i_record,
+    // spilled jobs: slots left by a spill, and aborted jobs that wait in a record
+    input logic         [SLOTS-1:0] i_leaving,
+    input logic                     i_drop_valid,
+    // only the completion and key use of a dropped job are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input spill_entry_t             i_drop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    o_drop_taken,
 
     // retirement, one slot a cycle
     output logic                 o_retire_valid,
@@ -90,7 +98,7 @@ module wdw_sched_retire
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      retire_room[s] = i_job[s].sys
+      retire_room[s] = i_job[s].sys || i_leaving[s]
           || (cpl_space && (cpl_open || i_cpl_space[QUEUE_BITS'(i_job[s].queue_id)]));
     end
   end
@@ -103,19 +111,25 @@ module wdw_sched_retire
     retire_slot  = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (i_state[s] == SLOT_FINISH && !i_slot_busy[s] && retire_room[s]
-          && (!i_uses_key[s] || retire_key_free) && !flush_peer_r) begin
+          && (!i_uses_key[s] || i_leaving[s] || retire_key_free) && !flush_peer_r) begin
         retire_valid = 1'b1;
         retire_slot  = SLOT_BITS'(s);
       end
     end
   end
 
+  // An aborted spilled job retires without a slot when no slot retires.
+  assign o_drop_taken = i_drop_valid && !retire_valid && !flush_peer_r && cpl_space
+      && (cpl_open || i_cpl_space[QUEUE_BITS'(i_drop.queue_id)])
+      && (!i_drop.uses_key || retire_key_free);
+
   // The record of a retired job is pushed in the next cycle, when the store has answered. The
   // buffer counts it as held from the retirement on.
   logic [QUEUE_W-1:0] record_queue_r;
   status_e record_status_r;
 
-  assign o_record_read = retire_valid && !i_job[retire_slot].sys;
+  assign o_record_read = (retire_valid && !i_job[retire_slot].sys && !i_leaving[retire_slot])
+      || o_drop_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,8 +138,8 @@ module wdw_sched_retire
       record_status_r <= ST_OK;
     end else begin
       record_push_r   <= o_record_read;
-      record_queue_r  <= i_job[retire_slot].queue_id;
-      record_status_r <= i_status[retire_slot];
+      record_queue_r  <= retire_valid ? i_job[retire_slot].queue_id : i_drop.queue_id;
+      record_status_r <= retire_valid ? i_status[retire_slot] : ST_ABORTED;
     end
   end
 
@@ -203,11 +217,16 @@ module wdw_sched_retire
       o_key_use.acquire <= 1'b1;
       o_key_use.lock    <= i_acquire_lock;
       o_key_use.handle  <= i_acquire_handle;
-    end else if (retire_valid && i_uses_key[retire_slot]) begin
+    end else if (retire_valid && i_uses_key[retire_slot] && !i_leaving[retire_slot]) begin
       o_key_use_valid   <= 1'b1;
       o_key_use.acquire <= 1'b0;
       o_key_use.lock    <= i_lock[retire_slot];
       o_key_use.handle  <= i_job[retire_slot].key_handle;
+    end else if (o_drop_taken && i_drop.uses_key) begin
+      o_key_use_valid   <= 1'b1;
+      o_key_use.acquire <= 1'b0;
+      o_key_use.lock    <= i_drop.lock;
+      o_key_use.handle  <= i_drop.key_handle;
     end else begin
       o_key_use_valid <= 1'b0;
     end

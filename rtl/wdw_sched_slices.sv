@@ -23,6 +23,7 @@ module wdw_sched_slices
     input logic        [ SLOTS-1:0]             i_started,
     input logic        [ SLOTS-1:0]             i_stop,
     input logic        [ SLOTS-1:0]             i_split,
+    input logic        [ SLOTS-1:0]             i_spilling,
     input logic        [ SLOTS-1:0][ CELLS-1:0] i_cells,
     input logic        [ SLOTS-1:0][RANK_W-1:0] i_rank,
     input logic        [QUEUES-1:0]             i_positive,
@@ -42,6 +43,7 @@ module wdw_sched_slices
     output logic [SLOTS-1:0]           o_drain,
     output logic [SLOTS-1:0]           o_holding,
     output logic                       o_expiry,
+    output logic                       o_swap_now,
     output logic [SLOTS-1:0]           o_eligible,
 
     // lane-cycle charges
@@ -101,6 +103,7 @@ module wdw_sched_slices
       .i_live         (o_live),
       .i_stop         (i_stop),
       .i_sys          (slot_sys),
+      .i_spilling     (i_spilling),
       .i_positive     (slot_positive),
       .i_rank         (i_rank),
       .i_seg_mask     (o_masks),
@@ -112,6 +115,7 @@ module wdw_sched_slices
       .o_drain        (o_drain),
       .o_holding      (o_holding),
       .o_expiry       (o_expiry),
+      .o_swap_now     (o_swap_now),
       .o_charge_valid (o_charge_valid),
       .i_charge_ready (i_charge_ready),
       .i_charge_idle  (i_charge_idle),

@@ -23,6 +23,23 @@ module wdw_sched_slots
     input logic         [     RID_W-1:0] i_adm_rid,
     input logic                          i_adm_uses_key,
     input logic         [     JOB_W-1:0] i_new_job,
+
+    // spills and restores
+    input logic                          i_restore_take,
+    // the shape of a restored job is that of its admission
+    /* verilator lint_off UNUSEDSIGNAL */
+    input spill_entry_t                  i_restore_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          i_restore_abort,
+    input logic                          i_out_valid,
+    input logic         [ SLOT_BITS-1:0] i_out_slot,
+    input logic                          i_end_valid,
+    input logic         [ SLOT_BITS-1:0] i_end_slot,
+    input status_e                       i_end_status,
+    input logic         [     SLOTS-1:0] i_transfer,
+    input logic                          i_spill_read,
+    input logic         [ SLOT_BITS-1:0] i_spill_read_slot,
+    output logic                         o_spill_grant,
     input logic                          i_sys_take,
     input logic         [ GRANULE_W-1:0] i_sys_handle,
     input cls_e                          i_sys_cls,
@@ -50,6 +67,7 @@ module wdw_sched_slots
     input logic    [SLOTS-1:0] i_job_done,
     input status_e [SLOTS-1:0] i_job_status,
     input logic    [SLOTS-1:0] i_job_free,
+    input logic    [SLOTS-1:0] i_ctx_free,
     input logic    [SLOTS-1:0] i_holding,
     input logic    [SLOTS-1:0] i_charge_pend,
 
@@ -72,6 +90,8 @@ module wdw_sched_slots
     output logic        [SLOTS-1:0]            o_started,
     output logic        [SLOTS-1:0]            o_start_pend,
     output logic        [SLOTS-1:0]            o_stop,
+    output logic        [SLOTS-1:0]            o_stop_raw,
+    output logic        [SLOTS-1:0]            o_fixed,
     output logic        [SLOTS-1:0]            o_cmd_pend,
     output logic        [SLOTS-1:0]            o_end_ok,
     output logic        [SLOTS-1:0]            o_split,
@@ -117,7 +137,10 @@ module wdw_sched_slots
   assign o_lock       = slot_lock_r;
   assign o_started    = slot_started_r;
   assign o_start_pend = slot_start_pend_r;
-  assign o_stop       = slot_stop_r;
+  // a stop reaches a job whose banks are copied out or in once the transfer has ended
+  assign o_stop       = slot_stop_r & ~i_transfer;
+  assign o_fixed      = slot_fixed_r;
+  assign o_stop_raw   = slot_stop_r;
   assign o_cmd_pend   = slot_cmd_pend_r;
   assign o_end_ok     = slot_end_ok_r;
   assign o_split      = slot_split_r;
@@ -263,6 +286,54 @@ module wdw_sched_slots
         slot_number_r[sys_slot]         <= i_new_job;
       end
 
+      // restore of a spilled job, whose context wdw_spill loads
+      if (i_restore_take) begin
+        slot_state_r[i_adm_slot]          <= SLOT_RUN;
+        slot_gen_r[i_adm_slot]            <= slot_gen_r[i_adm_slot] + GEN_W'(1);
+        slot_job_r[i_adm_slot]            <= '0;
+        slot_job_r[i_adm_slot].gen        <= slot_gen_r[i_adm_slot] + GEN_W'(1);
+        slot_job_r[i_adm_slot].seg_mask   <= NUM_SEGS'(i_adm_mask);
+        slot_job_r[i_adm_slot].cls        <= i_restore_entry.cls;
+        slot_job_r[i_adm_slot].op         <= i_restore_entry.op;
+        slot_job_r[i_adm_slot].queue_id   <= i_restore_entry.queue_id;
+        slot_job_r[i_adm_slot].key_handle <= i_restore_entry.key_handle;
+        slot_key_type_r[i_adm_slot]       <= i_restore_entry.key_type;
+        slot_uses_key_r[i_adm_slot]       <= i_restore_entry.uses_key;
+        slot_lock_r[i_adm_slot]           <= i_restore_entry.lock;
+        slot_setup_r[i_adm_slot]          <= i_restore_entry.op == OP_KEY_SETUP;
+        slot_started_r[i_adm_slot]        <= 1'b0;
+        slot_start_pend_r[i_adm_slot]     <= 1'b0;
+        slot_stop_r[i_adm_slot]           <= i_restore_abort;
+        slot_fixed_r[i_adm_slot]          <= i_restore_abort;
+        slot_status_r[i_adm_slot]         <= i_restore_abort ? ST_ABORTED : ST_OK;
+        slot_end_ok_r[i_adm_slot]         <= 1'b0;
+        slot_split_r[i_adm_slot]          <= i_restore_entry.split;
+        slot_number_r[i_adm_slot]         <= i_restore_entry.job;
+        if (i_restore_entry.split) begin
+          slot_gen_r[i_adm_slot^PEER_SLOT_BIT] <= slot_gen_r[i_adm_slot^PEER_SLOT_BIT] + GEN_W'(1);
+          slot_started_r[i_adm_slot^PEER_SLOT_BIT] <= 1'b0;
+        end
+      end
+
+      // A spilled job leaves its slot like a finished one. A restore that fails ends the job with
+      // its status, and the contexts it loaded are retired.
+      if (i_out_valid) slot_state_r[i_out_slot] <= SLOT_FINISH;
+      if (i_end_valid) begin
+        if (i_end_status == ST_OK) begin
+          slot_started_r[i_end_slot] <= 1'b1;
+          if (slot_split_r[i_end_slot]) slot_started_r[i_end_slot^PEER_SLOT_BIT] <= 1'b1;
+        end else begin
+          slot_state_r[i_end_slot]   <= SLOT_FINISH;
+          slot_started_r[i_end_slot] <= !i_ctx_free[i_end_slot];
+          if (slot_split_r[i_end_slot])
+            slot_started_r[i_end_slot^PEER_SLOT_BIT] <= !i_ctx_free[i_end_slot^PEER_SLOT_BIT];
+          if (!slot_fixed_r[i_end_slot]) begin
+            slot_fixed_r[i_end_slot]  <= 1'b1;
+            slot_status_r[i_end_slot] <= i_end_status;
+          end
+        end
+      end
+
       // descriptor of an admitted job
       if (desc_write_r) begin
         if (slot_setup_r[i_adm_slot]) begin
@@ -326,7 +397,7 @@ module wdw_sched_slots
 
         // stopped before the context was loaded
         if (slot_state_r[s] == SLOT_RUN && !slot_started_r[s] && !slot_start_pend_r[s]
-            && slot_stop_r[s]) begin
+            && slot_stop_r[s] && !i_transfer[s]) begin
           slot_state_r[s] <= SLOT_FINISH;
         end
 
@@ -453,9 +524,11 @@ module wdw_sched_slots
   assign desc_wr_data   = (DESC_WORDS * STORE_WORD)'(desc_in);
   assign record_wr_data = (RECORD_WORDS * STORE_WORD)'(record_in_r);
 
-  // a context start reads the fields and a key command its own, a start first
-  assign desc_read      = start_valid || i_kc_take;
-  assign desc_read_slot = start_valid ? start_source : i_kc_take_slot;
+  // a context start reads the fields and a key command its own, a start first, and a spill
+  // request its identity when neither does
+  assign o_spill_grant  = i_spill_read && !start_valid && !i_kc_take;
+  assign desc_read      = start_valid || i_kc_take || i_spill_read;
+  assign desc_read_slot = start_valid ? start_source : i_kc_take ? i_kc_take_slot : i_spill_read_slot;
   assign store_write_job = i_sys_take ? i_new_job : slot_number_r[i_adm_slot];
 
   for (genvar word = 0; word < DESC_WORDS; word++) begin : g_desc_store

@@ -19,6 +19,7 @@ module wdw_sched_swap
     input logic [SLOTS-1:0]             i_live,
     input logic [SLOTS-1:0]             i_stop,
     input logic [SLOTS-1:0]             i_sys,
+    input logic [SLOTS-1:0]             i_spilling,
     input logic [SLOTS-1:0]             i_positive,
     input logic [SLOTS-1:0][RANK_W-1:0] i_rank,
     input logic [SLOTS-1:0][  SEGS-1:0] i_seg_mask,
@@ -33,6 +34,7 @@ module wdw_sched_swap
     output logic [SLOTS-1:0] o_drain,
     output logic [SLOTS-1:0] o_holding,
     output logic             o_expiry,
+    output logic             o_swap_now,
 
     // lane-cycle charges
     output logic                o_charge_valid,
@@ -97,6 +99,7 @@ module wdw_sched_swap
 
   // swaps are decided once every charge of the expiry has reached the deficits
   assign swap_now = expiry_r && expiry_pend_r == '0 && !expiry_now && i_charge_idle;
+  assign o_swap_now = swap_now;
 
   // job states
   logic [SLOTS-1:0] ready;
@@ -124,7 +127,8 @@ module wdw_sched_swap
     seg_held = '0;
     for (int s = 0; s < SLOTS; s++) begin
       holding[s]   = run_r[s] || drain_r[s] || claim_r[s];
-      ready[s]     = live_r[s] && ctx_ready_r[s] && i_resident[s] && !holding[s] && !i_stop[s];
+      ready[s]     = live_r[s] && ctx_ready_r[s] && i_resident[s] && !holding[s] && !i_stop[s]
+          && !i_spilling[s];
       eligible[s]  = ready[s] && i_positive[s];
       startable[s] = i_live[s] && i_ctx_ready[s];
       if (holding[s]) seg_held |= i_seg_mask[s];
@@ -191,7 +195,14 @@ module wdw_sched_swap
         drain_nxt[s] = 1'b0;
         leave[s]     = 1'b1;
       end
-      if (claim_r[s] && (i_ctx_done[s] || i_stop[s] || !i_resident[s])) claim_nxt[s] = 1'b0;
+      if (claim_r[s] && (i_ctx_done[s] || i_stop[s] || !i_resident[s] || i_spilling[s]))
+        claim_nxt[s] = 1'b0;
+      // a job decided for a spill leaves as at a swap
+      if (run_r[s] && run_nxt[s] && i_spilling[s]) begin
+        run_nxt[s]   = 1'b0;
+        drain_nxt[s] = 1'b1;
+        swapped[s]   = !i_ctx_last[s];
+      end
     end
 
     // claimed jobs start once every segment is drained

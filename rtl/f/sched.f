@@ -8,4 +8,5 @@
 ../wdw_sched_retire.sv
 ../wdw_sched_keycmd.sv
 ../wdw_sched_slices.sv
+../wdw_sched_spill.sv
 ../wdw_sched.sv

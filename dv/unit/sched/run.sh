@@ -9,12 +9,28 @@ build=$(mkdir -p "${1:-build/unit/sched}" && cd "${1:-build/unit/sched}" && pwd)
 # The scheduler's bounded-wait assertion runs here with an 800-cycle swap allowance, which with the
 # smallest L_MM matches the bench's own check of SLICE + 828 + 56, because the sequencer model drains
 # up to 20 cycles past the MM latency and claimed jobs here wait longer than the spec's 40 cycles.
-verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
-  --public-flat-rw --top-module wdw_sched -GWAIT_SWAP_CYCLES=800 -Mdir "$build/obj" -o sched_tb \
-  "$root/rtl/lint/waivers.vlt" "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" "$root/rtl/wdw_dp_pkg.sv" "$root/rtl/mem/wdw_ram_1r1w.sv" \
-  -F "$root/rtl/f/sched.f" "$root/formal/wdw_sched_props.sv" "$here/tb_sched.cpp" -CFLAGS "-I$here" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" >"$build/build.log" 2>&1 ||
-  { tail -40 "$build/build.log"; echo "FAIL sched: build"; exit 1; }
+# The spill cases and the fairness case run in a second build without the formal property bind,
+# whose model of a slot knows no restore.
+compile() {
+  verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
+    --public-flat-rw --top-module wdw_sched -GWAIT_SWAP_CYCLES=800 -Mdir "$build/$1" -o sched_tb \
+    "$root/rtl/lint/waivers.vlt" "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" "$root/rtl/wdw_dp_pkg.sv" "$root/rtl/mem/wdw_ram_1r1w.sv" \
+    -F "$root/rtl/f/sched.f" $2 "$here/tb_sched.cpp" -CFLAGS "-I$here $3" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" >"$build/$1.log" 2>&1 ||
+    { tail -40 "$build/$1.log"; echo "FAIL sched: build"; exit 1; }
+}
 
-# the fairness case has its own verdict in dv/unit/sched_fairness
-[ $# -eq 0 ] && set -- -fairness
-"$build/obj/sched_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@" || { echo "FAIL sched: simulation stopped"; exit 1; }
+run() {
+  "$build/$1/sched_tb" +verilator+seed+1 +verilator+rand+reset+2 "$2" || { echo "FAIL sched: simulation stopped"; exit 1; }
+}
+
+case "${1:-}" in
+  "") compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
+      compile obj_spill
+      # the fairness case has its own verdict in dv/unit/sched_fairness
+      run obj -fairness
+      run obj_spill spill ;;
+  spill*|fairness) compile obj_spill
+      run obj_spill "$1" ;;
+  *) compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
+     run obj "$1" ;;
+esac

@@ -17,7 +17,7 @@ namespace {
 enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_RSA_SIGN = 3, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5,
           OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_KEY_DELETE = 9, OP_SYS_SETUP = 10 };
 enum Status { ST_OK = 0, ST_KEY_OWNER = 4, ST_KEY_INVALID = 5, ST_DMA_READ = 10, ST_DMA_WRITE = 11,
-              ST_ABORTED = 12 };
+              ST_ABORTED = 12, ST_CONTEXT_INVALID = 13 };
 enum KeyType { KT_NONE = 0, KT_MOD = 1, KT_RSA_PUB = 2, KT_RSA_CRT = 3, KT_EC_PRIV = 4 };
 enum Check { KCHK_OK = 0, KCHK_OWNER = 1, KCHK_INVALID = 2, KCHK_WAIT = 3 };
 
@@ -80,7 +80,21 @@ struct Context {
   bool error_sent = false;
   long eligible_since = -1;
   bool peer = false;  // q half of a split RSA sign
+  bool ran = false;   // ran since its start or restore
 };
+
+// spill records as the wdw_spill model keeps them
+enum RecState { REC_FREE, REC_SPILL, REC_HELD, REC_RESTORE };
+
+struct Record {
+  RecState state = REC_FREE;
+  int job = -1;
+  uint64_t cookie = 0;
+  std::vector<Context> ctx;
+};
+
+// record sizes in bytes by class, as the interface specification gives them for MODEXP
+const int kRecordBytes[7] = {9296, 9296, 33872, 33872, 66640, 66640, 99408};
 
 struct Pending {
   int countdown;
@@ -174,6 +188,26 @@ class Bench {
   std::map<int, std::vector<uint64_t>> retire_order_;
   std::map<int, std::vector<uint64_t>> cpl_order_;
 
+  // wdw_spill model: SPILL_CTRL and SPILL_STATUS, records, one transfer at a time taking a time
+  // proportional to the record size, and faults injected into the next transfers
+  bool spill_enable_ = false;
+  int spill_hold_ = 1;
+  int records_ = 8;
+  bool key_ready_ = true;
+  bool write_error_ = false;
+  Record rec_[8];
+  int write_faults_ = 0;
+  int read_faults_ = 0;
+  int tag_faults_ = 0;
+  long spills_ = 0;
+  long spill_fails_ = 0;
+  long restores_ = 0;
+  long restore_fails_ = 0;
+  long drops_ = 0;
+  long spilled_running_ = 0;
+  std::map<uint64_t, int> spill_count_;
+  std::map<uint64_t, int> restore_fault_;
+
   void reset() {
     dut_->i_rst_n = 0;
     dut_->i_clk = 0;
@@ -263,6 +297,17 @@ class Bench {
   long reserve_free_since_ = -1;
   bool refilling_seen_ = false;
   bool first_refill_checked_ = false;
+  int xfer_timer_ = -1;
+  bool xfer_spill_ = false;
+  int xfer_record_ = 0;
+  int xfer_status_ = ST_OK;
+  bool spill_ready_ = false;
+  bool restore_ready_ = false;
+  bool spill_done_now_ = false;
+  bool restore_done_now_ = false;
+  uint32_t done_word_ = 0;
+  uint8_t restoring_slots_ = 0;
+  std::mt19937 spill_rng_{7};
 
  public:
   long debt_cycles_[3] = {};
@@ -401,6 +446,176 @@ class Bench {
     dut_->i_dma_err_valid = dma_err_now_;
     dut_->i_dma_err = dma_err_tag_;
     dma_err_now_ = false;
+    drive_spill();
+  }
+
+  // a held context is parked once it is drained, quiet and neither stopped nor finished
+  bool parked(int s) const {
+    const Context& c = slot_[s];
+    return c.state == Context::RESIDENT && ((dut_->o_ctx_hold >> s) & 1) && !c.done && !c.running &&
+           c.drained && c.load == 0 && c.out_timer == 0 && c.stop_budget < 0 && !c.finishing;
+  }
+
+  void drive_spill() {
+    dut_->i_spill_enable = spill_enable_;
+    dut_->i_spill_hold = spill_hold_;
+    dut_->i_spill_key_ready = key_ready_;
+    dut_->i_spill_write_error = write_error_;
+    int free = 0;
+    for (int r = 0; r < records_; r++)
+      if (rec_[r].state == REC_FREE) free |= 1 << r;
+    dut_->i_record_free = free;
+    uint8_t parked_bits = 0;
+    for (int s = 0; s < kSlots; s++)
+      if (parked(s)) parked_bits |= 1 << s;
+    dut_->i_ctx_parked = parked_bits;
+    bool idle = xfer_timer_ < 0 && !spill_done_now_ && !restore_done_now_;
+    // the model draws from its own generator, so the traffic of the other cases is as before
+    std::uniform_int_distribution<int> ready(0, 3);
+    spill_ready_ = idle && ready(spill_rng_) != 0;
+    restore_ready_ = idle && ready(spill_rng_) != 0 && !(dut_->o_spill_req_valid && spill_ready_);
+    dut_->i_spill_req_ready = spill_ready_;
+    dut_->i_restore_req_ready = restore_ready_;
+    dut_->i_spill_done_valid = spill_done_now_;
+    dut_->i_restore_done_valid = restore_done_now_;
+    dut_->i_spill_done = done_word_;
+    dut_->i_restore_done = done_word_;
+  }
+
+  int transfer_cycles(const Context& c) const {
+    int bytes = split_sign(c.job.op, c.job.cls) ? 72864 : kRecordBytes[c.job.cls];
+    return bytes / (__builtin_popcount(c.seg_mask) == 1 ? 8 : 16) + 100;
+  }
+
+  void take_spill() {
+    uint64_t req = dut_->o_spill_req;
+    int job = int(get_bits(req, 51, 4)), r = int(get_bits(req, 48, 3));
+    bool split = get_bits(req, 47, 1);
+    int slots[2] = {int(get_bits(req, 37, 3)), int(get_bits(req, 44, 3))};
+    int masks[2] = {int(get_bits(req, 33, 4)), int(get_bits(req, 40, 4))};
+    int queue = int(get_bits(req, 27, 6)), tenant = int(get_bits(req, 19, 8));
+    if (r >= records_ || rec_[r].state != REC_FREE) fail("spill into a record in use");
+    Record& rec = rec_[r];
+    rec = Record();
+    rec.state = REC_SPILL;
+    rec.job = job;
+    for (int i = 0; i < (split ? 2 : 1); i++) {
+      const Context& c = slot_[slots[i]];
+      if (!parked(slots[i])) fail("spill of slot " + std::to_string(slots[i]) + " that is not parked");
+      if (c.seg_mask != masks[i]) fail("spill section with the wrong segments");
+      if (c.job.queue != queue || tenant_[queue] != tenant) fail("spill identity");
+      if (!c.ran) fail("spill of a job that has not run since its start or restore");
+      if (c.job.op == OP_RSA_SIGN && c.peer != (i == 1)) fail("spill sections out of order");
+      rec.ctx.push_back(c);
+    }
+    if (split != split_sign(rec.ctx[0].job.op, rec.ctx[0].job.cls)) fail("spill split flag");
+    rec.cookie = rec.ctx[0].job.cookie;
+    spill_count_[rec.cookie]++;
+    spills_++;
+    xfer_spill_ = true;
+    xfer_record_ = r;
+    xfer_status_ = ST_OK;
+    if (write_faults_ > 0) {
+      write_faults_--;
+      xfer_status_ = ST_DMA_WRITE;
+    }
+    xfer_timer_ = transfer_cycles(rec.ctx[0]);
+    if (std::getenv("SCHED_TRACE"))
+      std::printf("%ld spill job %d cookie %lu record %d\n", cycle_, job, (unsigned long)rec.cookie, r);
+  }
+
+  void take_restore() {
+    uint32_t req = dut_->o_restore_req;
+    int job = int(get_bits(req, 25, 4)), r = int(get_bits(req, 22, 3));
+    int slots[2] = {int(get_bits(req, 12, 3)), int(get_bits(req, 19, 3))};
+    int masks[2] = {int(get_bits(req, 8, 4)), int(get_bits(req, 15, 4))};
+    int gens[2] = {int(get_bits(req, 0, 4)), int(get_bits(req, 4, 4))};
+    Record& rec = rec_[r];
+    if (rec.state != REC_HELD || rec.job != job) {
+      fail("restore of a record that holds no spilled job");
+      return;
+    }
+    rec.state = REC_RESTORE;
+    for (size_t i = 0; i < rec.ctx.size(); i++) {
+      Context& c = slot_[slots[i]];
+      if (c.state != Context::FREE) fail("restore into a busy slot " + std::to_string(slots[i]));
+      if (__builtin_popcount(masks[i]) != __builtin_popcount(rec.ctx[i].seg_mask))
+        fail("restore into a set of another shape");
+      c = rec.ctx[i];
+      c.seg_mask = masks[i];
+      c.gen = gens[i];
+      c.running = false;
+      c.drained = true;
+      c.ran = false;
+      c.eligible_since = -1;
+      restoring_slots_ |= 1 << slots[i];
+    }
+    restores_++;
+    xfer_spill_ = false;
+    xfer_record_ = r;
+    xfer_status_ = ST_OK;
+    if (read_faults_ > 0) {
+      read_faults_--;
+      xfer_status_ = ST_DMA_READ;
+    } else if (tag_faults_ > 0) {
+      tag_faults_--;
+      xfer_status_ = ST_CONTEXT_INVALID;
+    }
+    if (xfer_status_ != ST_OK) restore_fault_[rec.cookie] = xfer_status_;
+    xfer_timer_ = transfer_cycles(rec.ctx[0]);
+    if (std::getenv("SCHED_TRACE"))
+      std::printf("%ld restore job %d cookie %lu record %d slot %d\n", cycle_, job, (unsigned long)rec.cookie, r,
+                  slots[0]);
+  }
+
+  void observe_spill(uint8_t run) {
+    spill_done_now_ = false;
+    restore_done_now_ = false;
+    uint8_t hold = dut_->o_ctx_hold;
+    if (run & hold) fail("hold and run of one slot together");
+    if (run & restoring_slots_) fail("a context runs before its restore has ended");
+    if (dut_->o_spill_req_valid && spill_ready_) take_spill();
+    if (dut_->o_restore_req_valid && restore_ready_) take_restore();
+    if (dut_->o_record_release_valid) {
+      Record& rec = rec_[dut_->o_record_release];
+      if (rec.state != REC_HELD) fail("release of a record that holds no spilled job");
+      const Context& c = rec.ctx[0];
+      if (c.job.op == OP_RSA_SIGN) rsa_in_flight_[c.job.handle]--;
+      retire_order_[c.job.queue].push_back(c.job.cookie);
+      rec = Record();
+      drops_++;
+    }
+    if (xfer_timer_ > 0) {
+      xfer_timer_--;
+    } else if (xfer_timer_ == 0) {
+      xfer_timer_ = -1;
+      Record& rec = rec_[xfer_record_];
+      if (xfer_spill_) {
+        bool ok = xfer_status_ == ST_OK;
+        spill_done_now_ = true;
+        done_word_ = (rec.job << 4) | (xfer_record_ << 1) | ok;
+        if (ok) {
+          rec.state = REC_HELD;
+        } else {
+          rec = Record();
+          write_error_ = true;
+          spill_fails_++;
+        }
+      } else {
+        restore_done_now_ = true;
+        done_word_ = (rec.job << 11) | (xfer_record_ << 8) | xfer_status_;
+        if (xfer_status_ != ST_OK) restore_fails_++;
+        rec = Record();
+        restoring_slots_ = 0;
+      }
+    }
+  }
+
+  // a context retired while held was saved by a spill that has ended, unless its restore failed
+  bool spilled_out(const Context& c) const {
+    for (int r = 0; r < 8; r++)
+      if (rec_[r].state == REC_HELD && rec_[r].cookie == c.job.cookie) return true;
+    return false;
   }
 
   void step() {
@@ -528,7 +743,7 @@ class Bench {
       } else {
         if (completed_.count(cookie)) fail("second completion for one job");
         if (it->second.queue != q || it->second.index != index) fail("completion record fields");
-        int expect = it->second.expect;
+        int expect = restore_fault_.count(cookie) ? restore_fault_[cookie] : it->second.expect;
         bool aborted = abort_cycle_.count(q) && status == ST_ABORTED;
         if (status != expect && !aborted)
           fail("job " + std::to_string(cookie) + " status " + std::to_string(status) + " expected " +
@@ -547,16 +762,20 @@ class Bench {
 
     // sequencer contexts
     uint8_t run = dut_->o_ctx_run, stop = dut_->o_ctx_stop, retire = dut_->o_ctx_retire;
+    uint8_t hold = dut_->o_ctx_hold;
+    observe_spill(run);
     if (dut_->o_job_start_valid) start_context();
     for (int s = 0; s < kSlots; s++) {
       Context& c = slot_[s];
       bool r = (run >> s) & 1, st = (stop >> s) & 1;
       if ((retire >> s) & 1) {
-        if (c.state != Context::RESIDENT || !c.done) fail("retire of a context that is not done");
+        bool held = (hold >> s) & 1;
+        bool out = held && spilled_out(c);
+        if (c.state != Context::RESIDENT || (!c.done && !held)) fail("retire of a context that is not done");
         if (c.load > 0 || c.out_timer > 0) fail("retire with transfers outstanding");
-        if (c.job.op == OP_RSA_SIGN && !c.sys && !c.peer) rsa_in_flight_[c.job.handle]--;
+        if (c.job.op == OP_RSA_SIGN && !c.sys && !c.peer && !out) rsa_in_flight_[c.job.handle]--;
         if (std::getenv("SCHED_TRACE")) std::printf("%ld retire slot %d cookie %lu\n", cycle_, s, (unsigned long)c.job.cookie);
-        if (!c.sys && !c.peer) retire_order_[c.job.queue].push_back(c.job.cookie);
+        if (!c.sys && !c.peer && !out) retire_order_[c.job.queue].push_back(c.job.cookie);
         c.state = Context::RETIRING;
         c.free_timer = rand(4, 40);
         c.running = false;
@@ -578,6 +797,7 @@ class Bench {
         if (c.done) fail("run raised on a finished context");
         if (first_run_[s] == 0) first_run_[s] = cycle_;
         c.running = true;
+        c.ran = true;
         c.drained = false;
       }
       if (!r && c.running) {
@@ -670,7 +890,8 @@ class Bench {
         continue;
       }
       bool positive = (root->wdw_sched__DOT__positive >> c.job.queue) & 1;
-      bool eligible = !c.done && c.load == 0 && !((active >> s) & 1) && !((stop >> s) & 1) && positive;
+      bool eligible = !c.done && c.load == 0 && !((active >> s) & 1) && !((stop >> s) & 1) && positive &&
+                      !((hold >> s) & 1);
       if (!eligible) {
         c.eligible_since = -1;
         continue;
@@ -688,7 +909,7 @@ class Bench {
     for (int s = 0; s < kSlots && idle_start_check_; s++) {
       const Context& c = slot_[s];
       bool ready = c.state == Context::RESIDENT && !c.done && c.load == 0 && !c.finishing && !c.running &&
-                   c.drained && !((stop >> s) & 1);
+                   c.drained && !((stop >> s) & 1) && !((hold >> s) & 1);
       for (int o = 0; o < kSlots && ready; o++) {
         if (o == s || slot_[o].state == Context::FREE || !(slot_[o].seg_mask & c.seg_mask)) continue;
         if (((run >> o) & 1) || !slot_[o].drained) ready = false;
@@ -900,6 +1121,8 @@ bool fairness_case(unsigned seed, int small_queue) {
   sc.fairness = true;
   Bench b(sc, seed);
   b.reset();
+  // context spill with SPILL_HOLD 1 and eight records, unless SCHED_SPILL=0 asks for the first release
+  b.spill_enable_ = !std::getenv("SCHED_SPILL") || std::atoi(std::getenv("SCHED_SPILL")) != 0;
   const int weights[4] = {1, 1, 2, 4};
   valid_key(b, 1, 9, KT_MOD, 0);
   valid_key(b, 10, 9, KT_MOD, 4);
@@ -947,10 +1170,10 @@ bool fairness_case(unsigned seed, int small_queue) {
                 b.debt_cycles_[0], b.debt_cycles_[1], b.debt_cycles_[2]);
   }
   if (!ok) {
-    std::printf("FAIL %s: %s%s\n", name, b.failure_.c_str(), detail.c_str());
+    std::printf("FAIL %s: %s%s (%ld spills)\n", name, b.failure_.c_str(), detail.c_str(), b.spills_);
     return false;
   }
-  std::printf("PASS %s (%s, longest eligible wait %ld)\n", name, detail.c_str(), b.max_wait_);
+  std::printf("PASS %s (%s, longest eligible wait %ld, %ld spills)\n", name, detail.c_str(), b.max_wait_, b.spills_);
   return true;
 }
 
@@ -965,6 +1188,156 @@ bool test_fairness() {
   for (unsigned seed = 1; seed <= 8; seed++) ok = fairness_case(seed, small(seed)) && ok;
   return ok;
 }
+
+
+// Spill traffic: C2048 exponentiations of weight-1 and weight-2 queues against a weight-4 queue,
+// so reserved bank sets hold overdrawn jobs that are spilled and restored.
+void spill_traffic(Bench& b, int jobs, int sign_queue) {
+  const int weights[4] = {1, 1, 2, 4};
+  valid_key(b, 10, 9, KT_MOD, 4);
+  valid_key(b, 1, 9, KT_MOD, 0);
+  valid_key(b, 40, 9, KT_RSA_CRT, 4);
+  for (int q = 0; q < 4; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 9;
+    b.weight_[q] = weights[q];
+    b.quota_[q] = 4;
+    for (int i = 0; i < jobs; i++) {
+      if (q == sign_queue && i % 2 == 0) {
+        b.ring_[q].push_back(make_job(q, OP_RSA_SIGN, 4, 40, b.rand(15000, 25000)));
+      } else {
+        bool big = q < 3 || b.rand(0, 1);
+        b.ring_[q].push_back(make_job(q, OP_MODEXP, big ? 4 : 0, big ? 10 : 1,
+                                      big ? b.rand(25000, 35000) : b.rand(7000, 11000)));
+      }
+    }
+  }
+  b.spill_enable_ = true;
+}
+
+bool spill_finish(Bench& b, const char* name, long limit) {
+  bool ok = finish(b, name, limit);
+  for (int r = 0; r < 8 && ok; r++) {
+    if (b.rec_[r].state != REC_FREE) {
+      std::printf("FAIL %s: record %d left in use\n", name, r);
+      ok = false;
+    }
+  }
+  std::printf("%s: %ld spills (%ld failed), %ld restores (%ld failed), %ld spilled jobs aborted\n", name, b.spills_,
+              b.spill_fails_, b.restores_, b.restore_fails_, b.drops_);
+  return ok;
+}
+
+// spills and restores of whole jobs, every result as without them
+bool test_spill_basic() {
+  Scenario sc;
+  Bench b(sc, 21);
+  b.reset();
+  spill_traffic(b, 12, -1);
+  b.run(300000);
+  if (b.failure_.empty() && (b.spills_ < 4 || b.restores_ < 4))
+    b.fail("only " + std::to_string(b.spills_) + " spills and " + std::to_string(b.restores_) + " restores");
+  bool respilled = false;
+  for (auto& c : b.spill_count_) respilled |= c.second > 1;
+  if (b.failure_.empty() && !respilled) b.fail("no job was spilled twice");
+  return spill_finish(b, "sched_spill_basic", 3000000);
+}
+
+// the halves of a split RSA sign spill and restore as one job of two sections
+bool test_spill_sign() {
+  Scenario sc;
+  Bench b(sc, 22);
+  b.reset();
+  spill_traffic(b, 10, 0);
+  b.run(400000);
+  bool sign = false;
+  for (auto& c : b.spill_count_) sign |= b.issued_[c.first].op == OP_RSA_SIGN;
+  if (b.failure_.empty() && !sign) b.fail("no RSA sign was spilled");
+  return spill_finish(b, "sched_spill_sign", 3000000);
+}
+
+// A write error abandons its spill and the job runs on from its banks. No spill starts until
+// WRITE_ERROR is cleared. A read error ends the job with DMA_READ and a tag mismatch with
+// CONTEXT_INVALID.
+bool test_spill_faults() {
+  Scenario sc;
+  Bench b(sc, 23);
+  b.reset();
+  spill_traffic(b, 12, -1);
+  b.run(50000);
+  b.write_faults_ = 1;
+  for (int i = 0; i < 200 && b.failure_.empty() && !b.write_error_; i++) b.run(1000);
+  if (b.failure_.empty() && !b.write_error_) b.fail("no spill met the write error");
+  long spills = b.spills_;
+  b.run(30000);
+  if (b.failure_.empty() && b.spills_ != spills) b.fail("a spill started with WRITE_ERROR set");
+  b.write_error_ = false;
+  b.read_faults_ = 1;
+  b.tag_faults_ = 1;
+  b.run(300000);
+  if (b.failure_.empty() && (b.spill_fails_ != 1 || b.restore_fails_ != 2))
+    b.fail(std::to_string(b.spill_fails_) + " failed spills and " + std::to_string(b.restore_fails_) +
+           " failed restores");
+  return spill_finish(b, "sched_spill_faults", 3000000);
+}
+
+// Queue aborts meet a spilled job, which retires ABORTED without a restore and releases its
+// record, and jobs whose spill or restore is under way, which stop once the transfer ends.
+bool test_spill_abort() {
+  Scenario sc;
+  Bench b(sc, 24);
+  b.reset();
+  spill_traffic(b, 12, 1);
+  int spilled_aborts = 0, transfer_aborts = 0;
+  for (long t = 0; t < 600000 && b.failure_.empty(); t += 100) {
+    b.run(100);
+    int queue = -1;
+    for (int r = 0; r < 8; r++) {
+      const Record& rec = b.rec_[r];
+      if (rec.state == REC_HELD && spilled_aborts < 2 && !b.abort_cycle_.count(rec.ctx[0].job.queue)) {
+        queue = rec.ctx[0].job.queue;
+        spilled_aborts++;
+      } else if ((rec.state == REC_SPILL || rec.state == REC_RESTORE) && transfer_aborts < 2 &&
+                 !b.abort_cycle_.count(rec.ctx[0].job.queue) && queue < 0) {
+        queue = rec.ctx[0].job.queue;
+        transfer_aborts++;
+      }
+    }
+    if (queue >= 0) {
+      b.abort_at_.push_back(queue);
+      b.abort_cycle_[queue] = b.cycle_;
+    }
+  }
+  if (b.failure_.empty() && (b.drops_ == 0 || transfer_aborts == 0))
+    b.fail(std::to_string(b.drops_) + " spilled jobs aborted, " + std::to_string(transfer_aborts) +
+           " aborts during a transfer");
+  return spill_finish(b, "sched_spill_abort", 3000000);
+}
+
+// A spilled job keeps its queue backlogged and is restored while the queue is disabled, and
+// while the queue holds its QUOTA.
+bool test_spill_disabled(bool quota) {
+  Scenario sc;
+  Bench b(sc, quota ? 26 : 25);
+  b.reset();
+  spill_traffic(b, 8, -1);
+  if (quota) b.quota_[0] = 1;
+  bool seen = false;
+  for (long t = 0; t < 1000000 && b.failure_.empty() && !seen; t += 100) {
+    b.run(100);
+    for (int r = 0; r < 8; r++) seen |= b.rec_[r].state == REC_HELD && b.rec_[r].ctx[0].job.queue == 0;
+  }
+  if (b.failure_.empty() && !seen) b.fail("the job of queue 0 was never spilled");
+  // the host stops queue 0 with jobs in flight, one of them spilled
+  if (!quota) {
+    b.enable_[0] = false;
+    b.ring_[0].clear();
+  }
+  return spill_finish(b, quota ? "sched_spill_quota" : "sched_spill_disabled", 3000000);
+}
+
+bool test_spill_disabled_queue() { return test_spill_disabled(false); }
+bool test_spill_quota() { return test_spill_disabled(true); }
 
 // a four-segment queue against saturating one-segment traffic must drain its reservation
 bool test_reservation() {
@@ -1267,7 +1640,7 @@ bool test_stale_wait() {
 }
 
 // a lone job keeps its segment through every slice expiry, so its time depends on its program only
-bool test_lone_job() {
+bool lone_job(bool spill) {
   Scenario sc;
   sc.slice = 256;
   bool ok = true;
@@ -1275,6 +1648,7 @@ bool test_lone_job() {
   for (int phase = 0; phase < 2 && ok; phase++) {
     Bench b(sc, 9);
     b.reset();
+    b.spill_enable_ = spill;
     b.enable_[0] = true;
     b.tenant_[0] = 1;
     b.run(100 + 77 * phase);
@@ -1286,14 +1660,19 @@ bool test_lone_job() {
     for (int s = 0; s < kSlots; s++)
       if (b.first_run_[s]) slot = s;
     if (b.failure_.empty() && b.preemptions_) b.fail(std::to_string(b.preemptions_) + " preemptions");
+    if (b.failure_.empty() && b.spills_) b.fail("a job that runs alone was spilled");
     if (b.failure_.empty() && slot < 0) b.fail("job never ran");
     if (slot >= 0) runs[phase] = b.done_at_[slot] - b.first_run_[slot];
     if (b.failure_.empty() && phase && runs[phase] != runs[0])
       b.fail("job ran " + std::to_string(runs[phase]) + " cycles, " + std::to_string(runs[0]) + " from another phase");
-    ok = finish(b, phase ? "sched_lone_job_late" : "sched_lone_job", 200000);
+    ok = finish(b, spill ? (phase ? "sched_spill_lone_job_late" : "sched_spill_lone_job")
+                         : (phase ? "sched_lone_job_late" : "sched_lone_job"), 200000);
   }
   return ok;
 }
+
+bool test_lone_job() { return lone_job(false); }
+bool test_spill_lone_job() { return lone_job(true); }
 
 // queues that join while another queue runs on credit are refilled and admitted at once
 bool test_late_joiners() {
@@ -1342,10 +1721,24 @@ int main(int argc, char** argv) {
                {"stuck_ring", test_stuck_ring}, {"fairness", test_fairness}, {"lone_job", test_lone_job},
                {"late_joiners", test_late_joiners}, {"cpl_full", test_cpl_full},
                {"setup_waits", test_setup_waits}, {"dropped_heads", test_dropped_heads},
-               {"reserved_in_flight", test_reserved_in_flight}, {"stale_wait", test_stale_wait}};
-  // a leading '-' runs every case but the one named
+               {"reserved_in_flight", test_reserved_in_flight}, {"stale_wait", test_stale_wait},
+               {"spill_basic", test_spill_basic}, {"spill_sign", test_spill_sign},
+               {"spill_faults", test_spill_faults}, {"spill_abort", test_spill_abort},
+               {"spill_disabled", test_spill_disabled_queue}, {"spill_quota", test_spill_quota},
+               {"spill_lone_job", test_spill_lone_job}};
+  // A leading '-' runs every case but the one named, and "spill" runs the spill cases. The build
+  // that binds the formal properties leaves the spill cases out, because those properties model
+  // a job that enters its slot by a context start only.
   bool except = !only.empty() && only[0] == '-';
-  for (auto& t : tests)
-    if (only.empty() || (except ? only.substr(1) != t.name : only == t.name)) ok = t.fn() && ok;
+  for (auto& t : tests) {
+    std::string name = t.name;
+    bool spill = name.rfind("spill_", 0) == 0;
+    bool pick = only.empty() || (except ? only.substr(1) != name : only == name);
+    if (only == "spill") pick = spill;
+#ifdef SCHED_PROPS
+    if (spill && only != name) pick = false;
+#endif
+    if (pick) ok = t.fn() && ok;
+  }
   return ok ? 0 : 1;
 }

@@ -30,6 +30,10 @@ module tb_gate;
   wire [7:0] o_stat_swapped;
   wire o_stat_charge_valid;
   wire [3:0] o_dbg_seg_valid;
+  wire o_spill_req_valid;
+  wire o_restore_req_valid;
+  wire o_record_release_valid;
+  wire [7:0] o_ctx_hold;
 
   // payload outputs
   wire [93:0] o_cpl;
@@ -40,8 +44,11 @@ module tb_gate;
   wire [5:0] o_stat_charge_queue;
   wire [31:0] o_stat_charge_amount;
   wire [23:0] o_dbg_seg_queue;
+  wire [54:0] o_spill_req;
+  wire [28:0] o_restore_req;
+  wire [2:0] o_record_release;
 
-  wire [100:0] control = {
+  wire [111:0] control = {
     o_admit_valid,
     o_admit_queue,
     o_head_queue,
@@ -63,7 +70,11 @@ module tb_gate;
     o_stat_seg_busy,
     o_stat_swapped,
     o_stat_charge_valid,
-    o_dbg_seg_valid
+    o_dbg_seg_valid,
+    o_spill_req_valid,
+    o_restore_req_valid,
+    o_record_release_valid,
+    o_ctx_hold
   };
 
   // every input idle and known, every context free, the default SLICE and QUANTUM, and every flop
@@ -146,12 +157,31 @@ module tb_gate;
       .o_dbg_seg_valid      (o_dbg_seg_valid),
       .o_dbg_seg_queue      (o_dbg_seg_queue),
       .i_pair_busy          (1'b0),
-      .i_pair_slot          (3'd0)
+      .i_pair_slot          (3'd0),
+      .i_spill_enable       (1'b0),
+      .i_spill_hold         (4'd1),
+      .i_spill_key_ready    (1'b0),
+      .i_spill_write_error  (1'b0),
+      .i_record_free        (8'd0),
+      .o_spill_req_valid    (o_spill_req_valid),
+      .i_spill_req_ready    (1'b1),
+      .o_spill_req          (o_spill_req),
+      .o_restore_req_valid  (o_restore_req_valid),
+      .i_restore_req_ready  (1'b1),
+      .o_restore_req        (o_restore_req),
+      .i_spill_done_valid   (1'b0),
+      .i_spill_done         (8'd0),
+      .i_restore_done_valid (1'b0),
+      .i_restore_done       (15'd0),
+      .o_record_release_valid(o_record_release_valid),
+      .o_record_release     (o_record_release),
+      .o_ctx_hold           (o_ctx_hold),
+      .i_ctx_parked         (8'd0)
   );
 
   always #(PERIOD / 2) i_clk = ~i_clk;
 
-  wire [37:0] valid = {
+  wire [48:0] valid = {
     o_admit_valid,
     o_cpl_valid,
     o_key_chk_valid,
@@ -165,14 +195,18 @@ module tb_gate;
     o_flush_valid,
     o_stat_charge_valid,
     o_stat_swapped,
-    o_dbg_seg_valid
+    o_dbg_seg_valid,
+    o_spill_req_valid,
+    o_restore_req_valid,
+    o_record_release_valid,
+    o_ctx_hold
   };
 
   gate_reset_check #(
       .UNIT      ("sched"),
       .QUIET_NAME("valid"),
-      .QUIET_W   (38),
-      .CONTROL_W (101)
+      .QUIET_W   (49),
+      .CONTROL_W (112)
   ) u_check (
       .i_clk    (i_clk),
       .o_rst_n  (i_rst_n),
