@@ -410,6 +410,8 @@ contexts of a split sign and connects the modules below by name.
      - key commands, and ``wdw_sched_bankless`` (jobs that run in the key store alone)
    * - ``wdw_sched_slices``
      - hand-over summaries, ring joins, statistics events, and ``wdw_sched_swap`` (slice timer, hand-over of segments and lane-cycle accounts)
+   * - ``wdw_sched_spill``
+     - spill decisions, hold flags, spill and restore requests, and the entries of spilled jobs
 
 Per-queue flags (deficit sign, eligibility, held and taken) are in flops, and
 every choice over the queues is a rotating priority encoder built as a
@@ -486,6 +488,30 @@ themselves are in register files, described below.
    * - ``o_flush_valid``, ``o_flush_slot``
      - fwd, rev, keys
      - the slot retires, drop its state
+   * - ``i_spill_enable``, ``i_spill_hold[3:0]``
+     - csr
+     - SPILL_CTRL.ENABLE and SPILL_HOLD
+   * - ``i_spill_key_ready``, ``i_spill_write_error``
+     - spill
+     - SPILL_STATUS.KEY_READY and WRITE_ERROR
+   * - ``i_record_free[7:0]``
+     - spill
+     - ``o_record_free`` of wdw_spill, records free and below RECORDS
+   * - ``o_spill_req_valid``, ``i_spill_req_ready``, ``o_spill_req``
+     - spill
+     - spill of a parked job (``spill_req_t``)
+   * - ``o_restore_req_valid``, ``i_restore_req_ready``, ``o_restore_req``
+     - spill
+     - restore of a spilled job into its new slots (``restore_req_t``)
+   * - ``i_spill_done_valid``, ``i_spill_done``, ``i_restore_done_valid``, ``i_restore_done``
+     - spill
+     - end of a spill or restore (``spill_done_t``, ``restore_done_t``)
+   * - ``o_record_release_valid``, ``o_record_release[2:0]``
+     - spill
+     - one cycle, the record of an aborted spilled job is free again
+   * - ``o_ctx_hold``, ``i_ctx_parked``, ``i_ctx_quiet``
+     - seq
+     - hold of the contexts of a job being spilled or restored, and the context state of the spill test
 
 Of each queue only head valid, ENABLE, the abort pulse and the completion
 space reach the unit in parallel, because the DRR unit and the slot records
@@ -671,14 +697,15 @@ reserved set, and a new job waits for its descriptor and context load before
 it can run, so the bounded wait does not depend on them.
 
 The slot records keep in flops only what the scheduler reads every cycle or
-at admission (state, queue, class, operation, segments, generation, key handle
-and flags). The descriptor fields, tenant and requester ID of each slot are in
-a store of three fakeregfile_64x64, written with the descriptor (or at the
-admission of a start-up setup) and read at a context start or a key command.
+at admission (state, queue, class, operation, segments, generation, key handle,
+job number and flags). The descriptor fields, tenant and requester ID of each
+job are in a store of three fakeregfile_64x64 addressed by job number,
+written with the descriptor (or at the admission of a start-up setup) and
+read at a context start, a key command or a spill request.
 A key command that would read in the cycle of a context start waits one
 cycle, and its tenant, requester ID and blob address come from the store in
 the cycle after the take. Index and cookie are in two more register files,
-read at retirement. The handle and tenant that a key check marked are kept
+also addressed by job number and read at retirement. The handle and tenant that a key check marked are kept
 for each queue in one register file and read when the mark is released.
 
 No write port of a register file in the unit is driven from an input port
@@ -786,6 +813,132 @@ generation number, and a DMA error on it stops the job. At retirement slot b
 is flushed and slot b + 4 one cycle later. A C4096 job on an RSA_CRT key runs
 in one context of slot b in the half class C2048. Admission, reservation,
 swaps, charging and aborts see only the job in slot b.
+
+Context spill
+~~~~~~~~~~~~~
+
+Every tenant job and start-up setup takes a job number (0 to 15) at its
+admission, the lowest free one, and keeps it until it retires, whether it is
+resident or spilled. A flop per number marks it used from the admission to
+the retirement, and a slot left by a spill does not free it. Each slot record
+holds the number of its job, and the descriptor and record stores are
+addressed by it, so a job that leaves its slot keeps its fields there. Eight
+slots and eight records bound the jobs in flight to 16, so a number is always
+free for an admission.
+
+A spilled job is kept in ``wdw_sched_spill`` in the entry of its record. The
+fields that admission, the queue flags and aborts read are in flops, and the
+rest in a register file (one fakeregfile_64x64, eight words used), which is
+read when the job is restored or retired from its record. Each queue also has
+a flag in flops that it holds a spilled job and the shape of the oldest one,
+which the DRR unit and admission read in place of the head's shape.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 16 50
+
+   * - Field
+     - Bits
+     - Kept in
+     - Contents
+   * - valid, abort
+     - 2
+     - flops
+     - the record holds a spilled job, and its queue was aborted
+   * - job, queue
+     - 10
+     - flops
+     - job number and queue
+   * - shape
+     - 2
+     - flops
+     - one segment, a pair or all four
+   * - order
+     - 8
+     - flops
+     - the entries whose spill ended earlier
+   * - class, operation, key type, key handle
+     - 18
+     - register file
+     - as in the slot record
+   * - key use, lock, split
+     - 3
+     - register file
+     - the key use and RSA_SIGN lock it keeps, and the two contexts of a split job
+
+A job is spillable at a slice expiry when its slot is in ``SLOT_RUN`` and
+started, it is not a start-up setup, it has run since its admission or
+restore and has seen at least SPILL_HOLD expiries since then, its queue has
+D <= 0, it is neither stopped nor has a fixed status, ``i_ctx_done`` and
+``i_ctx_last`` are low, ``i_ctx_quiet`` is high (of both contexts of a split
+job), ``i_slot_busy`` and the blinding-pair write-back of its slots are low,
+and it is not draining. A running job qualifies and leaves its segments. A
+draining one qualifies once it has drained.
+
+The test is made in the cycle in which the swaps of an expiry are decided.
+When SPILL_CTRL.ENABLE and KEY_READY are 1, WRITE_ERROR is 0, no spill is
+decided and not yet requested, the admission pointer holds a reservation,
+every slot that holds a cell of the reserved set is spillable, and at least
+as many records are free as there are such jobs, all of them are decided for
+a spill. From that cycle on they are neither ready nor eligible and give up
+any claim. A running one drains as at a swap and is counted in
+``o_stat_swapped``. Its run flag falls in the next cycle and ``o_ctx_hold``
+of its contexts rises in the same cycle. Jobs that are not running are held
+from the cycle after the decision.
+
+One spill is requested at a time, and the next job is picked only when the
+answer of the last one has come. The pick is the lowest slot whose contexts
+all show ``i_ctx_parked``. The unit reads the tenant and descriptor flags of
+the job from the descriptor store, where a context start and a key command go
+first, and offers ``o_spill_req`` with the lowest free record three cycles
+after the pick, if nothing else used the read port. A job whose context
+finishes, fails or is stopped before its request is offered drops its hold
+and carries on as if no spill had been decided. From the request on, a stop
+of the job reaches its contexts only once the transfer has ended.
+
+A spill done with ok moves the slot to ``SLOT_FINISH`` in the next cycle and
+creates the entry of the record. The slot then retires like a finished job
+but pushes no completion record and keeps its key use: ``o_ctx_retire`` of
+both contexts while the hold is still high, which zeroizes the banks, and
+``o_flush`` of both slots, which clears the operand entries of wdw_rev as
+its spill-port clear does, so ``i_ob_clear_valid`` is not used. The hold
+falls when the slot is free. A spill done without ok drops the hold, and
+the job is a standby job again.
+
+A queue with a spilled job is waiting with the shape of its oldest one, and
+it stays backlogged while it is disabled. A candidate of such a queue is
+restored instead of the queue's head: admission goes from ``ADM_IDLE`` to
+``ADM_READ``, which reads the job's entry, and takes the set in ``ADM_CHECK``
+unless another queue has reserved it meanwhile, the job no longer fits it,
+or a spill ends in that cycle. There is no key check, no
+descriptor and no ``o_admit_valid``, and the admission pointer and
+reservation move as at any admission. The slot record takes the job's fields
+from the entry, the next generation of its slot (and of the peer slot of a
+split job), and the hold, and the entry is freed. ``o_restore_req`` is
+registered in the next cycle and stays valid until taken, and no other
+restore is admitted meanwhile. A head admission whose queue gets a spilled
+job during its read step is dropped, so a spilled job comes before the head.
+
+A restore sends no ``o_job_start``. wdw_seq takes the job word with the
+saved context, rebased to the new slot and generation, and every other unit
+names a job by the slot and generation of its requests, which
+``o_slot_gen`` gives from the cycle after the take. A restore done with
+``ST_OK`` marks the contexts started and drops the hold in the next cycle,
+after which the job is a standby job. Any other status fixes that status
+(unless an abort fixed ABORTED first) and the slot retires from
+``SLOT_FINISH``, retiring the contexts that the restore loaded.
+
+An abort of a queue with spilled jobs clears its flag at once, so none of
+them is restored, and a scan of one entry a cycle marks them within eight
+cycles. Such a job retires through the retirement path in a cycle in which
+no slot retires: the completion record with ABORTED, the release of its key
+use and lock, and one cycle later ``o_record_release`` with its record, so
+that wdw_spill frees it.
+
+Neither spill nor restore cycles are charged, because the job holds no
+segment meanwhile, and they are not counted in ``o_stat_seg_busy``. With
+``i_spill_enable`` low and no job spilled, no decision is made, every flag of
+the unit is low and the scheduler behaves exactly as without it.
 
 wdw_keys
 --------
@@ -1426,7 +1579,10 @@ outstanding. ``o_ctx_parked`` reports exactly this state. A held context takes
 no step of its program, not even a jump, a bit fetch or a request that needs
 no engine, so its registers stay as they were saved until the slot is
 cleared. ``i_ctx_hold`` must never be high together with ``i_ctx_run`` of the
-slot. A spill raises the hold with the run flag already low, waits for
+slot. ``o_ctx_quiet`` reports the same state without the hold, the run flag
+and the drain (resident, unfinished, neither failed nor ended, no load,
+reverse-converter or key-store request outstanding), so the scheduler can
+tell at a slice expiry whether a job could be spilled. A spill raises the hold with the run flag already low, waits for
 ``o_ctx_parked``, saves the slot, reads its bank words and then clears the slot
 with ``i_ctx_retire`` while the hold is still high. A retirement of a held
 context need not wait for done, and it zeroizes the bank on every segment the
@@ -1461,6 +1617,9 @@ job. A save and a load may run at the same time on different slots.
    * - ``o_ctx_parked[s]``
      - spill
      - slot s may be saved
+   * - ``o_ctx_quiet[s]``
+     - sched
+     - slot s holds an unfinished job with nothing outstanding
    * - ``i_save_valid``, ``o_save_ready``, ``i_save_slot``
      - spill
      - save request for a parked slot

@@ -144,7 +144,8 @@ module wdw_sched
 
     // contexts held for a spill or restore
     output logic [SLOTS-1:0] o_ctx_hold,
-    input  logic [SLOTS-1:0] i_ctx_parked
+    input  logic [SLOTS-1:0] i_ctx_parked,
+    input  logic [SLOTS-1:0] i_ctx_quiet
 );
 
   localparam logic [SLOT_BITS-1:0] PEER_SLOT_BIT = SLOT_BITS'(SLOTS / 2);
@@ -202,8 +203,10 @@ module wdw_sched
   need_e        [    QUEUES-1:0]            spilled_need;
   spill_entry_t                             restore_entry;
   logic                                     restore_take;
+  logic                                     restore_read;
   logic                                     restore_fit;
   logic                                     restore_busy;
+  logic                                     restore_found;
   logic                                     spill_desc_read;
   logic         [ SLOT_BITS-1:0]            spill_desc_slot;
   logic                                     out_valid;
@@ -217,11 +220,11 @@ module wdw_sched
   logic                                     drop_valid;
   spill_entry_t                             drop;
   logic                                     drop_taken;
-  logic         [JOB_ENTRIES-1:0]           spilled_jobs;
   logic         [     SLOTS-1:0]            slot_fixed;
   logic                                     swap_now;
   logic                                     spill_desc_grant;
   logic         [     SLOTS-1:0]            slot_stop_raw;
+  logic         [     SLOTS-1:0]            slot_credit;
 
   // retirement and completion queue
   logic                                    retire_valid;
@@ -316,6 +319,19 @@ module wdw_sched
   // taken with the head, so an admission dropped with its head acquires nothing
   assign acquire_now  = admit_tenant && acquire_uses;
 
+  // a restore fills its slot record through the admission's fields
+  key_chk_req_t slot_head;
+
+  always_comb begin
+    slot_head = adm_head;
+    if (restore_take) begin
+      slot_head.op       = restore_entry.op;
+      slot_head.cls      = restore_entry.cls;
+      slot_head.key_type = restore_entry.key_type;
+      slot_head.handle   = restore_entry.key_handle;
+    end
+  end
+
   // bank cells
   logic [CELLS-1:0] cell_busy;
   logic [CELLS-1:0][RANK_W-1:0] cell_rank;
@@ -333,6 +349,7 @@ module wdw_sched
     for (int s = 0; s < SLOTS; s++) begin
       slot_cells[s] = CELLS'(mask_cells(slot_entry[s].seg_mask, s[0]));
       slot_queue[s] = QUEUE_BITS'(slot_entry[s].queue_id);
+      slot_credit[s] = positive[slot_queue[s]];
       if (slot_state[s] != SLOT_FREE) begin
         cell_busy |= slot_cells[s];
         for (int c = 0; c < CELLS; c++) begin
@@ -450,6 +467,7 @@ module wdw_sched
       .i_spilled       (spilled),
       .i_restore_fit   (restore_fit),
       .i_restore_busy  (restore_busy),
+      .o_restore_read  (restore_read),
       .o_restore_take  (restore_take),
       .i_sys_req_valid (i_sys_req_valid),
       .i_sys_req_cls   (i_sys_req_cls),
@@ -481,11 +499,18 @@ module wdw_sched
   );
 
   // A job keeps its number from admission to retirement, and a new job takes the lowest free one.
-  always_comb begin
-    job_used = spilled_jobs;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_state[s] != SLOT_FREE) job_used[slot_number[s]] = 1'b1;
+  // A slot left by a spill keeps the number with the spilled job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_used <= '0;
+    end else begin
+      if (retire_valid && !leaving[retire_slot]) job_used[slot_number[retire_slot]] <= 1'b0;
+      if (drop_taken) job_used[drop.job] <= 1'b0;
+      if (admit_tenant || o_sys_req_ready) job_used[new_job] <= 1'b1;
     end
+  end
+
+  always_comb begin
     new_job = '0;
     for (int j = JOB_ENTRIES - 1; j >= 0; j--) begin
       if (!job_used[j]) new_job = JOB_W'(j);
@@ -493,7 +518,7 @@ module wdw_sched
   end
 
   assign record_job = retire_valid ? slot_number[retire_slot] : drop.job;
-  assign restore_fit = restore_entry.need != NEED_NONE && need_mask(
+  assign restore_fit = restore_found && need_mask(
       restore_entry.need, SEG_W'(adm_slot_r >> 1), SEGS
   ) == NUM_SEGS'(adm_mask_r);
 
@@ -508,7 +533,7 @@ module wdw_sched
       .i_adm_queue      (adm_queue_r),
       .i_adm_slot       (adm_slot_r),
       .i_adm_mask       (adm_mask_r),
-      .i_adm_head       (adm_head),
+      .i_adm_head       (slot_head),
       .i_adm_rid        (adm_rid),
       .i_adm_uses_key   (acquire_uses),
       .i_new_job        (new_job),
@@ -702,10 +727,11 @@ module wdw_sched
       .i_ctx_last            (ctx_last),
       .i_slot_busy           (slot_busy),
       .i_ctx_parked          (i_ctx_parked),
+      .i_ctx_quiet           (i_ctx_quiet),
       .i_run                 (swap_run),
       .i_drain               (drain),
       .i_swap_now            (swap_now),
-      .i_positive            (positive),
+      .i_credit              (slot_credit),
       .i_res_cells           (res_cells),
       .i_queue_abort         (i_queue_abort),
       .i_admit               (admit_tenant),
@@ -714,10 +740,12 @@ module wdw_sched
       .o_spilled_need        (spilled_need),
       .i_restore_queue       (adm_queue_r),
       .o_restore_entry       (restore_entry),
+      .i_restore_read        (restore_read),
       .i_restore_take        (restore_take),
       .i_restore_slot        (adm_slot_r),
       .i_restore_mask        (adm_mask_r),
       .o_restore_busy        (restore_busy),
+      .o_restore_found       (restore_found),
       .o_desc_read           (spill_desc_read),
       .o_desc_slot           (spill_desc_slot),
       .i_desc_grant          (spill_desc_grant),
@@ -734,7 +762,6 @@ module wdw_sched
       .o_drop_valid          (drop_valid),
       .o_drop                (drop),
       .i_drop_taken          (drop_taken),
-      .o_jobs                (spilled_jobs),
       .o_spill_req_valid     (o_spill_req_valid),
       .i_spill_req_ready     (i_spill_req_ready),
       .o_spill_req           (o_spill_req),
@@ -768,7 +795,7 @@ module wdw_sched
       .i_spilling          (spilling),
       .i_cells             (slot_cells),
       .i_rank              (slot_rank),
-      .i_positive          (positive),
+      .i_credit            (slot_credit),
       .i_res_cells         (res_cells),
       .i_ctx_done          (ctx_done),
       .i_ctx_drained       (ctx_drained),
@@ -818,6 +845,14 @@ module wdw_sched
         cells_seen |= slot_cells[s];
       end
     end
+  end
+
+  // every job in a slot holds its number
+  for (genvar s = 0; s < SLOTS; s++) begin : g_number_checks
+    a_number_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_state[s] != SLOT_FREE && slot_state[s] != SLOT_RETIRE |-> job_used[slot_number[s]])
+    else $error("wdw_sched: slot %0d holds a job number marked free", s);
   end
 
   a_exclusive_banks :

@@ -37,6 +37,7 @@ module wdw_sched_admit
     input  logic [QUEUES-1:0] i_spilled,
     input  logic              i_restore_fit,
     input  logic              i_restore_busy,
+    output logic              o_restore_read,
     output logic              o_restore_take,
 
     // start-up key setups
@@ -188,7 +189,8 @@ module wdw_sched_admit
   assign head_here = i_head_valid[adm_queue_r] && !adm_lost_r && !set_reserved;
   assign o_admit_valid = take_r && head_here;
   // a restore is an admission without a head, check or descriptor
-  assign o_restore_take = adm_state_r == ADM_READ && adm_kind_r == KIND_RESTORE && !set_reserved
+  assign o_restore_read = adm_state_r == ADM_READ && adm_kind_r == KIND_RESTORE;
+  assign o_restore_take = adm_state_r == ADM_CHECK && adm_kind_r == KIND_RESTORE && !set_reserved
       && i_spilled[adm_queue_r] && i_restore_fit;
   assign marking = check_answered && adm_kind_r != KIND_UNMARK
       && (o_key_chk.op == OP_KEY_SETUP || o_key_chk.op == OP_KEY_DELETE)
@@ -271,7 +273,9 @@ module wdw_sched_admit
 
         // a head that fell or a set reserved meanwhile ends the admission before any check
         ADM_READ: begin
-          if (adm_kind_r == KIND_RESTORE || (adm_kind_r == KIND_ADMIT && i_spilled[adm_queue_r])) begin
+          if (adm_kind_r == KIND_RESTORE) begin
+            adm_state_r <= ADM_CHECK;
+          end else if (adm_kind_r == KIND_ADMIT && i_spilled[adm_queue_r]) begin
             adm_state_r <= ADM_SETTLE;
           end else if (!i_head_valid[adm_queue_r] || set_reserved) begin
             adm_state_r <= ADM_SETTLE;
@@ -286,6 +290,7 @@ module wdw_sched_admit
         end
 
         ADM_CHECK: begin
+          if (adm_kind_r == KIND_RESTORE) adm_state_r <= ADM_SETTLE;
           if (!i_head_valid[adm_queue_r] || set_reserved) adm_lost_r <= 1'b1;
           // committed key changes skip the check, their key is already marked
           if (i_key_chk_valid || (adm_kind_r == KIND_ADMIT && committed_r[adm_queue_r]

@@ -26,7 +26,8 @@ module wdw_sched_slices
     input logic        [ SLOTS-1:0]             i_spilling,
     input logic        [ SLOTS-1:0][ CELLS-1:0] i_cells,
     input logic        [ SLOTS-1:0][RANK_W-1:0] i_rank,
-    input logic        [QUEUES-1:0]             i_positive,
+    // D > 0 of the queue of each slot
+    input logic        [ SLOTS-1:0]             i_credit,
     input logic        [ CELLS-1:0]             i_res_cells,
 
     // contexts, the split sign's pair merged into its lead
@@ -84,7 +85,7 @@ module wdw_sched_slices
       o_resident[s] = i_state[s] == SLOT_RUN;
       o_live[s] = o_resident[s] && i_started[s] && !i_ctx_done[s];
       slot_sys[s] = i_job[s].sys;
-      slot_positive[s] = i_job[s].sys || i_positive[QUEUE_BITS'(i_job[s].queue_id)]
+      slot_positive[s] = i_job[s].sys || i_credit[s]
           || (i_cells[s] & i_res_cells) != '0;
       o_masks[s] = SEGS'(i_job[s].seg_mask);
     end

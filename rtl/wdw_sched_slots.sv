@@ -232,9 +232,9 @@ module wdw_sched_slots
       slot_split_r      <= '0;
       slot_number_r     <= '0;
     end else begin
-      // admission of a tenant job
-      if (i_admit) begin
-        slot_state_r[i_adm_slot]          <= SLOT_DESC;
+      // admission of a tenant job, or restore of a spilled one, whose context wdw_spill loads
+      if (i_admit || i_restore_take) begin
+        slot_state_r[i_adm_slot]          <= i_restore_take ? SLOT_RUN : SLOT_DESC;
         slot_gen_r[i_adm_slot]            <= slot_gen_r[i_adm_slot] + GEN_W'(1);
         slot_job_r[i_adm_slot]            <= '0;
         slot_job_r[i_adm_slot].gen        <= slot_gen_r[i_adm_slot] + GEN_W'(1);
@@ -244,16 +244,17 @@ module wdw_sched_slots
         slot_job_r[i_adm_slot].queue_id   <= QUEUE_W'(i_adm_queue);
         slot_job_r[i_adm_slot].key_handle <= i_adm_head.handle;
         slot_key_type_r[i_adm_slot]       <= i_adm_head.key_type;
-        slot_uses_key_r[i_adm_slot]       <= i_adm_uses_key;
+        slot_uses_key_r[i_adm_slot]       <= i_restore_take ? i_restore_entry.uses_key : i_adm_uses_key;
         slot_lock_r[i_adm_slot]           <= i_adm_head.op == OP_RSA_SIGN;
         slot_setup_r[i_adm_slot]          <= i_adm_head.op == OP_KEY_SETUP;
         slot_started_r[i_adm_slot]        <= 1'b0;
-        slot_stop_r[i_adm_slot]           <= 1'b0;
-        slot_fixed_r[i_adm_slot]          <= 1'b0;
-        slot_status_r[i_adm_slot]         <= ST_OK;
+        slot_start_pend_r[i_adm_slot]     <= 1'b0;
+        slot_stop_r[i_adm_slot]           <= i_restore_take && i_restore_abort;
+        slot_fixed_r[i_adm_slot]          <= i_restore_take && i_restore_abort;
+        slot_status_r[i_adm_slot]         <= i_restore_take && i_restore_abort ? ST_ABORTED : ST_OK;
         slot_end_ok_r[i_adm_slot]         <= 1'b0;
         slot_split_r[i_adm_slot]          <= adm_split;
-        slot_number_r[i_adm_slot]         <= i_new_job;
+        slot_number_r[i_adm_slot]         <= i_restore_take ? i_restore_entry.job : i_new_job;
 
         if (adm_split) begin
           slot_gen_r[i_adm_slot^PEER_SLOT_BIT] <= slot_gen_r[i_adm_slot^PEER_SLOT_BIT] + GEN_W'(1);
@@ -284,35 +285,6 @@ module wdw_sched_slots
         slot_end_ok_r[sys_slot]         <= 1'b0;
         slot_split_r[sys_slot]          <= 1'b0;
         slot_number_r[sys_slot]         <= i_new_job;
-      end
-
-      // restore of a spilled job, whose context wdw_spill loads
-      if (i_restore_take) begin
-        slot_state_r[i_adm_slot]          <= SLOT_RUN;
-        slot_gen_r[i_adm_slot]            <= slot_gen_r[i_adm_slot] + GEN_W'(1);
-        slot_job_r[i_adm_slot]            <= '0;
-        slot_job_r[i_adm_slot].gen        <= slot_gen_r[i_adm_slot] + GEN_W'(1);
-        slot_job_r[i_adm_slot].seg_mask   <= NUM_SEGS'(i_adm_mask);
-        slot_job_r[i_adm_slot].cls        <= i_restore_entry.cls;
-        slot_job_r[i_adm_slot].op         <= i_restore_entry.op;
-        slot_job_r[i_adm_slot].queue_id   <= i_restore_entry.queue_id;
-        slot_job_r[i_adm_slot].key_handle <= i_restore_entry.key_handle;
-        slot_key_type_r[i_adm_slot]       <= i_restore_entry.key_type;
-        slot_uses_key_r[i_adm_slot]       <= i_restore_entry.uses_key;
-        slot_lock_r[i_adm_slot]           <= i_restore_entry.lock;
-        slot_setup_r[i_adm_slot]          <= i_restore_entry.op == OP_KEY_SETUP;
-        slot_started_r[i_adm_slot]        <= 1'b0;
-        slot_start_pend_r[i_adm_slot]     <= 1'b0;
-        slot_stop_r[i_adm_slot]           <= i_restore_abort;
-        slot_fixed_r[i_adm_slot]          <= i_restore_abort;
-        slot_status_r[i_adm_slot]         <= i_restore_abort ? ST_ABORTED : ST_OK;
-        slot_end_ok_r[i_adm_slot]         <= 1'b0;
-        slot_split_r[i_adm_slot]          <= i_restore_entry.split;
-        slot_number_r[i_adm_slot]         <= i_restore_entry.job;
-        if (i_restore_entry.split) begin
-          slot_gen_r[i_adm_slot^PEER_SLOT_BIT] <= slot_gen_r[i_adm_slot^PEER_SLOT_BIT] + GEN_W'(1);
-          slot_started_r[i_adm_slot^PEER_SLOT_BIT] <= 1'b0;
-        end
       end
 
       // A spilled job leaves its slot like a finished one. A restore that fails ends the job with

@@ -70,6 +70,7 @@ module wdw_seq
     // context save and load
     input  logic [NUM_SLOTS-1:0] i_ctx_hold,
     output logic [NUM_SLOTS-1:0] o_ctx_parked,
+    output logic [NUM_SLOTS-1:0] o_ctx_quiet,
     input  logic                 i_save_valid,
     output logic                 o_save_ready,
     input  logic [   SLOT_W-1:0] i_save_slot,
@@ -129,6 +130,7 @@ module wdw_seq
 
   logic                      [                  NUM_SLOTS-1:0]                hold;
   logic                      [                  NUM_SLOTS-1:0]                parked;
+  logic                      [                  NUM_SLOTS-1:0]                quiet;
   logic                      [                  NUM_SLOTS-1:0]                loading;
   wdw_prog_pkg::ctx_regs_t   [                  NUM_SLOTS-1:0]                ctx_regs;
   wdw_prog_pkg::bits_regs_t  [                  NUM_SLOTS-1:0]                buffer_regs;
@@ -245,6 +247,7 @@ module wdw_seq
         .o_bank_port_free  (core_port_free[seg]),
         .i_hold            (hold[BASE+:NUM_BANKS]),
         .o_parked          (parked[BASE+:NUM_BANKS]),
+        .o_quiet           (quiet[BASE+:NUM_BANKS]),
         .o_regs            (ctx_regs[BASE+:NUM_BANKS]),
         .o_buffer_regs     (buffer_regs[BASE+:NUM_BANKS]),
         .o_parked_op       (parked_op[BASE+:NUM_BANKS]),
@@ -297,6 +300,7 @@ module wdw_seq
   );
 
   assign o_ctx_parked = parked & ~loading;
+  assign o_ctx_quiet  = quiet & ~loading;
 
   // request ports
   wdw_seq_arb #(

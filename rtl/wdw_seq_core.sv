@@ -58,6 +58,7 @@ module wdw_seq_core
     // context save and load, one entry per bank
     input  logic        [    NUM_BANKS-1:0]       i_hold,
     output logic        [    NUM_BANKS-1:0]       o_parked,
+    output logic        [    NUM_BANKS-1:0]       o_quiet,
     output ctx_regs_t   [    NUM_BANKS-1:0]       o_regs,
     output bits_regs_t  [    NUM_BANKS-1:0]       o_buffer_regs,
     output ctx_parked_t [    NUM_BANKS-1:0]       o_parked_op,
@@ -177,6 +178,7 @@ module wdw_seq_core
         .i_bits_last       (i_bits_last[bank]),
         .i_hold            (i_hold[bank]),
         .o_parked          (o_parked[bank]),
+        .o_quiet           (o_quiet[bank]),
         .o_regs            (o_regs[bank]),
         .o_buffer_regs     (o_buffer_regs[bank]),
         .i_load            (i_load[bank]),

@@ -73,6 +73,7 @@ module wdw_seq_ctx
     // context save and load
     input  logic                           i_hold,
     output logic                           o_parked,
+    output logic                           o_quiet,
     output ctx_regs_t                      o_regs,
     output bits_regs_t                     o_buffer_regs,
     input  logic                           i_load,
@@ -749,6 +750,7 @@ module wdw_seq_ctx
   // a job that can be saved: held, drained and with nothing outstanding
   assign o_parked = resident_r && !done_r && !ended_r && !failed_r && !i_stop && i_hold && !i_run
       && i_drained && !outstanding;
+  assign o_quiet = resident_r && !done_r && !ended_r && !failed_r && !outstanding;
 
   always_comb begin
     o_regs                    = '0;

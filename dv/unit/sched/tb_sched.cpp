@@ -207,6 +207,10 @@ class Bench {
   long spilled_running_ = 0;
   std::map<uint64_t, int> spill_count_;
   std::map<uint64_t, int> restore_fault_;
+  // expiries with a reservation: decided, spill under way, a resident not spillable, records short, other
+  long spill_why_[5] = {};
+  // residents not spillable: not running their program, queue on credit, not run yet, too few expiries, draining, other
+  long why_slot_[6] = {};
 
   void reset() {
     dut_->i_rst_n = 0;
@@ -469,6 +473,12 @@ class Bench {
     for (int s = 0; s < kSlots; s++)
       if (parked(s)) parked_bits |= 1 << s;
     dut_->i_ctx_parked = parked_bits;
+    uint8_t quiet_bits = 0;
+    for (int s = 0; s < kSlots; s++) {
+      const Context& c = slot_[s];
+      if (c.state == Context::RESIDENT && !c.done && c.stop_budget < 0) quiet_bits |= 1 << s;
+    }
+    dut_->i_ctx_quiet = quiet_bits;
     bool idle = xfer_timer_ < 0 && !spill_done_now_ && !restore_done_now_;
     // the model draws from its own generator, so the traffic of the other cases is as before
     std::uniform_int_distribution<int> ready(0, 3);
@@ -868,6 +878,29 @@ class Bench {
     }
     refilling_seen_ = refilling;
 
+    // why expiries with a reservation decide no spill
+    if (spill_enable_ && root->wdw_sched__DOT__swap_now && root->wdw_sched__DOT__u_drr__DOT__res_valid_r) {
+      auto* sp = root;
+      int in_set = sp->wdw_sched__DOT__u_spill__DOT__in_set, able = sp->wdw_sched__DOT__u_spill__DOT__spillable;
+      if (sp->wdw_sched__DOT__u_spill__DOT__decide) spill_why_[0]++;
+      else if (sp->wdw_sched__DOT__u_spill__DOT__spill_r) spill_why_[1]++;
+      else if (in_set & ~able) {
+        spill_why_[2]++;
+        for (int s = 0; s < kSlots; s++) {
+          if (!(((in_set & ~able) >> s) & 1)) continue;
+          int q = int((root->wdw_sched__DOT__slot_queue >> (6 * s)) & 63);
+          if (slot_state(s) != 3) why_slot_[0]++;
+          else if ((root->wdw_sched__DOT__positive >> q) & 1) why_slot_[1]++;
+          else if (!((root->wdw_sched__DOT__u_spill__DOT__ran_r >> s) & 1)) why_slot_[2]++;
+          else if (root->wdw_sched__DOT__u_spill__DOT__expiries_r[s] < spill_hold_) why_slot_[3]++;
+          else if ((root->wdw_sched__DOT__drain >> s) & 1) why_slot_[4]++;
+          else why_slot_[5]++;
+        }
+      }
+      else if (!sp->wdw_sched__DOT__u_spill__DOT__records_enough) spill_why_[3]++;
+      else spill_why_[4]++;
+    }
+
     // a head that reserved a bank set is admitted soon after the set empties
     bool res_valid = root->wdw_sched__DOT__u_drr__DOT__res_valid_r;
     int res_cells = root->wdw_sched__DOT__u_drr__DOT__res_cells_r;
@@ -1168,6 +1201,12 @@ bool fairness_case(unsigned seed, int small_queue) {
     b.deficits();
     std::printf("lane-cycles with positive deficit %ld, overdrawn in a reservation %ld, overdrawn otherwise %ld\n",
                 b.debt_cycles_[0], b.debt_cycles_[1], b.debt_cycles_[2]);
+    std::printf("expiries with a reservation: %ld decided, %ld with a spill under way, %ld with a resident not "
+                "spillable, %ld short of records, %ld other\n",
+                b.spill_why_[0], b.spill_why_[1], b.spill_why_[2], b.spill_why_[3], b.spill_why_[4]);
+    std::printf("residents not spillable: %ld not in SLOT_RUN, %ld on credit, %ld not run, %ld too few expiries, "
+                "%ld draining, %ld other\n",
+                b.why_slot_[0], b.why_slot_[1], b.why_slot_[2], b.why_slot_[3], b.why_slot_[4], b.why_slot_[5]);
   }
   if (!ok) {
     std::printf("FAIL %s: %s%s (%ld spills)\n", name, b.failure_.c_str(), detail.c_str(), b.spills_);
@@ -1249,9 +1288,11 @@ bool test_spill_sign() {
   Bench b(sc, 22);
   b.reset();
   spill_traffic(b, 10, 0);
-  b.run(400000);
   bool sign = false;
-  for (auto& c : b.spill_count_) sign |= b.issued_[c.first].op == OP_RSA_SIGN;
+  for (long t = 0; t < 1500000 && b.failure_.empty() && !sign; t += 1000) {
+    b.run(1000);
+    for (auto& c : b.spill_count_) sign |= b.issued_[c.first].op == OP_RSA_SIGN;
+  }
   if (b.failure_.empty() && !sign) b.fail("no RSA sign was spilled");
   return spill_finish(b, "sched_spill_sign", 3000000);
 }

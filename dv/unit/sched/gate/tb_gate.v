@@ -176,7 +176,8 @@ module tb_gate;
       .o_record_release_valid(o_record_release_valid),
       .o_record_release     (o_record_release),
       .o_ctx_hold           (o_ctx_hold),
-      .i_ctx_parked         (8'd0)
+      .i_ctx_parked         (8'd0),
+      .i_ctx_quiet          (8'd0)
   );
 
   always #(PERIOD / 2) i_clk = ~i_clk;
