@@ -23,9 +23,11 @@ module wdw_sched_slices
     input logic        [ SLOTS-1:0]             i_started,
     input logic        [ SLOTS-1:0]             i_stop,
     input logic        [ SLOTS-1:0]             i_split,
+    input logic        [ SLOTS-1:0]             i_spilling,
     input logic        [ SLOTS-1:0][ CELLS-1:0] i_cells,
     input logic        [ SLOTS-1:0][RANK_W-1:0] i_rank,
-    input logic        [QUEUES-1:0]             i_positive,
+    // D > 0 of the queue of each slot
+    input logic        [ SLOTS-1:0]             i_credit,
     input logic        [ CELLS-1:0]             i_res_cells,
 
     // contexts, the split sign's pair merged into its lead
@@ -42,6 +44,7 @@ module wdw_sched_slices
     output logic [SLOTS-1:0]           o_drain,
     output logic [SLOTS-1:0]           o_holding,
     output logic                       o_expiry,
+    output logic                       o_swap_now,
     output logic [SLOTS-1:0]           o_eligible,
 
     // lane-cycle charges
@@ -82,7 +85,7 @@ module wdw_sched_slices
       o_resident[s] = i_state[s] == SLOT_RUN;
       o_live[s] = o_resident[s] && i_started[s] && !i_ctx_done[s];
       slot_sys[s] = i_job[s].sys;
-      slot_positive[s] = i_job[s].sys || i_positive[QUEUE_BITS'(i_job[s].queue_id)]
+      slot_positive[s] = i_job[s].sys || i_credit[s]
           || (i_cells[s] & i_res_cells) != '0;
       o_masks[s] = SEGS'(i_job[s].seg_mask);
     end
@@ -101,6 +104,7 @@ module wdw_sched_slices
       .i_live         (o_live),
       .i_stop         (i_stop),
       .i_sys          (slot_sys),
+      .i_spilling     (i_spilling),
       .i_positive     (slot_positive),
       .i_rank         (i_rank),
       .i_seg_mask     (o_masks),
@@ -112,6 +116,7 @@ module wdw_sched_slices
       .o_drain        (o_drain),
       .o_holding      (o_holding),
       .o_expiry       (o_expiry),
+      .o_swap_now     (o_swap_now),
       .o_charge_valid (o_charge_valid),
       .i_charge_ready (i_charge_ready),
       .i_charge_idle  (i_charge_idle),
