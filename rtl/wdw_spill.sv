@@ -27,6 +27,8 @@ module wdw_spill
     output spill_done_t                       o_spill_done,
     output logic                              o_restore_done_valid,
     output restore_done_t                     o_restore_done,
+    input  logic                              i_record_release_valid,
+    input  logic          [SPILL_RECORD_W-1:0] i_record_release,
 
     // key draw
     input  logic        i_scrubbing,
@@ -216,6 +218,8 @@ module wdw_spill
       .i_write_error   (write_error),
       .i_restore_valid (restore_valid),
       .i_restore_record(restore_record),
+      .i_release_valid (i_record_release_valid),
+      .i_release_record(i_record_release),
       .i_free_valid    (free_valid),
       .i_free_ok       (free_ok),
       .i_integrity     (integrity),

@@ -25,6 +25,8 @@ module wdw_spill_table
     // restore events
     input logic                      i_restore_valid,
     input logic [SPILL_RECORD_W-1:0] i_restore_record,
+    input logic                      i_release_valid,
+    input logic [SPILL_RECORD_W-1:0] i_release_record,
     input logic                      i_free_valid,
     input logic                      i_free_ok,
     input logic                      i_integrity,
@@ -92,6 +94,9 @@ module wdw_spill_table
       if (i_free_valid) begin
         record_r[i_read_record] <= '0;
       end
+      if (i_release_valid) begin
+        record_r[i_release_record] <= '0;
+      end
     end
   end
 
@@ -155,6 +160,11 @@ module wdw_spill_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_held_valid || i_abandon_valid |-> record_r[i_read_record].state == SP_SPILL)
   else $error("wdw_spill_table: spill ended on a record that is not being written");
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> record_r[i_release_record].state == SP_HELD)
+  else $error("wdw_spill_table: release of record %0d, which holds no spilled job", i_release_record);
 
   a_free_restoring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -138,6 +138,8 @@ module wdw_top
   spill_done_t                              spill_done;
   logic                                     restore_done_valid;
   restore_done_t                            restore_done;
+  logic                                     record_release_valid;
+  logic         [SPILL_RECORD_W-1:0]        record_release;
   logic                                     spill_wr_req_valid;
   logic                                     spill_wr_req_ready;
   dma_spill_req_t                           spill_wr_req;
@@ -600,22 +602,28 @@ module wdw_top
       .o_dbg_seg_valid      (o_dbg_seg_valid),
       .o_dbg_seg_queue      (o_dbg_seg_queue),
       .i_pair_busy          (pair_busy),
-      .i_pair_slot          (pair_slot)
+      .i_pair_slot          (pair_slot),
+      .i_spill_enable       (spill_cfg.enable),
+      .i_spill_hold         (spill_cfg.hold),
+      .i_spill_key_ready    (spill_status.key_ready),
+      .i_spill_write_error  (spill_status.write_error),
+      .i_record_free        (record_free),
+      .o_spill_req_valid    (spill_req_valid),
+      .i_spill_req_ready    (spill_req_ready),
+      .o_spill_req          (spill_req),
+      .o_restore_req_valid  (restore_req_valid),
+      .i_restore_req_ready  (restore_req_ready),
+      .o_restore_req        (restore_req),
+      .i_spill_done_valid   (spill_done_valid),
+      .i_spill_done         (spill_done),
+      .i_restore_done_valid (restore_done_valid),
+      .i_restore_done       (restore_done),
+      .o_record_release_valid(record_release_valid),
+      .o_record_release     (record_release),
+      .o_ctx_hold           (ctx_hold),
+      .i_ctx_parked         (ctx_parked),
+      .i_ctx_quiet          (ctx_quiet)
   );
-
-  // the scheduler makes no spill decision yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic spill_stage_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign spill_stage_unused = ^{record_free, spill_req_ready, restore_req_ready, spill_done_valid, spill_done,
-                                restore_done_valid, restore_done, ctx_parked, spill_cfg.hold, spill_status};
-  assign spill_req_valid = 1'b0;
-  assign spill_req = '0;
-  assign restore_req_valid = 1'b0;
-  assign restore_req = '0;
-  assign ctx_hold = '0;
-  assign ob_clear_valid = 1'b0;
-  assign ob_clear_slot = '0;
 
   wdw_keys #(
       .WDW_HAS_X25519(WDW_HAS_X25519)
@@ -676,6 +684,7 @@ module wdw_top
   // context save and load
   logic [NUM_SLOTS-1:0] ctx_hold;
   logic [NUM_SLOTS-1:0] ctx_parked;
+  logic [NUM_SLOTS-1:0] ctx_quiet;
   logic                 save_valid;
   logic                 save_ready;
   logic [   SLOT_W-1:0] save_slot;
@@ -747,6 +756,7 @@ module wdw_top
       .o_ring_ctl       (ring_ctl),
       .i_ctx_hold       (ctx_hold),
       .o_ctx_parked     (ctx_parked),
+      .o_ctx_quiet      (ctx_quiet),
       .i_save_valid     (save_valid),
       .o_save_ready     (save_ready),
       .i_save_slot      (save_slot),
@@ -821,8 +831,6 @@ module wdw_top
   logic [                 DATA_W-1:0] ob_beat_data;
   logic [   wdw_rev_pkg::OB_WORD_W:0] ob_beat_words;
   logic                               ob_beat_fresh;
-  logic                               ob_clear_valid;
-  logic [                 SLOT_W-1:0] ob_clear_slot;
   logic                               ob_load_valid;
   logic                               ob_load_ready;
   logic [                 SLOT_W-1:0] ob_load_slot;
@@ -880,8 +888,9 @@ module wdw_top
       .o_ob_beat_data  (ob_beat_data),
       .o_ob_beat_words (ob_beat_words),
       .o_ob_beat_fresh (ob_beat_fresh),
-      .i_ob_clear_valid(ob_clear_valid),
-      .i_ob_clear_slot (ob_clear_slot),
+      // the scheduler's flush of a spilled slot clears its operand entry
+      .i_ob_clear_valid(1'b0),
+      .i_ob_clear_slot ('0),
       .i_ob_load_valid (ob_load_valid),
       .o_ob_load_ready (ob_load_ready),
       .i_ob_load_slot  (ob_load_slot),
@@ -912,6 +921,8 @@ module wdw_top
       .o_spill_done        (spill_done),
       .o_restore_done_valid(restore_done_valid),
       .o_restore_done      (restore_done),
+      .i_record_release_valid(record_release_valid),
+      .i_record_release    (record_release),
       .i_scrubbing         (scrubbing),
       .i_ent_valid         (spill_ent_valid),
       .i_ent_data          (i_ent_data),
