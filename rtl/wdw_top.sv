@@ -220,6 +220,27 @@ module wdw_top
   logic                                     pair_busy;
   logic         [    SLOT_W-1:0]            pair_slot;
 
+  // context save and load
+  logic [NUM_SLOTS-1:0] ctx_hold;
+  logic [NUM_SLOTS-1:0] ctx_parked;
+  logic [NUM_SLOTS-1:0] ctx_quiet;
+  logic                 save_valid;
+  logic                 save_ready;
+  logic [   SLOT_W-1:0] save_slot;
+  logic                 saved_valid;
+  logic                 saved_ready;
+  logic [   SLOT_W-1:0] saved_slot;
+  logic                 saved_last;
+  logic [   DATA_W-1:0] saved_word;
+  logic                 load_valid;
+  logic                 load_ready;
+  logic [   SLOT_W-1:0] load_slot;
+  logic [    GEN_W-1:0] load_gen;
+  logic [   DATA_W-1:0] load_word;
+  logic                 spill_xfer_valid;
+  logic                 spill_xfer_ready;
+  xfer_req_t            spill_xfer;
+
   // sequencers and converters
   logic                                     ld_valid;
   logic                                     ld_ready;
@@ -681,26 +702,6 @@ module wdw_top
       .o_pair_slot          (pair_slot)
   );
 
-  // context save and load
-  logic [NUM_SLOTS-1:0] ctx_hold;
-  logic [NUM_SLOTS-1:0] ctx_parked;
-  logic [NUM_SLOTS-1:0] ctx_quiet;
-  logic                 save_valid;
-  logic                 save_ready;
-  logic [   SLOT_W-1:0] save_slot;
-  logic                 saved_valid;
-  logic                 saved_ready;
-  logic [   SLOT_W-1:0] saved_slot;
-  logic                 saved_last;
-  logic [   DATA_W-1:0] saved_word;
-  logic                 load_valid;
-  logic                 load_ready;
-  logic [   SLOT_W-1:0] load_slot;
-  logic [    GEN_W-1:0] load_gen;
-  logic [   DATA_W-1:0] load_word;
-  logic                 spill_xfer_valid;
-  logic                 spill_xfer_ready;
-  xfer_req_t            spill_xfer;
 
   wdw_seq #(
       .WDW_HAS_4096  (WDW_HAS_4096),
