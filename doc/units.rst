@@ -724,40 +724,50 @@ The completion buffer keeps the queue and the rest of each record in a
 register file (two fakeregfile_64x64), and its order entries hold the queue
 and the store index.
 
-The scheduler is synthesized on its own by make synth-sched. Before is the
-unit of commit c519f84, with every head summary and the configuration of all
-queues as ports, and after is the unit as described here (commit 10b2432).
-The cells of each module have not been counted since the split.
+The scheduler is synthesized on its own by make synth-sched. The first
+column is the unit of commit c519f84, with every head summary and the
+configuration of all queues as ports, the second the unit with narrowed
+ports (commit 10b2432), and the third the unit with context spill as
+described here (commit 78014c0). The cells of each module have not been counted
+since the split.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - make synth-sched
-     - Before
-     - After
+     - c519f84
+     - 10b2432
+     - With context spill
    * - ports (bits)
      - 16,123
      - 1,404
+     - 1,560
    * - cells
      - 57,467
      - 55,574
+     - 62,614
    * - RAM macros
      - 16
      - 16
+     - 17
    * - cell area
      - 10,403 um2
      - 10,553 um2
+     - 11,613 um2
    * - worst setup slack at 320 MHz
      - +571 ps
      - +964 ps
+     - +252 ps
 
-The unit is below the 60,000 cells that one layout run can route on the
-build machine, and its layout configuration sizes the core for its cells at
-40 % utilization. It has not been laid out since its ports were narrowed.
+With context spill the unit is above the 60,000 cells that one layout run can
+route on the build machine (see the known-issues list). Its layout
+configuration sizes the core for its cells at 40 % utilization. It has not
+been laid out since its ports were narrowed.
 Its gate-level testbench (make gate-sched) starts the synthesized netlist
-from X with every input idle, and passed: no valid rises in reset and every
-control output is known in the 64 cycles after it.
+from X with every input idle, spilling disabled, and passed on commit
+78014c0: no valid rises in reset and every control output is known in the 64
+cycles after it.
 
 Measured by dv/unit/sched (make test) with models of
 fetch, the key store, the sequencers and the DMA: one-segment traffic, mixed
@@ -876,8 +886,9 @@ and it is not draining. A running job qualifies and leaves its segments. A
 draining one qualifies once it has drained.
 
 The test is made in the cycle in which the swaps of an expiry are decided.
-When SPILL_CTRL.ENABLE and KEY_READY are 1, WRITE_ERROR is 0, no spill is
-decided and not yet requested, the admission pointer holds a reservation,
+When SPILL_CTRL.ENABLE and KEY_READY are 1, WRITE_ERROR is 0, no job of an
+earlier decision still waits for its spill to end, the admission pointer
+holds a reservation,
 every slot that holds a cell of the reserved set is spillable, and at least
 as many records are free as there are such jobs, all of them are decided for
 a spill. From that cycle on they are neither ready nor eligible and give up
@@ -900,8 +911,8 @@ A spill done with ok moves the slot to ``SLOT_FINISH`` in the next cycle and
 creates the entry of the record. The slot then retires like a finished job
 but pushes no completion record and keeps its key use: ``o_ctx_retire`` of
 both contexts while the hold is still high, which zeroizes the banks, and
-``o_flush`` of both slots, which clears the operand entries of wdw_rev as
-its spill-port clear does, so ``i_ob_clear_valid`` is not used. The hold
+``o_flush_valid`` for both slots, which clears the operand entries of
+wdw_rev as its spill-port clear does, so ``i_ob_clear_valid`` is not used. The hold
 falls when the slot is free. A spill done without ok drops the hold, and
 the job is a standby job again.
 
@@ -939,6 +950,129 @@ Neither spill nor restore cycles are charged, because the job holds no
 segment meanwhile, and they are not counted in ``o_stat_seg_busy``. With
 ``i_spill_enable`` low and no job spilled, no decision is made, every flag of
 the unit is low and the scheduler behaves exactly as without it.
+
+Measured by dv/unit/sched (make test) on commit 78014c0, with a model of
+wdw_spill that runs one transfer at a time, answers after 100 cycles plus one
+cycle per 16 bytes of the record (8 bytes for a job on one segment), and
+injects write errors, read errors and tag mismatches when a case asks for
+them. Every case that existed before gives the same cycle counts and figures
+as on commit ed0af4b. The spill cases run in a second build of the testbench
+without the property bind of ``formal/wdw_sched_props.sv``, whose model of a
+slot knows no restore (see the known-issues list). The model checks that a
+spill names the parked contexts of one job with its segments and identity,
+that the job has run since its start or restore, that a restore goes into
+free slots of the same shape, that no context runs while its restore is under
+way, that hold and run never meet, and every completion status.
+``a_exclusive_banks``, ``a_bounded_wait``, ``a_admission_progress``,
+``a_hold_not_run``, ``a_transfer_not_running``, ``a_spilled_flags`` and
+``a_number_held`` run in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Case
+     - Stimulus and check
+     - Spills
+     - Restores
+   * - sched_spill_basic
+     - weights 1:1:2:4, C2048 exponentiations on queues 0 to 2 and C256 or C2048 on queue 3. Every result as without spilling, and a job spilled twice
+     - 53
+     - 53
+   * - sched_spill_sign
+     - the same with C2048 RSA signs on queue 0, one spilled as two sections
+     - 45
+     - 45
+   * - sched_spill_faults
+     - one write error (the job ends OK, and no spill starts in the 30,000 cycles until WRITE_ERROR is cleared), one read error (DMA_READ) and one tag mismatch (CONTEXT_INVALID)
+     - 55, 1 failed
+     - 54, 2 failed
+   * - sched_spill_abort
+     - aborts of two queues with a spilled job and of two with a spill or restore under way. The spilled jobs end ABORTED and release their records
+     - 57
+     - 53
+   * - sched_spill_disabled
+     - queue 0 disabled while one of its jobs is spilled, which is restored and ends
+     - 23
+     - 23
+   * - sched_spill_quota
+     - QUOTA 1 on queue 0, whose spilled job is restored
+     - 33
+     - 33
+   * - sched_spill_lone_job
+     - a lone job at two start phases with spilling enabled, never spilled and as long as without it
+     - 0
+     - 0
+
+dv/unit/sched_fairness runs the fairness mix with SPILL_HOLD 1 and eight
+records (``SCHED_SPILL=0`` runs it without spilling). Seeds 4 and 5 give one
+weight-1 queue 256-bit jobs only. On commit 78014c0 seeds 1, 4, 5 and 7 miss
+the 5 % bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Queue 0 (1/8)
+     - Queue 1 (1/8)
+     - Queue 2 (2/8)
+     - Queue 3 (4/8)
+     - Spills
+   * - 1
+     - 0.1173
+     - 0.1156
+     - 0.2588
+     - 0.5083
+     - 105
+   * - 2
+     - 0.1205
+     - 0.1218
+     - 0.2538
+     - 0.5039
+     - 108
+   * - 3
+     - 0.1307
+     - 0.1255
+     - 0.2464
+     - 0.4975
+     - 112
+   * - 4
+     - 0.1252
+     - 0.1331
+     - 0.2504
+     - 0.4913
+     - 160
+   * - 5
+     - 0.1289
+     - 0.1136
+     - 0.2620
+     - 0.4955
+     - 137
+   * - 6
+     - 0.1288
+     - 0.1209
+     - 0.2513
+     - 0.4990
+     - 106
+   * - 7
+     - 0.1259
+     - 0.1125
+     - 0.2529
+     - 0.5087
+     - 108
+   * - 8
+     - 0.1203
+     - 0.1217
+     - 0.2501
+     - 0.5079
+     - 97
+
+On seed 1, 351 of the 537 expiries with a reservation found a resident of the
+reserved set that was not spillable, 358 times because its queue had credit,
+because the reservation takes the set of the least overdrawn resident queue.
+Overdrawn jobs of a reserved set ran 10 % of all lane-cycles (48 % without
+spilling), and overdrawn jobs outside it 45 % (11 % without), mostly on the
+segments of a set whose job is being spilled.
 
 wdw_keys
 --------
