@@ -964,8 +964,10 @@ that the job has run since its start or restore, that a restore goes into
 free slots of the same shape, that no context runs while its restore is under
 way, that hold and run never meet, and every completion status.
 ``a_exclusive_banks``, ``a_bounded_wait``, ``a_admission_progress``,
-``a_hold_not_run``, ``a_transfer_not_running``, ``a_spilled_flags`` and
-``a_number_held`` run in every case.
+``a_hold_not_run``, ``a_transfer_not_running``, ``a_spilled_flags``,
+``a_number_held``, ``a_spill_banks_owned`` and ``a_restore_banks_owned`` (the
+banks a transfer names are those of the held slot record of its job, which
+no other record covers) run in every case.
 
 .. list-table::
    :header-rows: 1

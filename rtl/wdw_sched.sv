@@ -847,6 +847,34 @@ module wdw_sched
     end
   end
 
+  // A bank copied out or in belongs to the job named by the transfer alone. Its slot record is
+  // held in SLOT_RUN with the same cells, and no other record covers them.
+  logic [CELLS-1:0] spill_cells;
+  logic [CELLS-1:0] restore_cells;
+  logic [SLOT_BITS-1:0] spill_slot;
+  logic [SLOT_BITS-1:0] restore_slot;
+
+  assign spill_slot = SLOT_BITS'(o_spill_req.sec[0].slot);
+  assign restore_slot = SLOT_BITS'(o_restore_req.sec[0].slot);
+  assign spill_cells = CELLS'(mask_cells(o_spill_req.sec[0].seg_mask | o_spill_req.sec[1].seg_mask,
+                                         spill_slot[0]));
+  assign restore_cells = CELLS'(mask_cells(
+      o_restore_req.sec[0].seg_mask | o_restore_req.sec[1].seg_mask, restore_slot[0]
+  ));
+
+  a_spill_banks_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spill_req_valid |->
+      slot_state[spill_slot] == SLOT_RUN && spill_cells == slot_cells[spill_slot]
+      && slot_number[spill_slot] == o_spill_req.job && (o_ctx_hold[spill_slot] && !o_ctx_run[spill_slot]))
+  else $error("wdw_sched: spill of banks that its job does not hold");
+
+  a_restore_banks_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_req_valid |->
+      slot_state[restore_slot] == SLOT_RUN && restore_cells == slot_cells[restore_slot]
+      && slot_number[restore_slot] == o_restore_req.job && o_ctx_hold[restore_slot]
+      && !o_ctx_run[restore_slot])
+  else $error("wdw_sched: restore into banks that its job does not hold");
+
   // every job in a slot holds its number
   for (genvar s = 0; s < SLOTS; s++) begin : g_number_checks
     a_number_held :
