@@ -1016,6 +1016,22 @@ module wdw_top
   );
 
 `ifndef SYNTHESIS
+  // a restore starts a job's contexts without a job start, with the tenant and shape of its spill
+  logic [JOB_ENTRIES-1:0][TENANT_W-1:0] job_tenant_r;
+  logic [JOB_ENTRIES-1:0]               job_split_r;
+  logic                                 restore_take;
+  logic [1:0]                           restore_section;
+
+  assign restore_take = restore_req_valid && restore_req_ready;
+  assign restore_section = {job_split_r[restore_req.job], 1'b1};
+
+  always_ff @(posedge i_clk) begin
+    if (spill_req_valid && spill_req_ready) begin
+      job_tenant_r[spill_req.job] <= spill_req.ident.tenant;
+      job_split_r[spill_req.job]  <= spill_req.split;
+    end
+  end
+
   // a job finds its bank zeroized when the bank last served another tenant
   logic [NUM_LANES-1:0][NUM_BANKS-1:0] bank_clean;
   logic [NUM_SEGS-1:0][NUM_BANKS-1:0][TENANT_W-1:0] bank_tenant_r;
@@ -1029,11 +1045,17 @@ module wdw_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_used_r <= '0;
-    end else if (job_start_valid) begin
+    end else begin
       for (int seg = 0; seg < NUM_SEGS; seg++) begin
-        if (job_start.seg_mask[seg]) begin
+        if (job_start_valid && job_start.seg_mask[seg]) begin
           bank_used_r[seg][job_start.slot[0]]   <= 1'b1;
           bank_tenant_r[seg][job_start.slot[0]] <= job_start.tenant;
+        end
+        for (int section = 0; section < 2; section++) begin
+          if (restore_take && restore_section[section] && restore_req.sec[section].seg_mask[seg]) begin
+            bank_used_r[seg][restore_req.sec[section].slot[0]]   <= 1'b1;
+            bank_tenant_r[seg][restore_req.sec[section].slot[0]] <= job_tenant_r[restore_req.job];
+          end
         end
       end
     end
@@ -1093,6 +1115,13 @@ module wdw_top
         ctx_tenant_r[job_start.slot]   <= job_start.tenant;
         ctx_seg_mask_r[job_start.slot] <= job_start.seg_mask;
         ctx_loaded_r[job_start.slot]   <= 1'b1;
+      end
+      for (int section = 0; section < 2; section++) begin
+        if (restore_take && restore_section[section]) begin
+          ctx_tenant_r[restore_req.sec[section].slot]   <= job_tenant_r[restore_req.job];
+          ctx_seg_mask_r[restore_req.sec[section].slot] <= restore_req.sec[section].seg_mask;
+          ctx_loaded_r[restore_req.sec[section].slot]   <= 1'b1;
+        end
       end
     end
   end
@@ -1164,9 +1193,14 @@ module wdw_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_slot_r <= '0;
-    end else if (job_start_valid) begin
+    end else begin
       for (int seg = 0; seg < NUM_SEGS; seg++) begin
-        if (job_start.seg_mask[seg]) bank_slot_r[seg][job_start.slot[0]] <= job_start.slot;
+        if (job_start_valid && job_start.seg_mask[seg]) bank_slot_r[seg][job_start.slot[0]] <= job_start.slot;
+        for (int section = 0; section < 2; section++) begin
+          if (restore_take && restore_section[section] && restore_req.sec[section].seg_mask[seg]) begin
+            bank_slot_r[seg][restore_req.sec[section].slot[0]] <= restore_req.sec[section].slot;
+          end
+        end
       end
     end
   end
