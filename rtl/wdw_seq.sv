@@ -85,9 +85,9 @@ module wdw_seq
     input  logic [   DATA_W-1:0] i_load_word,
 
     // bank words of a parked or free slot for the spill unit
-    input  logic      i_spill_valid,
-    output logic      o_spill_ready,
-    input  xfer_req_t i_spill
+    input  logic      [NUM_SEGS-1:0] i_spill_valid,
+    output logic      [NUM_SEGS-1:0] o_spill_ready,
+    input  xfer_req_t [NUM_SEGS-1:0] i_spill
 );
 
   logic                      [                  NUM_SLOTS-1:0]                start;
@@ -464,47 +464,46 @@ module wdw_seq
   else $error("wdw_seq: job started into a slot whose context is being loaded");
 
   // a spill moves the bank of a held slot, or of a free slot whose zeroize has ended
-  logic spill_bank_owned;
+  logic        [NUM_SEGS-1:0] spill_bank_owned;
+  int unsigned                spill_limit      [NUM_SEGS];
 
   always_comb begin
-    spill_bank_owned = zero_pending[i_spill.seg][i_spill.bank];
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank)
-          && !hold[slot])
-        spill_bank_owned = 1'b1;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      spill_bank_owned[seg] = zero_pending[seg][i_spill[seg].bank];
+      spill_limit[seg]      = BANK_WORDS;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (resident[slot] && seg_mask[slot][seg] && slot % NUM_BANKS == int'(i_spill[seg].bank))
+        begin
+          if (!hold[slot]) spill_bank_owned[seg] = 1'b1;
+          spill_limit[seg] = wdw_prog_pkg::job_bank_words(
+            ctx_regs[slot].job.op,
+            ctx_regs[slot].job.cls,
+            key_type_e'(ctx_regs[slot].job.flags[7:4]),
+            WDW_HAS_4096,
+            WDW_HAS_X25519
+          );
+        end
+      end
     end
   end
 
   // a spill of a held slot stays inside the bank words of its job's program and class
-  int unsigned spill_limit;
+  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_spill_checks
+    a_spill_within_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_spill_valid[seg] |-> int'(i_spill[seg].addr) < spill_limit[seg])
+    else $error("wdw_seq: spill address %0d past the bank words of its job", i_spill[seg].addr);
 
-  always_comb begin
-    spill_limit = BANK_WORDS;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (resident[slot] && seg_mask[slot][i_spill.seg] && slot % NUM_BANKS == int'(i_spill.bank))
-        spill_limit = wdw_prog_pkg::job_bank_words(
-          ctx_regs[slot].job.op,
-          ctx_regs[slot].job.cls,
-          key_type_e'(ctx_regs[slot].job.flags[7:4]),
-          WDW_HAS_4096,
-          WDW_HAS_X25519
-        );
-    end
+    a_spill_parked_or_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_spill_valid[seg] |-> !spill_bank_owned[seg])
+    else
+      $error(
+          "wdw_seq: spill of segment %0d bank %0d, which a job holds or a zeroize clears",
+          seg,
+          i_spill[seg].bank
+      );
   end
-
-  a_spill_within_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_spill_valid |-> int'(i_spill.addr) < spill_limit)
-  else $error("wdw_seq: spill address %0d past the bank words of its job", i_spill.addr);
-
-  a_spill_parked_or_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spill_valid |-> !spill_bank_owned)
-  else
-    $error(
-        "wdw_seq: spill of segment %0d bank %0d, which a job holds or a zeroize clears",
-        i_spill.seg,
-        i_spill.bank
-    );
 
   a_no_start_while_scrubbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrubbing |-> !i_job_start_valid)

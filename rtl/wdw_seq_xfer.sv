@@ -5,18 +5,18 @@ module wdw_seq_xfer
     input logic i_rst_n,
 
     // sources
-    input  logic      i_fwd_valid,
-    output logic      o_fwd_ready,
-    input  xfer_req_t i_fwd,
-    input  logic      i_keys_valid,
-    output logic      o_keys_ready,
-    input  xfer_req_t i_keys,
-    input  logic      i_rev_valid,
-    output logic      o_rev_ready,
-    input  xfer_req_t i_rev,
-    input  logic      i_spill_valid,
-    output logic      o_spill_ready,
-    input  xfer_req_t i_spill,
+    input  logic                     i_fwd_valid,
+    output logic                     o_fwd_ready,
+    input  xfer_req_t                i_fwd,
+    input  logic                     i_keys_valid,
+    output logic                     o_keys_ready,
+    input  xfer_req_t                i_keys,
+    input  logic                     i_rev_valid,
+    output logic                     o_rev_ready,
+    input  xfer_req_t                i_rev,
+    input  logic      [NUM_SEGS-1:0] i_spill_valid,
+    output logic      [NUM_SEGS-1:0] o_spill_ready,
+    input  xfer_req_t [NUM_SEGS-1:0] i_spill,
 
     // bank zeroize after retirement
     input logic [NUM_SLOTS-1:0]               i_zero_start,
@@ -61,7 +61,7 @@ module wdw_seq_xfer
   logic      [NUM_SEGS-1:0]                                 spill_wants;
   logic      [NUM_SEGS-1:0]                                 spill_pick;
   logic      [NUM_SEGS-1:0]                                 spill_turn_r;
-  xfer_req_t                                                spill_req;
+  xfer_req_t [NUM_SEGS-1:0]                                 spill_req;
 
   // own zeroize request of each segment, bank 0 first
   for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_zero
@@ -93,8 +93,8 @@ module wdw_seq_xfer
       seg_ok[seg] = !i_active[seg] || i_port_free[seg];
       zero_wants[seg] = (pending_r[seg] != '0)
           && (!i_active[seg] || i_active_bank[seg] != zero_bank[seg] || i_port_free[seg]);
-      spill_wants[seg] = i_spill_valid && int'(i_spill.seg) == seg
-          && (!i_active[seg] || i_active_bank[seg] != i_spill.bank || i_port_free[seg]);
+      spill_wants[seg] = i_spill_valid[seg]
+          && (!i_active[seg] || i_active_bank[seg] != i_spill[seg].bank || i_port_free[seg]);
       for (int src = 0; src < SOURCES; src++) begin
         wants[seg][src] = 1'b0;
         if (src == SRC_SEQ) begin
@@ -144,23 +144,18 @@ module wdw_seq_xfer
   assign o_keys_ready = granted[SRC_KEYS];
   assign o_rev_ready  = granted[SRC_REV];
 
-  // The spill shares the sequencer's turn with the zeroize and they alternate when both wait. Its
-  // reads answer with src XS_SEQ, which no zeroize uses.
-  always_comb begin
-    spill_req     = i_spill;
-    spill_req.src = XS_SEQ;
-  end
-
+  // Each segment has its own spill port, which shares the sequencer's turn of that bus with the
+  // zeroize, and the two alternate when both wait. Spill reads answer with src XS_SEQ, which no
+  // zeroize uses.
   for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_take
-    assign spill_pick[seg] = spill_wants[seg] && (!zero_wants[seg] || spill_turn_r[seg]);
-    assign zero_take[seg]  = seg_grant[seg][SRC_SEQ] && !spill_pick[seg];
-  end
-
-  always_comb begin
-    o_spill_ready = 1'b0;
-    for (int seg = 0; seg < NUM_SEGS; seg++) begin
-      if (seg_grant[seg][SRC_SEQ] && spill_pick[seg] && i_rst_n) o_spill_ready = 1'b1;
+    always_comb begin
+      spill_req[seg]     = i_spill[seg];
+      spill_req[seg].src = XS_SEQ;
     end
+
+    assign spill_pick[seg]    = spill_wants[seg] && (!zero_wants[seg] || spill_turn_r[seg]);
+    assign zero_take[seg]     = seg_grant[seg][SRC_SEQ] && !spill_pick[seg];
+    assign o_spill_ready[seg] = seg_grant[seg][SRC_SEQ] && spill_pick[seg] && i_rst_n;
   end
 
   always_ff @(posedge i_clk) begin
@@ -192,7 +187,7 @@ module wdw_seq_xfer
             if (seg_grant[seg][src]) begin
               out_valid_r[seg] <= 1'b1;
               if (src != SRC_SEQ) out_r[seg] <= src_req[src];
-              else if (spill_pick[seg]) out_r[seg] <= spill_req;
+              else if (spill_pick[seg]) out_r[seg] <= spill_req[seg];
               else out_r[seg] <= zero_req[seg];
               pointer_r[seg] <= 2'(src + 1);
             end
@@ -253,17 +248,25 @@ module wdw_seq_xfer
   ))
   else $error("wdw_seq_xfer: rev request changed before it was taken");
 
-  a_spill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_spill_valid && !o_spill_ready |=> i_spill_valid && $stable(
-      i_spill
-  ))
-  else $error("wdw_seq_xfer: spill request changed before it was taken");
+  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_spill_checks
+    a_spill_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_spill_valid[seg] && !o_spill_ready[seg] |=> i_spill_valid[seg] && $stable(
+        i_spill[seg]
+    ))
+    else $error("wdw_seq_xfer: spill request of segment %0d changed before it was taken", seg);
 
-  a_spill_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_spill_valid |-> i_spill.op == XF_READ || i_spill.op == XF_WRITE)
-  else $error("wdw_seq_xfer: spill request that is neither a read nor a write");
+    a_spill_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_spill_valid[seg] |-> i_spill[seg].op == XF_READ || i_spill[seg].op == XF_WRITE)
+    else $error("wdw_seq_xfer: spill request that is neither a read nor a write");
+
+    a_spill_port_seg :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_spill_valid[seg] |-> int'(i_spill[seg].seg) == seg
+        && i_spill[seg].seg_mask == NUM_SEGS'(1) << seg)
+    else $error("wdw_seq_xfer: spill request on the port of segment %0d names another", seg);
+  end
 
   a_running_bank_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,9 +51,9 @@ module wdw_spill
     output logic [DATA_W-1:0] o_load_word,
 
     // spill transfer client and segment responses
-    output logic                     o_xfer_valid,
-    input  logic                     i_xfer_ready,
-    output xfer_req_t                o_xfer,
+    output logic      [NUM_SEGS-1:0] o_xfer_valid,
+    input  logic      [NUM_SEGS-1:0] i_xfer_ready,
+    output xfer_req_t [NUM_SEGS-1:0] o_xfer,
     input  logic      [NUM_SEGS-1:0] i_xfer_rsp_valid,
     input  xfer_rsp_t [NUM_SEGS-1:0] i_xfer_rsp,
 

@@ -689,9 +689,9 @@ module wdw_top
   logic [   SLOT_W-1:0] load_slot;
   logic [    GEN_W-1:0] load_gen;
   logic [   DATA_W-1:0] load_word;
-  logic                 spill_xfer_valid;
-  logic                 spill_xfer_ready;
-  xfer_req_t            spill_xfer;
+  logic [ NUM_SEGS-1:0] spill_xfer_valid;
+  logic [ NUM_SEGS-1:0] spill_xfer_ready;
+  xfer_req_t [NUM_SEGS-1:0] spill_xfer;
 
   wdw_seq #(
       .WDW_HAS_4096  (WDW_HAS_4096),

@@ -721,12 +721,14 @@ struct Bench {
     int op, seg, bank, lane, addr;
     uint64_t data;
   };
-  std::deque<SpillItem> spill_queue;
+  std::deque<SpillItem> spill_queue[4];
   std::deque<SpillItem> spill_expect[4];
-  uint64_t spill_offered_at = 0, spill_max_wait = 0, spill_seen = 0;
+  uint64_t spill_offered_at[4] = {}, spill_max_wait = 0, spill_seen = 0;
   // longest gap between zeroize words of one bank, and spill words within two cycles of one
   uint64_t zero_last[4][2] = {}, zero_max_gap = 0, spill_beside_zero = 0;
-  bool spill_offered = false;
+  // cycles in which spill transfers are on two or more segment buses
+  uint64_t spill_parallel = 0;
+  bool spill_offered[4] = {};
   void queue_bank(const Job& job, int slot, int op);
 
   explicit Bench(Vwdw_seq* model) : top(model) {}
@@ -750,7 +752,7 @@ void Bench::queue_bank(const Job& job, int slot, int op) {
   for (int seg = slot / 2; seg < slot / 2 + kClasses[job.cls].segments; seg++)
     for (int lane = 0; lane < 16; lane++)
       for (int addr = 0; addr < words; addr++)
-        spill_queue.push_back({op, seg, slot & 1, lane, addr,
+        spill_queue[seg].push_back({op, seg, slot & 1, lane, addr,
                                (uint64_t(seg) << 56) ^ (uint64_t(lane) << 40) ^ uint64_t(addr) ^ g_cycle});
 }
 
@@ -772,9 +774,9 @@ void Bench::reset() {
   top->i_keys_xfer_valid = 0;
   top->i_rev_xfer_valid = 0;
   hold = 0;
-  spill_queue.clear();
+  for (auto& list : spill_queue) list.clear();
   for (auto& list : spill_expect) list.clear();
-  spill_offered = false;
+  for (bool& offered : spill_offered) offered = false;
   top->i_spill_valid = 0;
   save_request = false;
   load_words.clear();
@@ -933,8 +935,8 @@ void Bench::tick() {
         break;
       case 11:
       case 12:
-        if (spill_queue.empty() && spill_expect[0].empty() && spill_expect[1].empty() &&
-            spill_expect[2].empty() && spill_expect[3].empty())
+        if (std::all_of(spill_queue, spill_queue + 4, [](const auto& list) { return list.empty(); }) &&
+            std::all_of(spill_expect, spill_expect + 4, [](const auto& list) { return list.empty(); }))
           job->spill_phase = job->spill_phase == 11 ? 3 : 13;
         break;
       case 3:
@@ -979,21 +981,26 @@ void Bench::tick() {
         }
     }
   }
-  spill_offered = !spill_queue.empty() && (spill_offered || !g_random_ports || g_rng() % 8 != 0);
-  top->i_spill_valid = spill_offered;
-  if (spill_offered) {
-    const SpillItem& item = spill_queue.front();
-    Packed request(kXfer.total);
-    kXfer.put(request, X_OP, item.op);
-    kXfer.put(request, X_SEG, item.seg);
-    kXfer.put(request, X_MASK, 1 << item.seg);
-    kXfer.put(request, X_BANK, item.bank);
-    kXfer.put(request, X_LANE, item.lane);
-    kXfer.put(request, X_ADDR, item.addr);
-    kXfer.put(request, X_HALF, 3);
-    kXfer.put(request, X_DATA, item.data);
-    store(request, top->i_spill);
+  // one spill port per segment bus, each offered on its own
+  Packed spill_requests(4 * kXfer.total);
+  top->i_spill_valid = 0;
+  for (int seg = 0; seg < 4; seg++) {
+    spill_offered[seg] = !spill_queue[seg].empty() &&
+                         (spill_offered[seg] || !g_random_ports || g_rng() % 8 != 0);
+    if (!spill_offered[seg]) continue;
+    const SpillItem& item = spill_queue[seg].front();
+    int base = seg * kXfer.total;
+    top->i_spill_valid |= 1 << seg;
+    kXfer.put(spill_requests, X_OP, item.op, base);
+    kXfer.put(spill_requests, X_SEG, item.seg, base);
+    kXfer.put(spill_requests, X_MASK, 1 << item.seg, base);
+    kXfer.put(spill_requests, X_BANK, item.bank, base);
+    kXfer.put(spill_requests, X_LANE, item.lane, base);
+    kXfer.put(spill_requests, X_ADDR, item.addr, base);
+    kXfer.put(spill_requests, X_HALF, 3, base);
+    kXfer.put(spill_requests, X_DATA, item.data, base);
   }
+  store(spill_requests, top->i_spill);
   top->i_ctx_hold = hold;
   top->i_save_valid = save_request;
   top->i_save_slot = save_slot;
@@ -1100,7 +1107,7 @@ void Bench::tick() {
   bool save_take = top->i_save_valid && top->o_save_ready;
   bool word_take = top->o_saved_valid && top->i_saved_ready;
   bool load_take = top->i_load_valid && top->o_load_ready;
-  bool spill_take = top->i_spill_valid && top->o_spill_ready;
+  int spill_take = top->i_spill_valid & top->o_spill_ready;
   Packed saved_word = get_port(top->o_saved_word, 128);
   int saved_slot = top->o_saved_slot;
   bool saved_last = top->o_saved_last;
@@ -1123,19 +1130,20 @@ void Bench::tick() {
   top->eval();
 
   // a spill request taken at this edge is on its segment bus after it
-  if (top->i_spill_valid && !spill_offered_at) spill_offered_at = g_cycle;
-  if (spill_take) {
-    const SpillItem& item = spill_queue.front();
-    spill_max_wait = std::max(spill_max_wait, g_cycle - spill_offered_at);
-    spill_offered_at = 0;
-    spill_expect[item.seg].push_back(item);
-    spill_queue.pop_front();
-    spill_offered = false;
+  for (int seg = 0; seg < 4; seg++) {
+    if ((top->i_spill_valid >> seg & 1) && !spill_offered_at[seg]) spill_offered_at[seg] = g_cycle;
+    if (!(spill_take >> seg & 1)) continue;
+    spill_max_wait = std::max(spill_max_wait, g_cycle - spill_offered_at[seg]);
+    spill_offered_at[seg] = 0;
+    spill_expect[seg].push_back(spill_queue[seg].front());
+    spill_queue[seg].pop_front();
+    spill_offered[seg] = false;
   }
 
   // segment bus and engine outputs after the edge
   Packed seg_xfer = get_port(top->o_seg_xfer, 4 * kXfer.total);
   Packed seg_uop = get_port(top->o_seg_uop, 4 * g_uop_width);
+  int spill_buses = 0;
   for (int seg = 0; seg < 4; seg++) {
     if ((top->o_seg_xfer_valid >> seg) & 1) {
       int base = seg * kXfer.total;
@@ -1146,6 +1154,7 @@ void Bench::tick() {
       if (src == 3 && op != 2) {
         // a spill transfer, in the order it was taken
         spill_seen++;
+        spill_buses++;
         if (g_cycle <= zero_last[seg][0] + 2 || g_cycle <= zero_last[seg][1] + 2) spill_beside_zero++;
         if (spill_expect[seg].empty()) {
           error("spill transfer on segment " + std::to_string(seg) + " that was never requested");
@@ -1183,6 +1192,7 @@ void Bench::tick() {
       if (!ok) error("segment " + std::to_string(seg) + " driven by the wrong engine");
     }
   }
+  if (spill_buses > 1) spill_parallel++;
 
   // model updates for the handshakes
   if (save_take) save_request = false;
@@ -2648,6 +2658,44 @@ int main(int argc, char** argv) {
            (unsigned long long)bench.spill_max_wait, (unsigned long long)bench.zero_max_gap);
   }
   report("spill transfers", before);
+
+  // A C1024 exponentiation parked in slot 0 has its 64 variables read from both segments of
+  // its bank set and written into slot 5 on the other pair, while another C1024 exponentiation
+  // runs in slot 1 beside the reads. Each segment has its own spill port, so the words of the two
+  // segments cross their buses in the same cycles.
+  before = g_errors.size();
+  {
+    const BIGNUM* n = g_keys.comp(30, KC_N);
+    Bn base = bn(), exponent = bn(), other = bn();
+    BN_rand_range(base.get(), n);
+    BN_rand_range(other.get(), n);
+    BN_rand(exponent.get(), 64, -1, 0);
+    Job* moved = exp_job(OP_MODEXP, 2, 30, base.get(), exponent.get(), 64, ST_OK,
+                         "C1024 modexp with its banks spilled to slot 5");
+    Job* beside = exp_job(OP_MODEXP, 2, 30, other.get(), exponent.get(), 64, ST_OK,
+                          "C1024 modexp in slot 1");
+    moved->slot = 0;
+    moved->move_to = 5;
+    moved->park_after_ops = 120;
+    moved->bank_vars = 64;
+    beside->slot = 1;
+    bench.jobs = {moved, beside};
+    bench.spill_max_wait = 0;
+    bench.spill_seen = 0;
+    bench.spill_parallel = 0;
+    bench.run(8000000);
+    for (Job* job : bench.jobs) check_job(*job);
+    if (moved->slot != 5) error(moved->name + ": never moved");
+    if (bench.spill_seen != 2 * 2 * 16 * 128) error("spill transfers missing on the segment buses");
+    if (bench.spill_max_wait > 8)
+      error("a spill request waited " + std::to_string(bench.spill_max_wait) + " cycles");
+    if (bench.spill_parallel < 2 * 16 * 128 / 2)
+      error("spill transfers of the two segments seldom share a cycle");
+    printf("  spill: %llu bank words, %llu cycles with more than one bus, longest wait %llu cycles\n",
+           (unsigned long long)bench.spill_seen, (unsigned long long)bench.spill_parallel,
+           (unsigned long long)bench.spill_max_wait);
+  }
+  report("spill transfers on two segments", before);
 
 
   // a load that names a resident slot is refused by an assertion

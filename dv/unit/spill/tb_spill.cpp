@@ -41,6 +41,7 @@ constexpr int kStatusOk = 0, kStatusDmaRead = 10, kStatusContextInvalid = 13;
 constexpr int kEventSpill = 0, kEventRestore = 1, kEventRestoreFail = 2;
 constexpr int kXsFwd = 0, kXsSeq = 3;
 constexpr int kXfWrite = 0, kXfRead = 1;
+constexpr int kXferBits = 92;
 
 using Block = std::array<uint8_t, kBlockBytes>;
 using Bytes = std::vector<uint8_t>;
@@ -283,7 +284,9 @@ void drive_models() {
   top->i_load_ready = !backpressure || chance(60);
 
   // spill transfer client and segment responses
-  top->i_xfer_ready = !backpressure || chance(75);
+  top->i_xfer_ready = 0;
+  for (int s = 0; s < kSegs; s++)
+    if (!backpressure || chance(75)) top->i_xfer_ready |= 1 << s;
   top->i_xfer_rsp_valid = 0;
   for (int s = 0; s < kSegs; s++) {
     int lsb = 66 * s;
@@ -347,7 +350,7 @@ void sample_and_step() {
   bool save_fire = top->o_save_valid && top->i_save_ready;
   bool saved_fire = top->i_saved_valid && top->o_saved_ready;
   bool load_fire = top->o_load_valid && top->i_load_ready;
-  bool xfer_fire = top->o_xfer_valid && top->i_xfer_ready;
+  int xfer_fire = top->o_xfer_valid & top->i_xfer_ready;
   bool ob_read_fire = top->o_ob_read_valid && top->i_ob_read_ready;
   bool beat_fire = top->i_ob_beat_valid && top->o_ob_beat_ready;
   bool ob_load_fire = top->o_ob_load_valid && top->i_ob_load_ready;
@@ -383,13 +386,16 @@ void sample_and_step() {
     if (n < kContextWords) seq.loaded[slot].words[n] = get_block(top->o_load_word, 0);
     seq.loaded_count[slot]++;
   }
-  if (xfer_fire) {
-    auto& x = top->o_xfer;
-    int op = int(get(x, 90, 2)), seg = int(get(x, 88, 2)), mask = int(get(x, 84, 4));
-    int bank = int(get(x, 83, 1)), lane = int(get(x, 79, 4)), addr = int(get(x, 68, 11));
-    int half = int(get(x, 66, 2)), src = int(get(x, 0, 2));
-    uint64_t data = get(x, 2, 64);
-    if (src != kXsSeq || half != 3 || mask != (1 << seg) || addr >= kAddresses) seq.bad_xfer++;
+  // one port per segment bus, each naming its own segment
+  for (int port = 0; port < kSegs; port++) {
+    if (!(xfer_fire >> port & 1)) continue;
+    const auto& x = top->o_xfer;
+    int lsb = kXferBits * port;
+    int op = int(get(x, lsb + 90, 2)), seg = int(get(x, lsb + 88, 2)), mask = int(get(x, lsb + 84, 4));
+    int bank = int(get(x, lsb + 83, 1)), lane = int(get(x, lsb + 79, 4)), addr = int(get(x, lsb + 68, 11));
+    int half = int(get(x, lsb + 66, 2)), src = int(get(x, lsb, 2));
+    uint64_t data = get(x, lsb + 2, 64);
+    if (src != kXsSeq || half != 3 || seg != port || mask != (1 << seg) || addr >= kAddresses) seq.bad_xfer++;
     if (op == kXfRead) {
       uint64_t due = cycle + 5 + seq.seg_delay[seg];
       if (!seq.reads[seg].empty() && seq.reads[seg].back().due >= due) due = seq.reads[seg].back().due + 1;
@@ -893,10 +899,12 @@ int expected_size(int cls, int op, int key_type) {
 }
 
 // one job spilled and restored into other slots
-bool round_trip(const Job& job, int record, const Job& target, const std::string& name, RestoreResult* timing = nullptr) {
+bool round_trip(const Job& job, int record, const Job& target, const std::string& name, RestoreResult* timing = nullptr,
+                SpillResult* spill_timing = nullptr) {
   fill_job(job);
   Bytes expected = expected_plaintext(job);
   SpillResult s = spill(job, record);
+  if (spill_timing) *spill_timing = s;
   if (!s.ok) {
     fail(name + ": spill not ok");
     return false;
@@ -922,20 +930,33 @@ bool round_trip(const Job& job, int record, const Job& target, const std::string
 }
 
 
-// restore rate at a memory latency of 100 cycles, models never stalled
+// restore rate at a memory latency of 100 cycles, models never stalled; the spill and the
+// other shapes are reported beside it
 bool restore_rate() {
   backpressure = false;
   rd.latency = 100;
-  Job job = placed(make_job(9, C2048, OP_MODEXP, KT_NONE, 2), 0, 0);
-  RestoreResult timing;
-  round_trip(job, 0, placed(job, 1, 0), "c2048 restore rate", &timing);
-  double rate = double(job.record_bytes()) / double(timing.cycles);
-  std::printf("restore of %d bytes at latency 100: %llu cycles, %.2f bytes per cycle, %d bursts in flight at the peak\n",
-              job.record_bytes(), (unsigned long long)timing.cycles, rate, rd.peak_bursts);
-  Job one = placed(make_job(10, C256, OP_ECDH, KT_NONE, 2), 0, 0);
-  round_trip(one, 1, placed(one, 1, 1), "c256 restore rate", &timing);
-  std::printf("restore of %d bytes at latency 100: %llu cycles, %.2f bytes per cycle\n", one.record_bytes(),
-              (unsigned long long)timing.cycles, double(one.record_bytes()) / double(timing.cycles));
+  struct Shape {
+    const char* name;
+    int job, cls, op, record;
+  };
+  const Shape shapes[] = {{"c2048 modexp", 9, C2048, OP_MODEXP, 0},
+                          {"c1024 modexp", 10, C1024, OP_MODEXP, 1},
+                          {"c256 ecdh", 11, C256, OP_ECDH, 2}};
+  double rate = 0;
+  for (const Shape& shape : shapes) {
+    Job job = placed(make_job(shape.job, shape.cls, shape.op, KT_NONE, 2), 0, 0);
+    Job target = placed(job, 1, job.segs() == 4 ? 0 : 1);
+    RestoreResult timing;
+    SpillResult spill_timing;
+    round_trip(job, shape.record, target, std::string(shape.name) + " rate", &timing, &spill_timing);
+    double bytes = job.record_bytes();
+    std::printf("%s, %d bytes at latency 100: restore %llu cycles, %.2f bytes per cycle, spill %llu cycles, "
+                "%.2f bytes per cycle\n",
+                shape.name, job.record_bytes(), (unsigned long long)timing.cycles, bytes / double(timing.cycles),
+                (unsigned long long)spill_timing.cycles, bytes / double(spill_timing.cycles));
+    if (shape.cls == C2048) rate = bytes / double(timing.cycles);
+  }
+  std::printf("%d restore bursts in flight at the peak\n", rd.peak_bursts);
   backpressure = true;
   rd.latency = 40;
   if (rate < kRestoreRate) fail("restore rate below 12 bytes per cycle");
