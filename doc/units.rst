@@ -1501,9 +1501,9 @@ A context spill writes a job out of its slot and restores it later, in the
 same slot or in another slot of the same shape. The sequencer reads a parked
 context out as 36 words of 128 bits and loads such words into a free slot, so
 that the job resumes at the instruction where it was parked. The bank words go
-separately over the transfer bus. No spill unit is built yet, so ``wdw_top``
-ties every request of this port to zero and the engine behaves as without
-it.
+separately over the transfer buses. The scheduler in ``wdw_top`` makes no
+spill decision yet and holds no context, so no context is saved or loaded
+there and the engine behaves as without the port.
 
 A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
 ``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
@@ -1557,9 +1557,9 @@ job. A save and a load may run at the same time on different slots.
    * - ``i_load_valid``, ``o_load_ready``, ``i_load_slot``, ``i_load_gen``, ``i_load_word``
      - spill
      - words of a saved context into a free slot, with the slot and the new generation
-   * - ``i_spill_valid``, ``o_spill_ready``, ``i_spill``
+   * - ``i_spill_valid[k]``, ``o_spill_ready[k]``, ``i_spill[k]``
      - spill
-     - bank word transfer (``XF_READ`` or ``XF_WRITE``) of a held or free slot, one at a time
+     - bank word transfer (``XF_READ`` or ``XF_WRITE``) of a held or free slot on the bus of segment k, one per cycle
 
 The saved words are the registers that a later instruction of the job reads.
 Bits not listed are zero.
@@ -1603,12 +1603,19 @@ request is taken while reset is asserted, and the port is idle in the first
 cycle after reset.
 
 The bank words of a spilled job move over the transfer buses through the
-spill client (``i_spill``), one ``XF_READ`` or ``XF_WRITE`` of one lane and
-address at a time, like the requests of wdw_fwd. It may name only a bank
-of a held slot, or of a free slot whose zeroize has ended (checked by
-``a_spill_parked_or_free``). The sequencer sends it with src ``XS_SEQ``,
-which no zeroize reads with, so the answer of a read is the segment
-response with that src, 4 cycles after the request reaches the bus.
+spill client, which has one port per segment bus. Port k takes one
+``XF_READ`` or ``XF_WRITE`` of one lane and address of segment k, and its
+request must name segment k alone (``a_spill_port_seg``). On each bus the
+port takes the sequencer's turn of the round-robin arbitration, which it
+shares with the zeroize of that segment. The two alternate when both wait,
+so neither is starved. The four ports are arbitrated independently, and a
+section of two or four segments moves one word on each of its buses in the
+same cycle when the buses are free. A request may name only a bank of a
+held slot, or of a free slot whose zeroize has ended (checked on every port
+by ``a_spill_parked_or_free``). The sequencer sends it with src
+``XS_SEQ``, which no zeroize reads with, so the answer of a read is the
+segment response with that src, 4 cycles after the request reaches the
+bus.
 Variable v of a class with F slots per lane is held at addresses vF to
 vF + F - 1 of every lane, so a job's bank words are addresses 0 to nF - 1
 of each of the 16 lanes of each of its segments, where n is the variable
@@ -1656,10 +1663,15 @@ reset after ten saved words, followed by a save and load that completes.
 A third case spills the bank words of a parked P-256 ECDH from slot 0 to
 slot 2 through the spill client, 122 words in each of 16 lanes each way.
 Its reads meet the zeroize of slot 1 on segment 0, and its writes meet the
-transfers of a P-384 ECDH running in slot 3. The testbench checks every
-spill transfer on the segment bus against its request, that no spill
-request waits more than 8 cycles and that the zeroize words stay at most 8
-cycles apart, and all three jobs end with their results.
+transfers of a P-384 ECDH running in slot 3. A fourth case spills a parked
+C1024 exponentiation from slot 0 to slot 5 (segments 0 and 1 to segments 2
+and 3), 128 words in each of 16 lanes of both segments each way, beside a
+C1024 exponentiation running in slot 1. The testbench checks every spill
+transfer on the segment buses against its request, that no spill request
+waits more than 8 cycles, that the zeroize words stay at most 8 cycles
+apart, and that the two segments of the C1024 section carry spill words in
+the same cycle for at least half of its words. Every job ends with its
+result.
 
 wdw_mme
 -------
@@ -2041,10 +2053,13 @@ so the entry is in ``SP_ABANDON`` for one cycle and is free from the cycle
 of the spill done.
 
 The bank words of a section are read with segment k of word j on the bus of
-that segment. The sequencers' spill client takes one request a cycle, so
-bank words move at 8 bytes per cycle at most in either direction, whatever
-the section's segments. ``XF_READ`` returns its word a fixed 4 cycles after
-it reaches the bus. The transfers go to a bank that runs no context and take
+that segment, through the port of the sequencers' spill client for that
+bus. Each port takes one request per cycle, so the bank words of a section
+of two or four segments move at 16 bytes per cycle in either direction when
+the buses are free, which is the rate of the cipher. Both words of a block
+of a one-segment section use the same bus, so such a section moves at 8
+bytes per cycle. ``XF_READ`` returns its word a fixed 4 cycles after it
+reaches the bus. The transfers go to a bank that runs no context and take
 a turn in the bus arbitration like any other source, so the other bank's
 loads and key transfers can slow a spill but never stop it. The bit-buffer
 entries at or above the context's fill count and the operand beats
@@ -2094,22 +2109,34 @@ the request to the DMA client. Block assembly starts with the message.
 
 On a spill ``wdw_spill_block`` fills one input register of the engine from
 the part of the section under way: saved context words, operand beats, the
-status block, then bank word pairs. The bank reads run ahead of the context
-and operand parts. Each segment has a response buffer of eight words, and a
-read is issued to a segment only while it has fewer than eight words
-issued and not yet taken, because the responses cannot be stalled. The
-buffers are read in word order, segment k after segment k - 1, so responses
-that come back on different buses in another order still form the blocks in
-record order. Responses with a source other than ``XS_SEQ`` are ignored. The
-engine output goes straight to ``WR_SPILL``, with ``last`` on the final
-block.
+status block, then bank words, one block of two words per cycle. Each
+segment of the section reads its own words of the record in order, lane by
+lane within an address, and the words of a second section after those of
+the first. The reads run ahead of the context and operand parts. Each
+segment has a response buffer of eight words, and a read is issued to a
+segment only while it has fewer than eight words issued and not yet taken,
+because the responses cannot be stalled. A block is taken once both of its
+words are buffered. Words j and j + 1 lie on segments k and k + 1 of one
+lane in a section of two or four segments, and on lanes n and n + 1 of the
+one segment otherwise. Because the buffers are read in word order,
+responses that come back on different buses in another order still form
+the blocks in record order. Responses with a source other than ``XS_SEQ``
+are ignored. The engine output goes straight to ``WR_SPILL``, with
+``last`` on the final block.
 
 On a restore the ciphertext beats pass through the same input register, and
 each output block is held in one register until its part of the section has
 taken it: the load port for the context words, the operand load port for
-beats 0 to 30, and two ``XF_WRITE`` transfers for a bank block. Beat 31 of the
-operand is held until the status block arrives, because the operand load
-port takes the word count and fresh flag with that beat.
+beats 0 to 30, and the bank write queues for a bank block. Each segment has a
+write queue of four words, whose head drives the port of that segment. A
+bank block enters the queues of its one or two segments when they have room
+for both of its words, judged from their fill at the start of the cycle.
+The bus grants therefore stop at the queues and do not reach back through
+the output register and the cipher to the restore buffer, which keeps that
+path short at 320 MHz. The restore ends once the last block has entered the
+queues and every queue has drained. Beat 31 of the operand is held until
+the status block arrives, because the operand load port takes the word
+count and fresh flag with that beat.
 
 Per-slot state
 ~~~~~~~~~~~~~~
@@ -2259,9 +2286,9 @@ Signals
    * - ``o_load_valid``, ``i_load_ready``, ``o_load_slot``, ``o_load_gen``, ``o_load_word``
      - seq
      - load of 36 context words into a free slot
-   * - ``o_xfer_valid``, ``i_xfer_ready``, ``o_xfer``
+   * - ``o_xfer_valid[3:0]``, ``i_xfer_ready[3:0]``, ``o_xfer[3:0]``
      - seq
-     - one ``XF_READ`` or ``XF_WRITE`` of the sequencers' spill client, src ``XS_SEQ``
+     - the ports of the sequencers' spill client, port k on the bus of segment k, each with one ``XF_READ`` or ``XF_WRITE`` per cycle and src ``XS_SEQ``
    * - ``i_xfer_rsp_valid[3:0]``, ``i_xfer_rsp[3:0]``
      - ring
      - the segments' transfer responses, of which those with src ``XS_SEQ`` answer the reads
@@ -2302,27 +2329,34 @@ Measured results
 
 The unit testbench ``dv/unit/spill`` (make test) is described in the
 verification document, section Unit testbenches. Every case passes on the
-RTL of this section. The restore rate is checked on its own by
-``dv/unit/spill_rate`` (make test), which fails.
+RTL of this section. The rates are measured by ``dv/unit/spill_rate`` (make
+test), which passes when the C2048 restore reaches 12 bytes per cycle. It
+runs each record from the request to the done at a memory latency of 100
+cycles, with the DMA and sequencer models never stalling. A spill ends with
+the last write response, which the model returns 20 to 79 cycles after the
+last beat.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 46 27 27
 
    * - Figure
-     - Value
-   * - fourth key word to KEY_READY
-     - 33 cycles (limit 100)
-   * - restore of a C2048 MODEXP record (66,640 bytes), memory latency 100 cycles
-     - 8,379 cycles, 7.95 bytes per cycle (target 12)
-   * - restore of a C256 ECDH record (16,720 bytes), memory latency 100 cycles
-     - 2,139 cycles, 7.82 bytes per cycle
+     - Restore
+     - Spill
+   * - C2048 MODEXP record (66,640 bytes, four segments)
+     - 4,285 cycles, 15.55 bytes per cycle (target 12)
+     - 4,356 cycles, 15.30 bytes per cycle
+   * - C1024 MODEXP record (33,872 bytes, two segments)
+     - 2,237 cycles, 15.14 bytes per cycle
+     - 2,274 cycles, 14.90 bytes per cycle
+   * - C256 ECDH record (16,720 bytes, one segment)
+     - 2,141 cycles, 7.81 bytes per cycle
+     - 2,183 cycles, 7.66 bytes per cycle
 
-The restore rate misses the 12 bytes per cycle of the interface document
-(Context spill), because the bank words, 98 % of a C2048 record, pass the
-spill client of the sequencers at one 8-byte word per cycle. The DMA client
-alone reaches 15.59 bytes per cycle (wdw_dma, Spill and restore). The miss is
-listed in the known issues.
+The fourth key word is followed by KEY_READY after 33 cycles (limit 100),
+as ``dv/unit/spill`` reports. A one-segment record stays near 8 bytes per
+cycle, because both words of each of its blocks use one bus. The DMA client
+alone reaches 15.59 bytes per cycle (wdw_dma, Spill and restore).
 
 Size
 ~~~~
