@@ -2363,11 +2363,14 @@ Size
 
 The AES pipeline synthesizes to 68,509 cells and the GHASH multiplier to
 40,145 (``make synth-spill_aes`` and ``make synth-spill_ghash``, figures in
-wdw_spill_gcm below). The whole unit synthesizes to 122,821 cells with a
-setup slack of 1,293 ps at the slow corner before placement
+wdw_spill_gcm below). The whole unit synthesizes to 134,889 cells with a
+setup slack of 1,250 ps at the slow corner before placement
 (``make synth-spill``, mapped for area as the cipher blocks are), so its
-control adds about 24,850 cells to the GCM engine. The worst path runs from
-``i_restore_req_valid`` through the request choice to ``o_spill_req_ready``.
+control, the response buffers and write queues of the four spill ports
+included, adds about 36,920 cells to the GCM engine. The worst path runs
+from ``i_restore_req_valid`` through the request choice to
+``o_spill_req_ready``, and every path that ends at a flop has at least
+1,535 ps.
 One layout run routes at most 60,000 cells on the build machine, so make pnr
 takes each half of the AES pipeline (seven rounds, 31,461 cells) and the
 GHASH multiplier as units of their own, and the scheduler with its 16 job
