@@ -700,6 +700,9 @@ module wdw_sched
   );
 
   // spill decisions, spilled jobs and restores
+  logic restore_pending;
+  logic restore_slots_free;
+
   wdw_sched_spill #(
       .QUEUES(QUEUES),
       .SEGS  (SEGS)
@@ -765,8 +768,8 @@ module wdw_sched
       .o_spill_req_valid     (o_spill_req_valid),
       .i_spill_req_ready     (i_spill_req_ready),
       .o_spill_req           (o_spill_req),
-      .o_restore_req_valid   (o_restore_req_valid),
-      .i_restore_req_ready   (i_restore_req_ready),
+      .o_restore_req_valid   (restore_pending),
+      .i_restore_req_ready   (i_restore_req_ready && restore_slots_free),
       .o_restore_req         (o_restore_req),
       .i_spill_done_valid    (i_spill_done_valid),
       .i_spill_done          (i_spill_done),
@@ -775,6 +778,12 @@ module wdw_sched
       .o_record_release_valid(o_record_release_valid),
       .o_record_release      (o_record_release)
   );
+
+  // A slot that retires without a started context is free here before the sequencer's zeroize
+  // of it ends, and a restore's first load word must name a free context, so the request waits.
+  assign restore_slots_free = i_ctx_free[o_restore_req.sec[0].slot]
+      && (o_restore_req.sec[1].seg_mask == '0 || i_ctx_free[o_restore_req.sec[1].slot]);
+  assign o_restore_req_valid = restore_pending && restore_slots_free;
 
   // slices, hand-over and lane-cycle accounts
   wdw_sched_slices #(

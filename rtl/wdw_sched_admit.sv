@@ -153,11 +153,25 @@ module wdw_sched_admit
   assign sys_avail = ~i_cell_busy & ~i_res_cells;
   assign sys_open = set_open(sys_need, NUM_CELLS'(sys_avail), SEGS);
   assign sys_set = set_pick(sys_need, NUM_CELLS'(sys_avail), SEGS);
+  // a candidate of a queue that presented a spilled job was chosen for that job's shape
+  logic [QUEUES-1:0] spilled_r;
+  logic [QUEUES-1:0] spilled_rr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spilled_r  <= '0;
+      spilled_rr <= '0;
+    end else begin
+      spilled_r  <= i_spilled;
+      spilled_rr <= spilled_r;
+    end
+  end
+
   // The candidate was chosen from the head of two cycles before, and fetch can put another head
   // in its place once it has fallen, so the head must also have been valid in the last cycle.
   assign cand_ok = i_cand_valid && i_head_valid[i_cand_queue] && head_valid_r[i_cand_queue]
                 && !took_r[i_cand_queue] && !held_r[i_cand_queue] && !i_refilling && i_engine_ready
-                && !i_spilled[i_cand_queue];
+                && !i_spilled[i_cand_queue] && !spilled_r[i_cand_queue] && !spilled_rr[i_cand_queue];
   assign check_answered = adm_state_r == ADM_CHECK && i_key_chk_valid;
 
   // The candidate and the probe read the head of their queue in ADM_READ, where the summary
