@@ -204,7 +204,28 @@ module wdw_sched_formal
       .o_dbg_seg_valid      (),
       .o_dbg_seg_queue      (),
       .i_pair_busy          (i_pair_busy),
-      .i_pair_slot          (i_pair_slot)
+      .i_pair_slot          (i_pair_slot),
+      // spilling stays disabled in these proofs
+      .i_spill_enable       (1'b0),
+      .i_spill_hold         (4'd1),
+      .i_spill_key_ready    (1'b0),
+      .i_spill_write_error  (1'b0),
+      .i_record_free        ('0),
+      .o_spill_req_valid    (),
+      .i_spill_req_ready    (1'b0),
+      .o_spill_req          (),
+      .o_restore_req_valid  (),
+      .i_restore_req_ready  (1'b0),
+      .o_restore_req        (),
+      .i_spill_done_valid   (1'b0),
+      .i_spill_done         ('0),
+      .i_restore_done_valid (1'b0),
+      .i_restore_done       ('0),
+      .o_record_release_valid(),
+      .o_record_release     (),
+      .o_ctx_hold           (),
+      .i_ctx_parked         ('0),
+      .i_ctx_quiet          ('0)
   );
 
   // history for the protocol rules
