@@ -1315,7 +1315,14 @@ queue. Otherwise the scheduler reserves one bank set that the head can use
 and admits nothing else into it, and the pointer stays. Among the bank sets
 that can serve the head, the one reserved is the one whose most overdrawn
 resident queue has the highest D (a free bank counts as D = +infinity), with
-ties going to the lowest slot number. While the pointer waits, other waiting
+ties going to the lowest slot number. While a spill can be decided
+(SPILL_CTRL.ENABLE is 1, SPILL_STATUS.KEY_READY is 1, SPILL_STATUS.WRITE_ERROR
+is 0 and at least one record below RECORDS is free), a set whose resident jobs
+all have D <= 0 is preferred over a set with a resident job whose queue has
+D > 0, and the rule above chooses among the preferred sets, or among all sets
+when none is preferred. D is taken in the cycle the reservation is made. A
+reservation stays on its set until the head is admitted or stops being
+eligible. While the pointer waits, other waiting
 heads with D > 0 are admitted into free bank sets that are not reserved, in
 rotating order from the pointer.
 
@@ -1713,7 +1720,11 @@ every job resident in the reserved bank set is spillable, the scheduler
 decides to spill all of them. Each active one leaves its segments as at a
 swap (counted in SWAPS), and each is spilled once drained. Otherwise the
 residents run on as in Admission, and the test is made again at the next
-expiry. Spills happen only for a reservation, which needs a waiting job of
+expiry. Admission reserves a set without a resident job that has credit
+whenever one can serve the head, so that its jobs become spillable once
+they have run SPILL_HOLD expiries. A reservation does not move to another
+set when a later expiry finds its own set not spillable. It drains by run
+to completion as in Admission, and the admission bound holds unchanged. Spills happen only for a reservation, which needs a waiting job of
 another queue, so a job that runs alone is never spilled, and the cycle
 count of Job flow for a job that runs alone holds. The decision depends only
 on deficits, the slice timer, SPILL_CTRL and job state, never on data.

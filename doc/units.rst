@@ -1038,12 +1038,14 @@ segment meanwhile, and they are not counted in ``o_stat_seg_busy``. With
 ``i_spill_enable`` low and no job spilled, no decision is made, every flag of
 the unit is low and the scheduler behaves exactly as without it.
 
-Measured by dv/unit/sched (make test) on commit 78014c0, with a model of
+Measured by dv/unit/sched (make test) with the spill-aware reservation of the
+interface specification (section Admission), with a model of
 wdw_spill that runs one transfer at a time, answers after 100 cycles plus one
 cycle per 16 bytes of the record (8 bytes for a job on one segment), and
 injects write errors, read errors and tag mismatches when a case asks for
 them. Every case that existed before gives the same cycle counts and figures
-as on commit ed0af4b. The spill cases run in a second build of the testbench
+as on commit ed0af4b, because the reservation changes only while spilling is
+enabled. The spill cases run in a second build of the testbench
 without the property bind of ``formal/wdw_sched_props.sv``, whose model of a
 slot knows no restore (see the known-issues list). The model checks that a
 spill names the parked contexts of one job with its segments and identity,
@@ -1066,28 +1068,28 @@ no other record covers) run in every case.
      - Restores
    * - sched_spill_basic
      - weights 1:1:2:4, C2048 exponentiations on queues 0 to 2 and C256 or C2048 on queue 3. Every result as without spilling, and a job spilled twice
-     - 53
-     - 53
+     - 61
+     - 61
    * - sched_spill_sign
      - the same with C2048 RSA signs on queue 0, one spilled as two sections
-     - 45
-     - 45
+     - 47
+     - 47
    * - sched_spill_faults
      - one write error (the job ends OK, and no spill starts in the 30,000 cycles until WRITE_ERROR is cleared), one read error (DMA_READ) and one tag mismatch (CONTEXT_INVALID)
-     - 55, 1 failed
-     - 54, 2 failed
+     - 63, 1 failed
+     - 62, 2 failed
    * - sched_spill_abort
      - aborts of two queues with a spilled job and of two with a spill or restore under way. The spilled jobs end ABORTED and release their records
-     - 57
-     - 53
+     - 56
+     - 52
    * - sched_spill_disabled
      - queue 0 disabled while one of its jobs is spilled, which is restored and ends
-     - 23
-     - 23
+     - 22
+     - 22
    * - sched_spill_quota
      - QUOTA 1 on queue 0, whose spilled job is restored
-     - 33
-     - 33
+     - 44
+     - 44
    * - sched_spill_lone_job
      - a lone job at two start phases with spilling enabled, never spilled and as long as without it
      - 0
@@ -1095,8 +1097,11 @@ no other record covers) run in every case.
 
 dv/unit/sched_fairness runs the fairness mix with SPILL_HOLD 1 and eight
 records (``SCHED_SPILL=0`` runs it without spilling). Seeds 4 and 5 give one
-weight-1 queue 256-bit jobs only. On commit 78014c0 seeds 1, 4, 5 and 7 miss
-the 5 % bound:
+weight-1 queue 256-bit jobs only. With the spill-aware reservation of the
+interface specification (section Admission), dv/unit/sched_fairness/run.sh
+gives the shares below. Seeds 5, 6 and 7 miss the 5 % bound (queue 1
+7.0 % over, queue 0 6.4 % over and queue 0 5.8 % over) and the other five
+seeds meet it.
 
 .. list-table::
    :header-rows: 1
@@ -1108,60 +1113,64 @@ the 5 % bound:
      - Queue 3 (4/8)
      - Spills
    * - 1
-     - 0.1173
-     - 0.1156
-     - 0.2588
-     - 0.5083
-     - 105
+     - 0.1302
+     - 0.1300
+     - 0.2404
+     - 0.4995
+     - 117
    * - 2
-     - 0.1205
-     - 0.1218
-     - 0.2538
-     - 0.5039
-     - 108
+     - 0.1304
+     - 0.1240
+     - 0.2402
+     - 0.5054
+     - 122
    * - 3
-     - 0.1307
-     - 0.1255
-     - 0.2464
-     - 0.4975
-     - 112
+     - 0.1258
+     - 0.1221
+     - 0.2483
+     - 0.5038
+     - 124
    * - 4
-     - 0.1252
-     - 0.1331
-     - 0.2504
-     - 0.4913
-     - 160
+     - 0.1270
+     - 0.1284
+     - 0.2466
+     - 0.4979
+     - 128
    * - 5
-     - 0.1289
-     - 0.1136
-     - 0.2620
-     - 0.4955
-     - 137
+     - 0.1252
+     - 0.1338
+     - 0.2423
+     - 0.4986
+     - 136
    * - 6
-     - 0.1288
-     - 0.1209
-     - 0.2513
-     - 0.4990
-     - 106
+     - 0.1330
+     - 0.1281
+     - 0.2468
+     - 0.4921
+     - 117
    * - 7
-     - 0.1259
-     - 0.1125
-     - 0.2529
-     - 0.5087
-     - 108
+     - 0.1322
+     - 0.1245
+     - 0.2409
+     - 0.5023
+     - 129
    * - 8
-     - 0.1203
-     - 0.1217
-     - 0.2501
-     - 0.5079
-     - 97
+     - 0.1246
+     - 0.1263
+     - 0.2524
+     - 0.4967
+     - 130
 
-On seed 1, 351 of the 537 expiries with a reservation found a resident of the
-reserved set that was not spillable, 358 times because its queue had credit,
-because the reservation takes the set of the least overdrawn resident queue.
-Overdrawn jobs of a reserved set ran 10 % of all lane-cycles (48 % without
-spilling), and overdrawn jobs outside it 45 % (11 % without), mostly on the
-segments of a set whose job is being spilled.
+Before the reservation preferred sets without a job that has credit, seeds 1,
+4, 5 and 7 missed on commit 78014c0 (seed 1 gave 0.1173, 0.1156, 0.2588 and
+0.5083 with 105 spills). On seed 1, 351 of the 537 expiries with a
+reservation then found a resident of the reserved set that was not
+spillable, 358 times because its queue had credit, since the reservation took
+the set of the least overdrawn resident queue. Overdrawn jobs of a reserved
+set ran 10 % of all lane-cycles (48 % without spilling), and overdrawn jobs
+outside it 45 % (11 % without), mostly on the segments of a set whose job is
+being spilled. These breakdowns have not been repeated with the spill-aware
+reservation.
 
 wdw_keys
 --------

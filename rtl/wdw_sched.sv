@@ -335,17 +335,24 @@ module wdw_sched
   // bank cells
   logic [CELLS-1:0] cell_busy;
   logic [CELLS-1:0][RANK_W-1:0] cell_rank;
+  logic [CELLS-1:0] cell_credit;
+  logic spill_open;
   logic [SLOTS-1:0][RANK_W-1:0] slot_rank;
   logic [SLOTS-1:0][CELLS-1:0] slot_cells;
   logic [SLOTS-1:0][QUEUE_BITS-1:0] slot_queue;
+
+  // reservations prefer sets that a spill could empty
+  assign spill_open = i_spill_enable && i_spill_key_ready && !i_spill_write_error
+      && i_record_free != '0;
 
   // A finished job no longer makes its queue backlogged, so the queue earns no credit while the
   // record waits. The next job of the queue then meets the same deficit rules whatever the slice
   // phase was, which keeps constant-time jobs constant from issue to completion.
   always_comb begin
-    cell_busy = '0;
-    cell_rank = '0;
-    resident  = '0;
+    cell_busy   = '0;
+    cell_rank   = '0;
+    cell_credit = '0;
+    resident    = '0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_cells[s] = CELLS'(mask_cells(slot_entry[s].seg_mask, s[0]));
       slot_queue[s] = QUEUE_BITS'(slot_entry[s].queue_id);
@@ -355,6 +362,7 @@ module wdw_sched
         for (int c = 0; c < CELLS; c++) begin
           if (slot_cells[s][c]) cell_rank[c] = slot_rank[s];
         end
+        if (spill_open && slot_credit[s]) cell_credit |= slot_cells[s];
         if (!slot_entry[s].sys && slot_state[s] != SLOT_FINISH && slot_state[s] != SLOT_RETIRE)
           resident[slot_queue[s]] = 1'b1;
       end
@@ -415,6 +423,7 @@ module wdw_sched
       .i_cell_free    (~cell_busy),
       .i_cell_busy    (cell_busy),
       .i_cell_rank    (cell_rank),
+      .i_cell_credit  (cell_credit),
       .i_charge_valid (charge_valid),
       .o_charge_ready (charge_ready),
       .o_charge_idle  (charge_idle),

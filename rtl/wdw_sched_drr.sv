@@ -27,6 +27,8 @@ module wdw_sched_drr
     input logic [CELLS-1:0]             i_cell_free,
     input logic [CELLS-1:0]             i_cell_busy,
     input logic [CELLS-1:0][RANK_W-1:0] i_cell_rank,
+    // cells whose job has credit, marked only while a spill can be decided
+    input logic [CELLS-1:0]             i_cell_credit,
 
     // charges
     input  logic                  i_charge_valid,
@@ -194,13 +196,15 @@ module wdw_sched_drr
 
   // least overdrawn bank set for a reservation, compared on coarse deficits
   logic signed [RANK_W:0] cell_score_r[NUM_CELLS];
+  logic [NUM_CELLS-1:0] cell_credit_r;
   logic [CELLS-1:0] res_one_r;
   logic [CELLS-1:0] res_pair_r;
   logic [CELLS-1:0] res_all_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cell_score_r <= '{default: '0};
+      cell_score_r  <= '{default: '0};
+      cell_credit_r <= '0;
     end else begin
       // cells a smaller build lacks score lowest, so they never win a set
       for (int c = 0; c < NUM_CELLS; c++) begin
@@ -208,30 +212,36 @@ module wdw_sched_drr
         else if (i_cell_busy[c]) cell_score_r[c] <= (RANK_W + 1)'(signed'(i_cell_rank[c]));
         else cell_score_r[c] <= {2'b01, {(RANK_W - 1) {1'b0}}};
       end
+      cell_credit_r <= NUM_CELLS'(i_cell_busy & i_cell_credit);
     end
   end
 
-  // the choice runs as a three-stage tournament, ties to the lower slot
+  // The choice runs as a three-stage tournament, ties to the lower slot. A set with a job that
+  // has credit loses to one without, and the scores decide between sets of the same kind.
   typedef struct packed {
+    logic                   credit;
     logic signed [RANK_W:0] score;
     logic [NUM_CELLS-1:0]   cells;
   } entry_t;
 
   function automatic entry_t higher(entry_t low, entry_t high);
+    if (high.credit != low.credit) return high.credit ? low : high;
     return (high.score > low.score) ? high : low;
   endfunction
 
   function automatic entry_t lower_of(entry_t a, entry_t b);
     entry_t result;
-    result.score = (b.score < a.score) ? b.score : a.score;
-    result.cells = a.cells | b.cells;
+    result.credit = a.credit | b.credit;
+    result.score  = (b.score < a.score) ? b.score : a.score;
+    result.cells  = a.cells | b.cells;
     return result;
   endfunction
 
   function automatic entry_t cell_entry(int c);
     entry_t result;
-    result.score = cell_score_r[c];
-    result.cells = NUM_CELLS'(1) << c;
+    result.credit = cell_credit_r[c];
+    result.score  = cell_score_r[c];
+    result.cells  = NUM_CELLS'(1) << c;
     return result;
   endfunction
 
