@@ -814,38 +814,94 @@ and the store index.
 The scheduler is synthesized on its own by make synth-sched. The first
 column is the unit of commit c519f84, with every head summary and the
 configuration of all queues as ports, the second the unit with narrowed
-ports (commit 10b2432), and the third the unit with context spill as
-described here (commit 78014c0). The cells of each module have not been counted
-since the split.
+ports (commit 10b2432), the third the unit with context spill (commit
+78014c0), and the fourth the unit with the spill-aware reservation as
+described here (commit e28cc5c).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - make synth-sched
      - c519f84
      - 10b2432
-     - With context spill
+     - 78014c0
+     - e28cc5c
    * - ports (bits)
      - 16,123
      - 1,404
+     - 1,560
      - 1,560
    * - cells
      - 57,467
      - 55,574
      - 62,614
+     - 62,446
    * - RAM macros
      - 16
      - 16
+     - 17
      - 17
    * - cell area
      - 10,403 um2
      - 10,553 um2
      - 11,613 um2
+     - 11,575 um2
    * - worst setup slack at 320 MHz
      - +571 ps
      - +964 ps
      - +252 ps
+     - +96 ps
+
+On commit e28cc5c the worst setup path runs from the input i_record_free
+through the record count of the spill decision and the swap choice into the
+swap statistics of wdw_sched_slices. The reservation change adds no logic to
+that path, so the lower slack comes from a different mapping of the same
+logic.
+
+A generic gate count of each module (Yosys ``synth`` with the hierarchy kept,
+mapped to simple gates, RAMs as black boxes) places the increase from context
+spill as follows. It is a rough guide, not a figure of make synth-sched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Before spill (da87be9^)
+     - 829c8e3
+   * - wdw_sched_spill
+     - none
+     - 4,665
+   * - wdw_sched (own logic)
+     - 3,734
+     - 5,080
+   * - wdw_sched_slots
+     - 6,480
+     - 6,975
+   * - wdw_sched_drr
+     - 23,363
+     - 23,600
+   * - wdw_sched_admit
+     - 5,369
+     - 5,555
+   * - wdw_sched_retire
+     - 2,027
+     - 2,201
+   * - wdw_sched_slices
+     - 1,856
+     - 1,015
+   * - wdw_sched_swap
+     - 5,739
+     - 5,797
+   * - wdw_sched_cpl
+     - 7,289
+     - 7,312
+   * - wdw_sched_keycmd and wdw_sched_bankless
+     - 1,100
+     - 1,083
+   * - all modules
+     - 56,957
+     - 63,283
 
 With context spill the unit is above the 60,000 cells that one layout run can
 route on the build machine (see the known-issues list). Its layout
