@@ -2267,8 +2267,7 @@ block per cycle, and moves the plaintext between the record and the job's
 banks, sequencer contexts and reverse-converter operand entries. The
 scheduler decides what is spilled and restored and keeps the job entries,
 and wdw_dma carries the ciphertext. The record layout seen at the AXI4 port
-is in the interface document, section Context spill. ``wdw_top`` does not
-instantiate the unit yet (see Not built).
+is in the interface document, section Context spill.
 
 The cipher is the GCM engine ``wdw_spill_gcm`` with its AES-256 counter
 pipeline and its GHASH multiplier, each a module of its own. wdw_spill feeds
@@ -2890,9 +2889,6 @@ Not built
 ---------
 
 * The use of ``RV_MOD_N``.
-* The context spill at the top level: the spill registers and counters, the
-  scheduler's spill decisions and 16 job entries, and the instance of
-  wdw_spill in wdw_top. wdw_spill with its GCM engine, the DMA clients
-  ``RD_RESTORE`` and ``WR_SPILL``, the sequencers' context port and spill
-  transfer client, and the operand entry port of wdw_rev are built and
-  tested on their own, and wdw_top ties their ports off.
+* The clear port of wdw_rev's operand entries (``i_ob_clear_valid``), which
+  wdw_top ties off, because the scheduler's flush of a spilled slot clears
+  the entry in the same way.

@@ -138,9 +138,8 @@ states, and the reduced build of every operation.
 `make pnr` runs the stock OpenROAD flow on the lane, a ring segment, the
 scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
 the spill GHASH multiplier one at a time, from one config and SDC, because the
-full design is far past 40,000 cells. The full design is synthesized and timed
-by `make synth`, which does not yet take the spill engine, since `wdw_top`
-does not instantiate it.
+full design is far past 40,000 cells. The full design, wdw_spill included,
+is synthesized and timed by `make synth`.
 
 ## Results
 
