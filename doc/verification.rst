@@ -1203,3 +1203,93 @@ figures.
      - 99,195
    * - build and run, two compile jobs on the shared machine
      - 50 s wall, of which 12 s simulation
+
+Context spill tests
+-------------------
+
+The top-level tests of ``dv/tests/spill_records.cpp`` check the spill
+records, the spill errors and the security rules of the interface
+specification, section Context spill. A monitor (``dv/coverage/wdw_spill_watch.sv``)
+is bound into wdw_spill. It reads the unit's entropy, request and done ports
+and the monitor signals of the units document (wdw_spill, Monitor signals),
+and reports them to the test through the DPI call ``wdw_spill_watch_event``.
+The test takes the spill key from the four entropy words that pass while
+``o_ent_owned`` is high and checks that they are the first four words the
+entropy port gave after reset. A test that needs the monitor fails when it
+has reported no key. Every test boots from reset (``boot`` in the list),
+because the key is drawn before the boot snapshot is taken.
+
+At each tag store the test reads the record from host memory, decrypts its
+first two blocks in counter mode to find the job by the buffer addresses of
+context word 1, and then decrypts the whole record with OpenSSL's
+``EVP_aes_256_gcm`` under the IV of the spill start, the tag of the tag store
+and the identity block built from the test's own descriptor and queue. The
+record check then requires:
+
+* a matching tag, and a length equal to the Record size table's figure for the
+  job, which must also equal the sum of its sections,
+* the job fields of context word 0 (segment mask of the section's shape,
+  class, operation, queue, tenant, requester ID, descriptor flags, key handle,
+  exponent length, system job 0) and the buffer addresses of context word 1,
+* zero in the unused bits of context words 0, 2 and 3, in the blinding, last
+  macro-instruction and failure bits of word 0, in its end status for a job of
+  one section, in every bit-buffer entry at or above the written count, in
+  the unused bits of the operand status and in every operand beat at or past
+  the word count divided by four,
+* each byte of the record written exactly once by the spill, nothing written
+  past the record or outside the area, and each byte read exactly once by
+  its restore, all with the SYS_RID that stood at the start of the transfer.
+
+At the end of a test no bank word of any record may be found in host memory
+outside the spill area, at any byte offset. Words whose halves are equal or
+whose either half is below 2^16 are left out of that search, because such a
+value can be held in clear by the host for other reasons. Q_SPILLS,
+Q_RESTORES and Q_RESTORE_FAILS of every queue of the test must equal the tag
+stores and the restore outcomes that the monitor reported. Every result of a
+job that ends OK is checked against the reference model, and RSA_SIGN, ECDH
+and X25519 results also against OpenSSL.
+
+The loads use SLICE 1,024, QUANTUM 256 and SPILL_HOLD 1, so that every
+resident job of a reserved bank set is overdrawn at the next expiry and the
+sets are spilled and restored many times in one run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Rule covered and stimulus
+     - Not shown
+   * - ``top_spill_records``
+     - record layout, cipher and identity of MODEXP C2048 and C256, RSA_SIGN C2048 (two sections), ECDH P-256 and X25519 records, on three queues of weights 1, 2 and 1. Fails when any of these kinds was never spilled
+     - records of the other classes, of ECDSA, RSA_PUB and key setups, and bank words that the search leaves out
+   * - ``top_spill_disabled``
+     - with SPILL_CTRL.ENABLE at 0 no transfer reaches the area, IN_USE stays 0 and no spill starts, under the load of the spill tests
+     - that cycle counts equal those of a build without spill
+   * - ``top_spill_write_error``
+     - SLVERR on every spill write until a spill is abandoned: no tag stored, WRITE_ERROR set, no spill start for 12 slices while it is set, spills again after its W1C, every job OK
+     - DECERR, and an abandoned spill of a split job
+   * - ``top_spill_restore_error``
+     - SLVERR on one beat of the first stored record: that job ends DMA_READ with its output untouched, the others OK, Q_RESTORE_FAILS counts it
+     - DECERR, and a split job
+   * - ``top_spill_tamper_flip``
+     - one ciphertext bit of the first stored record flipped: CONTEXT_INVALID for that job, INTEGRITY set and cleared by W1C, Q_RESTORE_FAILS, the other jobs OK
+     - a flip placed in a chosen block
+   * - ``top_spill_tamper_replay``
+     - with RECORDS 1, the first ciphertext of a job written back over a later spill of the same job into the same record
+     - a replay under another record number
+   * - ``top_spill_tamper_swap``
+     - the first two records held at once exchanged whole: both jobs end CONTEXT_INVALID
+     - records of different lengths
+   * - ``top_spill_abort``
+     - CTRL.ABORT of a queue whose job has just been spilled, and of a queue as its job's spill request is taken: its jobs end ABORTED with their outputs untouched, the spilled record is not restored, IN_USE reaches 0
+     - an abort that meets a restore, and the counters, which the test leaves unchecked
+   * - ``top_spill_enable_clear``
+     - ENABLE cleared while two records are held: no spill request later than 2,000 cycles after the write (one drain and park of a spill decided before it), the held jobs are restored and complete OK, IN_USE reaches 0
+     - a clear between a spill decision and its request
+   * - ``top_spill_reset``
+     - reset while a record is held, with fixed memory timing: IN_USE, WRITE_ERROR and INTEGRITY read 0 after the scrub, a new key is drawn, and the first record of the same load after the reset holds the same plaintext under different ciphertext
+     - WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore
+   * - ``top_spill_sys_rid``
+     - SYS_RID changed after the first tag store: every spill write and restore read carries the value that stood at its start, Q_SPILLS and Q_RESTORES count
+     - a change in the middle of a spill or restore

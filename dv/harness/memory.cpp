@@ -35,6 +35,13 @@ void HostMemory::fill(uint64_t address, size_t length, uint8_t value) {
   for (size_t i = 0; i < length; i++) write8(address + i, value);
 }
 
+std::vector<uint64_t> HostMemory::page_bases() const {
+  std::vector<uint64_t> out;
+  out.reserve(pages_.size());
+  for (const auto& page : pages_) out.push_back(page.first << kPageBits);
+  return out;
+}
+
 void HostMemory::state(Archive& archive) { archive(pages_); }
 
 }  // namespace wdw

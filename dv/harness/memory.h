@@ -18,6 +18,9 @@ class HostMemory {
   Bytes read(uint64_t address, size_t length) const;
   void write(uint64_t address, const Bytes& data);
   void fill(uint64_t address, size_t length, uint8_t value);
+  // base addresses of the pages written so far, in no order
+  std::vector<uint64_t> page_bases() const;
+  static constexpr size_t kPageBytes = size_t{1} << 12;
   void state(Archive& archive);
 
  private:

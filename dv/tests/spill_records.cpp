@@ -1,0 +1,620 @@
+#include <cstdio>
+#include <optional>
+
+#include "spill.h"
+#include "support.h"
+#include "traffic.h"
+
+namespace wdw {
+namespace {
+
+// bits 63:32 of the base are set so that SPILL_BASE_HI is used
+constexpr uint64_t kSpillBase = 0x3C0000000ull;
+
+// one C2048 drain with its park and request, well above L_MM + 40
+constexpr uint64_t kDecidedSpillCycles = 2000;
+
+// every resident job of a reserved set is overdrawn at the next expiry, so spills are frequent
+constexpr uint32_t kSlice = 1024;
+constexpr uint32_t kQuantum = 256;
+
+enum class Kind { Modexp, RsaSign, Ecdh, X25519 };
+
+// one job of a load with what checks its result beside the model
+struct LoadJob {
+  int queue;
+  Kind kind;
+  Descriptor desc;
+  int rsa_handle;
+  Bn message;
+  Bn scalar;
+  Point peer;
+  Bytes x_scalar;
+  Bytes x_u;
+};
+
+struct QueuePlan {
+  int queue;
+  uint8_t tenant;
+  int weight;
+};
+
+class Bed {
+ public:
+  Bed(Bench& bench_ref, int records, uint64_t watchdog)
+      : bench(bench_ref), world(bench_ref), tracker(world, kSpillBase, records) {
+    bench.watchdog = watchdog;
+  }
+
+  // boots from reset, so that the monitor sees the key drawn after the scrub
+  void start(bool monitor = true) {
+    tracker.begin();
+    world.start();
+    tracker.poll();
+    bench.write(reg::SLICE, kSlice);
+    bench.write(reg::QUANTUM, kQuantum);
+    if (!monitor) return;
+    tracker.expect_present();
+    expect(tracker.status() & spill::STATUS_KEY_READY, "SPILL_STATUS.KEY_READY is 0 after the boot");
+  }
+
+  void close(bool check_counters = true) {
+    const uint64_t end = bench.cycle() + 20000;
+    while (tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF) {
+      if (bench.cycle() >= end) fail("SPILL_STATUS.IN_USE still set 20,000 cycles after the last completion");
+      tracker.tick(64);
+    }
+    tracker.finish(check_counters);
+  }
+
+  void queues(const std::vector<QueuePlan>& plans) {
+    for (const QueuePlan& plan : plans) {
+      world.queue(plan.queue, plan.tenant, 8);
+      bench.write(reg::queue(plan.queue, reg::Q_WEIGHT), static_cast<uint32_t>(plan.weight));
+    }
+  }
+
+  // MOD keys take their handles from 0 in steps of 8 granules, RSA_CRT keys from 48
+  int modulus_key(int queue, int class_code, int bits) {
+    const int handle = next_mod_handle;
+    next_mod_handle += 8;
+    moduli[handle] = modulus_of_bits(bench, bits);
+    setup_modulus(world, queue, class_code, handle, moduli[handle].get());
+    return handle;
+  }
+
+  int rsa_key(int queue, int index) {
+    const int handle = next_rsa_handle;
+    next_rsa_handle += key_granules(KEY_RSA_CRT, C2048);
+    rsa_keys[handle] = case_rsa_key(C2048, index);
+    const RsaKey& key = rsa_keys[handle];
+    world.run(queue, world.key_setup(KEY_RSA_CRT, C2048, handle, rsa_crt_blob(key, 256)), ST_OK, 2000000);
+    return handle;
+  }
+
+  void modexp(int queue, int class_code, int handle, int exponent_bits) {
+    LoadJob job{queue, Kind::Modexp, {}, -1, {}, {}, {}, {}, {}};
+    Bn base = bn_random_below(bench.rng, moduli.at(handle).get());
+    Bn exponent = bn_random_below(bench.rng, bn_shifted_one(exponent_bits).get());
+    BN_set_bit(exponent.get(), exponent_bits - 1);
+    job.desc = modexp_job(world, class_code, handle, base.get(), exponent.get(), exponent_bits);
+    load.push_back(std::move(job));
+  }
+
+  void rsa_sign(int queue, int handle) {
+    LoadJob job{queue, Kind::RsaSign, {}, handle, {}, {}, {}, {}, {}};
+    job.message = bn_random_below(bench.rng, rsa_keys.at(handle).n.get());
+    job.desc = world.job(OP_RSA_SIGN, C2048, bn_to_be(job.message.get(), 256), 256);
+    job.desc.handle = static_cast<uint16_t>(handle);
+    load.push_back(std::move(job));
+  }
+
+  void ecdh(int queue) {
+    LoadJob job{queue, Kind::Ecdh, {}, -1, {}, {}, {}, {}, {}};
+    job.scalar = random_scalar(bench, C256);
+    job.peer = random_point(bench, C256);
+    job.desc = ecdh_job(world, C256, job.scalar.get(), 0, job.peer.x.get(), job.peer.y.get());
+    load.push_back(std::move(job));
+  }
+
+  void x25519(int queue) {
+    LoadJob job{queue, Kind::X25519, {}, -1, {}, {}, {}, {}, {}};
+    job.x_scalar = bench.rng.bytes(32);
+    job.x_u = bench.rng.bytes(32);
+    job.x_u[31] &= 0x7F;
+    job.desc = x25519_job(world, &job.x_scalar, 0, job.x_u);
+    load.push_back(std::move(job));
+  }
+
+  void submit_all() {
+    for (const LoadJob& job : load) tracker.submit(job.queue, job.desc);
+  }
+
+  std::vector<int> queue_list() const {
+    std::vector<int> out;
+    for (const LoadJob& job : load)
+      if (std::find(out.begin(), out.end(), job.queue) == out.end()) out.push_back(job.queue);
+    return out;
+  }
+
+  const LoadJob& job_of(const Done& done) const {
+    for (const LoadJob& job : load)
+      if (job.desc.cookie == done.desc.cookie) return job;
+    fail("completion of a job that the load does not hold");
+  }
+
+  // status and output against the model, and against OpenSSL where it has the operation
+  void check_ok(const Done& done) {
+    world.check(done);
+    expect_status(done, ST_OK);
+    const LoadJob& job = job_of(done);
+    switch (job.kind) {
+      case Kind::RsaSign: {
+        Bytes recovered = evp_rsa_public(rsa_keys.at(job.rsa_handle), world.output_of(done.desc));
+        if (recovered.empty() || BN_cmp(bn_from_be(recovered).get(), job.message.get()) != 0)
+          fail("RSA-2048 signature of a spilled sign does not verify with OpenSSL");
+        break;
+      }
+      case Kind::Ecdh: expect_shared(world, done, C256, job.scalar.get(), job.peer); break;
+      case Kind::X25519: {
+        std::optional<Bytes> shared = evp_x25519_derive(job.x_scalar, job.x_u);
+        if (!shared || *shared != world.output_of(done.desc)) fail("X25519 of a spilled job differs from OpenSSL");
+        break;
+      }
+      case Kind::Modexp: break;
+    }
+  }
+
+  // a job that must end with a failure leaves its output buffer as it was
+  void check_failed(const Done& done, uint8_t status) {
+    if (done.record.status != status)
+      fail(std::string(opcode_name(done.desc.opcode)) + " on queue " + std::to_string(done.queue) + " ended with " +
+           std::to_string(done.record.status) + ", expected " + std::to_string(status));
+    if (done.desc.out_len && world.output_of(done.desc) != world.guard[done.desc.out_addr])
+      fail("a job that ended with status " + std::to_string(status) + " wrote its output buffer");
+  }
+
+  std::vector<Done> run_all(uint64_t limit) { return tracker.wait(queue_list(), load.size(), limit); }
+
+  static Bn bn_shifted_one(int bits) {
+    Bn out = bn_new();
+    BN_set_bit(out.get(), bits);
+    return out;
+  }
+
+  Bench& bench;
+  World world;
+  SpillTracker tracker;
+  std::vector<LoadJob> load;
+  std::map<int, Bn> moduli;
+  std::map<int, RsaKey> rsa_keys;
+  int next_mod_handle = 0;
+  int next_rsa_handle = 48;
+};
+
+// two queues of two C2048 MODEXPs each, which spill each other's jobs at every reservation
+void c2048_churn(Bed& bed, int first_queue, int exponent_bits = 192) {
+  bed.queues({{first_queue, 0x41, 1}, {first_queue + 1, 0x42, 1}});
+  const int one = bed.modulus_key(first_queue, C2048, 2048);
+  const int two = bed.modulus_key(first_queue + 1, C2048, 2048);
+  for (int i = 0; i < 2; i++) {
+    bed.modexp(first_queue, C2048, one, exponent_bits);
+    bed.modexp(first_queue + 1, C2048, two, exponent_bits);
+  }
+}
+
+// the first odd value down from 2^2048 - 189 with no zero residue in the 258 primes
+Bn fixed_modulus() {
+  Bn n = bn_from_be(bytes_from_hex(std::string(512, 'f')));
+  BN_sub_word(n.get(), 188);
+  for (;;) {
+    bool clean = true;
+    for (uint32_t prime : rns_primes()) clean &= bn_mod_word(n.get(), prime) != 0;
+    if (clean) return n;
+    BN_sub_word(n.get(), 2);
+  }
+}
+
+// four C256 MODEXPs, so that a reserved C2048 set can hold several one-segment jobs
+void c256_queue(Bed& bed, int queue, uint8_t tenant) {
+  bed.queues({{queue, tenant, 1}});
+  const int small = bed.modulus_key(queue, C256, 256);
+  for (int i = 0; i < 4; i++) bed.modexp(queue, C256, small, 256);
+}
+
+void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const std::string& label) {
+  auto found = tracker.spills_of_job.find(desc.cookie);
+  if (found == tracker.spills_of_job.end() || found->second == 0)
+    fail(label + " was never spilled, so its record was not checked");
+  std::printf("%s: %d spills\n", label.c_str(), found->second);
+}
+
+}  // namespace
+
+// Every record of a mixed load is decrypted at its tag store and checked. Not shown: C384,
+// C1024, C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record
+// whose bank words equal small integers, which the search of host memory leaves out.
+WDW_TEST(top_spill_records) {
+  Bed bed(bench, 8, 5000000);
+  bed.start();
+  bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x3C, 1}});
+  const int big = bed.modulus_key(10, C2048, 2048);
+  const int big_other = bed.modulus_key(11, C2048, 2048);
+  const int small = bed.modulus_key(11, C256, 256);
+  const int signer = bed.rsa_key(10, 5);
+  bed.tracker.program(true, 1);
+
+  bed.modexp(10, C2048, big, 256);
+  bed.rsa_sign(10, signer);
+  bed.modexp(11, C2048, big_other, 256);
+  bed.modexp(11, C256, small, 256);
+  bed.modexp(11, C256, small, 256);
+  bed.ecdh(12);
+  bed.x25519(12);
+  bed.x25519(12);
+  bed.submit_all();
+  for (const Done& done : bed.run_all(4500000)) bed.check_ok(done);
+
+  const char* labels[] = {"MODEXP C2048", "RSA_SIGN C2048", "MODEXP C2048", "MODEXP C256",
+                          "MODEXP C256",  "ECDH P-256",     "X25519",       "X25519"};
+  std::map<std::string, int> kinds;
+  for (size_t i = 0; i < bed.load.size(); i++) {
+    auto found = bed.tracker.spills_of_job.find(bed.load[i].desc.cookie);
+    kinds[labels[i]] += found == bed.tracker.spills_of_job.end() ? 0 : found->second;
+  }
+  for (const auto& kind : kinds) {
+    std::printf("%s: %d records checked\n", kind.first.c_str(), kind.second);
+    if (!kind.second) fail(kind.first + " was never spilled, so no record of it was checked");
+  }
+  bed.close();
+}
+
+// The same load with SPILL_CTRL.ENABLE left at 0: no transfer reaches the area and no record is
+// in use. Not shown: that the cycle counts equal those of a build without the spill unit.
+WDW_TEST(top_spill_disabled) {
+  Bed bed(bench, 8, 5000000);
+  bed.start(false);
+  c2048_churn(bed, 14);
+  c256_queue(bed, 16, 0x3D);
+  bed.tracker.program(false, 1);
+  bed.submit_all();
+  for (const Done& done : bed.run_all(3000000)) {
+    bed.check_ok(done);
+    expect(!(bed.tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF), "a record is in use with ENABLE at 0");
+  }
+  for (const Transfer& transfer : bench.axi.log)
+    if (transfer.address + 16ull * transfer.beats > kSpillBase && transfer.address < kSpillBase + 8 * spill::STRIDE)
+      fail("transfer at " + hex(transfer.address) + " in the spill area with ENABLE at 0");
+  expect(bed.tracker.spill_starts == 0, "the spill monitor saw a spill with ENABLE at 0");
+  bed.tracker.finish();
+}
+
+// SLVERR on every spill write until the first spill is abandoned. Not shown: DECERR, an error on
+// a later beat than the first burst that meets it, and an abandoned spill of a split job.
+WDW_TEST(top_spill_write_error) {
+  Bed bed(bench, 8, 4000000);
+  bed.start();
+  c2048_churn(bed, 20);
+  bed.tracker.program(true, 1);
+  bench.axi.faults.push_back(FaultRange{kSpillBase, kSpillBase + 8 * spill::STRIDE, kRespSlverr, false, true});
+  bed.submit_all();
+
+  // the first spill is abandoned
+  const uint64_t end = bench.cycle() + 1500000;
+  while (bed.tracker.failed_spills == 0) {
+    if (bench.cycle() >= end) fail("no spill was abandoned");
+    if (!bed.tracker.stored.empty()) fail("a spill stored its tag although every write failed");
+    bed.tracker.tick(1);
+  }
+  bench.axi.faults.clear();
+  const int starts = bed.tracker.spill_starts;
+  expect(bed.tracker.status() & spill::STATUS_WRITE_ERROR, "SPILL_STATUS.WRITE_ERROR is 0 after the failed spill");
+
+  // nothing spills while WRITE_ERROR stays set
+  bed.tracker.tick(12 * 1024);
+  expect(bed.tracker.spill_starts == starts, "a spill started while WRITE_ERROR was set");
+  expect(bed.tracker.status() & spill::STATUS_WRITE_ERROR, "WRITE_ERROR cleared itself");
+
+  // W1C, and spills resume
+  bench.write(spill::STATUS, spill::STATUS_WRITE_ERROR);
+  expect(!(bed.tracker.status() & spill::STATUS_WRITE_ERROR), "WRITE_ERROR still set after its W1C");
+  for (const Done& done : bed.run_all(3000000)) bed.check_ok(done);
+  if (bed.tracker.stored.empty()) fail("no spill ended after WRITE_ERROR was cleared");
+  bed.close();
+}
+
+// SLVERR on one beat of the first record read back. Not shown: DECERR, and an error on a
+// restore of a split job.
+WDW_TEST(top_spill_restore_error) {
+  Bed bed(bench, 8, 4000000);
+  bed.start();
+  c2048_churn(bed, 24);
+  bed.tracker.program(true, 1);
+
+  uint64_t victim = 0;
+  int victim_queue = -1;
+  int victim_record = -1;
+  bed.tracker.on_store = [&](const SpillRecord& record) {
+    if (victim) return;
+    victim = record.cookie;
+    victim_queue = record.queue;
+    victim_record = record.record;
+    const uint64_t beat = kSpillBase + spill::STRIDE * record.record + 16 * bench.rng.below(record.length / 16);
+    bench.axi.faults.push_back(FaultRange{beat, beat + 16, kRespSlverr, true, false});
+  };
+  bed.tracker.on_restore_done = [&](int record, int) {
+    if (record == victim_record) bench.axi.faults.clear();
+  };
+  bed.submit_all();
+  for (const Done& done : bed.run_all(3000000)) {
+    if (done.desc.cookie == victim) bed.check_failed(done, ST_DMA_READ);
+    else bed.check_ok(done);
+  }
+  if (!victim) fail("no job was spilled");
+  expect(bed.tracker.restores_failed[victim_queue] == 1, "the restore of the faulted record did not fail");
+  bed.close();
+}
+
+namespace {
+
+enum class Tamper { Flip, Replay, Swap };
+
+void tamper_case(Bench& bench, Tamper mode) {
+  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 5000000);
+  bed.start();
+  c2048_churn(bed, 30);
+  c256_queue(bed, 32, 0x52);
+  bed.tracker.program(true, 1);
+
+  std::set<uint64_t> victims;
+  std::map<uint64_t, int> victim_queues;
+  std::map<std::pair<int, uint64_t>, Bytes> earlier;  // record and job to its first ciphertext
+  bool done_tamper = false;
+  bed.tracker.on_store = [&](const SpillRecord& record) {
+    if (done_tamper) return;
+    const uint64_t start = kSpillBase + spill::STRIDE * record.record;
+    switch (mode) {
+      case Tamper::Flip: {
+        const uint64_t bit = bench.rng.below(static_cast<uint32_t>(record.length * 8));
+        bench.memory.write8(start + bit / 8, bench.memory.read8(start + bit / 8) ^ static_cast<uint8_t>(1u << (bit % 8)));
+        victims.insert(record.cookie);
+        victim_queues[record.cookie] = record.queue;
+        done_tamper = true;
+        break;
+      }
+      case Tamper::Replay: {
+        auto key = std::make_pair(record.record, record.cookie);
+        auto found = earlier.find(key);
+        if (found == earlier.end()) {
+          earlier[key] = record.ciphertext;
+          break;
+        }
+        bench.memory.write(start, found->second);
+        victims.insert(record.cookie);
+        victim_queues[record.cookie] = record.queue;
+        done_tamper = true;
+        break;
+      }
+      case Tamper::Swap:
+        for (int other = 0; other < 8; other++) {
+          const SpillRecord* held = bed.tracker.held(other);
+          if (other == record.record || !held) continue;
+          const uint64_t other_start = kSpillBase + spill::STRIDE * other;
+          Bytes mine = bench.memory.read(start, spill::STRIDE), theirs = bench.memory.read(other_start, spill::STRIDE);
+          bench.memory.write(start, theirs);
+          bench.memory.write(other_start, mine);
+          for (const SpillRecord* swapped : {&record, held}) {
+            victims.insert(swapped->cookie);
+            victim_queues[swapped->cookie] = swapped->queue;
+          }
+          done_tamper = true;
+          break;
+        }
+        break;
+    }
+  };
+
+  bed.submit_all();
+  bool integrity_seen = false;
+  for (const Done& done : bed.run_all(4500000)) {
+    if (victims.count(done.desc.cookie)) {
+      bed.check_failed(done, kStatusContextInvalid);
+      integrity_seen |= (bed.tracker.status() & spill::STATUS_INTEGRITY) != 0;
+    } else {
+      bed.check_ok(done);
+    }
+  }
+  if (!done_tamper)
+    fail(mode == Tamper::Replay ? "no job was spilled twice into one record, so no replay was made"
+                                : mode == Tamper::Swap ? "no two records were held at once, so none was swapped"
+                                                       : "no job was spilled");
+  expect(integrity_seen, "SPILL_STATUS.INTEGRITY was 0 after the failed restore");
+  for (const auto& victim : victim_queues)
+    if (bed.tracker.restores_failed[victim.second] < 1)
+      fail("no failed restore was reported for queue " + std::to_string(victim.second));
+  bench.write(spill::STATUS, spill::STATUS_INTEGRITY);
+  expect(!(bed.tracker.status() & spill::STATUS_INTEGRITY), "INTEGRITY still set after its W1C");
+  bed.close();
+}
+
+}  // namespace
+
+// Not shown: a change in the last beat alone, which the flip reaches only by chance.
+WDW_TEST(top_spill_tamper_flip) { tamper_case(bench, Tamper::Flip); }
+// With RECORDS 1, so that a job spilled twice uses the same record. Not shown: a replay under
+// another record number.
+WDW_TEST(top_spill_tamper_replay) { tamper_case(bench, Tamper::Replay); }
+// Not shown: two records of different lengths swapped, since the load holds C256 records together.
+WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::Swap); }
+
+// A queue abort aimed at a spilled job, then one written as a spill starts. Not shown: an abort
+// that meets a restore, and which of ABORTED or a restore failure is reported when both apply.
+WDW_TEST(top_spill_abort) {
+  Bed bed(bench, 8, 5000000);
+  bed.start();
+  c2048_churn(bed, 40);
+  bed.queues({{42, 0x43, 1}});
+  const int third = bed.modulus_key(42, C2048, 2048);
+  for (int i = 0; i < 2; i++) bed.modexp(42, C2048, third, 192);
+  bed.tracker.program(true, 1);
+
+  // a spilled job of queue 40
+  int aborted_record = -1;
+  uint64_t abort_cycle = 0;
+  bed.tracker.on_store = [&](const SpillRecord& record) {
+    if (aborted_record >= 0 || record.queue != 40) return;
+    aborted_record = record.record;
+    bench.write(reg::queue(40, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    abort_cycle = bench.cycle();
+  };
+
+  // a job of queue 42 in mid-spill
+  bool mid_spill = false;
+  uint64_t mid_cycle = 0;
+  bed.tracker.on_spill_request = [&](int queue) {
+    if (mid_spill || queue != 42) return;
+    mid_spill = true;
+    bench.write(reg::queue(42, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    mid_cycle = bench.cycle();
+  };
+
+  bed.submit_all();
+  int aborted = 0;
+  for (const Done& done : bed.run_all(4500000)) {
+    if (done.queue == 41) {
+      bed.check_ok(done);
+    } else if (done.record.status == ST_ABORTED) {
+      aborted++;
+      bed.check_failed(done, ST_ABORTED);
+    } else {
+      bed.check_ok(done);
+    }
+  }
+  if (aborted_record < 0) fail("no job of queue 40 was spilled, so no spilled job was aborted");
+  if (!mid_spill) fail("no job of queue 42 started a spill, so no abort met a spill");
+  std::printf("aborts written at cycles %llu and %llu, %d jobs ended ABORTED\n",
+              static_cast<unsigned long long>(abort_cycle), static_cast<unsigned long long>(mid_cycle), aborted);
+  if (aborted < 2) fail("fewer than two jobs ended ABORTED");
+
+  // the spilled job of queue 40 is never read back
+  for (const SpillEvent& event : spill_events())
+    if (event.kind == SW_RESTORE_REQ && event.record == aborted_record && event.cycle > abort_cycle + 200) {
+      const SpillRecord* held = nullptr;
+      for (const SpillRecord& record : bed.tracker.stored)
+        if (record.record == aborted_record && record.store_cycle > abort_cycle) held = &record;
+      if (!held) fail("record " + std::to_string(aborted_record) + " of the aborted job was restored");
+    }
+  bed.close(false);
+}
+
+// SPILL_CTRL.ENABLE cleared while records are held. Not shown: a clear that lands between a
+// spill decision and the spill request.
+WDW_TEST(top_spill_enable_clear) {
+  Bed bed(bench, 8, 5000000);
+  bed.start();
+  c2048_churn(bed, 50);
+  c256_queue(bed, 52, 0x53);
+  bed.tracker.program(true, 1);
+  bed.submit_all();
+
+  const uint64_t end = bench.cycle() + 2000000;
+  while (bed.tracker.held_count() < 2) {
+    if (bench.cycle() >= end) fail("two records were never held at once");
+    bed.tracker.tick(1);
+  }
+  bench.write(spill::CTRL, spill::ctrl_value(false, 1, 8));
+  const uint64_t cleared = bench.cycle();
+  const int held_then = bed.tracker.held_count();
+
+  for (const Done& done : bed.run_all(4000000)) bed.check_ok(done);
+  // a spill decided at an expiry before the write may still be requested after its drain
+  for (const SpillEvent& event : spill_events())
+    if (event.kind == SW_SPILL_REQ && event.cycle > cleared + kDecidedSpillCycles)
+      fail("a spill was requested at cycle " + std::to_string(event.cycle) + ", after ENABLE was cleared at " +
+           std::to_string(cleared));
+  std::printf("%d records held when ENABLE was cleared at cycle %llu\n", held_then,
+              static_cast<unsigned long long>(cleared));
+  bed.close();
+}
+
+// Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
+WDW_TEST(top_spill_reset) {
+  fixed_timing(bench);
+  Bytes first_plain, first_cipher, first_key;
+
+  // the same deterministic load before and after the reset, up to its first stored tag
+  auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher) {
+    bed.start();
+    bed.queues({{60, 0x61, 1}, {61, 0x62, 1}});
+    Bn modulus = fixed_modulus();
+    for (int q : {60, 61}) {
+      bed.moduli[8 * (q - 60)] = bn_copy(modulus.get());
+      setup_modulus(bed.world, q, C2048, 8 * (q - 60), modulus.get());
+    }
+    bed.tracker.program(true, 1);
+    for (int q : {60, 61}) {
+      Bn base = bn_word(0x1234567u + static_cast<uint32_t>(q));
+      Bn exponent = bn_from_be(bytes_from_hex(std::string(48, 'a')));
+      bed.tracker.submit(q, modexp_job(bed.world, C2048, 8 * (q - 60), base.get(), exponent.get(), 192));
+    }
+    const uint64_t end = bench.cycle() + 1500000;
+    while (bed.tracker.stored.empty()) {
+      if (bench.cycle() >= end) fail("no spill ended");
+      bed.tracker.tick(1);
+    }
+    plain = bed.tracker.stored.front().plaintext;
+    cipher = bed.tracker.stored.front().ciphertext;
+    expect(bed.tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF, "no record in use after a stored tag");
+  };
+
+  {
+    Bed bed(bench, 8, 4000000);
+    first_spill(bed, first_plain, first_cipher);
+    first_key = bed.tracker.key;
+    bed.tracker.finish(false);
+  }
+  // the transfers before the reset were checked against the buffers of that world
+  bench.axi.log.clear();
+  {
+    Bed bed(bench, 8, 4000000);
+    bed.tracker.begin();
+    bench.reset(8);
+    bench.wait_until([&] { return !(bench.read(reg::STATUS) & reg::STATUS_SCRUBBING); }, 400000, "scrub to finish");
+    const uint32_t status = bench.read(spill::STATUS);
+    if (status & (spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY | 0xFF00u))
+      fail("SPILL_STATUS reads " + hex(status) + " after reset");
+    Bytes plain, cipher;
+    first_spill(bed, plain, cipher);
+    if (bed.tracker.key == first_key) fail("the same spill key was drawn after the reset");
+    if (plain != first_plain)
+      fail("the first record after the reset holds another context, so the load was not deterministic");
+    if (cipher == first_cipher) fail("the same context gave the same ciphertext after the reset");
+    bed.tracker.finish(false);
+  }
+}
+
+// SYS_RID changed after the first stored tag. Not shown: a change during a spill or restore.
+WDW_TEST(top_spill_sys_rid) {
+  Bed bed(bench, 8, 4000000);
+  bed.start();
+  c2048_churn(bed, 70);
+  bed.tracker.program(true, 1);
+  uint64_t changed = 0;
+  bed.tracker.on_store = [&](const SpillRecord&) {
+    if (changed) return;
+    bed.tracker.set_sys_rid(0xABC1);
+    changed = bench.cycle();
+  };
+  bed.submit_all();
+  for (const Done& done : bed.run_all(3000000)) bed.check_ok(done);
+  int spills_after = 0, restores_after = 0;
+  for (const SpillEvent& event : spill_events()) {
+    spills_after += event.kind == SW_SPILL_START && event.cycle > changed;
+    restores_after += event.kind == SW_RESTORE_REQ && event.cycle > changed;
+  }
+  if (!changed || !spills_after || !restores_after)
+    fail("no spill and restore came after the SYS_RID change, so the new value was not seen on AxUSER");
+  bed.close();
+}
+
+}  // namespace wdw
