@@ -1228,6 +1228,8 @@ record check then requires:
 
 * a matching tag, and a length equal to the Record size table's figure for the
   job, which must also equal the sum of its sections,
+* an IV equal to the number of spills started under the key before it, the
+  abandoned ones included,
 * the job fields of context word 0 (segment mask of the section's shape,
   class, operation, queue, tenant, requester ID, descriptor flags, key handle,
   exponent length, system job 0) and the buffer addresses of context word 1,

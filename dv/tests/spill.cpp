@@ -275,6 +275,11 @@ void SpillTracker::poll() {
         state_[r] = 1;
         open_[r] = Open{true, event.cycle, static_cast<uint64_t>(event.words[1]) << 32 | event.words[0],
                         bench.axi.log.size()};
+
+        // the counter starts at 0 with the key and counts every spill, an abandoned one included
+        if (open_[r].iv != static_cast<uint64_t>(spill_starts))
+          fail("spill into " + where + " takes IV " + hex(open_[r].iv) + ", " + std::to_string(spill_starts) +
+               " spills started before it under this key");
         spill_starts++;
         break;
       case SW_TAG_STORE: {
