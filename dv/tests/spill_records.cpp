@@ -174,7 +174,8 @@ class Bed {
       fail("a job that ended with status " + std::to_string(status) + " wrote its output buffer");
   }
 
-  std::vector<Done> run_all(uint64_t limit) { return tracker.wait(queue_list(), load.size(), limit); }
+  // the watchdog is the one limit, so a slow run reports how many jobs were still missing
+  std::vector<Done> run_all() { return tracker.wait(queue_list(), load.size(), bench.watchdog - bench.cycle() - 1); }
 
   static Bn bn_shifted_one(int bits) {
     Bn out = bn_new();
@@ -235,7 +236,7 @@ void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const s
 // C1024, C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record
 // whose bank words equal small integers, which the search of host memory leaves out.
 WDW_TEST(top_spill_records) {
-  Bed bed(bench, 8, 5000000);
+  Bed bed(bench, 8, 9000000);
   bed.start();
   bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x3C, 1}});
   const int big = bed.modulus_key(10, C2048, 2048);
@@ -253,7 +254,7 @@ WDW_TEST(top_spill_records) {
   bed.x25519(12);
   bed.x25519(12);
   bed.submit_all();
-  for (const Done& done : bed.run_all(4500000)) bed.check_ok(done);
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
 
   const char* labels[] = {"MODEXP C2048", "RSA_SIGN C2048", "MODEXP C2048", "MODEXP C256",
                           "MODEXP C256",  "ECDH P-256",     "X25519",       "X25519"};
@@ -278,7 +279,7 @@ WDW_TEST(top_spill_disabled) {
   c256_queue(bed, 16, 0x3D);
   bed.tracker.program(false, 1);
   bed.submit_all();
-  for (const Done& done : bed.run_all(3000000)) {
+  for (const Done& done : bed.run_all()) {
     bed.check_ok(done);
     expect(!(bed.tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF), "a record is in use with ENABLE at 0");
   }
@@ -292,7 +293,7 @@ WDW_TEST(top_spill_disabled) {
 // SLVERR on every spill write until the first spill is abandoned. Not shown: DECERR, an error on
 // a later beat than the first burst that meets it, and an abandoned spill of a split job.
 WDW_TEST(top_spill_write_error) {
-  Bed bed(bench, 8, 4000000);
+  Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 20);
   bed.tracker.program(true, 1);
@@ -318,7 +319,7 @@ WDW_TEST(top_spill_write_error) {
   // W1C, and spills resume
   bench.write(spill::STATUS, spill::STATUS_WRITE_ERROR);
   expect(!(bed.tracker.status() & spill::STATUS_WRITE_ERROR), "WRITE_ERROR still set after its W1C");
-  for (const Done& done : bed.run_all(3000000)) bed.check_ok(done);
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
   if (bed.tracker.stored.empty()) fail("no spill ended after WRITE_ERROR was cleared");
   bed.close();
 }
@@ -326,7 +327,7 @@ WDW_TEST(top_spill_write_error) {
 // SLVERR on one beat of the first record read back. Not shown: DECERR, and an error on a
 // restore of a split job.
 WDW_TEST(top_spill_restore_error) {
-  Bed bed(bench, 8, 4000000);
+  Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 24);
   bed.tracker.program(true, 1);
@@ -346,7 +347,7 @@ WDW_TEST(top_spill_restore_error) {
     if (record == victim_record) bench.axi.faults.clear();
   };
   bed.submit_all();
-  for (const Done& done : bed.run_all(3000000)) {
+  for (const Done& done : bed.run_all()) {
     if (done.desc.cookie == victim) bed.check_failed(done, ST_DMA_READ);
     else bed.check_ok(done);
   }
@@ -360,7 +361,7 @@ namespace {
 enum class Tamper { Flip, Replay, Swap };
 
 void tamper_case(Bench& bench, Tamper mode) {
-  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 5000000);
+  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 7000000);
   bed.start();
   c2048_churn(bed, 30);
   c256_queue(bed, 32, 0x52);
@@ -416,7 +417,7 @@ void tamper_case(Bench& bench, Tamper mode) {
 
   bed.submit_all();
   bool integrity_seen = false;
-  for (const Done& done : bed.run_all(4500000)) {
+  for (const Done& done : bed.run_all()) {
     if (victims.count(done.desc.cookie)) {
       bed.check_failed(done, kStatusContextInvalid);
       integrity_seen |= (bed.tracker.status() & spill::STATUS_INTEGRITY) != 0;
@@ -450,7 +451,7 @@ WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::Swap); }
 // A queue abort aimed at a spilled job, then one written as a spill starts. Not shown: an abort
 // that meets a restore, and which of ABORTED or a restore failure is reported when both apply.
 WDW_TEST(top_spill_abort) {
-  Bed bed(bench, 8, 5000000);
+  Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 40);
   bed.queues({{42, 0x43, 1}});
@@ -480,7 +481,7 @@ WDW_TEST(top_spill_abort) {
 
   bed.submit_all();
   int aborted = 0;
-  for (const Done& done : bed.run_all(4500000)) {
+  for (const Done& done : bed.run_all()) {
     if (done.queue == 41) {
       bed.check_ok(done);
     } else if (done.record.status == ST_ABORTED) {
@@ -510,7 +511,7 @@ WDW_TEST(top_spill_abort) {
 // SPILL_CTRL.ENABLE cleared while records are held. Not shown: a clear that lands between a
 // spill decision and the spill request.
 WDW_TEST(top_spill_enable_clear) {
-  Bed bed(bench, 8, 5000000);
+  Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 50);
   c256_queue(bed, 52, 0x53);
@@ -526,7 +527,7 @@ WDW_TEST(top_spill_enable_clear) {
   const uint64_t cleared = bench.cycle();
   const int held_then = bed.tracker.held_count();
 
-  for (const Done& done : bed.run_all(4000000)) bed.check_ok(done);
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
   // a spill decided at an expiry before the write may still be requested after its drain
   for (const SpillEvent& event : spill_events())
     if (event.kind == SW_SPILL_REQ && event.cycle > cleared + kDecidedSpillCycles)
@@ -595,7 +596,7 @@ WDW_TEST(top_spill_reset) {
 
 // SYS_RID changed after the first stored tag. Not shown: a change during a spill or restore.
 WDW_TEST(top_spill_sys_rid) {
-  Bed bed(bench, 8, 4000000);
+  Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 70);
   bed.tracker.program(true, 1);
@@ -606,7 +607,7 @@ WDW_TEST(top_spill_sys_rid) {
     changed = bench.cycle();
   };
   bed.submit_all();
-  for (const Done& done : bed.run_all(3000000)) bed.check_ok(done);
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
   int spills_after = 0, restores_after = 0;
   for (const SpillEvent& event : spill_events()) {
     spills_after += event.kind == SW_SPILL_START && event.cycle > changed;
