@@ -1209,10 +1209,10 @@ Context spill tests
 
 The top-level tests of ``dv/tests/spill_records.cpp`` check the spill
 records, the spill errors and the security rules of the interface
-specification, section Context spill. A monitor (``dv/coverage/wdw_spill_watch.sv``)
+specification, section Context spill. A monitor (``dv/coverage/wdw_spill_check.sv``)
 is bound into wdw_spill. It reads the unit's entropy, request and done ports
 and the monitor signals of the units document (wdw_spill, Monitor signals),
-and reports them to the test through the DPI call ``wdw_spill_watch_event``.
+and reports them to the test through the DPI call ``wdw_spill_check_event``.
 The test takes the spill key from the four entropy words that pass while
 ``o_ent_owned`` is high and checks that they are the first four words the
 entropy port gave after reset. A test that needs the monitor fails when it

@@ -1,7 +1,7 @@
 #include <cstdio>
 #include <optional>
 
-#include "spill.h"
+#include "spill_check.h"
 #include "support.h"
 #include "traffic.h"
 
@@ -499,7 +499,7 @@ WDW_TEST(top_spill_abort) {
 
   // the spilled job of queue 40 is never read back
   for (const SpillEvent& event : spill_events())
-    if (event.kind == SW_RESTORE_REQ && event.record == aborted_record && event.cycle > abort_cycle + 200) {
+    if (event.kind == SC_RESTORE_REQ && event.record == aborted_record && event.cycle > abort_cycle + 200) {
       const SpillRecord* held = nullptr;
       for (const SpillRecord& record : bed.tracker.stored)
         if (record.record == aborted_record && record.store_cycle > abort_cycle) held = &record;
@@ -530,7 +530,7 @@ WDW_TEST(top_spill_enable_clear) {
   for (const Done& done : bed.run_all()) bed.check_ok(done);
   // a spill decided at an expiry before the write may still be requested after its drain
   for (const SpillEvent& event : spill_events())
-    if (event.kind == SW_SPILL_REQ && event.cycle > cleared + kDecidedSpillCycles)
+    if (event.kind == SC_SPILL_REQ && event.cycle > cleared + kDecidedSpillCycles)
       fail("a spill was requested at cycle " + std::to_string(event.cycle) + ", after ENABLE was cleared at " +
            std::to_string(cleared));
   std::printf("%d records held when ENABLE was cleared at cycle %llu\n", held_then,
@@ -610,8 +610,8 @@ WDW_TEST(top_spill_sys_rid) {
   for (const Done& done : bed.run_all()) bed.check_ok(done);
   int spills_after = 0, restores_after = 0;
   for (const SpillEvent& event : spill_events()) {
-    spills_after += event.kind == SW_SPILL_START && event.cycle > changed;
-    restores_after += event.kind == SW_RESTORE_REQ && event.cycle > changed;
+    spills_after += event.kind == SC_SPILL_START && event.cycle > changed;
+    restores_after += event.kind == SC_RESTORE_REQ && event.cycle > changed;
   }
   if (!changed || !spills_after || !restores_after)
     fail("no spill and restore came after the SYS_RID change, so the new value was not seen on AxUSER");

@@ -1,4 +1,4 @@
-#include "spill.h"
+#include "spill_check.h"
 
 #include <openssl/evp.h>
 
@@ -225,7 +225,7 @@ uint32_t SpillTracker::status() { return bench.read(spill::STATUS); }
 
 void SpillTracker::expect_present() const {
   if (key_word_count_ < 4)
-    fail("the spill monitor of dv/coverage/wdw_spill_watch.sv reported no key, so it is not in this build");
+    fail("the spill monitor of dv/coverage/wdw_spill_check.sv reported no key, so it is not in this build");
 }
 
 void SpillTracker::take_key() {
@@ -264,11 +264,11 @@ void SpillTracker::poll() {
     if (r < 0 || r > 7) fail("spill monitor event names record " + std::to_string(r));
     const std::string where = "record " + std::to_string(r) + " at cycle " + std::to_string(event.cycle);
     switch (event.kind) {
-      case SW_KEY_WORD:
+      case SC_KEY_WORD:
         if (key_word_count_ < 4) key_words_[key_word_count_] = static_cast<uint64_t>(event.words[1]) << 32 | event.words[0];
         if (++key_word_count_ == 4) take_key();
         break;
-      case SW_SPILL_START:
+      case SC_SPILL_START:
         if (key.empty()) fail("a spill started before the key was drawn, " + where);
         if (r >= records) fail("spill into " + where + " at or above RECORDS " + std::to_string(records));
         if (state_[r] == 1) fail("spill into " + where + " while another spill writes it");
@@ -282,7 +282,7 @@ void SpillTracker::poll() {
                " spills started before it under this key");
         spill_starts++;
         break;
-      case SW_TAG_STORE: {
+      case SC_TAG_STORE: {
         if (!open_[r].active) fail("tag stored for " + where + " with no spill started");
         SpillRecord record;
         record.start_cycle = open_[r].start_cycle;
@@ -301,24 +301,24 @@ void SpillTracker::poll() {
         if (on_store) on_store(stored.back());
         break;
       }
-      case SW_SPILL_DONE:
+      case SC_SPILL_DONE:
         if (!event.words[1]) {
           failed_spills++;
           open_[r].active = false;
           state_[r] = 0;
         }
         break;
-      case SW_SPILL_REQ:
+      case SC_SPILL_REQ:
         if (on_spill_request) on_spill_request(static_cast<int>(event.words[1] & 0x3F));
         break;
-      case SW_RESTORE_REQ:
+      case SC_RESTORE_REQ:
         if (state_[r] != 2) fail("restore of " + where + ", which holds no stored spill");
         state_[r] = 3;
         restore_from_log_[r] = bench.axi.log.size();
         restore_cycle_[r] = event.cycle;
         restore_requests++;
         break;
-      case SW_RESTORE_DONE: {
+      case SC_RESTORE_DONE: {
         const int queue = holder_queue_[r];
         if (event.words[1] == ST_OK) restores_ok[queue]++;
         else restores_failed[queue]++;
@@ -581,7 +581,7 @@ void SpillTracker::finish(bool check_counters) {
 
 }  // namespace wdw
 
-extern "C" void wdw_spill_watch_event(int kind, int record, int word0, int word1, int word2, int word3) {
+extern "C" void wdw_spill_check_event(int kind, int record, int word0, int word1, int word2, int word3) {
   const uint64_t cycle = Verilated::threadContextp() ? Verilated::threadContextp()->time() : 0;
   wdw::event_log().push_back(wdw::SpillEvent{
       cycle, kind, record,

@@ -12,15 +12,15 @@
 
 namespace wdw {
 
-// events of the monitor in dv/coverage/wdw_spill_watch.sv, with the cycle they were sampled in
-enum SpillWatchKind {
-  SW_KEY_WORD = 0,      // words: entropy word bits 31:0 and 63:32
-  SW_SPILL_START = 1,   // words: spill counter bits 31:0 and 63:32
-  SW_TAG_STORE = 2,     // words: tag bytes 0 to 15, byte k on bits 8k + 7 to 8k of the 128 bits
-  SW_SPILL_REQ = 3,     // words: job, identity {key type, op, class, tenant, queue}, flags, split
-  SW_RESTORE_REQ = 4,   // words: job
-  SW_SPILL_DONE = 5,    // words: job, ok
-  SW_RESTORE_DONE = 6,  // words: job, status
+// events of the monitor in dv/coverage/wdw_spill_check.sv, with the cycle they were sampled in
+enum SpillCheckKind {
+  SC_KEY_WORD = 0,      // words: entropy word bits 31:0 and 63:32
+  SC_SPILL_START = 1,   // words: spill counter bits 31:0 and 63:32
+  SC_TAG_STORE = 2,     // words: tag bytes 0 to 15, byte k on bits 8k + 7 to 8k of the 128 bits
+  SC_SPILL_REQ = 3,     // words: job, identity {key type, op, class, tenant, queue}, flags, split
+  SC_RESTORE_REQ = 4,   // words: job
+  SC_SPILL_DONE = 5,    // words: job, ok
+  SC_RESTORE_DONE = 6,  // words: job, status
 };
 
 struct SpillEvent {

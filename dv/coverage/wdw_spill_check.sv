@@ -1,14 +1,14 @@
-// kinds of event, as in dv/tests/spill.h
-package wdw_spill_watch_pkg;
-  localparam int SW_KEY_WORD = 0;
-  localparam int SW_SPILL_START = 1;
-  localparam int SW_TAG_STORE = 2;
-  localparam int SW_SPILL_REQ = 3;
-  localparam int SW_RESTORE_REQ = 4;
-  localparam int SW_SPILL_DONE = 5;
-  localparam int SW_RESTORE_DONE = 6;
+// kinds of event, as in dv/tests/spill_check.h
+package wdw_spill_check_pkg;
+  localparam int SC_KEY_WORD = 0;
+  localparam int SC_SPILL_START = 1;
+  localparam int SC_TAG_STORE = 2;
+  localparam int SC_SPILL_REQ = 3;
+  localparam int SC_RESTORE_REQ = 4;
+  localparam int SC_SPILL_DONE = 5;
+  localparam int SC_RESTORE_DONE = 6;
 
-  import "DPI-C" function void wdw_spill_watch_event(
+  import "DPI-C" function void wdw_spill_check_event(
     input int kind,
     input int record,
     input int word0,
@@ -18,9 +18,9 @@ package wdw_spill_watch_pkg;
   );
 endpackage
 
-module wdw_spill_watch
+module wdw_spill_check
   import wdw_pkg::*;
-  import wdw_spill_watch_pkg::*;
+  import wdw_spill_check_pkg::*;
 (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -52,31 +52,31 @@ module wdw_spill_watch
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       if (i_ent_valid && i_ent_ready && i_ent_owned)
-        wdw_spill_watch_event(SW_KEY_WORD, 0, int'(i_ent_data[31:0]), int'(i_ent_data[63:32]), 0, 0);
+        wdw_spill_check_event(SC_KEY_WORD, 0, int'(i_ent_data[31:0]), int'(i_ent_data[63:32]), 0, 0);
       if (i_spill_start)
-        wdw_spill_watch_event(SW_SPILL_START, int'(i_spill_record), int'(i_spill_iv[31:0]),
+        wdw_spill_check_event(SC_SPILL_START, int'(i_spill_record), int'(i_spill_iv[31:0]),
                               int'(i_spill_iv[63:32]), 0, 0);
       if (i_tag_store)
-        wdw_spill_watch_event(SW_TAG_STORE, int'(i_tag_record), int'(i_tag[31:0]), int'(i_tag[63:32]),
+        wdw_spill_check_event(SC_TAG_STORE, int'(i_tag_record), int'(i_tag[31:0]), int'(i_tag[63:32]),
                               int'(i_tag[95:64]), int'(i_tag[127:96]));
       if (i_spill_req_take)
-        wdw_spill_watch_event(SW_SPILL_REQ, int'(i_spill_req.record), int'(i_spill_req.job),
+        wdw_spill_check_event(SC_SPILL_REQ, int'(i_spill_req.record), int'(i_spill_req.job),
                               ident_word(i_spill_req.ident), int'(i_spill_req.ident.flags),
                               int'(i_spill_req.split));
       if (i_restore_req_take)
-        wdw_spill_watch_event(SW_RESTORE_REQ, int'(i_restore_req.record), int'(i_restore_req.job), 0, 0, 0);
+        wdw_spill_check_event(SC_RESTORE_REQ, int'(i_restore_req.record), int'(i_restore_req.job), 0, 0, 0);
       if (i_spill_done_valid)
-        wdw_spill_watch_event(SW_SPILL_DONE, int'(i_spill_done.record), int'(i_spill_done.job),
+        wdw_spill_check_event(SC_SPILL_DONE, int'(i_spill_done.record), int'(i_spill_done.job),
                               int'(i_spill_done.ok), 0, 0);
       if (i_restore_done_valid)
-        wdw_spill_watch_event(SW_RESTORE_DONE, int'(i_restore_done.record), int'(i_restore_done.job),
+        wdw_spill_check_event(SC_RESTORE_DONE, int'(i_restore_done.record), int'(i_restore_done.job),
                               int'(i_restore_done.status), 0, 0);
     end
   end
 
 endmodule
 
-bind wdw_spill wdw_spill_watch u_spill_watch (
+bind wdw_spill wdw_spill_check u_spill_check (
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
     .i_ent_valid         (i_ent_valid),
