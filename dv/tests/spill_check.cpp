@@ -2,6 +2,8 @@
 
 #include <openssl/evp.h>
 
+#include <cstdio>
+
 #include <unordered_set>
 
 #include "traffic.h"
@@ -263,6 +265,11 @@ void SpillTracker::poll() {
     const int r = event.record;
     if (r < 0 || r > 7) fail("spill monitor event names record " + std::to_string(r));
     const std::string where = "record " + std::to_string(r) + " at cycle " + std::to_string(event.cycle);
+    static const char* const names[] = {"key word", "spill start", "tag store", "spill request",
+                                        "restore request", "spill done", "restore done"};
+    if (event.kind > SC_KEY_WORD && event.kind <= SC_RESTORE_DONE)
+      std::printf("spill monitor: %s, %s, words %08x %08x\n", names[event.kind], where.c_str(), event.words[0],
+                  event.words[1]);
     switch (event.kind) {
       case SC_KEY_WORD:
         if (key_word_count_ < 4) key_words_[key_word_count_] = static_cast<uint64_t>(event.words[1]) << 32 | event.words[0];
