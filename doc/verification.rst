@@ -1252,8 +1252,12 @@ job that ends OK is checked against the reference model, and RSA_SIGN, ECDH
 and X25519 results also against OpenSSL.
 
 The loads use SLICE 1,024, QUANTUM 256 and SPILL_HOLD 1, so that every
-resident job of a reserved bank set is overdrawn at the next expiry and the
-sets are spilled and restored many times in one run.
+resident job of a reserved bank set is overdrawn at the next expiry. Every
+queue has QUOTA 1 and the loads hold more whole-ring jobs than there are
+whole-ring bank sets, so a waiting queue has no resident job of its own and
+keeps the positive D that holds its reservation until the expiry. Loads in
+which each queue had several jobs in flight gave no spill at all, because
+the waiting head's own resident job drove its D to 0 first.
 
 .. list-table::
    :header-rows: 1
@@ -1263,7 +1267,7 @@ sets are spilled and restored many times in one run.
      - Rule covered and stimulus
      - Not shown
    * - ``top_spill_records``
-     - record layout, cipher and identity of MODEXP C2048 and C256, RSA_SIGN C2048 (two sections), ECDH P-256 and X25519 records, on three queues of weights 1, 2 and 1. Fails when any of these kinds was never spilled
+     - record layout, cipher and identity of MODEXP C2048 and C256, RSA_SIGN C2048 (two sections), ECDH P-256 and X25519 records, on six queues. Fails when any of these kinds was never spilled
      - records of the other classes, of ECDSA, RSA_PUB and key setups, and bank words that the search leaves out
    * - ``top_spill_disabled``
      - with SPILL_CTRL.ENABLE at 0 no transfer reaches the area, IN_USE stays 0 and no spill starts, under the load of the spill tests

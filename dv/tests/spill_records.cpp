@@ -69,7 +69,7 @@ class Bed {
 
   void queues(const std::vector<QueuePlan>& plans) {
     for (const QueuePlan& plan : plans) {
-      world.queue(plan.queue, plan.tenant, 8);
+      world.queue(plan.queue, plan.tenant, 1);
       bench.write(reg::queue(plan.queue, reg::Q_WEIGHT), static_cast<uint32_t>(plan.weight));
     }
   }
@@ -193,15 +193,13 @@ class Bed {
   int next_rsa_handle = 48;
 };
 
-// two queues of two C2048 MODEXPs each, which spill each other's jobs at every reservation
-void c2048_churn(Bed& bed, int first_queue, int exponent_bits = 192) {
-  bed.queues({{first_queue, 0x41, 1}, {first_queue + 1, 0x42, 1}});
-  const int one = bed.modulus_key(first_queue, C2048, 2048);
-  const int two = bed.modulus_key(first_queue + 1, C2048, 2048);
-  for (int i = 0; i < 2; i++) {
-    bed.modexp(first_queue, C2048, one, exponent_bits);
-    bed.modexp(first_queue + 1, C2048, two, exponent_bits);
-  }
+// Three queues of one tenant with one C2048 MODEXP each on two whole-ring bank sets. Every
+// queue has QUOTA 1, so a waiting queue has no resident job that would drive its D below 0 and
+// drop its reservation before the expiry.
+void c2048_churn(Bed& bed, int first_queue) {
+  bed.queues({{first_queue, 0x41, 1}, {first_queue + 1, 0x41, 1}, {first_queue + 2, 0x41, 1}});
+  const int handle = bed.modulus_key(first_queue, C2048, 2048);
+  for (int q = first_queue; q < first_queue + 3; q++) bed.modexp(q, C2048, handle, 256);
 }
 
 // the first odd value down from 2^2048 - 189 with no zero residue in the 258 primes
@@ -216,11 +214,12 @@ Bn fixed_modulus() {
   }
 }
 
-// four C256 MODEXPs, so that a reserved C2048 set can hold several one-segment jobs
-void c256_queue(Bed& bed, int queue, uint8_t tenant) {
-  bed.queues({{queue, tenant, 1}});
-  const int small = bed.modulus_key(queue, C256, 256);
-  for (int i = 0; i < 4; i++) bed.modexp(queue, C256, small, 256);
+// one C256 MODEXP on each of count queues, so that a reserved C2048 set can hold several
+// one-segment jobs of different queues
+void c256_queues(Bed& bed, int first_queue, int count, uint8_t tenant) {
+  for (int q = first_queue; q < first_queue + count; q++) bed.queues({{q, tenant, 1}});
+  const int handle = bed.modulus_key(first_queue, C256, 256);
+  for (int q = first_queue; q < first_queue + count; q++) bed.modexp(q, C256, handle, 256);
 }
 
 void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const std::string& label) {
@@ -238,21 +237,20 @@ void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const s
 WDW_TEST(top_spill_records) {
   Bed bed(bench, 8, 9000000);
   bed.start();
-  bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x3C, 1}});
+  bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x1A, 1}, {13, 0x3C, 1}, {14, 0x4D, 1}, {15, 0x5E, 1}});
   const int big = bed.modulus_key(10, C2048, 2048);
-  const int big_other = bed.modulus_key(11, C2048, 2048);
-  const int small = bed.modulus_key(11, C256, 256);
-  const int signer = bed.rsa_key(10, 5);
+  const int small = bed.modulus_key(13, C256, 256);
+  const int signer = bed.rsa_key(11, 5);
   bed.tracker.program(true, 1);
 
   bed.modexp(10, C2048, big, 256);
-  bed.rsa_sign(10, signer);
-  bed.modexp(11, C2048, big_other, 256);
-  bed.modexp(11, C256, small, 256);
-  bed.modexp(11, C256, small, 256);
-  bed.ecdh(12);
-  bed.x25519(12);
-  bed.x25519(12);
+  bed.rsa_sign(11, signer);
+  bed.modexp(12, C2048, big, 256);
+  bed.modexp(13, C256, small, 256);
+  bed.modexp(13, C256, small, 256);
+  bed.ecdh(14);
+  bed.x25519(15);
+  bed.x25519(15);
   bed.submit_all();
   for (const Done& done : bed.run_all()) bed.check_ok(done);
 
@@ -276,7 +274,7 @@ WDW_TEST(top_spill_disabled) {
   Bed bed(bench, 8, 5000000);
   bed.start(false);
   c2048_churn(bed, 14);
-  c256_queue(bed, 16, 0x3D);
+  c256_queues(bed, 17, 3, 0x3D);
   bed.tracker.program(false, 1);
   bed.submit_all();
   for (const Done& done : bed.run_all()) {
@@ -364,7 +362,7 @@ void tamper_case(Bench& bench, Tamper mode) {
   Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 7000000);
   bed.start();
   c2048_churn(bed, 30);
-  c256_queue(bed, 32, 0x52);
+  c256_queues(bed, 33, 4, 0x52);
   bed.tracker.program(true, 1);
 
   std::set<uint64_t> victims;
@@ -454,9 +452,6 @@ WDW_TEST(top_spill_abort) {
   Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 40);
-  bed.queues({{42, 0x43, 1}});
-  const int third = bed.modulus_key(42, C2048, 2048);
-  for (int i = 0; i < 2; i++) bed.modexp(42, C2048, third, 192);
   bed.tracker.program(true, 1);
 
   // a spilled job of queue 40
@@ -514,7 +509,7 @@ WDW_TEST(top_spill_enable_clear) {
   Bed bed(bench, 8, 7000000);
   bed.start();
   c2048_churn(bed, 50);
-  c256_queue(bed, 52, 0x53);
+  c256_queues(bed, 53, 4, 0x53);
   bed.tracker.program(true, 1);
   bed.submit_all();
 
@@ -547,17 +542,15 @@ WDW_TEST(top_spill_reset) {
   // the same deterministic load before and after the reset, up to its first stored tag
   auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher) {
     bed.start();
-    bed.queues({{60, 0x61, 1}, {61, 0x62, 1}});
+    bed.queues({{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}});
     Bn modulus = fixed_modulus();
-    for (int q : {60, 61}) {
-      bed.moduli[8 * (q - 60)] = bn_copy(modulus.get());
-      setup_modulus(bed.world, q, C2048, 8 * (q - 60), modulus.get());
-    }
+    bed.moduli[0] = bn_copy(modulus.get());
+    setup_modulus(bed.world, 60, C2048, 0, modulus.get());
     bed.tracker.program(true, 1);
-    for (int q : {60, 61}) {
+    for (int q : {60, 61, 62}) {
       Bn base = bn_word(0x1234567u + static_cast<uint32_t>(q));
-      Bn exponent = bn_from_be(bytes_from_hex(std::string(48, 'a')));
-      bed.tracker.submit(q, modexp_job(bed.world, C2048, 8 * (q - 60), base.get(), exponent.get(), 192));
+      Bn exponent = bn_from_be(bytes_from_hex(std::string(64, 'a')));
+      bed.tracker.submit(q, modexp_job(bed.world, C2048, 0, base.get(), exponent.get(), 256));
     }
     const uint64_t end = bench.cycle() + 1500000;
     while (bed.tracker.stored.empty()) {
