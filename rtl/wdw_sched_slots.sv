@@ -22,6 +22,24 @@ module wdw_sched_slots
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [     RID_W-1:0] i_adm_rid,
     input logic                          i_adm_uses_key,
+    input logic         [     JOB_W-1:0] i_new_job,
+
+    // spills and restores
+    input logic                          i_restore_take,
+    // the shape of a restored job is that of its admission
+    /* verilator lint_off UNUSEDSIGNAL */
+    input spill_entry_t                  i_restore_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          i_restore_abort,
+    input logic                          i_out_valid,
+    input logic         [ SLOT_BITS-1:0] i_out_slot,
+    input logic                          i_end_valid,
+    input logic         [ SLOT_BITS-1:0] i_end_slot,
+    input status_e                       i_end_status,
+    input logic         [     SLOTS-1:0] i_transfer,
+    input logic                          i_spill_read,
+    input logic         [ SLOT_BITS-1:0] i_spill_read_slot,
+    output logic                         o_spill_grant,
     input logic                          i_sys_take,
     input logic         [ GRANULE_W-1:0] i_sys_handle,
     input cls_e                          i_sys_cls,
@@ -49,6 +67,7 @@ module wdw_sched_slots
     input logic    [SLOTS-1:0] i_job_done,
     input status_e [SLOTS-1:0] i_job_status,
     input logic    [SLOTS-1:0] i_job_free,
+    input logic    [SLOTS-1:0] i_ctx_free,
     input logic    [SLOTS-1:0] i_holding,
     input logic    [SLOTS-1:0] i_charge_pend,
 
@@ -56,6 +75,7 @@ module wdw_sched_slots
     input logic                     i_retire_valid,
     input logic     [SLOT_BITS-1:0] i_retire_slot,
     input logic                     i_record_read,
+    input logic     [    JOB_W-1:0] i_record_job,
     input logic                     i_dma_err_valid,
     input dma_err_t                 i_dma_err,
     input logic     [   QUEUES-1:0] i_queue_abort,
@@ -70,11 +90,14 @@ module wdw_sched_slots
     output logic        [SLOTS-1:0]            o_started,
     output logic        [SLOTS-1:0]            o_start_pend,
     output logic        [SLOTS-1:0]            o_stop,
+    output logic        [SLOTS-1:0]            o_stop_raw,
+    output logic        [SLOTS-1:0]            o_fixed,
     output logic        [SLOTS-1:0]            o_cmd_pend,
     output logic        [SLOTS-1:0]            o_end_ok,
     output logic        [SLOTS-1:0]            o_split,
     output logic        [      1:0]            o_wait      [SLOTS],
     output logic        [SLOTS-1:0][GEN_W-1:0] o_gen,
+    output logic        [SLOTS-1:0][JOB_W-1:0] o_job_number,
     output logic                               o_desc_write,
     output job_t                               o_view      [SLOTS],
 
@@ -104,6 +127,7 @@ module wdw_sched_slots
   logic        [SLOTS-1:0][GEN_W-1:0] slot_gen_r;
   logic        [      1:0]            slot_wait_r       [SLOTS];
   logic        [SLOTS-1:0]            slot_split_r;
+  logic        [SLOTS-1:0][JOB_W-1:0] slot_number_r;
 
   assign o_state      = slot_state_r;
   assign o_job        = slot_job_r;
@@ -113,12 +137,16 @@ module wdw_sched_slots
   assign o_lock       = slot_lock_r;
   assign o_started    = slot_started_r;
   assign o_start_pend = slot_start_pend_r;
-  assign o_stop       = slot_stop_r;
+  // a stop reaches a job whose banks are copied out or in once the transfer has ended
+  assign o_stop       = slot_stop_r & ~i_transfer;
+  assign o_fixed      = slot_fixed_r;
+  assign o_stop_raw   = slot_stop_r;
   assign o_cmd_pend   = slot_cmd_pend_r;
   assign o_end_ok     = slot_end_ok_r;
   assign o_split      = slot_split_r;
   assign o_wait       = slot_wait_r;
   assign o_gen        = slot_gen_r;
+  assign o_job_number = slot_number_r;
 
   // job starts, one a cycle
   logic start_valid;
@@ -202,10 +230,11 @@ module wdw_sched_slots
       slot_gen_r        <= '0;
       slot_wait_r       <= '{default: '0};
       slot_split_r      <= '0;
+      slot_number_r     <= '0;
     end else begin
-      // admission of a tenant job
-      if (i_admit) begin
-        slot_state_r[i_adm_slot]          <= SLOT_DESC;
+      // admission of a tenant job, or restore of a spilled one, whose context wdw_spill loads
+      if (i_admit || i_restore_take) begin
+        slot_state_r[i_adm_slot]          <= i_restore_take ? SLOT_RUN : SLOT_DESC;
         slot_gen_r[i_adm_slot]            <= slot_gen_r[i_adm_slot] + GEN_W'(1);
         slot_job_r[i_adm_slot]            <= '0;
         slot_job_r[i_adm_slot].gen        <= slot_gen_r[i_adm_slot] + GEN_W'(1);
@@ -215,15 +244,17 @@ module wdw_sched_slots
         slot_job_r[i_adm_slot].queue_id   <= QUEUE_W'(i_adm_queue);
         slot_job_r[i_adm_slot].key_handle <= i_adm_head.handle;
         slot_key_type_r[i_adm_slot]       <= i_adm_head.key_type;
-        slot_uses_key_r[i_adm_slot]       <= i_adm_uses_key;
+        slot_uses_key_r[i_adm_slot]       <= i_restore_take ? i_restore_entry.uses_key : i_adm_uses_key;
         slot_lock_r[i_adm_slot]           <= i_adm_head.op == OP_RSA_SIGN;
         slot_setup_r[i_adm_slot]          <= i_adm_head.op == OP_KEY_SETUP;
         slot_started_r[i_adm_slot]        <= 1'b0;
-        slot_stop_r[i_adm_slot]           <= 1'b0;
-        slot_fixed_r[i_adm_slot]          <= 1'b0;
-        slot_status_r[i_adm_slot]         <= ST_OK;
+        slot_start_pend_r[i_adm_slot]     <= 1'b0;
+        slot_stop_r[i_adm_slot]           <= i_restore_take && i_restore_abort;
+        slot_fixed_r[i_adm_slot]          <= i_restore_take && i_restore_abort;
+        slot_status_r[i_adm_slot]         <= i_restore_take && i_restore_abort ? ST_ABORTED : ST_OK;
         slot_end_ok_r[i_adm_slot]         <= 1'b0;
         slot_split_r[i_adm_slot]          <= adm_split;
+        slot_number_r[i_adm_slot]         <= i_restore_take ? i_restore_entry.job : i_new_job;
 
         if (adm_split) begin
           slot_gen_r[i_adm_slot^PEER_SLOT_BIT] <= slot_gen_r[i_adm_slot^PEER_SLOT_BIT] + GEN_W'(1);
@@ -253,6 +284,26 @@ module wdw_sched_slots
         slot_status_r[sys_slot]         <= ST_OK;
         slot_end_ok_r[sys_slot]         <= 1'b0;
         slot_split_r[sys_slot]          <= 1'b0;
+        slot_number_r[sys_slot]         <= i_new_job;
+      end
+
+      // A spilled job leaves its slot like a finished one. A restore that fails ends the job with
+      // its status, and the contexts it loaded are retired.
+      if (i_out_valid) slot_state_r[i_out_slot] <= SLOT_FINISH;
+      if (i_end_valid) begin
+        if (i_end_status == ST_OK) begin
+          slot_started_r[i_end_slot] <= 1'b1;
+          if (slot_split_r[i_end_slot]) slot_started_r[i_end_slot^PEER_SLOT_BIT] <= 1'b1;
+        end else begin
+          slot_state_r[i_end_slot]   <= SLOT_FINISH;
+          slot_started_r[i_end_slot] <= !i_ctx_free[i_end_slot];
+          if (slot_split_r[i_end_slot])
+            slot_started_r[i_end_slot^PEER_SLOT_BIT] <= !i_ctx_free[i_end_slot^PEER_SLOT_BIT];
+          if (!slot_fixed_r[i_end_slot]) begin
+            slot_fixed_r[i_end_slot]  <= 1'b1;
+            slot_status_r[i_end_slot] <= i_end_status;
+          end
+        end
       end
 
       // descriptor of an admitted job
@@ -318,7 +369,7 @@ module wdw_sched_slots
 
         // stopped before the context was loaded
         if (slot_state_r[s] == SLOT_RUN && !slot_started_r[s] && !slot_start_pend_r[s]
-            && slot_stop_r[s]) begin
+            && slot_stop_r[s] && !i_transfer[s]) begin
           slot_state_r[s] <= SLOT_FINISH;
         end
 
@@ -422,8 +473,10 @@ module wdw_sched_slots
     end
   end
 
-  // Descriptor fields, tenant and requester ID of the slots. A tenant job writes them with its
+  // Descriptor fields, tenant and requester ID of the jobs. A tenant job writes them with its
   // descriptor and a start-up setup at its admission.
+  // Descriptor fields and records are kept by job number, so they stay with a job that leaves
+  // its slot.
   localparam int unsigned STORE_DEPTH = 64;
   localparam int unsigned STORE_WORD = 64;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
@@ -432,6 +485,7 @@ module wdw_sched_slots
 
   logic desc_read;
   logic [SLOT_BITS-1:0] desc_read_slot;
+  logic [JOB_W-1:0] store_write_job;
   logic [DESC_WORDS*STORE_WORD-1:0] desc_wr_data;
   logic [RECORD_WORDS*STORE_WORD-1:0] record_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -442,9 +496,12 @@ module wdw_sched_slots
   assign desc_wr_data   = (DESC_WORDS * STORE_WORD)'(desc_in);
   assign record_wr_data = (RECORD_WORDS * STORE_WORD)'(record_in_r);
 
-  // a context start reads the fields and a key command its own, a start first
-  assign desc_read      = start_valid || i_kc_take;
-  assign desc_read_slot = start_valid ? start_source : i_kc_take_slot;
+  // a context start reads the fields and a key command its own, a start first, and a spill
+  // request its identity when neither does
+  assign o_spill_grant  = i_spill_read && !start_valid && !i_kc_take;
+  assign desc_read      = start_valid || i_kc_take || i_spill_read;
+  assign desc_read_slot = start_valid ? start_source : i_kc_take ? i_kc_take_slot : i_spill_read_slot;
+  assign store_write_job = i_sys_take ? i_new_job : slot_number_r[i_adm_slot];
 
   for (genvar word = 0; word < DESC_WORDS; word++) begin : g_desc_store
     wdw_ram_1r1w #(
@@ -453,10 +510,10 @@ module wdw_sched_slots
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (store_write),
-        .i_wr_addr(STORE_ADDR_W'(i_adm_slot)),
+        .i_wr_addr(STORE_ADDR_W'(store_write_job)),
         .i_wr_data(desc_wr_data[word*STORE_WORD+:STORE_WORD]),
         .i_rd_en  (desc_read),
-        .i_rd_addr(STORE_ADDR_W'(desc_read_slot)),
+        .i_rd_addr(STORE_ADDR_W'(slot_number_r[desc_read_slot])),
         .o_rd_data(desc_rd_data[word*STORE_WORD+:STORE_WORD])
     );
   end
@@ -468,10 +525,10 @@ module wdw_sched_slots
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (desc_write_r),
-        .i_wr_addr(STORE_ADDR_W'(i_adm_slot)),
+        .i_wr_addr(STORE_ADDR_W'(slot_number_r[i_adm_slot])),
         .i_wr_data(record_wr_data[word*STORE_WORD+:STORE_WORD]),
         .i_rd_en  (i_record_read),
-        .i_rd_addr(STORE_ADDR_W'(i_retire_slot)),
+        .i_rd_addr(STORE_ADDR_W'(i_record_job)),
         .o_rd_data(record_rd_data[word*STORE_WORD+:STORE_WORD])
     );
   end
