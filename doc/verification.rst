@@ -1428,7 +1428,7 @@ the waiting head's own resident job drove its D to 0 first.
      - CTRL.ABORT of a queue whose job has just been spilled, and of a queue as its job's spill request is taken: its jobs end ABORTED with their outputs untouched, the spilled record is not restored, IN_USE reaches 0
      - an abort that meets a restore, and the counters, which the test leaves unchecked
    * - ``top_spill_enable_clear``
-     - ENABLE cleared while two records are held, or one if the load holds no two at once within 200,000 cycles: no spill request later than 2,000 cycles after the write (one drain and park of a spill decided before it), the held jobs are restored and complete OK, IN_USE reaches 0
+     - ENABLE cleared while two records are held, or one if the load holds no two at once within 200,000 cycles: no spill request later than 2,000 cycles after the write or after the answer of the spill before it (the jobs of one decision are requested one at a time, each after a drain), the held jobs are restored and complete OK, IN_USE reaches 0
      - a clear between a spill decision and its request
    * - ``top_spill_reset``
      - reset while a record is held, with fixed memory timing: IN_USE, WRITE_ERROR and INTEGRITY read 0 after the scrub, a new key is drawn, and the first record of the same load after the reset holds the same plaintext under different ciphertext

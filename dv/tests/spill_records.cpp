@@ -524,11 +524,18 @@ WDW_TEST(top_spill_enable_clear) {
   const int held_then = bed.tracker.held_count();
 
   for (const Done& done : bed.run_all()) bed.check_ok(done);
-  // a spill decided at an expiry before the write may still be requested after its drain
-  for (const SpillEvent& event : spill_events())
-    if (event.kind == SC_SPILL_REQ && event.cycle > cleared + kDecidedSpillCycles)
+  // The jobs of a spill decided before the write are requested one at a time, each once the
+  // last has been answered and the next has drained, so a request after the write must follow
+  // the write or the previous spill's answer within one drain.
+  uint64_t previous = cleared;
+  for (const SpillEvent& event : spill_events()) {
+    if (event.cycle <= cleared) continue;
+    if (event.kind == SC_SPILL_DONE) previous = event.cycle;
+    if (event.kind == SC_SPILL_REQ && event.cycle > previous + kDecidedSpillCycles)
       fail("a spill was requested at cycle " + std::to_string(event.cycle) + ", after ENABLE was cleared at " +
-           std::to_string(cleared));
+           std::to_string(cleared) + " and " + std::to_string(event.cycle - previous) +
+           " cycles after the last spill answer");
+  }
   std::printf("%d records held when ENABLE was cleared at cycle %llu\n", held_then,
               static_cast<unsigned long long>(cleared));
   bed.close();
