@@ -202,16 +202,38 @@ void c2048_churn(Bed& bed, int first_queue) {
   for (int q = first_queue; q < first_queue + 3; q++) bed.modexp(q, C2048, handle, 256);
 }
 
-// the first odd value down from 2^2048 - 189 with no zero residue in the 258 primes
-Bn fixed_modulus() {
-  Bn n = bn_from_be(bytes_from_hex(std::string(512, 'f')));
-  BN_sub_word(n.get(), 188);
+void c256_queues(Bed& bed, int first_queue, int count, uint8_t tenant);
+
+// The churn with two C256 queues beside it. Three whole-ring queues alone gave no spill on the
+// RTL of 829c8e3, while every load with one-segment jobs beside them did.
+void mixed_churn(Bed& bed, int first_queue) {
+  c2048_churn(bed, first_queue);
+  c256_queues(bed, first_queue + 3, 2, 0x44);
+}
+
+// the first odd value at or below the given one with no zero residue in the 258 primes
+Bn clean_modulus(Bn n) {
+  BN_set_bit(n.get(), 0);
   for (;;) {
     bool clean = true;
     for (uint32_t prime : rns_primes()) clean &= bn_mod_word(n.get(), prime) != 0;
     if (clean) return n;
     BN_sub_word(n.get(), 2);
   }
+}
+
+// the top bits of a modulus as a smaller one
+Bn bn_rshift_bits(const BIGNUM* value, int bits) {
+  Bn out = bn_new();
+  BN_rshift(out.get(), value, bits);
+  return clean_modulus(std::move(out));
+}
+
+// the first odd value down from 2^2048 - 189 with no zero residue in the 258 primes
+Bn fixed_modulus() {
+  Bn n = bn_from_be(bytes_from_hex(std::string(512, 'f')));
+  BN_sub_word(n.get(), 188);
+  return clean_modulus(std::move(n));
 }
 
 // one C256 MODEXP on each of count queues, so that a reserved C2048 set can hold several
@@ -293,7 +315,7 @@ WDW_TEST(top_spill_disabled) {
 WDW_TEST(top_spill_write_error) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  c2048_churn(bed, 20);
+  mixed_churn(bed, 20);
   bed.tracker.program(true, 1);
   bench.axi.faults.push_back(FaultRange{kSpillBase, kSpillBase + 8 * spill::STRIDE, kRespSlverr, false, true});
   bed.submit_all();
@@ -327,7 +349,7 @@ WDW_TEST(top_spill_write_error) {
 WDW_TEST(top_spill_restore_error) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  c2048_churn(bed, 24);
+  mixed_churn(bed, 24);
   bed.tracker.program(true, 1);
 
   uint64_t victim = 0;
@@ -451,7 +473,7 @@ WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::Swap); }
 WDW_TEST(top_spill_abort) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  c2048_churn(bed, 40);
+  mixed_churn(bed, 40);
   bed.tracker.program(true, 1);
 
   // a spilled job of queue 40
@@ -549,16 +571,21 @@ WDW_TEST(top_spill_reset) {
   // the same deterministic load before and after the reset, up to its first stored tag
   auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher) {
     bed.start();
-    bed.queues({{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}});
+    bed.queues({{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}, {63, 0x62, 1}});
     Bn modulus = fixed_modulus();
     bed.moduli[0] = bn_copy(modulus.get());
     setup_modulus(bed.world, 60, C2048, 0, modulus.get());
+    Bn small = bn_rshift_bits(modulus.get(), 1792);
+    bed.moduli[8] = bn_copy(small.get());
+    setup_modulus(bed.world, 63, C256, 8, small.get());
     bed.tracker.program(true, 1);
     for (int q : {60, 61, 62}) {
       Bn base = bn_word(0x1234567u + static_cast<uint32_t>(q));
       Bn exponent = bn_from_be(bytes_from_hex(std::string(64, 'a')));
       bed.tracker.submit(q, modexp_job(bed.world, C2048, 0, base.get(), exponent.get(), 256));
     }
+    Bn exponent = bn_from_be(bytes_from_hex(std::string(64, 'a')));
+    bed.tracker.submit(63, modexp_job(bed.world, C256, 8, bn_word(0x765).get(), exponent.get(), 256));
     const uint64_t end = bench.cycle() + 1500000;
     while (bed.tracker.stored.empty()) {
       if (bench.cycle() >= end) fail("no spill ended");
@@ -599,7 +626,7 @@ WDW_TEST(top_spill_reset) {
 WDW_TEST(top_spill_sys_rid) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  c2048_churn(bed, 70);
+  mixed_churn(bed, 4);
   bed.tracker.program(true, 1);
   uint64_t changed = 0;
   bed.tracker.on_store = [&](const SpillRecord&) {
