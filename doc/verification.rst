@@ -1425,7 +1425,7 @@ the waiting head's own resident job drove its D to 0 first.
      - the first two records held at once exchanged whole: both jobs end CONTEXT_INVALID
      - records of different lengths
    * - ``top_spill_abort``
-     - CTRL.ABORT of a queue whose job has just been spilled, and of a queue as its job's spill request is taken: its jobs end ABORTED with their outputs untouched, the spilled record is not restored, IN_USE reaches 0
+     - CTRL.ABORT of the queue of the first spilled job as its tag is stored, and of the queue of the next spill request as it is taken: its jobs end ABORTED with their outputs untouched, the spilled record is not restored, IN_USE reaches 0
      - an abort that meets a restore, and the counters, which the test leaves unchecked
    * - ``top_spill_enable_clear``
      - ENABLE cleared while two records are held, or one if the load holds no two at once within 200,000 cycles: no spill request later than 2,000 cycles after the write or after the answer of the spill before it (the jobs of one decision are requested one at a time, each after a drain), the held jobs are restored and complete OK, IN_USE reaches 0

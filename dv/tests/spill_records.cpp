@@ -468,7 +468,7 @@ WDW_TEST(top_spill_tamper_replay) { tamper_case(bench, Tamper::Replay); }
 // Not shown: two records of different lengths swapped, since the load holds C256 records together.
 WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::Swap); }
 
-// A queue abort aimed at a spilled job, then one written as a spill starts. Not shown: an abort
+// A queue abort aimed at the first spilled job, then one written as the next spill request is taken. Not shown: an abort
 // that meets a restore, and which of ABORTED or a restore failure is reported when both apply.
 WDW_TEST(top_spill_abort) {
   Bed bed(bench, 8, 7000000);
@@ -476,45 +476,44 @@ WDW_TEST(top_spill_abort) {
   mixed_churn(bed, 40);
   bed.tracker.program(true, 1);
 
-  // a spilled job of queue 40
-  int aborted_record = -1;
+  // the queue of the first spilled job
+  int aborted_queue = -1, aborted_record = -1;
   uint64_t abort_cycle = 0;
   bed.tracker.on_store = [&](const SpillRecord& record) {
-    if (aborted_record >= 0 || record.queue != 40) return;
+    if (aborted_record >= 0) return;
+    aborted_queue = record.queue;
     aborted_record = record.record;
-    bench.write(reg::queue(40, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    bench.write(reg::queue(aborted_queue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
     abort_cycle = bench.cycle();
   };
 
-  // a job of queue 42 in mid-spill
-  bool mid_spill = false;
+  // the queue of the next job whose spill request is taken
+  int mid_queue = -1;
   uint64_t mid_cycle = 0;
   bed.tracker.on_spill_request = [&](int queue) {
-    if (mid_spill || queue != 42) return;
-    mid_spill = true;
-    bench.write(reg::queue(42, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    if (aborted_record < 0 || mid_queue >= 0 || queue == aborted_queue) return;
+    mid_queue = queue;
+    bench.write(reg::queue(queue, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
     mid_cycle = bench.cycle();
   };
 
   bed.submit_all();
   int aborted = 0;
   for (const Done& done : bed.run_all()) {
-    if (done.queue == 41) {
-      bed.check_ok(done);
-    } else if (done.record.status == ST_ABORTED) {
+    if (done.record.status == ST_ABORTED && (done.queue == aborted_queue || done.queue == mid_queue)) {
       aborted++;
       bed.check_failed(done, ST_ABORTED);
     } else {
       bed.check_ok(done);
     }
   }
-  if (aborted_record < 0) fail("no job of queue 40 was spilled, so no spilled job was aborted");
-  if (!mid_spill) fail("no job of queue 42 started a spill, so no abort met a spill");
-  std::printf("aborts written at cycles %llu and %llu, %d jobs ended ABORTED\n",
-              static_cast<unsigned long long>(abort_cycle), static_cast<unsigned long long>(mid_cycle), aborted);
-  if (aborted < 2) fail("fewer than two jobs ended ABORTED");
+  if (aborted_record < 0) fail("no job was spilled, so no spilled job was aborted");
+  std::printf("aborts of queue %d at cycle %llu and of queue %d at cycle %llu, %d jobs ended ABORTED\n", aborted_queue,
+              static_cast<unsigned long long>(abort_cycle), mid_queue, static_cast<unsigned long long>(mid_cycle),
+              aborted);
+  if (aborted < 1) fail("the spilled job did not end ABORTED");
 
-  // the spilled job of queue 40 is never read back
+  // the spilled job is never read back
   for (const SpillEvent& event : spill_events())
     if (event.kind == SC_RESTORE_REQ && event.record == aborted_record && event.cycle > abort_cycle + 200) {
       const SpillRecord* held = nullptr;
@@ -523,6 +522,8 @@ WDW_TEST(top_spill_abort) {
       if (!held) fail("record " + std::to_string(aborted_record) + " of the aborted job was restored");
     }
   bed.close(false);
+  if (mid_queue < 0) fail("no second spill request came, so no abort met a spill in progress");
+  if (aborted < 2) fail("the job aborted in mid-spill did not end ABORTED");
 }
 
 // SPILL_CTRL.ENABLE cleared while records are held. Not shown: a clear that lands between a
