@@ -204,8 +204,8 @@ has run.
      - a C2048 spill takes about 4,300 cycles, longer than the default slice. A standby job of a reserved set runs whatever its deficit, so at the next expiry the job being spilled takes its segments and runs while its bank is copied out. The record then mixes old and new words under a valid tag, and the restored job returns a wrong result with status OK
      - high
      - from the spill decision until its restore has ended, a job is neither ready nor eligible, its context issues nothing, and the reserved-set rule does not apply to it
-     - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible
-     - not run, the test does not exist yet
+     - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible. The record tests ``top_spill_tamper_flip``, ``top_spill_restore_error`` and ``top_spill_enable_clear`` also spill C2048 jobs, each spill spanning several expiries at SLICE 1,024, and check every restored job's result against the model
+     - not run, the test does not exist yet. ``top_spill_tamper_flip``, ``top_spill_restore_error`` and ``top_spill_enable_clear`` pass on the RTL of 829c8e3 (seed 1, each run alone), which shows the results but not the rule itself
 
    * - DR-25
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time

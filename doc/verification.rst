@@ -1436,3 +1436,61 @@ the waiting head's own resident job drove its D to 0 first.
    * - ``top_spill_sys_rid``
      - SYS_RID changed after the first tag store: every spill write and restore read carries the value that stood at its start, Q_SPILLS and Q_RESTORES count
      - a change in the middle of a spill or restore
+
+Each test above was run once, seed 1, on the RTL of commit 829c8e3 with the
+testbench of this tree, built without the profile. The cycles are those of
+the run, the boot included. A failing test stays in the list and is named in
+the known-issues list with its case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 14 44
+
+   * - Test
+     - Verdict
+     - Cycles
+     - Records checked and outcome
+   * - ``top_spill_disabled``
+     - PASS
+     - 890,816
+     - no spill transfer and no record in use
+   * - ``top_spill_tamper_flip``
+     - PASS
+     - 799,703
+     - 5 records, 5 restores, one of them CONTEXT_INVALID
+   * - ``top_spill_enable_clear``
+     - PASS
+     - 911,213
+     - 5 records, each restored after the clear
+   * - ``top_spill_restore_error``
+     - PASS
+     - 793,660
+     - 3 records, one restore DMA_READ
+   * - ``top_spill_write_error``
+     - PASS
+     - 812,566
+     - one spill abandoned, spills again after the W1C
+   * - ``top_spill_records``
+     - FAIL
+     - 1,112,652
+     - 4 records passed, the fifth (P-256 ECDH) reports 68 bit-buffer entries written
+   * - ``top_spill_sys_rid``
+     - FAIL
+     - 403,157
+     - a record reports 96 bit-buffer entries written
+   * - ``top_spill_tamper_swap``
+     - FAIL
+     - 406,188
+     - ``a_load_shape`` fires in the restore of the exchanged record
+   * - ``top_spill_abort``
+     - FAIL
+     - 779,843
+     - the spilled job ended ABORTED and was not restored, but no second spill request came for the abort in mid-spill
+   * - ``top_spill_tamper_replay``
+     - FAIL
+     - 806,615
+     - one spill with RECORDS 1, so no replay was made
+   * - ``top_spill_reset``
+     - FAIL
+     - 765,280
+     - the same job was spilled first after the reset with another plaintext
