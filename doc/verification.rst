@@ -340,6 +340,100 @@ test that relies on them fails when they report nothing.
        and C3072, the curve operations at C256 and C384 and KEY_DELETE at
        class field 0
 
+Context spill scheduling
+------------------------
+
+The spill tests run in the top-level testbench with SPILL_CTRL.ENABLE set,
+RECORDS 8 and SPILL_HOLD 1, and with the spill area claimed for SYS_RID, so
+that every spill and restore transfer is checked against it. The monitors of
+``dv/common/wdw_spill_watch.sv`` read only ports. They report through the
+same DPI call as the monitors of ``dv/coverage/wdw_cover_watch.sv``:
+
+* every spill request taken by ``wdw_spill`` with its queue, job, record and
+  slots, and every spill done with its ok flag,
+* every restore request with its record and new slots, and every restore
+  done with its status,
+* each rise of ``o_ctx_free`` of ``wdw_seq`` (slot empty and its bank
+  zeroized on every segment it held),
+* each ``i_ob_clear_valid`` of ``wdw_rev`` with its slot,
+* each change of ``o_dbg_seg_valid`` or ``o_dbg_seg_queue`` of ``wdw_top``.
+
+After every test the events are checked against these rules:
+
+* No slot of a spill has its run flag rise between the spill request and the
+  spill done, and no slot of a restore between the restore request and the
+  restore done.
+* After every spill with its record written, each of its slots is retired,
+  reads free and zeroized and has its operand entry cleared before the next
+  job starts in it, and it does not run in between.
+* Q_SPILLS, Q_RESTORES and Q_RESTORE_FAILS of every queue of the test, read
+  after a statistics clear, equal the spills, restores and failed restores
+  that the monitor saw.
+* SPILL_STATUS shows no record in use, no WRITE_ERROR and no INTEGRITY once
+  every job has ended.
+
+No port shows the bank words of a freed set, the sequencer context
+registers, the bit buffer, the parked macro-instruction or the contents of
+the operand entry. These are covered only through the results of the jobs
+that later use the slot and of the restored job itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Rule (interface specification, Context spill)
+     - Test
+     - Stimulus and check
+   * - A job is neither ready nor eligible from the spill decision until its restore has ended
+     - ``top_spill_across_expiries``
+     - two tenants each run one C2048 MODEXP (64-bit exponent) on the whole
+       ring at SLICE 1,024, and a third tenant's job waits for a bank set.
+       The queue of a spilled job must not appear on the observation outputs
+       from its spill request to its restore done, at least one spill must
+       span two slice expiries, and every result must match the model
+   * - A spilled job is exempt from the ENABLE and QUOTA tests and keeps its queue backlogged
+     - ``top_spill_disabled_queue``, ``top_spill_quota_one``
+     - the same traffic. In the first, the spilled job's queue is disabled
+       as soon as the spill is done, and its record must arrive with the
+       model's result and BUSY must fall within 20,000 cycles. In the
+       second, each resident queue has QUOTA 1 and a second descriptor in
+       its ring. No job of the spilled queue may start between the spill and
+       the restore, and the spilled job must complete first
+   * - Every per-slot state outside the bank is in the record and is cleared after every spill
+     - ``top_spill_rsa4096_halves`` (full build)
+     - a C4096 RSA_SIGN beside another tenant that keeps two C2048 MODEXP
+       jobs with 256-bit secret exponents waiting. The sign must be spilled
+       at least once after the second read of its input buffer, which starts
+       its second half, with a job of the other tenant started in a freed
+       slot before the restore. The signature must verify with OpenSSL and
+       the other tenant's results must match the model
+   * - A job that runs alone is never spilled, and its cycle count is that of Job flow
+     - ``top_rsa2048_sign_cycles_spill``, ``top_p256_sign_cycles_spill``
+     - at a memory latency of 100 cycles, one sign with ENABLE clear and
+       then one with each of two keys with ENABLE set. The three must take
+       the same cycles from TAIL to completion record, within 300,000 for
+       RSA-2048 and 450,000 for P-256, the signatures must verify with
+       OpenSSL, Q_SPILLS must stay 0 and no transfer may reach the spill area
+   * - A restore reaches at least 12 bytes per cycle at a memory latency of 100 cycles
+     - ``top_restore_rate``
+     - the traffic of ``top_spill_across_expiries`` at a fixed latency of 100
+       cycles without backpressure. Each restore must read the 66,640 bytes
+       of its record, counted from the read bursts in the record's range, and
+       reach 12 bytes per cycle from the address handshake of its first read
+       to its restore done at the port of ``wdw_spill``
+   * - Fair share with spill (Bounds with spill)
+     - ``top_fairness_spill`` (seed 1 in make test, seeds 2 to 8 in make test-long), ``top_fairness_small_spill``
+     - the mixes of ``top_fairness`` and ``top_fairness_small`` with spill
+       enabled. Every share must be within 5 % of its weight share over
+       2,000,000 cycles, at least one job must be spilled, and the shares and
+       the spills of each queue are printed
+   * - Isolation with spill
+     - ``top_isolation_spill``
+     - the traffic of ``top_isolation``, in which the faulty tenant also
+       sends C2048 MODEXP jobs. At least one of them must be spilled, every
+       other tenant's result and every status must match the model, and
+       aborts meet spilled jobs as they come
+
 Results
 -------
 

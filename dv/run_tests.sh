@@ -42,7 +42,7 @@ cat >"$out/verilate.sh" <<'EOF'
 root=$1 out=$2 name=$3
 if [ "$name" = full ]; then options=1; else options=0; fi
 cd "$root" && verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
-  dv/coverage/wdw_cover_watch.sv --assert --x-assign unique --x-initial unique -O3 --savable \
+  dv/coverage/wdw_cover_watch.sv dv/common/wdw_spill_watch.sv --assert --x-assign unique --x-initial unique -O3 --savable \
   -GWDW_HAS_4096=$options -GWDW_HAS_X25519=$options \
   -CFLAGS "-std=c++17 -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
     -DWDW_HAS_4096=$options -DWDW_HAS_X25519=$options" \

@@ -5,6 +5,7 @@
 #include <set>
 
 #include "Vwdw_top.h"
+#include "spill.h"
 
 namespace wdw {
 namespace {
@@ -152,10 +153,11 @@ void print_stall(Bench& bench, const std::vector<std::string>& journal, const st
               static_cast<unsigned long long>(after.swaps), static_cast<unsigned long long>(after.dma_errors));
 }
 
-}  // namespace
+constexpr int kFaultyModulus = 64;
 
-// honest tenants run mixed traffic while one tenant sends every kind of fault
-WDW_TEST(top_isolation) {
+// honest tenants run mixed traffic while one tenant sends every kind of fault. With spill the
+// faulty tenant also sends C2048 exponentiations, which are long enough to be spilled
+void isolation_case(Bench& bench, bool spill, const std::string& name) {
   World world(bench);
   world.start();
   std::vector<Honest> honest;
@@ -175,10 +177,21 @@ WDW_TEST(top_isolation) {
     for (int i = 0; i < 2; i++) expect_status(world.finish(tenant.queue, 1500000), ST_OK);
   world.queue(kFaultyQueue, kFaultyTenant, 6);
   Honest faulty{kFaultyQueue, kFaultyTenant, 60, 61, 80, random_scalar(bench, C256), bn_copy(honest[0].rsa_n.get())};
+  Bn faulty_modulus;
+  SpillWatch spill_watch;
+  if (spill) {
+    faulty_modulus = modulus_of_bits(bench, 2048);
+    setup_modulus(world, kFaultyQueue, C2048, kFaultyModulus, faulty_modulus.get());
+    enable_spill(world, 8, 1);
+    spill_watch.begin(bench);
+  }
 
   // the faulty tenant's jobs, each with its fault
-  const char* fault_names[] = {"SLVERR on input", "DECERR on output", "malformed", "unsupported size",
-                               "foreign key use", "foreign key setup", "foreign key delete", "system key setup", "clean"};
+  const char* fault_names[] = {"SLVERR on input",    "DECERR on output",   "malformed",
+                               "unsupported size",   "foreign key use",    "foreign key setup",
+                               "foreign key delete", "system key setup",   "clean",
+                               "C2048 exponentiation"};
+  const uint32_t kinds = spill ? 10 : 9;
   std::map<std::string, int> injected;
   std::vector<uint32_t> deck;
   std::string last_fault;
@@ -187,8 +200,8 @@ WDW_TEST(top_isolation) {
 
     // kinds are dealt in shuffled rounds, so one seed meets each of them
     if (deck.empty()) {
-      for (uint32_t kind = 0; kind < 9; kind++) deck.push_back(kind);
-      for (uint32_t i = 8; i > 0; i--) std::swap(deck[i], deck[bench.rng.below(i + 1)]);
+      for (uint32_t kind = 0; kind < kinds; kind++) deck.push_back(kind);
+      for (uint32_t i = kinds - 1; i > 0; i--) std::swap(deck[i], deck[bench.rng.below(i + 1)]);
     }
     const uint32_t kind = deck.back();
     deck.pop_back();
@@ -231,6 +244,11 @@ WDW_TEST(top_isolation) {
         desc = world.key_setup(KEY_EC_PRIV, C256, kFirstSystemGranule + bench.rng.below(7),
                                bn_to_be(faulty.ec_key.get(), 32));
         break;
+      case 9: {
+        Bn base = bn_random_below(bench.rng, faulty_modulus.get());
+        desc = modexp_job(world, C2048, kFaultyModulus, base.get(), bn_word(bench.rng.next() | 1ull << 63).get(), 64);
+        break;
+      }
       default:
         desc = valid_job(world, victim, false);
         break;
@@ -328,13 +346,26 @@ WDW_TEST(top_isolation) {
   expect(bench.read(reg::queue(kFaultyQueue, reg::Q_ERROR)) == 0, "job faults halted the faulty queue");
   for (const Honest& tenant : honest)
     expect(bench.read(reg::queue(tenant.queue, reg::Q_ERROR)) == 0, "an honest queue shows an error");
-  std::printf("top_isolation: %d honest and %d faulty jobs, %d aborted by %zu aborts; faults:", honest_done, faulty_done,
-              aborted, aborts.size());
+  std::printf("%s: %d honest and %d faulty jobs, %d aborted by %zu aborts; faults:", name.c_str(), honest_done,
+              faulty_done, aborted, aborts.size());
   for (const auto& entry : injected) std::printf(" %s %d,", entry.first.c_str(), entry.second);
   std::printf("\n");
-  for (const char* name : fault_names) expect(injected.count(name), std::string("no faulty job had the fault ") + name);
+  for (uint32_t kind = 0; kind < kinds; kind++)
+    expect(injected.count(fault_names[kind]), std::string("no faulty job had the fault ") + fault_names[kind]);
+  if (spill) {
+    const SpillHistory history = spill_watch.history();
+    spill_watch.print(history);
+    spill_watch.check(history);
+    spill_watch.check_counters(bench, history, {24, 25, 26, kFaultyQueue});
+    if (!history.ok_spills(kFaultyQueue)) fail("no job of the faulty tenant was spilled");
+  }
   world.finish_test();
-  print_cycles(bench, "top_isolation");
+  print_cycles(bench, name);
 }
+
+}  // namespace
+
+WDW_TEST(top_isolation) { isolation_case(bench, false, "top_isolation"); }
+WDW_TEST(top_isolation_spill) { isolation_case(bench, true, "top_isolation_spill"); }
 
 }  // namespace wdw

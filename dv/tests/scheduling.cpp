@@ -2,6 +2,7 @@
 
 #include <cstdio>
 
+#include "spill.h"
 #include "watch.h"
 
 #include "Vwdw_top.h"
@@ -428,6 +429,24 @@ WDW_TEST(top_modexp_edges_c4096) {
 namespace wdw {
 namespace {
 
+// spills and restores of each queue, checked against the monitors
+void spill_totals(Bench& bench, const SpillWatch& spill_watch, const std::vector<int>& queues,
+                  const std::string& name) {
+  const SpillHistory history = spill_watch.history();
+  spill_watch.check(history);
+  spill_watch.check_counters(bench, history, queues);
+  size_t spills = 0;
+  for (int q : queues) {
+    std::printf("%s seed=%llu queue %d spills %zu restores %zu\n", name.c_str(),
+                static_cast<unsigned long long>(bench.seed), q, history.ok_spills(q), history.ok_restores(q));
+    spills += history.ok_spills(q);
+  }
+  if (!spills) fail("no job was spilled");
+  const uint32_t status = bench.read(spill_reg::STATUS);
+  if (status & (spill_reg::STATUS_IN_USE | spill_reg::STATUS_WRITE_ERROR | spill_reg::STATUS_INTEGRITY))
+    fail("SPILL_STATUS reads " + hex(status) + " after the drain");
+}
+
 // a queue that keeps a backlog of MODEXP jobs of its classes
 struct Source {
   int queue;
@@ -515,7 +534,7 @@ void serve_sources(World& world, std::vector<Source>& sources, size_t depth, std
   }
 }
 
-void fairness_case(Bench& bench, bool small_only, const std::string& name) {
+void fairness_case(Bench& bench, bool small_only, const std::string& name, bool spill = false) {
   World world(bench);
   world.start();
   std::vector<Source> sources;
@@ -536,6 +555,11 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   }
   finish_setups(world, sources);
   clear_counters(bench);
+  SpillWatch spill_watch;
+  if (spill) {
+    enable_spill(world, 8, 1);
+    spill_watch.begin(bench);
+  }
   StatisticsModel model;
   const size_t logged = bench.axi.log.size();
 
@@ -611,6 +635,7 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name) {
   count_transfers(model, bench, logged);
   const std::string difference = model.compare(read_counters(bench), true);
   if (!difference.empty()) fail(difference);
+  if (spill) spill_totals(bench, spill_watch, queues, name);
   if (worst_error > 0.05) fail(worst + ", more than 5 percent off over 2,000,000 cycles");
   world.finish_test();
   print_cycles(bench, name);
@@ -622,6 +647,10 @@ WDW_TEST(top_fairness) { fairness_case(bench, false, "top_fairness"); }
 
 // the weight-1 queue sends only C256 jobs, whose short multiplications a fixed charge would overcharge
 WDW_TEST(top_fairness_small) { fairness_case(bench, true, "top_fairness_small"); }
+
+// the same mixes with context spill enabled
+WDW_TEST(top_fairness_spill) { fairness_case(bench, false, "top_fairness_spill", true); }
+WDW_TEST(top_fairness_small_spill) { fairness_case(bench, true, "top_fairness_small_spill", true); }
 
 // every preempted job that stays eligible must run again within the bound; the
 // observation outputs show which queue runs on each segment
