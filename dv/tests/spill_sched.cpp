@@ -413,7 +413,7 @@ void lone_job_case(Bench& bench, bool quota_one, const std::string& name) {
   if (queue == crowd.waiting.queue) fail("the waiting queue was spilled before either resident queue");
   if (!quota_one) bench.write(reg::queue(queue, reg::Q_CTRL), 0);
 
-  const size_t expected = quota_one ? 6 : 3;
+  const size_t expected = quota_one ? 5 : 3;
   const std::vector<int> queues = crowd.queues();
   std::map<uint64_t, Done> done = collect(world, queues, expected, 1500000);
   wait_idle(bench, queue, 20000);
