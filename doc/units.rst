@@ -33,9 +33,11 @@ number in the low six bits.
 wdw_csr
 -------
 
-wdw_csr is the AXI4-Lite subordinate. It holds the global registers and the
-registers of the 64 queues in flops, owns IRQ_STATUS and drives ``o_irq``.
-The register map and its access rules are in the interface document.
+wdw_csr is the AXI4-Lite subordinate. It holds the global registers, the
+spill registers and the registers of the 64 queues in flops, owns IRQ_STATUS
+and drives ``o_irq``. The statistics counters are in its submodule
+``wdw_csr_stats``. The register map and its access rules are in the interface
+document.
 
 A write waits until both its address and its data have been taken, then
 passes through a decode cycle and an apply cycle before ``o_axil_bvalid``
@@ -68,6 +70,12 @@ new address only after the previous response has been accepted.
    * - ``o_boot_cfg``
      - fwd
      - BOOT_BASE, BOOT_LEN and SYS_RID as the accepted START write found them
+   * - ``o_spill_cfg``
+     - spill
+     - SPILL_BASE, SPILL_CTRL.ENABLE, SPILL_HOLD and RECORDS, and the current SYS_RID (``spill_cfg_t``)
+   * - ``o_spill_status_clear[1:0]``
+     - spill
+     - one-cycle pulse in the apply cycle of a SPILL_STATUS write, bit 1 for INTEGRITY and bit 0 for WRITE_ERROR, each set where the written bit is 1
    * - ``i_queue_state[q]``
      - fetch
      - HEAD, CPL_TAIL, ERROR and CTRL.BUSY
@@ -83,18 +91,97 @@ new address only after the previous response has been accepted.
    * - ``i_sys_ready``, ``i_sys_error``
      - keys
      - STATUS.SYSKEYS_READY and SYSKEY_ERROR
+   * - ``i_stat_events``
+     - top
+     - the events of one cycle for the engine and queue counters (``stat_events_t``)
+   * - ``i_spill_status``
+     - spill
+     - KEY_READY, WRITE_ERROR, INTEGRITY and IN_USE (``spill_status_t``), read as SPILL_STATUS
+   * - ``i_spill_event_valid``, ``i_spill_event``
+     - spill
+     - one count of Q_SPILLS, Q_RESTORES or Q_RESTORE_FAILS for a queue (``spill_event_t``), at most one a cycle
 
-The unit has no RAM. Writing CTRL.ENABLE from 0 to 1 clears TAIL and
-CPL_HEAD here and HEAD and CPL_TAIL in wdw_fetch. BOOT_STATUS bit 4 reports a
-boot-table parameter word that differs from 0x0200_000A (see wdw_fwd), and
-STATUS.BOOT_ERROR includes it. The statistics window reads as zero, and no
-statistics counter is built.
+Writing CTRL.ENABLE from 0 to 1 clears TAIL and CPL_HEAD here and HEAD and
+CPL_TAIL in wdw_fetch. BOOT_STATUS bit 4 reports a boot-table parameter word
+that differs from 0x0200_000A (see wdw_fwd), and STATUS.BOOT_ERROR includes
+it.
+
+Spill registers
+~~~~~~~~~~~~~~~
+
+SPILL_BASE (bits 63:17), ENABLE, SPILL_HOLD and RECORDS are flops of wdw_csr.
+The range check of SPILL_HOLD and RECORDS is made in the decode cycle. The
+idle check of a write to SPILL_BASE_LO, SPILL_BASE_HI, or to SPILL_CTRL with a
+RECORDS that differs from the stored one, is made in the apply cycle from
+ENABLE and from ``i_spill_status.in_use`` of that same cycle. A write that
+fails it stores nothing and turns the response into SLVERR. Because of this,
+IN_USE reaches the write enables of these registers without a flop in
+between, and wdw_spill must drive it from flops.
+
+WRITE_ERROR and INTEGRITY are held in wdw_spill, which lets a set win over a
+clear in the same cycle. wdw_csr only sends the clear pulse, one cycle before
+``o_axil_bvalid`` rises, so a read issued after the response sees the
+cleared bit. A write to SPILL_STATUS with partial strobes is refused and sends
+no pulse. The ``sys_rid`` field of ``o_spill_cfg`` follows SYS_RID at every
+write, unlike the boot parameters, which are captured by START.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+The engine counters (SEG_BUSY, SWAPS and DMA_ERRORS) are flops. The queue
+counters are 48-bit words in four 1R1W RAMs of 64-bit words, each behind a
+``wdw_csr_count`` that adds one event a cycle in a three-stage
+read-add-write pipeline, forwards the two additions not yet written, and
+answers a host read in a cycle without an addition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - RAM
+     - Words
+     - Counters, word address
+   * - ``u_lanes``
+     - 64
+     - Q_LANE_CYCLES, q
+   * - ``u_jobs``
+     - 128
+     - Q_JOBS_OK at 2q, Q_JOBS_ERROR at 2q + 1
+   * - ``u_spills``
+     - 128
+     - Q_SPILLS at 2q, Q_RESTORES at 2q + 1
+   * - ``u_fails``
+     - 64
+     - Q_RESTORE_FAILS, q
+
+A clear, and a reset, writes zero into every word at one word a cycle, so
+CLEARING falls 128 cycles after it starts. While any RAM clears, and while
+the engine scrubs, no event is counted. A counter read during a clear
+returns 0.
+
+``make synth-csr`` maps the unit to 100,945 cells and four register-file
+macros (13,704 um2) with a worst setup slack of +1,442 ps at the slow corner
+and 320 MHz. The worst path runs from ``i_scrubbing`` into the engine
+counters.
+
+Tests
+~~~~~
 
 Measured by dv/unit/csr (make test) against a model of the register file:
 reset values, every register, unmapped addresses, interrupt set and clear in
 the same cycle, the abort and boot-start pulses, the idle-only registers,
 STATUS, random accesses with resets and back-pressure, and an access in the
-first cycle after reset.
+first cycle after reset. For the spill registers it runs every case of the
+idle rule (base and RECORDS written while idle, refused with SLVERR and
+without effect while ENABLE is 1 or any one IN_USE bit is set, ENABLE = 1
+with a new RECORDS accepted while idle, SPILL_HOLD and ENABLE written at any
+time), SPILL_HOLD 0 and RECORDS 0, 9 and 15 refused in every state, IN_USE
+rising and falling 0 to 9 cycles after a write is posted against the apply
+cycle of that write, the clear pulses of every SPILL_STATUS value, and
+``sys_rid`` against SYS_RID. The counters are checked against a model under
+random events of every kind, back-to-back spill events of one and of several
+queues, LO then HI reads across bit 32 of every counter kind, the stop during
+the scrub and the clear. The run takes about 190,000 cycles.
 
 wdw_fetch
 ---------
@@ -410,6 +497,8 @@ contexts of a split sign and connects the modules below by name.
      - key commands, and ``wdw_sched_bankless`` (jobs that run in the key store alone)
    * - ``wdw_sched_slices``
      - hand-over summaries, ring joins, statistics events, and ``wdw_sched_swap`` (slice timer, hand-over of segments and lane-cycle accounts)
+   * - ``wdw_sched_spill``
+     - spill decisions, hold flags, spill and restore requests, and the entries of spilled jobs
 
 Per-queue flags (deficit sign, eligibility, held and taken) are in flops, and
 every choice over the queues is a rotating priority encoder built as a
@@ -486,6 +575,30 @@ themselves are in register files, described below.
    * - ``o_flush_valid``, ``o_flush_slot``
      - fwd, rev, keys
      - the slot retires, drop its state
+   * - ``i_spill_enable``, ``i_spill_hold[3:0]``
+     - csr
+     - SPILL_CTRL.ENABLE and SPILL_HOLD
+   * - ``i_spill_key_ready``, ``i_spill_write_error``
+     - spill
+     - SPILL_STATUS.KEY_READY and WRITE_ERROR
+   * - ``i_record_free[7:0]``
+     - spill
+     - ``o_record_free`` of wdw_spill, records free and below RECORDS
+   * - ``o_spill_req_valid``, ``i_spill_req_ready``, ``o_spill_req``
+     - spill
+     - spill of a parked job (``spill_req_t``)
+   * - ``o_restore_req_valid``, ``i_restore_req_ready``, ``o_restore_req``
+     - spill
+     - restore of a spilled job into its new slots (``restore_req_t``)
+   * - ``i_spill_done_valid``, ``i_spill_done``, ``i_restore_done_valid``, ``i_restore_done``
+     - spill
+     - end of a spill or restore (``spill_done_t``, ``restore_done_t``)
+   * - ``o_record_release_valid``, ``o_record_release[2:0]``
+     - spill
+     - one cycle, the record of an aborted spilled job is free again
+   * - ``o_ctx_hold``, ``i_ctx_parked``, ``i_ctx_quiet``
+     - seq
+     - hold of the contexts of a job being spilled or restored, and the context state of the spill test
 
 Of each queue only head valid, ENABLE, the abort pulse and the completion
 space reach the unit in parallel, because the DRR unit and the slot records
@@ -671,14 +784,15 @@ reserved set, and a new job waits for its descriptor and context load before
 it can run, so the bounded wait does not depend on them.
 
 The slot records keep in flops only what the scheduler reads every cycle or
-at admission (state, queue, class, operation, segments, generation, key handle
-and flags). The descriptor fields, tenant and requester ID of each slot are in
-a store of three fakeregfile_64x64, written with the descriptor (or at the
-admission of a start-up setup) and read at a context start or a key command.
+at admission (state, queue, class, operation, segments, generation, key handle,
+job number and flags). The descriptor fields, tenant and requester ID of each
+job are in a store of three fakeregfile_64x64 addressed by job number,
+written with the descriptor (or at the admission of a start-up setup) and
+read at a context start, a key command or a spill request.
 A key command that would read in the cycle of a context start waits one
 cycle, and its tenant, requester ID and blob address come from the store in
 the cycle after the take. Index and cookie are in two more register files,
-read at retirement. The handle and tenant that a key check marked are kept
+also addressed by job number and read at retirement. The handle and tenant that a key check marked are kept
 for each queue in one register file and read when the mark is released.
 
 No write port of a register file in the unit is driven from an input port
@@ -786,6 +900,132 @@ generation number, and a DMA error on it stops the job. At retirement slot b
 is flushed and slot b + 4 one cycle later. A C4096 job on an RSA_CRT key runs
 in one context of slot b in the half class C2048. Admission, reservation,
 swaps, charging and aborts see only the job in slot b.
+
+Context spill
+~~~~~~~~~~~~~
+
+Every tenant job and start-up setup takes a job number (0 to 15) at its
+admission, the lowest free one, and keeps it until it retires, whether it is
+resident or spilled. A flop per number marks it used from the admission to
+the retirement, and a slot left by a spill does not free it. Each slot record
+holds the number of its job, and the descriptor and record stores are
+addressed by it, so a job that leaves its slot keeps its fields there. Eight
+slots and eight records bound the jobs in flight to 16, so a number is always
+free for an admission.
+
+A spilled job is kept in ``wdw_sched_spill`` in the entry of its record. The
+fields that admission, the queue flags and aborts read are in flops, and the
+rest in a register file (one fakeregfile_64x64, eight words used), which is
+read when the job is restored or retired from its record. Each queue also has
+a flag in flops that it holds a spilled job and the shape of the oldest one,
+which the DRR unit and admission read in place of the head's shape.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 16 50
+
+   * - Field
+     - Bits
+     - Kept in
+     - Contents
+   * - valid, abort
+     - 2
+     - flops
+     - the record holds a spilled job, and its queue was aborted
+   * - job, queue
+     - 10
+     - flops
+     - job number and queue
+   * - shape
+     - 2
+     - flops
+     - one segment, a pair or all four
+   * - order
+     - 8
+     - flops
+     - the entries whose spill ended earlier
+   * - class, operation, key type, key handle
+     - 18
+     - register file
+     - as in the slot record
+   * - key use, lock, split
+     - 3
+     - register file
+     - the key use and RSA_SIGN lock it keeps, and the two contexts of a split job
+
+A job is spillable at a slice expiry when its slot is in ``SLOT_RUN`` and
+started, it is not a start-up setup, it has run since its admission or
+restore and has seen at least SPILL_HOLD expiries since then, its queue has
+D <= 0, it is neither stopped nor has a fixed status, ``i_ctx_done`` and
+``i_ctx_last`` are low, ``i_ctx_quiet`` is high (of both contexts of a split
+job), ``i_slot_busy`` and the blinding-pair write-back of its slots are low,
+and it is not draining. A running job qualifies and leaves its segments. A
+draining one qualifies once it has drained.
+
+The test is made in the cycle in which the swaps of an expiry are decided.
+When SPILL_CTRL.ENABLE and KEY_READY are 1, WRITE_ERROR is 0, no spill is
+decided and not yet requested, the admission pointer holds a reservation,
+every slot that holds a cell of the reserved set is spillable, and at least
+as many records are free as there are such jobs, all of them are decided for
+a spill. From that cycle on they are neither ready nor eligible and give up
+any claim. A running one drains as at a swap and is counted in
+``o_stat_swapped``. Its run flag falls in the next cycle and ``o_ctx_hold``
+of its contexts rises in the same cycle. Jobs that are not running are held
+from the cycle after the decision.
+
+One spill is requested at a time, and the next job is picked only when the
+answer of the last one has come. The pick is the lowest slot whose contexts
+all show ``i_ctx_parked``. The unit reads the tenant and descriptor flags of
+the job from the descriptor store, where a context start and a key command go
+first, and offers ``o_spill_req`` with the lowest free record three cycles
+after the pick, if nothing else used the read port. A job whose context
+finishes, fails or is stopped before its request is offered drops its hold
+and carries on as if no spill had been decided. From the request on, a stop
+of the job reaches its contexts only once the transfer has ended.
+
+A spill done with ok moves the slot to ``SLOT_FINISH`` in the next cycle and
+creates the entry of the record. The slot then retires like a finished job
+but pushes no completion record and keeps its key use: ``o_ctx_retire`` of
+both contexts while the hold is still high, which zeroizes the banks, and
+``o_flush`` of both slots, which clears the operand entries of wdw_rev as
+its spill-port clear does, so ``i_ob_clear_valid`` is not used. The hold
+falls when the slot is free. A spill done without ok drops the hold, and
+the job is a standby job again.
+
+A queue with a spilled job is waiting with the shape of its oldest one, and
+it stays backlogged while it is disabled. A candidate of such a queue is
+restored instead of the queue's head: admission goes from ``ADM_IDLE`` to
+``ADM_READ``, which reads the job's entry, and takes the set in ``ADM_CHECK``
+unless another queue has reserved it meanwhile, the job no longer fits it,
+or a spill ends in that cycle. There is no key check, no
+descriptor and no ``o_admit_valid``, and the admission pointer and
+reservation move as at any admission. The slot record takes the job's fields
+from the entry, the next generation of its slot (and of the peer slot of a
+split job), and the hold, and the entry is freed. ``o_restore_req`` is
+registered in the next cycle and stays valid until taken, and no other
+restore is admitted meanwhile. A head admission whose queue gets a spilled
+job during its read step is dropped, so a spilled job comes before the head.
+
+A restore sends no ``o_job_start``. wdw_seq takes the job word with the
+saved context, rebased to the new slot and generation, and every other unit
+names a job by the slot and generation of its requests, which
+``o_slot_gen`` gives from the cycle after the take. A restore done with
+``ST_OK`` marks the contexts started and drops the hold in the next cycle,
+after which the job is a standby job. Any other status fixes that status
+(unless an abort fixed ABORTED first) and the slot retires from
+``SLOT_FINISH``, retiring the contexts that the restore loaded.
+
+An abort of a queue with spilled jobs clears its flag at once, so none of
+them is restored, and a scan of one entry a cycle marks them within eight
+cycles. Such a job retires through the retirement path in a cycle in which
+no slot retires: the completion record with ABORTED, the release of its key
+use and lock, and one cycle later ``o_record_release`` with its record, so
+that wdw_spill frees it.
+
+Neither spill nor restore cycles are charged, because the job holds no
+segment meanwhile, and they are not counted in ``o_stat_seg_busy``. With
+``i_spill_enable`` low and no job spilled, no decision is made, every flag of
+the unit is low and the scheduler behaves exactly as without it.
 
 wdw_keys
 --------
@@ -1426,7 +1666,10 @@ outstanding. ``o_ctx_parked`` reports exactly this state. A held context takes
 no step of its program, not even a jump, a bit fetch or a request that needs
 no engine, so its registers stay as they were saved until the slot is
 cleared. ``i_ctx_hold`` must never be high together with ``i_ctx_run`` of the
-slot. A spill raises the hold with the run flag already low, waits for
+slot. ``o_ctx_quiet`` reports the same state without the hold, the run flag
+and the drain (resident, unfinished, neither failed nor ended, no load,
+reverse-converter or key-store request outstanding), so the scheduler can
+tell at a slice expiry whether a job could be spilled. A spill raises the hold with the run flag already low, waits for
 ``o_ctx_parked``, saves the slot, reads its bank words and then clears the slot
 with ``i_ctx_retire`` while the hold is still high. A retirement of a held
 context need not wait for done, and it zeroizes the bank on every segment the
@@ -1461,6 +1704,9 @@ job. A save and a load may run at the same time on different slots.
    * - ``o_ctx_parked[s]``
      - spill
      - slot s may be saved
+   * - ``o_ctx_quiet[s]``
+     - sched
+     - slot s holds an unfinished job with nothing outstanding
    * - ``i_save_valid``, ``o_save_ready``, ``i_save_slot``
      - spill
      - save request for a parked slot
@@ -1807,16 +2053,35 @@ It holds the spill key and the record table, runs AES-256-GCM at one 128-bit
 block per cycle, and moves the plaintext between the record and the job's
 banks, sequencer contexts and reverse-converter operand entries. The
 scheduler decides what is spilled and restored and keeps the job entries,
-and wdw_dma carries the ciphertext. The unit is not built yet (see Not
-built), and the record layout seen at the AXI4 port is in the interface
-document, section Context spill.
+and wdw_dma carries the ciphertext. The record layout seen at the AXI4 port
+is in the interface document, section Context spill. ``wdw_top`` does not
+instantiate the unit yet (see Not built).
 
 The cipher is the GCM engine ``wdw_spill_gcm`` with its AES-256 counter
 pipeline and its GHASH multiplier, each a module of its own. wdw_spill feeds
-it counter blocks, the identity block and data blocks, and takes keystream
+it the IV, the identity block and data blocks, and takes the output blocks
 and the tag. The DMA clients ``RD_RESTORE`` and ``WR_SPILL`` are described
 under wdw_dma and the context port of the sequencers under wdw_seq. This
 section gives how wdw_spill uses them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``wdw_spill``
+     - the unit, its ports and the monitor signals
+   * - ``wdw_spill_table``
+     - record table, SPILL_STATUS and the queue counts
+   * - ``wdw_spill_key``
+     - key draw from the entropy port and the spill counter
+   * - ``wdw_spill_ctrl``
+     - request order, DMA requests, message start, tag and tag compare, done
+   * - ``wdw_spill_block``
+     - block assembly of a spill and write-back of a restore
+   * - ``wdw_spill_rec_pkg``
+     - record layout, identity block and IV
 
 Record table
 ~~~~~~~~~~~~
@@ -1840,7 +2105,7 @@ The table has eight entries in flops, one per record.
      - 48
      - record, queue, tenant, class, opcode and descriptor byte 2, the first six bytes of the identity block
    * - layout
-     - 16
+     - 11
      - sections (1 or 2), section class and V, from which the record length follows
    * - IV
      - 64
@@ -1850,20 +2115,32 @@ The table has eight entries in flops, one per record.
      - the tag computed at the end of the spill, valid in ``SP_HELD``
 
 An entry is in use (SPILL_STATUS.IN_USE) in every state but ``SP_FREE``. The
-table, the spill counter, the key, the round keys and the hash key are reset
-to zero, so a reset loses every record. wdw_spill offers the lowest free
-record below RECORDS to the scheduler.
+table, the spill counter and the key words are reset to zero. The round keys
+and the hash key are not reset, but the engine stays unready after a reset
+until a new key has been expanded, so a reset loses every record. ``o_record_free`` shows every free
+record below RECORDS, and the scheduler takes the lowest. The entry is
+written at the clock edge that takes the request, so the record is no longer
+free from the next cycle on.
+
+WRITE_ERROR and INTEGRITY are set by the end of a failed transfer and
+cleared by a 1 in ``i_status_clear``. In a cycle with both, the bit is set.
+Each spill that ends with OKAY gives one ``SPE_SPILL`` event and each restore
+one ``SPE_RESTORE`` or ``SPE_RESTORE_FAIL`` event, for the queue in the
+identity. An abandoned spill gives none.
 
 Key draw
 ~~~~~~~~
 
 When the scrub ends, wdw_spill takes the first four entropy words through
 the top-level port, whose ready it drives until then, and only after that
-hands the port to wdw_fwd. The GCM engine expands the 15 round keys into
-flops, one per cycle, encrypts the zero block to form the hash key H, and
-wdw_spill then raises KEY_READY and clears the spill counter. The key words
-are cleared once the round keys are formed, so the key exists only as round
-keys.
+hands the port to wdw_fwd. The ready rises only after ``i_scrubbing`` has
+been seen high and then low, so no word is taken before the scrub. The GCM
+engine expands the 15 round keys into flops, one per cycle, encrypts the
+zero block to form the hash key H, and wdw_spill then raises KEY_READY, 33
+cycles after the fourth word. The spill
+counter is cleared when the key goes to the engine. The key words are
+cleared once the round keys are formed, so the key exists only as round
+keys. No spill or restore request is taken before KEY_READY.
 
 Cipher pipeline
 ~~~~~~~~~~~~~~~
@@ -1888,14 +2165,17 @@ does not depend on where the tags differ.
 Spill
 ~~~~~
 
-The scheduler sends a spill request {job, record, slots, sections, classes,
-V, identity} once the job's contexts have drained and its run flags are low.
-From the request the contexts issue nothing. wdw_spill then:
+The scheduler sends a spill request {job, record, split, slot and segment
+mask of each section, identity} once the job's contexts have drained and its
+run flags are low. From the request the contexts issue nothing. wdw_spill
+takes V from the operation and key type, and the section class from the
+class, halved for RSA_SIGN and the RSA_CRT key setup. It then:
 
 1. writes the identity and takes the spill counter as IV, which then counts
    up,
-2. issues the ``WR_SPILL`` requests of the record at SPILL_BASE + r x 2^17
-   with SYS_RID, at most 64 KB each,
+2. issues one ``WR_SPILL`` request for the whole record at
+   SPILL_BASE + r x 2^17 (the client takes up to 8,191 beats, and the
+   largest record has 6,213),
 3. enters J0 and the identity block,
 4. streams the plaintext of each section in record order: the 36 saved
    context words from the context port of wdw_seq, the 32 operand beats and
@@ -1907,21 +2187,26 @@ From the request the contexts issue nothing. wdw_spill then:
 6. after the last block, forms the tag and waits for the response of every
    write.
 
+The tag is taken from the engine after the last block, and the spill ends
+with the client's ``i_wr_done``, which comes after the B of every burst.
 With every response OKAY it stores the tag, sets ``SP_HELD`` and reports the
 spill done. The scheduler then clears every per-slot state of the job (see
 Per-slot state) and zeroizes its banks, as at a retirement but without a
 completion record and without releasing the key. With an error response it
 sets WRITE_ERROR, holds the record in ``SP_ABANDON`` until the last response,
-frees it and reports the spill failed, and the job stays resident.
+frees it and reports the spill failed, and the job stays resident. The
+client reports an error only with its end, which follows the last response,
+so the entry is in ``SP_ABANDON`` for one cycle and is free from the cycle
+of the spill done.
 
 The bank words of a section are read with segment k of word j on the bus of
-that segment, so a two-segment section keeps both buses busy at 16 bytes per
-cycle, a four-segment section uses each bus every other cycle, and a
-one-segment section moves 8 bytes per cycle. ``XF_READ`` returns its word a
-fixed 4 cycles after it is issued. The transfers go to a bank that runs no
-context and take a turn in the bus arbitration like any other source, so the
-other bank's loads and key transfers can slow a spill but never stop it. The
-bit-buffer entries at or above the context's fill count and the operand beats
+that segment. The sequencers' spill client takes one request a cycle, so
+bank words move at 8 bytes per cycle at most in either direction, whatever
+the section's segments. ``XF_READ`` returns its word a fixed 4 cycles after
+it reaches the bus. The transfers go to a bank that runs no context and take
+a turn in the bus arbitration like any other source, so the other bank's
+loads and key transfers can slow a spill but never stop it. The bit-buffer
+entries at or above the context's fill count and the operand beats
 past the slot's operand are sent as zero. Operand beat k is word k of the
 slot's entry in the operand buffer, the most significant 128 bits of the
 operand first, as wdw_rev holds it, and bank word j is sent as the 64-bit
@@ -1931,11 +2216,11 @@ Restore
 ~~~~~~~
 
 The scheduler admits the spilled job into a free bank set with fresh slots
-and generations and sends a restore request {job, record, slots}. wdw_spill
-then:
+and generations and sends a restore request {job, record, slot, segment
+mask and generation of each section}. wdw_spill then:
 
-1. sets ``SP_RESTORE`` and issues the ``RD_RESTORE`` requests of the record
-   with SYS_RID,
+1. sets ``SP_RESTORE`` and issues one ``RD_RESTORE`` request for the whole
+   record,
 2. enters J0 and the identity block,
 3. takes each ciphertext beat from the restore buffer together with its
    keystream block, hands the beat to GHASH and XORs it with the keystream,
@@ -1947,11 +2232,43 @@ then:
 
 It frees the record and reports the restore with OK, DMA_READ (an error on
 any beat, after every read has returned) or CONTEXT_INVALID (a tag mismatch,
-which also sets INTEGRITY). The restored context stays held until the
-scheduler starts it after a restore with OK, so nothing of a record is used
-before its tag has matched. On a failure the
-scheduler stops and retires the job, which zeroizes the banks and clears the
-slot state that the restore wrote.
+which also sets INTEGRITY). A read error takes precedence over the tag. The
+done follows the last bank write that the spill client has taken, so no
+write of the record reaches a bank after the scheduler has seen the done.
+
+Note that the plaintext is written into the new slot before the tag is
+known. The restored context stays held until the scheduler starts it after a
+restore with OK, so nothing of a record is used before its tag has matched.
+On a failure the scheduler stops and retires the job, which zeroizes the
+banks and clears the slot state that the restore wrote.
+
+Block assembly
+~~~~~~~~~~~~~~
+
+``wdw_spill_ctrl`` takes one request at a time. Of a spill and a restore
+request that both wait, the one that was valid alone first is taken first.
+The control reads the table entry in the cycle after the request, forms the
+block count in the next, and then offers the message start to the engine and
+the request to the DMA client. Block assembly starts with the message.
+
+On a spill ``wdw_spill_block`` fills one input register of the engine from
+the part of the section under way: saved context words, operand beats, the
+status block, then bank word pairs. The bank reads run ahead of the context
+and operand parts. Each segment has a response buffer of eight words, and a
+read is issued to a segment only while it has fewer than eight words
+issued and not yet taken, because the responses cannot be stalled. The
+buffers are read in word order, segment k after segment k - 1, so responses
+that come back on different buses in another order still form the blocks in
+record order. Responses with a source other than ``XS_SEQ`` are ignored. The
+engine output goes straight to ``WR_SPILL``, with ``last`` on the final
+block.
+
+On a restore the ciphertext beats pass through the same input register, and
+each output block is held in one register until its part of the section has
+taken it: the load port for the context words, the operand load port for
+beats 0 to 30, and two ``XF_WRITE`` transfers for a bank block. Beat 31 of the
+operand is held until the status block arrives, because the operand load
+port takes the word count and fresh flag with that beat.
 
 Per-slot state
 ~~~~~~~~~~~~~~
@@ -2139,16 +2456,48 @@ while ``o_ent_owned`` is high.
    * - ``mon_tag_store``, ``mon_tag_record``, ``mon_tag[127:0]``
      - one cycle when a spill's tag is stored, with the tag as the byte string of the GCM tag (byte k on bits 8k + 7 to 8k)
 
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit testbench ``dv/unit/spill`` (make test) is described in the
+verification document, section Unit testbenches. Every case passes on the
+RTL of this section. The restore rate is checked on its own by
+``dv/unit/spill_rate`` (make test), which fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - fourth key word to KEY_READY
+     - 33 cycles (limit 100)
+   * - restore of a C2048 MODEXP record (66,640 bytes), memory latency 100 cycles
+     - 8,379 cycles, 7.95 bytes per cycle (target 12)
+   * - restore of a C256 ECDH record (16,720 bytes), memory latency 100 cycles
+     - 2,139 cycles, 7.82 bytes per cycle
+
+The restore rate misses the 12 bytes per cycle of the interface document
+(Context spill), because the bank words, 98 % of a C2048 record, pass the
+spill client of the sequencers at one 8-byte word per cycle. The DMA client
+alone reaches 15.59 bytes per cycle (wdw_dma, Spill and restore). The miss is
+listed in the known issues.
+
 Size
 ~~~~
 
 The AES pipeline synthesizes to 68,509 cells and the GHASH multiplier to
 40,145 (``make synth-spill_aes`` and ``make synth-spill_ghash``, figures in
-wdw_spill_gcm below). One layout run routes at most 60,000 cells on the build
-machine, so make pnr takes each half of the AES pipeline (seven rounds,
-31,461 cells) and the GHASH multiplier as units of their own, and the
-scheduler with its 16 job entries must stay under 60,000 cells. The record
-table and the block assembly are not built yet.
+wdw_spill_gcm below). The whole unit synthesizes to 122,821 cells with a
+setup slack of 1,293 ps at the slow corner before placement
+(``make synth-spill``, mapped for area as the cipher blocks are), so its
+control adds about 24,850 cells to the GCM engine. The worst path runs from
+``i_restore_req_valid`` through the request choice to ``o_spill_req_ready``.
+One layout run routes at most 60,000 cells on the build machine, so make pnr
+takes each half of the AES pipeline (seven rounds, 31,461 cells) and the
+GHASH multiplier as units of their own, and the scheduler with its 16 job
+entries must stay under 60,000 cells. The control of wdw_spill has not been
+laid out.
 
 wdw_spill_gcm
 ~~~~~~~~~~~~~
@@ -2303,9 +2652,9 @@ Not built
 ---------
 
 * The use of ``RV_MOD_N``.
-* The context spill's control: wdw_spill around its GCM engine, the spill
-  registers and counters, and the scheduler's spill decisions and 16 job
-  entries. The GCM engine, the DMA clients ``RD_RESTORE`` and ``WR_SPILL``,
-  the sequencers' context port and spill transfer client, and the operand
-  entry port of wdw_rev are built and tested on their own, and wdw_top ties
-  their ports off.
+* The context spill at the top level: the spill registers and counters, the
+  scheduler's spill decisions and 16 job entries, and the instance of
+  wdw_spill in wdw_top. wdw_spill with its GCM engine, the DMA clients
+  ``RD_RESTORE`` and ``WR_SPILL``, the sequencers' context port and spill
+  transfer client, and the operand entry port of wdw_rev are built and
+  tested on their own, and wdw_top ties their ports off.
