@@ -355,7 +355,8 @@ same DPI call as the monitors of ``dv/coverage/wdw_cover_watch.sv``:
   done with its status,
 * each rise of ``o_ctx_free`` of ``wdw_seq`` (slot empty and its bank
   zeroized on every segment it held),
-* each ``i_ob_clear_valid`` of ``wdw_rev`` with its slot,
+* each ``i_ob_clear_valid`` and ``i_flush_valid`` of ``wdw_rev`` with its
+  slot, either of which clears the slot's operand entry,
 * each change of ``o_dbg_seg_valid`` or ``o_dbg_seg_queue`` of ``wdw_top``.
 
 After every test the events are checked against these rules:
@@ -388,6 +389,8 @@ that later use the slot and of the restored job itself.
      - ``top_spill_across_expiries``
      - two tenants each run one C2048 MODEXP (64-bit exponent) on the whole
        ring at SLICE 1,024, and a third tenant's job waits for a bank set.
+       Each queue is enabled again after its key setup, so that every
+       deficit starts at 0.
        The queue of a spilled job must not appear on the observation outputs
        from its spill request to its restore done, at least one spill must
        span two slice expiries, and every result must match the model
@@ -396,9 +399,9 @@ that later use the slot and of the restored job itself.
      - the same traffic. In the first, the spilled job's queue is disabled
        as soon as the spill is done, and its record must arrive with the
        model's result and BUSY must fall within 20,000 cycles. In the
-       second, each resident queue has QUOTA 1 and a second descriptor in
-       its ring. No job of the spilled queue may start between the spill and
-       the restore, and the spilled job must complete first
+       second, every queue has QUOTA 1 and a second descriptor in its ring.
+       No job of the spilled queue may start between the spill and the
+       restore, and the spilled job must complete first
    * - Every per-slot state outside the bank is in the record and is cleared after every spill
      - ``top_spill_rsa4096_halves`` (full build)
      - a C4096 RSA_SIGN beside another tenant that keeps two C2048 MODEXP

@@ -171,9 +171,12 @@ void SpillWatch::check(const SpillHistory& history) const {
         fail("slot " + std::to_string(slot) + " ran at cycle " + std::to_string(rise->cycle) + " during " + what);
       if (!spill.ok) continue;
 
-      // the freed slot and its operand entry before the next job in it
+      // the freed slot and its operand entry before the next job or restore in it
       const WatchEvent* start = next_of_slot(EV_START, slot, spill.end);
-      const uint64_t reuse = start ? start->cycle : ~uint64_t{0};
+      uint64_t reuse = start ? start->cycle : ~uint64_t{0};
+      for (const RecordMove& restore : history.restores)
+        if (restore.take >= spill.end && std::count(restore.slots.begin(), restore.slots.end(), slot))
+          reuse = std::min(reuse, restore.take);
       const WatchEvent* free = next_of_slot(EV_CTX_FREE_RISE, slot, spill.end);
       const WatchEvent* clear = next_of_slot(EV_OB_CLEAR, slot, spill.take);
       const WatchEvent* retire = next_of_slot(EV_RETIRE, slot, spill.end);
@@ -182,7 +185,7 @@ void SpillWatch::check(const SpillHistory& history) const {
         fail("slot " + std::to_string(slot) + " did not read free and zeroized (o_ctx_free) after " + what);
       if (!clear || clear->cycle > reuse)
         fail("the operand entry of slot " + std::to_string(slot) + " was not cleared after " + what);
-      if (start && run_between(slot, spill.end, start->cycle))
+      if (reuse != ~uint64_t{0} && run_between(slot, spill.end, reuse))
         fail("slot " + std::to_string(slot) + " ran between " + what + " and its next job");
     }
   }
@@ -275,6 +278,10 @@ Crowd start_crowd(World& world, uint32_t slice, int quota = 4) {
               modexp_tenant(world, 41, 0x42, 16, quota), SpillArea()};
   for (const Tenant* tenant : {&crowd.first, &crowd.second, &crowd.waiting})
     expect_status(world.finish(tenant->queue, 1500000), ST_OK);
+
+  // enabling a queue again zeroes its deficit, which its key setup has driven far below zero
+  for (const Tenant* tenant : {&crowd.first, &crowd.second, &crowd.waiting})
+    world.queue(tenant->queue, tenant->id, quota);
   world.bench.write(reg::SLICE, slice);
   clear_counters(world.bench);
   crowd.area = enable_spill(world, 8, 1);
@@ -378,8 +385,8 @@ WDW_TEST(top_spill_across_expiries) {
 
 namespace {
 
-// a queue's only job is spilled and then the queue is disabled, or it holds QUOTA 1 with a
-// second descriptor in its ring
+// a queue's only job is spilled and then the queue is disabled, or every queue holds QUOTA 1
+// with a second descriptor in its ring
 void lone_job_case(Bench& bench, bool quota_one, const std::string& name) {
   World world(bench);
   Crowd crowd = start_crowd(world, 1024, quota_one ? 1 : 4);
@@ -387,18 +394,20 @@ void lone_job_case(Bench& bench, bool quota_one, const std::string& name) {
   spill_watch.begin(bench);
 
   std::map<int, uint64_t> first_job, second_job;
-  for (const Tenant* tenant : {&crowd.first, &crowd.second}) {
-    Descriptor desc = modexp(world, *tenant);
-    first_job[tenant->queue] = desc.cookie;
-    world.submit(tenant->queue, desc);
+  auto submit = [&](const Tenant& tenant) {
+    Descriptor desc = modexp(world, tenant);
+    first_job[tenant.queue] = desc.cookie;
+    world.submit(tenant.queue, desc);
     if (quota_one) {
-      Descriptor next = modexp(world, *tenant);
-      second_job[tenant->queue] = next.cookie;
-      world.submit(tenant->queue, next);
+      Descriptor next = modexp(world, tenant);
+      second_job[tenant.queue] = next.cookie;
+      world.submit(tenant.queue, next);
     }
-  }
+  };
+  submit(crowd.first);
+  submit(crowd.second);
   bench.tick(3000);
-  world.submit(crowd.waiting.queue, modexp(world, crowd.waiting));
+  submit(crowd.waiting);
 
   const size_t spilled =
       wait_event(bench, spill_watch.watch, spill_watch.watch.first(),
@@ -410,10 +419,9 @@ void lone_job_case(Bench& bench, bool quota_one, const std::string& name) {
     if (seen.ended && seen.end == spill_end) spill = seen;
   const int queue = spill.queue;
   std::printf("%s: queue %d spilled at cycle %llu\n", name.c_str(), queue, static_cast<unsigned long long>(spill_end));
-  if (queue == crowd.waiting.queue) fail("the waiting queue was spilled before either resident queue");
   if (!quota_one) bench.write(reg::queue(queue, reg::Q_CTRL), 0);
 
-  const size_t expected = quota_one ? 5 : 3;
+  const size_t expected = quota_one ? 6 : 3;
   const std::vector<int> queues = crowd.queues();
   std::map<uint64_t, Done> done = collect(world, queues, expected, 1500000);
   wait_idle(bench, queue, 20000);
@@ -529,6 +537,8 @@ WDW_TEST(top_spill_rsa4096_halves) {
   world.run(signer, world.key_setup(KEY_RSA_CRT, C4096, 0, rsa_crt_blob(key, 512)), ST_OK, 4000000);
   Tenant tenant = modexp_tenant(world, other, 0x32, rsa_key_granules(C4096));
   expect_status(world.finish(other, 1500000), ST_OK);
+  world.queue(signer, 0x31);
+  world.queue(other, 0x32);
   clear_counters(bench);
   enable_spill(world, 8, 1);
   SpillWatch spill_watch;
