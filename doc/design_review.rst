@@ -27,10 +27,12 @@ Rows DR-24 to DR-28 come from the review of the encrypted context spill,
 which the interface document specifies and which is not built yet. Its
 architecture was worked through the same way before any RTL, and each row
 names the test or run that must cover it. The top-level tests of rows DR-24
-to DR-27 exist and were run once on this tree with seed 1. Each fails at its
-first write of SPILL_BASE_LO, which is answered with SLVERR because the spill
-registers are not built, and each is named in the known-issues list. The
-runs of DR-28 have not been made.
+to DR-27 were run on the RTL of cc26239, where the spill unit is wired into
+wdw_top, with seed 1, each alone from the boot snapshot of
+``dv/run_tests.sh``. Every one of them is stopped by the assertion
+``a_uop_own_bank`` of wdw_top, a micro-operation that read a bank of another
+context, before it reaches its checks, and each is named in the known-issues
+list. The runs of DR-28 are not part of these tests.
 
 .. list-table::
    :header-rows: 1
@@ -208,28 +210,28 @@ runs of DR-28 have not been made.
      - high
      - from the spill decision until its restore has ended, a job is neither ready nor eligible, its context issues nothing, and the reserved-set rule does not apply to it
      - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible
-     - ``top_spill_across_expiries`` fails on this tree at the SPILL_BASE_LO write (known issue ``top_spill_across_expiries``), before any job is spilled. The assertion in wdw_sched is not part of these tests
+     - ``top_spill_across_expiries`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 745,733, before any spill has been checked (known issue ``top_spill_across_expiries``). The assertion in wdw_sched is not part of these tests
 
    * - DR-25
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time
      - medium
      - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, and the read address channel alternates between it and the other clients at each burst
      - ``top_restore_rate`` (a 66,640-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
-     - ``top_restore_rate`` fails on this tree at the SPILL_BASE_LO write (known issue ``top_restore_rate``), so no restore rate has been measured at the top level. The dv/unit/dma case is not part of these tests
+     - ``top_restore_rate`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 746,881, before any restore has ended, so no restore rate has been measured at the top level (known issue ``top_restore_rate``). The dv/unit/dma case is not part of these tests
 
    * - DR-26
      - a queue's only job is spilled, then software clears the queue's ENABLE, or QUOTA is 1. A disabled queue is not backlogged and earns no credit, and the pointer stops only at queues with positive deficit, so the job is never restored and BUSY stays 1
      - high
      - a spilled job is a waiting job exempt from the ENABLE and QUOTA tests, keeps its queue backlogged, and comes before the queue's head descriptor
      - ``top_spill_disabled_queue`` (spill a queue's only job, clear ENABLE, and wait for its completion record with the model's result and for BUSY = 0) and ``top_spill_quota_one`` (the same with QUOTA 1 and a second descriptor in the ring)
-     - both fail on this tree at the SPILL_BASE_LO write (known issues ``top_spill_disabled_queue`` and ``top_spill_quota_one``), before any job is submitted
+     - both fail on the RTL of cc26239. In each, a spill of queue 40 ends, and ``a_uop_own_bank`` stops the run about 23,000 cycles later, before the spilled job's record has arrived (known issues ``top_spill_disabled_queue`` and ``top_spill_quota_one``)
 
    * - DR-27
      - a C4096 RSA_SIGN holds s_q in wdw_rev's operand entry of its slot from the q half to the Garner step. It is spilled, another tenant's job uses the slot and leaves its secret exponent there, and the sign is restored into the same slot, so the Garner step mixes the other tenant's exponent into a signature that the first tenant can undo
      - high
      - the record holds every per-slot state outside the bank that a later instruction reads (the list is in the units document under wdw_spill), and each is cleared at the end of every spill and written into the new slot at the restore
      - ``top_spill_rsa4096_halves`` (a C4096 RSA_SIGN spilled between its halves while another tenant's MODEXP with a secret exponent uses the slot, its signature verified with OpenSSL), and an assertion that every per-slot state of that list is zero after every spill
-     - ``top_spill_rsa4096_halves`` (full build, ``make test-long``) fails on this tree at the SPILL_BASE_LO write after the C4096 key setup (known issue ``top_spill_rsa4096_halves``). In place of the assertion, every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry cleared before its next job. The assertion on the states inside the units is not part of these tests
+     - ``top_spill_rsa4096_halves`` (full build, ``make test-long``) fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 3,444,935, about 30,000 cycles into the sign (known issue ``top_spill_rsa4096_halves``). In place of the assertion, every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry cleared before its next job. The assertion on the states inside the units is not part of these tests
 
    * - DR-28
      - an AES-256 pipeline of about 45,000 cells and a GHASH multiplier of about 35,000 exceed the 60,000 cells that one layout run routes on the build machine, and the scheduler grows with 16 job entries

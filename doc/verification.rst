@@ -437,6 +437,52 @@ that later use the slot and of the restored job itself.
        other tenant's result and every status must match the model, and
        aborts meet spilled jobs as they come
 
+The runs below were made on the RTL of cc26239, the first tree with the
+spill unit wired into wdw_top, in the full build, each alone from the boot
+snapshot of ``dv/run_tests.sh``. Every run that spills a job is stopped by
+the assertion ``a_uop_own_bank`` of wdw_top on all four segments
+("micro-operation on segment N read a bank of another context") before it
+reaches its checks, so none of the spill rules above has been shown yet.
+The two tests of a job that runs alone spill nothing and pass.
+
+.. list-table:: Spill test runs on cc26239
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Test
+     - Seed
+     - Outcome
+   * - ``top_rsa2048_sign_cycles_spill``
+     - 1
+     - passed. 246,924 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
+   * - ``top_p256_sign_cycles_spill``
+     - 1
+     - passed. 370,537 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
+   * - ``top_spill_across_expiries``
+     - 1
+     - stopped at cycle 745,733
+   * - ``top_spill_disabled_queue``
+     - 1
+     - stopped at cycle 745,733, after a spill of queue 40 ended at cycle 723,415 and the queue was disabled
+   * - ``top_spill_quota_one``
+     - 1
+     - stopped at cycle 747,959, after a spill of queue 40 ended at cycle 724,614
+   * - ``top_restore_rate``
+     - 1
+     - stopped at cycle 746,881, before any restore ended
+   * - ``top_spill_rsa4096_halves``
+     - 1
+     - stopped at cycle 3,444,935, about 30,000 cycles into the sign
+   * - ``top_fairness_spill``
+     - 1 to 8
+     - stopped at cycles 409,328, 438,836, 430,373, 389,363, 447,164, 434,674, 430,372 and 434,883, before the measured window ended, so no share was measured
+   * - ``top_fairness_small_spill``
+     - 1
+     - stopped at cycle 409,705
+   * - ``top_isolation_spill``
+     - 1
+     - stopped at cycle 1,081,490
+
 Results
 -------
 
