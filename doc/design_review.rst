@@ -210,7 +210,7 @@ list. The runs of DR-28 are not part of these tests.
      - high
      - from the spill decision until its restore has ended, a job is neither ready nor eligible, its context issues nothing, and the reserved-set rule does not apply to it
      - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible
-     - ``top_spill_across_expiries`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 745,733, before any spill has been checked (known issue ``top_spill_across_expiries``). The assertion in wdw_sched is not part of these tests
+     - ``top_spill_across_expiries`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 745,733, three cycles after the context of a job restored into slot 0 started running, before the test's checks (known issue ``top_spill_across_expiries``). The assertion in wdw_sched is not part of these tests
 
    * - DR-25
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time

@@ -460,7 +460,7 @@ The two tests of a job that runs alone spill nothing and pass.
      - passed. 370,537 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
    * - ``top_spill_across_expiries``
      - 1
-     - stopped at cycle 745,733
+     - stopped at cycle 745,733. Queue 40 was spilled from slot 0 (cycles 714,984 to 723,415) and restored into slot 0 (737,138 to 745,467, OK), its run flag rose at cycle 745,730, and the assertion fired at its first micro-operation (events printed by a scratch copy of the test, not committed)
    * - ``top_spill_disabled_queue``
      - 1
      - stopped at cycle 745,733, after a spill of queue 40 ended at cycle 723,415 and the queue was disabled
