@@ -68,23 +68,30 @@ This tree is not a release. Since release 1.0 it has gained:
   also during the scrub (`reg_boot_scrub`),
 - key-store, sequencer and MM-engine functions with one return each, so that
   coverage counts their branches,
-- the first parts of encrypted context spill, each tested on its own and tied
-  off in `wdw_top`: the AES-256-GCM engine, the DMA spill write and restore
-  read clients, the sequencers' context save and load port with its spill
-  transfer client, and the operand-entry port of wdw_rev. The whole feature
-  is specified in `doc/interface.rst` (Context spill). Its control, its
-  registers and the scheduler's spill decisions are not built, so the
-  engine behaves as release 1.0 and the fair share is still missed.
+- encrypted context spill, wired into `wdw_top`: wdw_spill with its
+  AES-256-GCM engine, record table and key draw, the spill registers and
+  counters, the scheduler's 16 job entries, spill decisions, spill-aware
+  reservation and restores, the sequencers' context port and per-segment
+  spill client, the DMA spill and restore clients and the operand-entry port
+  of wdw_rev (interface specification, Context spill). With SPILL_CTRL.ENABLE
+  clear the tests of release 1.0 pass. With it set, the fair share is not yet
+  shown at the top level, and the spill tests that fail are listed.
 
 `make acceptance` and `make test-long` have not been run on this RTL.
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
 
-- The 5 % fair share is a stated limit of two resident jobs per segment,
-  which context spill is to lift: `top_fairness` misses by 12.4 % on seed 1
-  of the narrowed scheduler, and `top_fairness_small` and seed 2 of
-  `dv/unit/sched_fairness` miss too.
+- The 5 % fair share: without spill it is a stated limit of two resident
+  jobs per segment (`top_fairness` misses by 12.1 % on seed 1, and
+  `top_fairness_small` misses too). With spill enabled, `dv/unit/sched_fairness`
+  meets it on seeds 1 to 4 and 8 and misses on seeds 5, 6 and 7 by up to
+  7.0 %, and the top-level `top_fairness_spill` has not yet given a share.
+- Context spill: a record swapped for one of another shape stops the engine on
+  an assertion before its tag is checked (`top_spill_tamper_swap`), a
+  bit-buffer count above 64 is seen in stored records (`top_spill_records`),
+  the scheduler is at 62,446 cells against 60,000, and three scheduler proofs
+  are undecided with spill.
 - Layout is closed for the lane, the ring segment, the DMA unit and the
   scheduler, each with its measured clock arrivals in the SDC and the
   sign-off step run again on the routed layout, the DMA unit on its RTL
