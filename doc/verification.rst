@@ -486,6 +486,160 @@ The two tests of a job that runs alone spill nothing and pass.
 Results
 -------
 
+The figures below come from one whole run of ``make coverage`` (three jobs)
+on commit 1e90c11, whose RTL has the functions of wdw_keys, wdw_seq and
+wdw_mme rewritten with one return and whose coverage bind holds the
+operation and class of a retiring job for its completion record. The run
+took every run of ``dv/tests/list.txt`` in the full and the reduced model
+(110 runs) and all 11 unit testbenches, 2.4 CPU hours in all. The runs that
+fail in ``make test`` failed here as known (``top_fairness``,
+``top_fairness_small`` and ``unit/sched_fairness``) and their data is
+counted. The table was produced by ``dv/coverage/report.py`` from the merged
+data with the exclusions of that commit and two corrections made after the
+run: the two ``default`` arms of wdw_csr that the boot-capture change had
+moved were listed at their new lines, and the elaboration-only functions of
+``wdw_prog_pkg`` (``var_end``, ``vars_in``, ``larger`` and ``family_vars``)
+were given their reason. Without them the report listed these 16 ranges
+without a reason and gave wdw_csr 98.9 % of its lines.
+
+.. list-table:: Line, branch and toggle coverage per unit (``make coverage``, 1e90c11)
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 12 12
+
+   * - Unit
+     - Lines
+     - Excluded
+     - Line %
+     - Branch %
+     - Toggle %
+     - Return lines
+     - Return branches
+   * - wdw_csr
+     - 175
+     - 3
+     - 100.0
+     - 100.0
+     - 93.8
+     - 0
+     - 0
+   * - wdw_fetch
+     - 196
+     - 2
+     - 100.0
+     - 100.0
+     - 77.0
+     - 0
+     - 0
+   * - wdw_dma
+     - 170
+     - 0
+     - 100.0
+     - 100.0
+     - 88.7
+     - 0
+     - 0
+   * - wdw_sched
+     - 575
+     - 1
+     - 96.5
+     - 94.5
+     - 41.2
+     - 20
+     - 8
+   * - wdw_keys
+     - 523
+     - 3
+     - 100.0
+     - 95.6
+     - 75.2
+     - 0
+     - 0
+   * - wdw_fwd
+     - 296
+     - 6
+     - 97.3
+     - 100.0
+     - 86.5
+     - 8
+     - 0
+   * - wdw_lane
+     - 561
+     - 1
+     - 98.9
+     - 98.9
+     - 90.2
+     - 6
+     - 1
+   * - wdw_ring
+     - 69
+     - 0
+     - 100.0
+     - 100.0
+     - 98.7
+     - 0
+     - 0
+   * - wdw_seq
+     - 639
+     - 276
+     - 99.1
+     - 99.2
+     - 84.6
+     - 0
+     - 0
+   * - wdw_rev
+     - 614
+     - 7
+     - 93.0
+     - 98.4
+     - 86.6
+     - 32
+     - 0
+   * - memories
+     - 3
+     - 0
+     - 100.0
+     - 100.0
+     - 100.0
+     - 0
+     - 0
+   * - packages
+     - 255
+     - 19
+     - 82.0
+     - 97.3
+     - 99.2
+     - 32
+     - 2
+   * - wdw_top
+     - 61
+     - 0
+     - 100.0
+     - 95.2
+     - not measured
+     - 0
+     - 2
+
+Every unit meets 90 % of its lines and branches. The lowest are wdw_rev
+(93.0 % of lines) and wdw_sched (94.5 % of branches), and every uncovered
+line of a unit has its reason or its missing case in
+``dv/coverage/exclusions.txt``. The packages group is at 82.0 % of its lines
+and is not held to the target: its uncovered lines are the ``return`` items
+of the case functions of ``wdw_pkg``, ``wdw_sched_pkg``, ``wdw_rev_pkg``,
+``wdw_lane_pkg`` and ``wdw_fwd_boot``, which Verilator 5.052 does not count,
+and each is listed with the count of calls the runs made. wdw_keys went from
+84.1 % to 100.0 % of lines and wdw_seq from 83.3 % to 99.2 % of branches
+against the run on 0a3ed3f below.
+
+363 of the 1,134 covergroup bins were hit, against 266 on 0a3ed3f. Each of the
+771 bins not hit has its reason in ``dv/coverage/holes.txt``: 736 are
+unreachable by the interface specification, and 35 are reached by a case of
+``make test-long``, which ``make coverage`` does not run. ``cg_fault``
+dma_write x standby is hit, by ``cover_rsa_sign_write_standby``. The run
+predates the context spill, whose RTL has not been run under coverage.
+
+Earlier run on 0a3ed3f
+~~~~~~~~~~~~~~~~~~~~~~
+
 The figures below come from one whole run of ``make coverage`` (four jobs)
 on the RTL and testbenches of commit 0a3ed3f, the tree that ``.ci/run``
 measured, with the coverage bind of the next commit: every run of
