@@ -97,11 +97,8 @@ reason each. The main ones are:
   sign-off step run again on the routed layout, the DMA unit on its RTL
   before the spill clients were added. The lane has not been laid out again
   with the committed SDC, and the spill cipher blocks not at all.
-- `make coverage` has not run whole since the functions were rewritten. A
-  run of the testbenches that reach wdw_keys and wdw_seq gives 100.0 % of
-  lines and 93.6 % of branches for wdw_keys and 98.6 % and 99.0 % for
-  wdw_seq, against 84.1 % of lines and 83.3 % of branches in the last whole
-  run.
+- `make coverage` last ran whole on 1e90c11, before context spill, whose
+  RTL has not been run under coverage.
 - Beside four busy job read clients the restore client reaches 9.28 bytes
   per cycle, below the 12 it reaches alone.
 - CI takes 60.7 minutes on two cores against an aim of half an hour.
@@ -174,7 +171,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
 | layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports); the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
-| line and branch coverage per unit | whole run: every unit at 90 % of lines and branches but wdw_keys (84.1 % of lines) and wdw_seq (83.3 % of branches), whose missed points are almost all return statements that Verilator does not count; every uncovered line has a reason (0a3ed3f). After the functions were rewritten with one return, a run of the keys, seq and chan testbenches and 27 top-level runs gives wdw_keys 100.0 % of lines and 93.6 % of branches and wdw_seq 98.6 % and 99.0 % (5b294ef), not a whole run | 90 % | `make coverage` |
+| line and branch coverage per unit | whole run: every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches, wdw_keys 100.0 % and 95.6 %, wdw_seq 99.1 % and 99.2 %; 363 of 1,134 covergroup bins hit and every other bin given its reason; every uncovered line has a reason (1e90c11, before context spill) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 49 faults: 45 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, four of them in the spill engine | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
