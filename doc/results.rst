@@ -707,52 +707,73 @@ first layout had. The path ran from the flop of ``o_xfer_rsp[11]`` to its
 port, with the clock at the flop at 156.9 ps, the data at the port at
 228.1 ps and 270 ps required. Its measured tree arrivals, 280.5 ps (slow) and
 160.8 ps (fast), were then entered in the SDC and the sign-off step was run
-again on the same routed layout. With them the lane meets every check. A new
-``make pnr-lane`` with the committed SDC has not been run. The lane (42,755
+again on the same routed layout. With them the lane meets every check. A
+second ``make pnr-lane`` on the lane RTL of 1e90c11 (the same lane RTL), now
+with those arrivals in the committed SDC from the start, routes every net
+with no DRC violation and meets every check at both corners, and the
+gate-level check passes on its routed netlist (third column). Its detailed
+routing took 2 hours 15 minutes on two threads of a machine shared with
+other runs and peaked at 14.7 GB. The lane (42,755
 cells and five RAM macros) is placed on a core of aspect ratio 1.4, because
 its 167 um constant ROM macro is taller than the side of a square core at
 40 % utilization. Detailed routing took about 75 minutes on five threads and
 peaked at 14.8 GB.
 
-.. list-table:: Lane after routing (``make pnr-lane``, ``syn/report.py``, lane RTL of e3f4534)
+.. list-table:: Lane after routing (``make pnr-lane``, ``syn/report.py``, lane RTL of e3f4534 and of 1e90c11)
    :header-rows: 1
 
    * - Quantity
      - With 250 ps at both corners
      - With the measured tree arrivals
+     - Laid out again with the committed SDC
    * - standard cells, with tap, tie, hold and buffer cells
      - 42,755
      - 42,755
+     - 42,780
    * - RAM macros
+     - 5
      - 5
      - 5
    * - cell area
      - 9,648.6 um2
      - 9,648.6 um2
+     - 9,653.0 um2
    * - utilization
+     - 40.4 %
      - 40.4 %
      - 40.4 %
    * - worst setup slack, slow and fast corner
      - +345.6 ps and +1,190.7 ps
      - +315.1 ps and +1,190.7 ps
+     - +338.7 ps and +1,213.7 ps
    * - worst hold slack, slow and fast corner
      - +87.1 ps and -41.9 ps (missed)
      - +87.1 ps and +24.1 ps
+     - +90.7 ps and +4.8 ps
    * - total negative setup and hold slack
      - 0 setup, -2,416.7 ps hold at the fast corner
+     - 0
      - 0
    * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
      - 187.0, 280.5 and 290.9 ps
      - the same layout
+     - 186.7, 279.5 and 290.3 ps
    * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
      - 135.5, 160.8 and 203.7 ps
      - the same layout
+     - 135.4, 160.1 and 209.4 ps
    * - nets routed
+     - all
      - all
      - all
    * - DRC violations after detailed routing
      - 0
      - 0
+     - 0
+   * - gate-level check of the routed netlist
+     - not run
+     - not run
+     - passed
 
 The DMA unit's one finished layout routes every net with no DRC violation
 left and meets setup at both corners and hold at the slow corner, but missed

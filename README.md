@@ -93,10 +93,10 @@ reason each. The main ones are:
   the scheduler is at 62,446 cells against 60,000, and three scheduler proofs
   are undecided with spill.
 - Layout is closed for the lane, the ring segment, the DMA unit and the
-  scheduler, each with its measured clock arrivals in the SDC and the
-  sign-off step run again on the routed layout, the DMA unit on its RTL
-  before the spill clients were added. The lane has not been laid out again
-  with the committed SDC, and the spill cipher blocks not at all.
+  scheduler, each with its measured clock arrivals in the SDC, the DMA unit
+  and the scheduler on their RTL before context spill. The DMA unit's spill
+  clients, the scheduler's spill logic (62,446 cells, over the 60,000 one
+  layout routes) and the spill cipher blocks have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
 - Beside four busy job read clients the restore client reaches 9.28 bytes
@@ -167,7 +167,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 55,574 cells, 16 RAM macros, +963.6 ps setup slack and 1,404 ports (10b2432), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
-| layout of the lane | all nets routed, 0 DRC, every slack positive at both corners with its measured clock arrivals in the SDC, sign-off step rerun on the routed layout (e3f4534) | no negative slack | `make pnr-lane` |
+| layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
 | layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports); the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
