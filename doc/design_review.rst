@@ -24,15 +24,15 @@ on 9acfd41. The RTL of 9acfd41 is older than this tree's in the scheduler,
 the drain of a program's last macro-instruction and the ring.
 
 Rows DR-24 to DR-28 come from the review of the encrypted context spill,
-which the interface document specifies and which is not built yet. Its
-architecture was worked through the same way before any RTL, and each row
-names the test or run that must cover it. The top-level tests of rows DR-24
-to DR-27 were run on the RTL of cc26239, where the spill unit is wired into
+which the interface document specifies. Its architecture was worked through
+the same way before any RTL, and each row names the test or run that must
+cover it. The top-level tests of make test were run on the RTL of f4872b1,
+where the spill unit and the scheduler's spill decisions are wired into
 wdw_top, with seed 1, each alone from the boot snapshot of
-``dv/run_tests.sh``. Every one of them is stopped by the assertion
-``a_uop_own_bank`` of wdw_top, a micro-operation that read a bank of another
-context, before it reaches its checks, and each is named in the known-issues
-list. The runs of DR-28 are not part of these tests.
+``dv/run_tests.sh`` and built without the profile. The tests of make
+test-long were run on the RTL of cc26239 only, where the assertion
+``a_uop_own_bank`` of wdw_top, which then knew no restore, stopped each of
+them before its checks.
 
 .. list-table::
    :header-rows: 1
@@ -210,32 +210,32 @@ list. The runs of DR-28 are not part of these tests.
      - high
      - from the spill decision until its restore has ended, a job is neither ready nor eligible, its context issues nothing, and the reserved-set rule does not apply to it
      - ``top_spill_across_expiries`` (a C2048 MODEXP whose spill spans at least two slice expiries at SLICE 1,024, with a monitor of the observation port and the sequencer contexts that no context of the job runs from the spill decision until the restore has ended, and its result checked against the model), and an assertion in wdw_sched that a slot being spilled or restored is never eligible
-     - ``top_spill_across_expiries`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 745,733, three cycles after the context of a job restored into slot 0 started running, before the test's checks (known issue ``top_spill_across_expiries``). The assertion in wdw_sched is not part of these tests The record tests ``top_spill_tamper_flip``, ``top_spill_restore_error`` and ``top_spill_enable_clear`` pass on the RTL of 829c8e3 (seed 1, each run alone), which shows restored results but not the rule itself
+     - ``top_spill_across_expiries`` passes on the RTL of f4872b1 in 832,090 cycles: its spilled job did not run from the decision to the end of its restore, and the result matches the model. The assertion in wdw_sched that a slot being spilled or restored is never eligible is part of the scheduler testbench build without the proof bind (``weakness:sched_spill_props``), not of these tests. The record tests ``top_spill_tamper_flip``, ``top_spill_restore_error`` and ``top_spill_write_error`` pass on the same RTL and check every restored result
 
    * - DR-25
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time
      - medium
      - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, and the read address channel alternates between it and the other clients at each burst
      - ``top_restore_rate`` (a 66,640-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
-     - ``top_restore_rate`` fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 746,881, before any restore has ended, so no restore rate has been measured at the top level (known issue ``top_restore_rate``). The dv/unit/dma case is not part of these tests
+     - ``top_restore_rate`` passes on the RTL of f4872b1: three C2048 restores of 66,640 bytes each took 4,308 cycles, 15.47 bytes per cycle, at a memory latency of 100 cycles. The dv/unit/dma case with restore reads beside the other read clients passes in make test (``weakness:restore_shared_rate`` gives its figures)
 
    * - DR-26
      - a queue's only job is spilled, then software clears the queue's ENABLE, or QUOTA is 1. A disabled queue is not backlogged and earns no credit, and the pointer stops only at queues with positive deficit, so the job is never restored and BUSY stays 1
      - high
      - a spilled job is a waiting job exempt from the ENABLE and QUOTA tests, keeps its queue backlogged, and comes before the queue's head descriptor
      - ``top_spill_disabled_queue`` (spill a queue's only job, clear ENABLE, and wait for its completion record with the model's result and for BUSY = 0) and ``top_spill_quota_one`` (the same with QUOTA 1 and a second descriptor in the ring)
-     - both fail on the RTL of cc26239. In each, a spill of queue 40 ends, and ``a_uop_own_bank`` stops the run about 23,000 cycles later, before the spilled job's record has arrived (known issues ``top_spill_disabled_queue`` and ``top_spill_quota_one``)
+     - not run on the RTL of f4872b1, because both tests are in make test-long. On the RTL of cc26239 both stopped on ``a_uop_own_bank`` (see above). dv/unit/sched covers the rule in its spill cases for a disabled queue and for QUOTA 1, which pass
 
    * - DR-27
      - a C4096 RSA_SIGN holds s_q in wdw_rev's operand entry of its slot from the q half to the Garner step. It is spilled, another tenant's job uses the slot and leaves its secret exponent there, and the sign is restored into the same slot, so the Garner step mixes the other tenant's exponent into a signature that the first tenant can undo
      - high
      - the record holds every per-slot state outside the bank that a later instruction reads (the list is in the units document under wdw_spill), and each is cleared at the end of every spill and written into the new slot at the restore
      - ``top_spill_rsa4096_halves`` (a C4096 RSA_SIGN spilled between its halves while another tenant's MODEXP with a secret exponent uses the slot, its signature verified with OpenSSL), and an assertion that every per-slot state of that list is zero after every spill
-     - ``top_spill_rsa4096_halves`` (full build, ``make test-long``) fails on the RTL of cc26239: ``a_uop_own_bank`` stops it at cycle 3,444,935, about 30,000 cycles into the sign (known issue ``top_spill_rsa4096_halves``). In place of the assertion, every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry cleared before its next job. The assertion on the states inside the units is not part of these tests
+     - not run on the RTL of f4872b1 (``top_spill_rsa4096_halves`` is in make test-long, full build). On the RTL of cc26239 it stopped on ``a_uop_own_bank`` about 30,000 cycles into the sign. In place of the assertion, every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry flushed before it is used again
 
    * - DR-28
      - an AES-256 pipeline of about 45,000 cells and a GHASH multiplier of about 35,000 exceed the 60,000 cells that one layout run routes on the build machine, and the scheduler grows with 16 job entries
      - medium
      - make pnr takes the AES pipeline and the GHASH multiplier as units of their own, each under 60,000 cells, and the scheduler stays under 60,000 cells
      - make synth of each of the three, and make pnr of both spill units and of the scheduler
-     - not run, the spill units are not built
+     - ``make synth-spill`` gives 134,889 cells for the whole unit, whose AES pipeline (68,509) and GHASH multiplier (40,145) are synthesized as blocks of their own, and ``make pnr`` takes one seven-round half of the pipeline (31,461 cells) and the GHASH multiplier, neither laid out yet. ``make synth-sched`` gives 62,446 cells, over the 60,000 (``target:sched_cells``)
