@@ -163,10 +163,13 @@ details and the figures that no target states are in `doc/results.rst`.
 | the same with one weight-1 queue of C256 jobs only, on this tree | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
 | the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
 | the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test`, `top_fairness_spill` |
+| the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (e28cc5c) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, f4872b1) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
-| scheduler synthesis | 55,574 cells, 16 RAM macros, +963.6 ps setup slack and 1,404 ports (10b2432), below the 60,000 cells that one layout can route on the build machine | no target stated | `make synth-sched` |
+| scheduler synthesis | 62,446 cells, 17 RAM macros, +95.6 ps setup slack and 1,560 ports with context spill (e28cc5c), above the 60,000 cells that one layout can route on the build machine; 55,574 cells before spill | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11) | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
