@@ -443,7 +443,7 @@ cycles, ``top_restore_rate`` passes with three C2048 restores of 4,308
 cycles (15.47 bytes per cycle at a memory latency of 100 cycles), and
 ``top_fairness_spill`` reaches the end of its window with shares 0.1317,
 0.1169, 0.2485 and 0.5028, so queue 51 misses the 5 % by 6.5 % (known
-issue). The tests of make test-long were not run on that RTL.
+issue). The other tests of make test-long were not run on that RTL.
 
 The runs below were made earlier on the RTL of cc26239, the first tree with
 the spill unit wired into wdw_top, in the full build, each alone from the boot
@@ -1743,12 +1743,13 @@ the waiting head's own resident job drove its D to 0 first.
      - SYS_RID changed after the first tag store: every spill write and restore read carries the value that stood at its start, Q_SPILLS and Q_RESTORES count
      - a change in the middle of a spill or restore
 
-On the RTL of f4872b1 (seed 1, full build without the profile) the tests of
-make test gave: ``top_spill_write_error``, ``top_spill_restore_error`` and
+The spill tests other than ``top_restore_rate`` are in make test-long, to keep
+CI within its time. On the RTL of f4872b1 (seed 1, full build without the
+profile) the record and error tests gave: ``top_spill_write_error``, ``top_spill_restore_error`` and
 ``top_spill_tamper_flip`` pass, ``top_spill_records`` fails at cycle
 1,109,371 on a bit-buffer count of 68, and ``top_spill_tamper_swap`` stops on
 ``a_load_shape`` at cycle 391,818, as on 829c8e3 (both known issues). The
-tests moved to make test-long were not run on that RTL.
+other tests of make test-long were not run on that RTL.
 
 Each test above was run once, seed 1, on the RTL of commit 829c8e3 with the
 testbench of this tree, built without the profile. The cycles are those of

@@ -163,7 +163,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | the same with one weight-1 queue of C256 jobs only, on this tree | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
 | the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
 | the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test`, `top_fairness_spill` |
+| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test-long`, `top_fairness_spill` |
 | the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (e28cc5c) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, f4872b1) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
