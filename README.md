@@ -180,7 +180,7 @@ details and the figures that no target states are in `doc/results.rst`.
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 | the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 | the same with context spill | 67.7 minutes (4,063 s), passed (ccd17b9), with `make test` at 125 passed, 0 failed and 3 known, formal wait passed and banks, segments and admit known, and `make mutants` at 53 passed | under 75 minutes | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
-| the same on this tree | 60.7 minutes (3,641 s), passed, missed the aim (f914c03), with `make test` at 118 passed, 0 failed and 3 known and `make mutants` at 49 passed, measured while the other cores ran the scheduler's layout and `top_isolation` seeds | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| the same before context spill | 60.7 minutes (3,641 s), passed, missed the aim (f914c03), with `make test` at 118 passed, 0 failed and 3 known and `make mutants` at 49 passed, measured while the other cores ran the scheduler's layout and `top_isolation` seeds | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
