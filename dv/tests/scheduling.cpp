@@ -442,8 +442,8 @@ void spill_totals(Bench& bench, const SpillWatch& spill_watch, const std::vector
     spills += history.ok_spills(q);
   }
   if (!spills) fail("no job was spilled");
-  const uint32_t status = bench.read(spill_reg::STATUS);
-  if (status & (spill_reg::STATUS_IN_USE | spill_reg::STATUS_WRITE_ERROR | spill_reg::STATUS_INTEGRITY))
+  const uint32_t status = bench.read(spill::STATUS);
+  if (status & (spill::STATUS_IN_USE | spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY))
     fail("SPILL_STATUS reads " + hex(status) + " after the drain");
 }
 

@@ -6,29 +6,10 @@
 #include <vector>
 
 #include "common.h"
+#include "spill_check.h"
 #include "watch.h"
 
 namespace wdw {
-
-namespace spill_reg {
-
-constexpr uint16_t BASE_LO = 0x050;
-constexpr uint16_t BASE_HI = 0x054;
-constexpr uint16_t CTRL = 0x058;
-constexpr uint16_t STATUS = 0x05C;
-constexpr uint32_t CTRL_ENABLE = 1u << 0;
-constexpr uint32_t STATUS_KEY_READY = 1u << 0;
-constexpr uint32_t STATUS_WRITE_ERROR = 1u << 1;
-constexpr uint32_t STATUS_INTEGRITY = 1u << 2;
-constexpr uint32_t STATUS_IN_USE = 0xFFu << 8;
-
-constexpr uint16_t spills(int queue) { return static_cast<uint16_t>(0xC00 + queue * 0x10); }
-constexpr uint16_t restores(int queue) { return static_cast<uint16_t>(0xC08 + queue * 0x10); }
-constexpr uint16_t restore_fails(int queue) { return static_cast<uint16_t>(0x418 + queue * 0x20); }
-
-}  // namespace spill_reg
-
-constexpr uint64_t kSpillStride = 131072;
 
 // events of dv/common/wdw_spill_watch.sv
 enum SpillWatchKind {
@@ -45,7 +26,7 @@ struct SpillArea {
   uint64_t base = 0;
   int records = 0;
 
-  bool holds(uint64_t address) const { return address >= base && address < base + kSpillStride * records; }
+  bool holds(uint64_t address) const { return address >= base && address < base + spill::STRIDE * records; }
 };
 
 // the area mapped for SYS_RID, then SPILL_BASE and SPILL_CTRL with ENABLE set

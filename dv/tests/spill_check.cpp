@@ -212,9 +212,9 @@ uint16_t SpillTracker::sys_rid_at(uint64_t cycle) const {
 void SpillTracker::add_job(int queue, const Descriptor& desc) {
   jobs_.push_back(SpillJob{desc, queue});
   if (!counter_base_spills_.count(queue)) {
-    counter_base_spills_[queue] = read_counter(bench, spill::q_spills(queue));
-    counter_base_restores_[queue] = read_counter(bench, spill::q_restores(queue));
-    counter_base_fails_[queue] = read_counter(bench, spill::q_restore_fails(queue));
+    counter_base_spills_[queue] = read_counter(bench, stats::spills(queue));
+    counter_base_restores_[queue] = read_counter(bench, stats::restores(queue));
+    counter_base_fails_[queue] = read_counter(bench, stats::restore_fails(queue));
   }
 }
 
@@ -554,9 +554,9 @@ void SpillTracker::finish(bool check_counters) {
     for (const SpillRecord& record : stored) spills[record.queue]++;
     for (const auto& base_count : counter_base_spills_) {
       const int q = base_count.first;
-      const uint64_t seen_spills = read_counter(bench, spill::q_spills(q)) - counter_base_spills_[q];
-      const uint64_t seen_restores = read_counter(bench, spill::q_restores(q)) - counter_base_restores_[q];
-      const uint64_t seen_fails = read_counter(bench, spill::q_restore_fails(q)) - counter_base_fails_[q];
+      const uint64_t seen_spills = read_counter(bench, stats::spills(q)) - counter_base_spills_[q];
+      const uint64_t seen_restores = read_counter(bench, stats::restores(q)) - counter_base_restores_[q];
+      const uint64_t seen_fails = read_counter(bench, stats::restore_fails(q)) - counter_base_fails_[q];
       const std::string queue = " of queue " + std::to_string(q);
       if (seen_spills != static_cast<uint64_t>(spills[q]))
         fail("Q_SPILLS" + queue + " counted " + std::to_string(seen_spills) + ", " + std::to_string(spills[q]) +

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "common.h"
+#include "schedule.h"
 
 namespace wdw {
 
@@ -45,14 +46,11 @@ constexpr uint32_t STATUS_KEY_READY = 1u << 0;
 constexpr uint32_t STATUS_WRITE_ERROR = 1u << 1;
 constexpr uint32_t STATUS_INTEGRITY = 1u << 2;
 constexpr int STATUS_IN_USE_SHIFT = 8;
+constexpr uint32_t STATUS_IN_USE = 0xFFu << STATUS_IN_USE_SHIFT;
 constexpr uint64_t STRIDE = 131072;
 constexpr size_t CONTEXT_BYTES = 576;
 constexpr size_t OPERAND_BYTES = 512;
 constexpr size_t FIXED_BYTES = 1104;
-
-constexpr uint16_t q_spills(int q) { return static_cast<uint16_t>(0xC00 + 0x10 * q); }
-constexpr uint16_t q_restores(int q) { return static_cast<uint16_t>(0xC08 + 0x10 * q); }
-constexpr uint16_t q_restore_fails(int q) { return static_cast<uint16_t>(0x418 + 0x20 * q); }
 
 constexpr uint32_t ctrl_value(bool enable, int hold, int records) {
   return (enable ? CTRL_ENABLE : 0u) | static_cast<uint32_t>(hold) << 8 | static_cast<uint32_t>(records) << 16;

@@ -15,31 +15,31 @@ SpillArea enable_spill(World& world, int records, int hold) {
   Bench& bench = world.bench;
   SpillArea area;
   area.records = records;
-  area.base = world.host.alloc(kSpillStride * records, kSpillStride);
-  world.claim(area.base, kSpillStride * records, world.host.system_requester);
+  area.base = world.host.alloc(spill::STRIDE * records, spill::STRIDE);
+  world.claim(area.base, spill::STRIDE * records, world.host.system_requester);
 
   uint8_t resp = 0;
-  bench.write(spill_reg::BASE_LO, static_cast<uint32_t>(area.base), &resp);
+  bench.write(spill::BASE_LO, static_cast<uint32_t>(area.base), &resp);
   expect(resp == kRespOkay, "SPILL_BASE_LO write answered " + std::to_string(resp));
-  bench.write(spill_reg::BASE_HI, static_cast<uint32_t>(area.base >> 32), &resp);
+  bench.write(spill::BASE_HI, static_cast<uint32_t>(area.base >> 32), &resp);
   expect(resp == kRespOkay, "SPILL_BASE_HI write answered " + std::to_string(resp));
   const uint32_t ctrl =
-      spill_reg::CTRL_ENABLE | static_cast<uint32_t>(hold) << 8 | static_cast<uint32_t>(records) << 16;
-  bench.write(spill_reg::CTRL, ctrl, &resp);
+      spill::CTRL_ENABLE | static_cast<uint32_t>(hold) << 8 | static_cast<uint32_t>(records) << 16;
+  bench.write(spill::CTRL, ctrl, &resp);
   expect(resp == kRespOkay, "SPILL_CTRL write answered " + std::to_string(resp));
 
-  const uint64_t base = bench.read(spill_reg::BASE_LO) | static_cast<uint64_t>(bench.read(spill_reg::BASE_HI)) << 32;
+  const uint64_t base = bench.read(spill::BASE_LO) | static_cast<uint64_t>(bench.read(spill::BASE_HI)) << 32;
   if (base != area.base) fail("SPILL_BASE reads " + hex(base) + " after a write of " + hex(area.base));
-  if (bench.read(spill_reg::CTRL) != ctrl) fail("SPILL_CTRL reads " + hex(bench.read(spill_reg::CTRL)));
+  if (bench.read(spill::CTRL) != ctrl) fail("SPILL_CTRL reads " + hex(bench.read(spill::CTRL)));
 
   // the key is drawn as the scrub ends, so it is ready long before any test starts
-  if (!(bench.read(spill_reg::STATUS) & spill_reg::STATUS_KEY_READY)) fail("SPILL_STATUS.KEY_READY is 0");
+  if (!(bench.read(spill::STATUS) & spill::STATUS_KEY_READY)) fail("SPILL_STATUS.KEY_READY is 0");
   return area;
 }
 
 void disable_spill(Bench& bench) {
-  const uint32_t ctrl = bench.read(spill_reg::CTRL);
-  bench.write(spill_reg::CTRL, ctrl & ~spill_reg::CTRL_ENABLE);
+  const uint32_t ctrl = bench.read(spill::CTRL);
+  bench.write(spill::CTRL, ctrl & ~spill::CTRL_ENABLE);
 }
 
 size_t SpillHistory::ok_spills(int queue) const {
@@ -204,9 +204,9 @@ void SpillWatch::check_counters(Bench& bench, const SpillHistory& history, const
   for (int q : queues) {
     size_t fails = 0;
     for (const RecordMove& restore : history.restores) fails += restore.queue == q && !restore.ok;
-    const uint64_t spills = read_counter(bench, spill_reg::spills(q));
-    const uint64_t restores = read_counter(bench, spill_reg::restores(q));
-    const uint64_t failed = read_counter(bench, spill_reg::restore_fails(q));
+    const uint64_t spills = read_counter(bench, stats::spills(q));
+    const uint64_t restores = read_counter(bench, stats::restores(q));
+    const uint64_t failed = read_counter(bench, stats::restore_fails(q));
     if (spills != history.ok_spills(q) || restores != history.ok_restores(q) || failed != fails)
       fail("queue " + std::to_string(q) + " counts " + std::to_string(spills) + " spills, " +
            std::to_string(restores) + " restores and " + std::to_string(failed) + " failed restores, the monitor saw " +
@@ -340,8 +340,8 @@ const RecordMove* restore_after(const SpillHistory& history, const RecordMove& s
 }
 
 void expect_spill_quiet(Bench& bench) {
-  const uint32_t status = bench.read(spill_reg::STATUS);
-  if (status & (spill_reg::STATUS_IN_USE | spill_reg::STATUS_WRITE_ERROR | spill_reg::STATUS_INTEGRITY))
+  const uint32_t status = bench.read(spill::STATUS);
+  if (status & (spill::STATUS_IN_USE | spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY))
     fail("SPILL_STATUS reads " + hex(status) + " once every job has ended");
 }
 
@@ -468,7 +468,7 @@ WDW_TEST(top_restore_rate) {
   if (history.restores.empty()) fail("no job was restored");
   double slowest = 1e9;
   for (const RecordMove& restore : history.restores) {
-    const uint64_t low = crowd.area.base + kSpillStride * restore.record, high = low + kSpillStride;
+    const uint64_t low = crowd.area.base + spill::STRIDE * restore.record, high = low + spill::STRIDE;
     uint64_t bytes = 0, first = 0;
     for (size_t i = logged; i < bench.axi.log.size(); i++) {
       const Transfer& transfer = bench.axi.log[i];
@@ -676,7 +676,7 @@ void alone_case(Bench& bench, bool rsa, const std::string& name) {
     if (cycles > limit) fail("a job alone took " + std::to_string(cycles) + " cycles");
   }
 
-  const uint64_t spills = read_counter(bench, spill_reg::spills(q));
+  const uint64_t spills = read_counter(bench, stats::spills(q));
   if (spills) fail("a job that ran alone was spilled " + std::to_string(spills) + " times");
   for (size_t i = logged; i < bench.axi.log.size(); i++)
     if (area.holds(bench.axi.log[i].address))
