@@ -335,7 +335,8 @@ Register map
 
 Registers are 32 bits wide at byte addresses. Only full-word writes are
 supported. A write whose strobes are not all set is ignored and answered with
-SLVERR. A write to a read-only register, or to a read-only field, has no
+SLVERR at every address, read-only registers and the statistics window
+included. A write to a read-only register, or to a read-only field, has no
 effect on it and is answered with OKAY. A write of a value outside the stated
 range of a field is ignored as a whole and answered with SLVERR. Reserved bits
 read as 0 and are ignored on write. An address outside every register
@@ -496,7 +497,7 @@ and gets one consistent 48-bit value while the counter moves. The snapshot is
    * - 0x200 + s * 8
      - SEG_BUSY[s]
      - RO
-     - cycles in which segment s (0 to 3) is held by a job's active context, from the cycle the context starts until the segment is released at a swap or at the end of the job
+     - cycles in which segment s (0 to 3) is held by a job's active context, from the cycle the context starts until the segment is released at a swap or, at the end of the job, once its last request has completed
    * - 0x220
      - SWAPS
      - RO
@@ -904,8 +905,9 @@ the job runs.
 Within one operation the data checks are ordered: RANGE on any operand before
 POINT_INVALID, before SIG_INVALID and RESULT_ZERO. When a job meets a DMA error
 and a data failure, or is aborted while it meets a failure, either status may
-be reported. A job's status is fixed when it stops on a failure or when it
-starts writing its output. Later errors of its outstanding transfers are
+be reported. A job's status is fixed when it stops on a failure or when its
+program issues the conversion of its output (for RSA_SIGN the recombination of
+the halves). Later errors of its outstanding transfers are
 ignored.
 
 The output buffer is written only by a job that ends with OK. A job that ends
@@ -1258,8 +1260,9 @@ again. A job that needs an entropy word waits while ``i_ent_valid`` is low,
 and jobs that need entropy at the same time take words in a free order.
 
 For each operation, class and flag setting, the number of cycles from
-admission to retirement of a job that runs alone, with a fixed memory latency
-and ``i_ent_valid`` held high, is the same for every key, scalar, nonce,
+admission to retirement of a job that runs alone, with a fixed memory latency,
+``i_ent_valid`` held high and the same phase of the slice timer at its
+admission, is the same for every key, scalar, nonce,
 message and operand among the jobs that end with OK. It depends only on public
 values: the MODEXP exponent length and the RSA public exponent e. A second
 draw of r or beta adds time that depends on the entropy alone, and it happens
@@ -1277,8 +1280,9 @@ Scheduling
 The scheduler shares the ring between queues by deficit round robin on
 lane-cycles. A job on s segments holds 16s lanes. It is charged 16s
 lane-cycles for every cycle in which it is the active context of its segments,
-from the cycle its swap-in starts to the cycle its swap-out or retirement
-ends. Resident jobs that are not active are not charged.
+from the cycle its swap-in starts to the cycle its swap-out ends or, when its
+program ends on its segments, to the cycle its last request (its output writes
+included) has completed and its segments are released. Resident jobs that are not active are not charged.
 
 Each queue has a signed deficit D, which is 0 after reset and after the queue
 is enabled and saturates at plus and minus 2^39. The charge that an active job
@@ -1885,7 +1889,7 @@ if ENABLE is 1. The effect depends on the job's state:
      - stops without running again, retires with ABORTED
    * - writing a blinding pair back
      - finishes both members of the pair, then retires with ABORTED
-   * - writing its output, or stopped by a failure
+   * - converting or writing its output, or stopped by a failure
      - status already fixed, no effect
    * - KEY_SETUP before its key is stored
      - retires with ABORTED, target granules left free and zeroized
@@ -1940,7 +1944,8 @@ The AXI4 interconnect and the memory behind it must be reset together with the
 engine, because responses to transfers issued before the reset would
 otherwise arrive afterwards and meet new transfers with the same IDs. A
 response that arrives with no transfer outstanding is a protocol error whose
-outcome is not defined.
+outcome is not defined. The AXI4-Lite manager must be reset with the engine as
+well, because an access accepted before the reset gets no response.
 
 Requests that meet
 ------------------
