@@ -30,6 +30,12 @@ class Archive;
 constexpr bool kHas4096 = WDW_HAS_4096;
 constexpr bool kHasX25519 = WDW_HAS_X25519;
 
+// testbench and design state held in memory, so that a test can run again from one cycle
+struct Checkpoint {
+  std::string testbench;
+  std::string design;
+};
+
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };
@@ -67,6 +73,8 @@ class Bench {
   void record(const std::string& point);
   void state(Archive& archive);
   uint64_t fingerprint();
+  Checkpoint checkpoint();
+  void rewind(const Checkpoint& point);
 
   uint64_t seed;
   uint64_t watchdog;

@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cstdio>
+#include <cstring>
 #include <functional>
 #include <type_traits>
 
@@ -20,6 +22,26 @@ class ModelImage : public VerilatedSerialize {
     m_cp = m_bufp;
   }
   std::string bytes;
+};
+
+class ModelReader : public VerilatedDeserialize {
+ public:
+  explicit ModelReader(const std::string& bytes) : bytes_(bytes) { m_endp = m_bufp; }
+  void fill() override {
+    const size_t kept = static_cast<size_t>(m_endp - m_cp);
+    std::memmove(m_bufp, m_cp, kept);
+    m_cp = m_bufp;
+    m_endp = m_bufp + kept;
+    const size_t count = std::min(bufferSize() - kept, bytes_.size() - position_);
+    std::memcpy(m_endp, bytes_.data() + position_, count);
+    position_ += count;
+    m_endp += count;
+  }
+  bool finished() const { return position_ == bytes_.size() && m_cp == m_endp; }
+
+ private:
+  const std::string& bytes_;
+  size_t position_ = 0;
 };
 
 // Rng keeps its engine as its only member, and a standard-layout object shares its address
@@ -49,6 +71,32 @@ uint64_t Bench::fingerprint() {
   model << *top;
   model.flush();
   return std::hash<std::string>{}(bench_state.image()) ^ (std::hash<std::string>{}(model.bytes) * 3);
+}
+
+Checkpoint Bench::checkpoint() {
+  Archive image;
+  state(image);
+  Checkpoint point;
+  point.testbench = image.image();
+  {
+    ModelImage design;
+    design << context.get();
+    design << *top;
+    design.flush();
+    point.design.swap(design.bytes);
+  }
+  return point;
+}
+
+void Bench::rewind(const Checkpoint& point) {
+  ModelReader design(point.design);
+  design >> context.get();
+  design >> *top;
+  if (!design.finished()) fail("design checkpoint has bytes left over");
+  Archive saved(point.testbench);
+  state(saved);
+  if (!saved.finished()) fail("testbench checkpoint has bytes left over");
+  check_protocol();
 }
 
 // A snapshot is used only when the testbench and the design are exactly as they were when the
