@@ -218,7 +218,8 @@ void AbortSweep::finish(const std::string& test) {
     bool good = false;
     const std::string text = outcome(run, good);
     const long long offset = static_cast<long long>(first_write_[0]) - static_cast<long long>(run.answered);
-    std::printf("abort answered %lld cycles before the first output AW: %s\n", offset, text.c_str());
+    std::printf("abort answered %lld cycles %s the first output AW: %s\n", offset < 0 ? -offset : offset,
+                offset < 0 ? "after" : "before", text.c_str());
     if (!good) faults[text].push_back(offset);
     runs++;
   }
