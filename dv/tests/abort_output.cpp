@@ -140,13 +140,19 @@ const Trial& AbortSweep::trial(uint64_t at) {
   auto point = std::prev(points_.upper_bound(at));
   bench_.rewind(point->second);
   World world(saved_);
-  bench_.tick(at - bench_.cycle());
-  bench_.write(reg::queue(queue_, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
   Trial result;
-  result.answered = bench_.cycle();
-  Done done = world.host.wait(queue_, kRecordLimit);
-  result.status = done.record.status;
-  result.output = world.output_of(desc_);
+  try {
+    bench_.tick(at - bench_.cycle());
+    bench_.write(reg::queue(queue_, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    result.answered = bench_.cycle();
+    Done done = world.host.wait(queue_, kRecordLimit);
+    result.status = done.record.status;
+    result.output = world.output_of(desc_);
+  } catch (const TestFailure& error) {
+    fail(std::string(error.what()) + ", in the run with the abort written " +
+         std::to_string(static_cast<long long>(first_write_[0]) - static_cast<long long>(at)) +
+         " cycles before the first output AW");
+  }
   simulated_ += bench_.cycle() - point->first;
   return trials_[at] = result;
 }
