@@ -13,7 +13,7 @@ constexpr uint64_t kParameterC256 = kBootBase + 4 * 207;
 
 enum class BootFault { kSlverrBeat, kParameterWord };
 
-// the driver's poll of step 3 of Start-up, which also reads BOOT_STATUS to catch an error shown
+// the driver's wait for READY or an error, which also reads BOOT_STATUS to catch an error shown
 // while the load is still busy
 class BootPoll {
  public:
@@ -73,7 +73,7 @@ void boot_restart_case(Bench& bench, BootFault fault) {
     expected = reg::BOOT_PARAM_ERROR;
   }
 
-  // start-up steps 1 and 2
+  // scrub, then the first load
   bench.wait_until([&] { return !(bench.read(reg::STATUS) & reg::STATUS_SCRUBBING); }, 16384 + 200,
                    "the scrub to end within 16,384 cycles");
   bench.write(reg::BOOT_BASE_LO, static_cast<uint32_t>(kBootBase));
