@@ -48,11 +48,12 @@ module wdw_csr
     input stat_events_t                  i_stat_events,
 
     // context spill
-    output spill_cfg_t          o_spill_cfg,
-    output logic          [1:0] o_spill_status_clear,
-    input  spill_status_t       i_spill_status,
-    input  logic                i_spill_event_valid,
-    input  spill_event_t        i_spill_event,
+    output spill_cfg_t                        o_spill_cfg,
+    output logic          [              1:0] o_spill_status_clear,
+    input  spill_status_t                     i_spill_status,
+    input  logic          [SPILL_RECORDS-1:0] i_spill_reserved,
+    input  logic                              i_spill_event_valid,
+    input  spill_event_t                      i_spill_event,
 
     output logic [NUM_QUEUES-1:0] o_irq
 );
@@ -170,6 +171,7 @@ module wdw_csr
   logic [                    3:0] spill_records_r;
   logic                           spill_idle;
   logic                           spill_refused;
+  logic [      SPILL_RECORDS-1:0] spill_in_use;
 
   // write decode
   assign wr_area  = decode_area(aw_addr_r[15:8]);
@@ -322,9 +324,11 @@ module wdw_csr
   assign o_global_cfg = global_r;
   assign o_boot_start = (boot_pending_r || boot_start_r) && !i_scrubbing;
 
-  // A record can come into use between the decode and the apply cycle of a write, so the idle
-  // state is taken in the apply cycle.
-  assign spill_idle    = !spill_enable_r && !(|i_spill_status.in_use);
+  // A record is in use from the spill decision that reserves it until wdw_spill frees it. It can
+  // come into use between the decode and the apply cycle of a write, so the idle state is taken in
+  // the apply cycle.
+  assign spill_in_use  = i_spill_status.in_use | i_spill_reserved;
+  assign spill_idle    = !spill_enable_r && spill_in_use == '0;
   assign spill_refused = wr_store_r && wr_spill_guard_r && !spill_idle;
 
   always_ff @(posedge i_clk) begin
@@ -538,7 +542,7 @@ module wdw_csr
       REG_SPILL_STATUS:
       global_rdata = {
         16'd0,
-        i_spill_status.in_use,
+        spill_in_use,
         5'd0,
         i_spill_status.integrity,
         i_spill_status.write_error,

@@ -141,6 +141,7 @@ module wdw_sched
     input  restore_done_t             i_restore_done,
     output logic                      o_record_release_valid,
     output logic [SPILL_RECORD_W-1:0] o_record_release,
+    output logic [ SPILL_RECORDS-1:0] o_record_reserved,
 
     // contexts held for a spill or restore
     output logic [SLOTS-1:0] o_ctx_hold,
@@ -343,7 +344,7 @@ module wdw_sched
 
   // reservations prefer sets that a spill could empty
   assign spill_open = i_spill_enable && i_spill_key_ready && !i_spill_write_error
-      && i_record_free != '0;
+      && (i_record_free & ~o_record_reserved) != '0;
 
   // A finished job no longer makes its queue backlogged, so the queue earns no credit while the
   // record waits. The next job of the queue then meets the same deficit rules whatever the slice
@@ -785,7 +786,8 @@ module wdw_sched
       .i_restore_done_valid  (i_restore_done_valid),
       .i_restore_done        (i_restore_done),
       .o_record_release_valid(o_record_release_valid),
-      .o_record_release      (o_record_release)
+      .o_record_release      (o_record_release),
+      .o_record_reserved     (o_record_reserved)
   );
 
   // A slot that retires without a started context is free here before the sequencer's zeroize

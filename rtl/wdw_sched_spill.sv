@@ -102,7 +102,10 @@ module wdw_sched_spill
     input  restore_done_t             i_restore_done,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_record_release_valid,
-    output logic [SPILL_RECORD_W-1:0] o_record_release
+    output logic [SPILL_RECORD_W-1:0] o_record_release,
+
+    // records of decided spills, shown in SPILL_STATUS.IN_USE
+    output logic [SPILL_RECORDS-1:0] o_record_reserved
 );
 
   localparam logic [SLOT_BITS-1:0] PEER_SLOT_BIT = SLOT_BITS'(SLOTS / 2);
@@ -184,6 +187,41 @@ module wdw_sched_spill
   assign decide = i_swap_now && i_spill_enable && i_spill_key_ready && !i_spill_write_error
       && spill_r == '0 && in_set != '0 && (in_set & ~spillable) == '0 && records_enough;
 
+  // The decision reserves a record for each of its jobs, the n-th free one for the n-th decided
+  // slot, so that IN_USE counts the spill before its request and the idle check of the spill
+  // registers cannot pass while it waits for its contexts to park.
+  logic [SPILL_RECORDS-1:0] reserve_mask;
+  logic [SLOTS-1:0][SPILL_RECORD_W-1:0] reserve_record;
+  logic [SLOTS-1:0][SPILL_RECORD_W-1:0] spill_record_r;
+  logic [SPILL_RECORDS-1:0] reserved_r;
+
+  always_comb begin
+    logic [SPILL_RECORD_W:0] free_rank[SPILL_RECORDS];
+    logic [SPILL_RECORD_W:0] slot_rank[SLOTS];
+    logic [SPILL_RECORD_W:0] free_count;
+    logic [SPILL_RECORD_W:0] slot_count;
+    free_count = '0;
+    for (int r = 0; r < SPILL_RECORDS; r++) begin
+      free_rank[r] = free_count;
+      free_count += (SPILL_RECORD_W + 1)'(i_record_free[r]);
+    end
+    slot_count = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rank[s] = slot_count;
+      slot_count += (SPILL_RECORD_W + 1)'(in_set[s]);
+    end
+    for (int r = 0; r < SPILL_RECORDS; r++) begin
+      reserve_mask[r] = i_record_free[r] && free_rank[r] < slot_count;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      reserve_record[s] = '0;
+      for (int r = 0; r < SPILL_RECORDS; r++) begin
+        if (i_record_free[r] && free_rank[r] == slot_rank[s])
+          reserve_record[s] = SPILL_RECORD_W'(r);
+      end
+    end
+  end
+
   // A job decided for a spill is no longer ready from the decision on, so a running one leaves
   // its segments at this expiry. Its stop reaches the context only once no transfer needs it
   // parked.
@@ -221,7 +259,6 @@ module wdw_sched_spill
   // One spill is requested at a time, and the next job is picked once its answer has come.
   logic pick_valid;
   logic [SLOT_BITS-1:0] pick_slot;
-  logic [SPILL_RECORD_W-1:0] free_record;
   spill_req_t spill_req_r;
   logic [GRANULE_W-1:0] send_handle_r;
   logic send_uses_key_r;
@@ -235,10 +272,6 @@ module wdw_sched_spill
         pick_valid = 1'b1;
         pick_slot  = SLOT_BITS'(s);
       end
-    end
-    free_record = '0;
-    for (int r = SPILL_RECORDS - 1; r >= 0; r--) begin
-      if (i_record_free[r]) free_record = SPILL_RECORD_W'(r);
     end
   end
 
@@ -262,7 +295,7 @@ module wdw_sched_spill
     end else begin
       case (send_state_r)
         SEND_IDLE: begin
-          if (pick_valid && i_record_free != '0) begin
+          if (pick_valid) begin
             send_slot_r  <= pick_slot;
             send_state_r <= SEND_READ;
           end
@@ -273,7 +306,7 @@ module wdw_sched_spill
         end
         SEND_TAKE: begin
           spill_req_r.job            <= i_job_number[send_slot_r];
-          spill_req_r.record         <= free_record;
+          spill_req_r.record         <= spill_record_r[send_slot_r];
           spill_req_r.split          <= i_split[send_slot_r];
           spill_req_r.sec            <= job_sections(
               send_slot_r, i_job[send_slot_r].seg_mask, i_split[send_slot_r]
@@ -287,8 +320,7 @@ module wdw_sched_spill
           send_handle_r              <= i_job[send_slot_r].key_handle;
           send_uses_key_r            <= i_uses_key[send_slot_r];
           send_lock_r                <= i_lock[send_slot_r];
-          if (cancel[send_slot_r] || !spill_r[send_slot_r] || i_record_free == '0)
-            send_state_r <= SEND_IDLE;
+          if (cancel[send_slot_r] || !spill_r[send_slot_r]) send_state_r <= SEND_IDLE;
           else send_state_r <= SEND_OFFER;
         end
         SEND_OFFER: begin
@@ -554,6 +586,26 @@ module wdw_sched_spill
     end
   end
 
+  // A reservation ends with the spill's answer, by which time the record table holds the record
+  // as written or abandoned, or with the cancel of its job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_record_r <= '0;
+      reserved_r     <= '0;
+    end else begin
+      if (decide) begin
+        spill_record_r <= reserve_record;
+        reserved_r     <= reserve_mask;
+      end
+      if (spill_done) reserved_r[spill_record_r[send_slot_r]] <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (cancel[s]) reserved_r[spill_record_r[s]] <= 1'b0;
+      end
+    end
+  end
+
+  assign o_record_reserved = reserved_r;
+
   // slot flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -640,6 +692,40 @@ module wdw_sched_spill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_spill_done_valid |-> send_state_r == SEND_WAIT && i_spill_done.job == spill_req_r.job)
   else $error("wdw_sched_spill: spill done for a job not being spilled");
+
+  // every decided spill holds its own record until its answer or cancel
+  logic [SPILL_RECORDS-1:0] reserved_check;
+  logic [SPILL_RECORDS-1:0] in_flight;
+
+  always_comb begin
+    reserved_check = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (spill_r[s]) reserved_check[spill_record_r[s]] = 1'b1;
+    end
+    in_flight = '0;
+    if (offering) in_flight[spill_req_r.record] = 1'b1;
+  end
+
+  a_reserved_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_r == reserved_check && $countones(reserved_r) == $countones(spill_r))
+  else $error("wdw_sched_spill: reserved records %b differ from the decided spills", reserved_r);
+
+  a_reserved_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (reserved_r & ~in_flight & ~i_record_free) == '0)
+  else $error("wdw_sched_spill: a reserved record is no longer free before its request");
+
+  a_reserved_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spill_req_valid |-> reserved_r[o_spill_req.record])
+  else $error("wdw_sched_spill: spill request for a record it did not reserve");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_decided_checks
+    a_decided_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_r[s] |-> i_state[s] != SLOT_FREE)
+    else $error("wdw_sched_spill: slot %0d freed with its spill still decided", s);
+  end
 
   a_restore_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

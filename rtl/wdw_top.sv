@@ -128,6 +128,7 @@ module wdw_top
   logic                                     spill_ent_ready;
   logic                                     spill_ent_owned;
   logic         [SPILL_RECORDS-1:0]         record_free;
+  logic         [SPILL_RECORDS-1:0]         record_reserved;
   logic                                     spill_req_valid;
   logic                                     spill_req_ready;
   spill_req_t                               spill_req;
@@ -420,6 +421,7 @@ module wdw_top
       .o_spill_cfg        (spill_cfg),
       .o_spill_status_clear(spill_status_clear),
       .i_spill_status     (spill_status),
+      .i_spill_reserved   (record_reserved),
       .i_spill_event_valid(spill_event_valid),
       .i_spill_event      (spill_event),
       .o_irq         (o_irq)
@@ -641,6 +643,7 @@ module wdw_top
       .i_restore_done       (restore_done),
       .o_record_release_valid(record_release_valid),
       .o_record_release     (record_release),
+      .o_record_reserved    (record_reserved),
       .o_ctx_hold           (ctx_hold),
       .i_ctx_parked         (ctx_parked),
       .i_ctx_quiet          (ctx_quiet)

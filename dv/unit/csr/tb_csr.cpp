@@ -113,16 +113,20 @@ struct BootStatus {
   bool busy = false, done = false, dma_error = false, len_error = false, param_error = false;
 };
 
-// the sticky bits are held by wdw_spill, which the bench stands in for
+// The sticky bits and the record table are held by wdw_spill, and the records of decided spills
+// by the scheduler. The bench stands in for both.
 struct SpillStatus {
   bool key_ready = false, write_error = false, integrity = false;
   uint32_t in_use = 0;
+  uint32_t reserved = 0;
 
   uint32_t packed() const {
     return in_use | (integrity << 8) | (write_error << 9) | (key_ready << 10);
   }
 
-  uint32_t value() const { return (in_use << 8) | (integrity << 2) | (write_error << 1) | key_ready; }
+  uint32_t records() const { return in_use | reserved; }
+
+  uint32_t value() const { return (records() << 8) | (integrity << 2) | (write_error << 1) | key_ready; }
 };
 
 struct Inputs {
@@ -285,7 +289,7 @@ struct Model {
 
   // in is the state of the cycle in which the write is applied
   uint32_t write_spill(uint32_t addr, uint32_t data, const Inputs& in) {
-    bool idle = !spill_enable && in.spill.in_use == 0;
+    bool idle = !spill_enable && in.spill.records() == 0;
     uint32_t hold = (data >> 8) & 0xf;
     uint32_t records = (data >> 16) & 0xf;
     switch (addr) {
@@ -420,6 +424,7 @@ class Bench {
     dut_->i_irq_err = irq_err_;
     dut_->i_stat_events = events_.packed();
     dut_->i_spill_status = in_.spill.packed();
+    dut_->i_spill_reserved = in_.spill.reserved;
     dut_->i_spill_event_valid = events_.spill;
     dut_->i_spill_event = (events_.spill_kind << 6) | events_.spill_queue;
   }
@@ -450,7 +455,7 @@ class Bench {
     bool b = dut_->o_axil_bvalid && dut_->i_axil_bready;
     bool r = dut_->o_axil_rvalid && dut_->i_axil_rready;
     bool bvalid_before = dut_->o_axil_bvalid;
-    uint32_t driven_in_use = in_.spill.in_use;
+    uint32_t driven_in_use = in_.spill.records();
     uint32_t clears = dut_->o_spill_status_clear;
     if (!in_reset_) {
       check_stable();
@@ -526,6 +531,7 @@ class Bench {
     open_w_.pop_front();
     Inputs at_apply = in_;
     at_apply.spill.in_use = apply_in_use_;
+    at_apply.spill.reserved = 0;
     uint32_t expect = model_.write(wr.addr, wr.data, wr.strb, at_apply);
     write_resp_ = dut_->o_axil_bresp;
     if (dut_->o_axil_bresp != expect) {
@@ -979,6 +985,40 @@ class Bench {
     idle_cycles(2);
   }
 
+  void set_reserved(uint32_t reserved) {
+    in_.spill.reserved = reserved;
+    idle_cycles(2);
+  }
+
+  // A spill decided before ENABLE was cleared holds its record reserved in the scheduler until
+  // wdw_spill opens it. IN_USE shows it, and the area and RECORDS stay locked, through the
+  // hand-over and until the record is freed.
+  void test_spill_decided() {
+    write(G_SPILL_BASE_LO, 0x00040000);
+    write(G_SPILL_CTRL, 0x00040101);
+    set_reserved(0x06);
+    expect_write(G_SPILL_CTRL, 0x00040100, OKAY, "disable after a decision");
+    expect_read(G_SPILL_STATUS, 0x0600, "decided spills");
+    expect_write(G_SPILL_BASE_LO, 0x00080000, SLVERR, "decided base");
+    expect_write(G_SPILL_BASE_HI, 0x00000001, SLVERR, "decided base");
+    expect_write(G_SPILL_CTRL, 0x00020100, SLVERR, "decided records");
+
+    // record 1 opened in the table, record 2 cancelled
+    in_.spill.in_use = 0x02;
+    in_.spill.reserved = 0x02;
+    idle_cycles(1);
+    set_reserved(0);
+    expect_read(G_SPILL_STATUS, 0x0200, "record opened");
+    expect_write(G_SPILL_BASE_LO, 0x00080000, SLVERR, "opened base");
+    set_in_use(0);
+    expect_read(G_SPILL_STATUS, 0, "record freed");
+    expect_read(G_SPILL_BASE_LO, 0x00040000, "decided base kept");
+    expect_read(G_SPILL_CTRL, 0x00040100, "decided records kept");
+    expect_write(G_SPILL_BASE_LO, 0x00080000, OKAY, "freed base");
+    expect_write(G_SPILL_CTRL, 0x00080100, OKAY, "freed records");
+    drain("decided spills");
+  }
+
   void test_spill_registers() {
     reset(8);
     drain("spill reset");
@@ -1059,12 +1099,14 @@ class Bench {
 
   // in_use changes a chosen number of cycles after the write is posted, the write must see the
   // state of its apply cycle
-  void spill_race(bool rising, int delay, uint32_t addr, uint32_t data) {
-    set_in_use(rising ? 0 : 0x40);
+  void spill_race(bool rising, int delay, uint32_t addr, uint32_t data, bool reserved = false) {
+    uint32_t& records = reserved ? in_.spill.reserved : in_.spill.in_use;
+    records = rising ? 0 : 0x40;
+    idle_cycles(2);
     post_write(addr, data);
     int apply = -1;
     for (int i = 0; i < 2000 && !idle(); i++) {
-      if (i == delay) in_.spill.in_use = rising ? 0x40 : 0;
+      if (i == delay) records = rising ? 0x40 : 0;
       bool before = dut_->o_axil_bvalid;
       tick();
       if (apply < 0 && !before && dut_->o_axil_bvalid) apply = i;
@@ -1073,11 +1115,12 @@ class Bench {
     bool busy = rising ? delay <= apply : delay > apply;
     if (write_resp_ != (busy ? SLVERR : OKAY)) {
       char text[160];
-      snprintf(text, sizeof text, "in_use %s %d cycles after the write, applied at %d: answered %u",
-               rising ? "rising" : "falling", delay, apply, write_resp_);
+      snprintf(text, sizeof text, "%s %s %d cycles after the write, applied at %d: answered %u",
+               reserved ? "reserved" : "in_use", rising ? "rising" : "falling", delay, apply, write_resp_);
       fail(text);
     }
-    set_in_use(0);
+    records = 0;
+    idle_cycles(2);
   }
 
   void test_spill_races() {
@@ -1087,6 +1130,7 @@ class Bench {
       for (int rising = 0; rising < 2; rising++) {
         spill_race(rising, delay, G_SPILL_BASE_LO, 0x00020000u * (delay + 1));
         spill_race(rising, delay, G_SPILL_CTRL, 0x00000100 | ((model_.spill_records % 8 + 1) << 16));
+        spill_race(rising, delay, G_SPILL_BASE_HI, delay + 1, true);
       }
     }
     write(G_SPILL_CTRL, 0x00080100);
@@ -1196,6 +1240,7 @@ class Bench {
     in_.spill.write_error = chance(30);
     in_.spill.integrity = chance(30);
     in_.spill.in_use = chance(50) ? 0 : rng_() & 0xff;
+    in_.spill.reserved = chance(50) ? 0 : rng_() & ~in_.spill.in_use & 0xff;
   }
 
   void test_status() {
@@ -1561,6 +1606,7 @@ class Bench {
     test_idle_registers();
     test_status();
     test_spill_registers();
+    test_spill_decided();
     test_spill_races();
     test_spill_clears();
     test_stats();

@@ -191,6 +191,10 @@ class Bench {
   // wdw_spill model: SPILL_CTRL and SPILL_STATUS, records, one transfer at a time taking a time
   // proportional to the record size, and faults injected into the next transfers
   bool spill_enable_ = false;
+  // the driver has read IN_USE = 0 with ENABLE clear and taken the area back
+  bool area_released_ = false;
+  // a spill was decided in the last cycle while no record was in use
+  bool decided_idle_ = false;
   int spill_hold_ = 1;
   int records_ = 8;
   bool key_ready_ = true;
@@ -266,6 +270,16 @@ class Bench {
 
   int slot_state(int s) const { return dut_->rootp->wdw_sched__DOT__slot_state[s]; }
   int segs_of_slot(int s) const { return slot_[s].seg_mask; }
+
+  // SPILL_STATUS.IN_USE as wdw_csr shows it: the records of the model's table and the records the
+  // scheduler holds for decided spills
+  int spill_in_use() const {
+    int in_use = dut_->o_record_reserved;
+    for (int r = 0; r < 8; r++)
+      if (rec_[r].state != REC_FREE) in_use |= 1 << r;
+    return in_use;
+  }
+
 
   bool idle() const {
     for (int q = 0; q < kQueues; q++)
@@ -505,6 +519,8 @@ class Bench {
     int masks[2] = {int(get_bits(req, 33, 4)), int(get_bits(req, 40, 4))};
     int queue = int(get_bits(req, 27, 6)), tenant = int(get_bits(req, 19, 8));
     if (r >= records_ || rec_[r].state != REC_FREE) fail("spill into a record in use");
+    if (!((dut_->o_record_reserved >> r) & 1)) fail("spill into record " + std::to_string(r) + " not reserved");
+    if (area_released_) fail("spill request after IN_USE read 0 with ENABLE clear");
     Record& rec = rec_[r];
     rec = Record();
     rec.state = REC_SPILL;
@@ -640,6 +656,7 @@ class Bench {
   void observe() {
     auto* root = dut_->rootp;
     (void)root;
+    decided_idle_ = spill_enable_ && root->wdw_sched__DOT__u_spill__DOT__decide && spill_in_use() == 0;
 
     // descriptor delivery
     desc_now_ = false;
@@ -1297,6 +1314,41 @@ bool test_spill_sign() {
   return spill_finish(b, "sched_spill_sign", 3000000);
 }
 
+// The driver clears ENABLE in the cycle after a spill decision made with no record in use, reads
+// SPILL_STATUS every eight cycles until IN_USE is 0, then takes the area back for 20,000 cycles
+// before it enables spilling again. The decided spill must show in IN_USE from the cycle after
+// the decision, and no spill may be requested while the area is taken back.
+bool test_spill_enable_clear() {
+  Scenario sc;
+  Bench b(sc, 27);
+  b.reset();
+  spill_traffic(b, 12, -1);
+  int windows = 0;
+  long released_until = -1;
+  bool clearing = false;
+  for (long t = 0; t < 2000000 && b.failure_.empty() && windows < 3; t++) {
+    b.run(1);
+    if (b.decided_idle_) {
+      b.spill_enable_ = false;
+      clearing = true;
+      windows++;
+      if (b.spill_in_use() == 0) b.fail("a decided spill is not in IN_USE");
+    } else if (clearing && b.cycle_ % 8 == 0 && b.spill_in_use() == 0) {
+      clearing = false;
+      b.area_released_ = true;
+      released_until = b.cycle_ + 20000;
+    } else if (b.area_released_ && b.cycle_ >= released_until) {
+      b.area_released_ = false;
+      b.spill_enable_ = true;
+    }
+  }
+  if (b.failure_.empty() && windows < 3) b.fail("only " + std::to_string(windows) + " decisions with no record in use");
+  std::printf("sched_spill_enable_clear: ENABLE cleared after %d decisions\n", windows);
+  b.area_released_ = false;
+  b.spill_enable_ = true;
+  return spill_finish(b, "sched_spill_enable_clear", 3000000);
+}
+
 // A write error abandons its spill and the job runs on from its banks. No spill starts until
 // WRITE_ERROR is cleared. A read error ends the job with DMA_READ and a tag mismatch with
 // CONTEXT_INVALID.
@@ -1765,6 +1817,7 @@ int main(int argc, char** argv) {
                {"reserved_in_flight", test_reserved_in_flight}, {"stale_wait", test_stale_wait},
                {"spill_basic", test_spill_basic}, {"spill_sign", test_spill_sign},
                {"spill_faults", test_spill_faults}, {"spill_abort", test_spill_abort},
+               {"spill_enable_clear", test_spill_enable_clear},
                {"spill_disabled", test_spill_disabled_queue}, {"spill_quota", test_spill_quota},
                {"spill_lone_job", test_spill_lone_job}};
   // A leading '-' runs every case but the one named, and "spill" runs the spill cases. The build

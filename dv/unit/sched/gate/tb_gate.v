@@ -33,6 +33,7 @@ module tb_gate;
   wire o_spill_req_valid;
   wire o_restore_req_valid;
   wire o_record_release_valid;
+  wire [7:0] o_record_reserved;
   wire [7:0] o_ctx_hold;
 
   // payload outputs
@@ -48,7 +49,7 @@ module tb_gate;
   wire [28:0] o_restore_req;
   wire [2:0] o_record_release;
 
-  wire [111:0] control = {
+  wire [119:0] control = {
     o_admit_valid,
     o_admit_queue,
     o_head_queue,
@@ -74,6 +75,7 @@ module tb_gate;
     o_spill_req_valid,
     o_restore_req_valid,
     o_record_release_valid,
+    o_record_reserved,
     o_ctx_hold
   };
 
@@ -175,6 +177,7 @@ module tb_gate;
       .i_restore_done       (15'd0),
       .o_record_release_valid(o_record_release_valid),
       .o_record_release     (o_record_release),
+      .o_record_reserved    (o_record_reserved),
       .o_ctx_hold           (o_ctx_hold),
       .i_ctx_parked         (8'd0),
       .i_ctx_quiet          (8'd0)
@@ -182,7 +185,7 @@ module tb_gate;
 
   always #(PERIOD / 2) i_clk = ~i_clk;
 
-  wire [48:0] valid = {
+  wire [56:0] valid = {
     o_admit_valid,
     o_cpl_valid,
     o_key_chk_valid,
@@ -200,14 +203,15 @@ module tb_gate;
     o_spill_req_valid,
     o_restore_req_valid,
     o_record_release_valid,
+    o_record_reserved,
     o_ctx_hold
   };
 
   gate_reset_check #(
       .UNIT      ("sched"),
       .QUIET_NAME("valid"),
-      .QUIET_W   (49),
-      .CONTROL_W (112)
+      .QUIET_W   (57),
+      .CONTROL_W (120)
   ) u_check (
       .i_clk    (i_clk),
       .o_rst_n  (i_rst_n),
