@@ -1729,6 +1729,12 @@ another queue, so a job that runs alone is never spilled, and the cycle
 count of Job flow for a job that runs alone holds. The decision depends only
 on deficits, the slice timer, SPILL_CTRL and job state, never on data.
 
+Each decided job takes its own free record at the decision. The record is in
+use from the cycle after the decision until it is freed, so
+SPILL_STATUS.IN_USE shows a decided spill before its first write. A job that
+finishes, fails or is stopped before its spill starts frees its record
+without a write.
+
 From the spill decision until its restore has ended, a job is neither ready
 nor eligible, its context issues nothing, and the rule that makes the jobs of
 a reserved set eligible whatever their D does not apply to it. Once every
@@ -1990,7 +1996,7 @@ Requests that meet
    * - write to SPILL_BASE_LO, SPILL_BASE_HI or SPILL_CTRL.RECORDS while spilling is not idle
      - ignored, SLVERR. The area and the record count never change under a record in use
    * - write of SPILL_CTRL.ENABLE = 0 or of SPILL_HOLD at any time
-     - accepted. Both apply from the next slice expiry, so a spill decided at an expiry before the write goes ahead
+     - accepted. Both apply from the next slice expiry, so a spill decided at an expiry before the write goes ahead. Its record is in use from the cycle after the decision, so IN_USE reads 0 only once that record has been freed
    * - spilled job and the head descriptor of the same queue
      - the spilled job is admitted first. Spilled jobs of one queue are restored in the order their spills ended
    * - spill decisions for several jobs of one reserved set

@@ -97,6 +97,9 @@ new address only after the previous response has been accepted.
    * - ``i_spill_status``
      - spill
      - KEY_READY, WRITE_ERROR, INTEGRITY and IN_USE (``spill_status_t``), read as SPILL_STATUS
+   * - ``i_spill_reserved[7:0]``
+     - sched
+     - records held for decided spills that wdw_spill has not opened yet, read as part of IN_USE
    * - ``i_spill_event_valid``, ``i_spill_event``
      - spill
      - one count of Q_SPILLS, Q_RESTORES or Q_RESTORE_FAILS for a queue (``spill_event_t``), at most one a cycle
@@ -110,13 +113,15 @@ Spill registers
 ~~~~~~~~~~~~~~~
 
 SPILL_BASE (bits 63:17), ENABLE, SPILL_HOLD and RECORDS are flops of wdw_csr.
-The range check of SPILL_HOLD and RECORDS is made in the decode cycle. The
-idle check of a write to SPILL_BASE_LO, SPILL_BASE_HI, or to SPILL_CTRL with a
-RECORDS that differs from the stored one, is made in the apply cycle from
-ENABLE and from ``i_spill_status.in_use`` of that same cycle. A write that
+IN_USE is the OR of ``i_spill_status.in_use``, the records of the table in
+wdw_spill, and ``i_spill_reserved``, the records the scheduler holds for
+decided spills. The range check of SPILL_HOLD and RECORDS is made in the
+decode cycle. The idle check of a write to SPILL_BASE_LO, SPILL_BASE_HI, or to
+SPILL_CTRL with a RECORDS that differs from the stored one, is made in the
+apply cycle from ENABLE and from IN_USE of that same cycle. A write that
 fails it stores nothing and turns the response into SLVERR. Because of this,
 IN_USE reaches the write enables of these registers without a flop in
-between, and wdw_spill must drive it from flops.
+between, and wdw_spill and the scheduler must drive both inputs from flops.
 
 WRITE_ERROR and INTEGRITY are held in wdw_spill, which lets a set win over a
 clear in the same cycle. wdw_csr only sends the clear pulse, one cycle before
@@ -175,9 +180,11 @@ first cycle after reset. For the spill registers it runs every case of the
 idle rule (base and RECORDS written while idle, refused with SLVERR and
 without effect while ENABLE is 1 or any one IN_USE bit is set, ENABLE = 1
 with a new RECORDS accepted while idle, SPILL_HOLD and ENABLE written at any
-time), SPILL_HOLD 0 and RECORDS 0, 9 and 15 refused in every state, IN_USE
-rising and falling 0 to 9 cycles after a write is posted against the apply
-cycle of that write, the clear pulses of every SPILL_STATUS value, and
+time), SPILL_HOLD 0 and RECORDS 0, 9 and 15 refused in every state, a record
+reserved by the scheduler read in IN_USE and locking the area after ENABLE is
+cleared and through its hand-over to the table, IN_USE and the reserved
+records rising and falling 0 to 9 cycles after a write is posted against the
+apply cycle of that write, the clear pulses of every SPILL_STATUS value, and
 ``sys_rid`` against SYS_RID. The counters are checked against a model under
 random events of every kind, back-to-back spill events of one and of several
 queues, LO then HI reads across bit 32 of every counter kind, the stop during
@@ -596,6 +603,9 @@ themselves are in register files, described below.
    * - ``o_record_release_valid``, ``o_record_release[2:0]``
      - spill
      - one cycle, the record of an aborted spilled job is free again
+   * - ``o_record_reserved[7:0]``
+     - csr
+     - records held for decided spills, from flops, part of SPILL_STATUS.IN_USE
    * - ``o_ctx_hold``, ``i_ctx_parked``, ``i_ctx_quiet``
      - seq
      - hold of the contexts of a job being spilled or restored, and the context state of the spill test
@@ -1040,15 +1050,28 @@ any claim. A running one drains as at a swap and is counted in
 of its contexts rises in the same cycle. Jobs that are not running are held
 from the cycle after the decision.
 
+The decision also reserves a record for each decided job. The n-th decided
+slot, counted from slot 0, takes the n-th record of ``i_record_free``. The
+record number of each slot and a mask of the reserved records are flops set
+at the decision, and the mask drives ``o_record_reserved``. A record stays
+reserved until the spill done of its job or until the job drops its spill,
+and wdw_spill holds it in its own table from the cycle after it takes the
+request. wdw_csr reads IN_USE as the OR of both, so a decided spill is in use
+from the cycle after the decision until its record is freed. No decision is
+made while a job of the last one waits, so the decision test never meets a
+reserved record. Admission prefers sets that a spill could empty only while a
+record is free and not reserved.
+
 One spill is requested at a time, and the next job is picked only when the
 answer of the last one has come. The pick is the lowest slot whose contexts
 all show ``i_ctx_parked``. The unit reads the tenant and descriptor flags of
 the job from the descriptor store, where a context start and a key command go
-first, and offers ``o_spill_req`` with the lowest free record three cycles
+first, and offers ``o_spill_req`` with the job's reserved record three cycles
 after the pick, if nothing else used the read port. A job whose context
 finishes, fails or is stopped before its request is offered drops its hold
-and carries on as if no spill had been decided. From the request on, a stop
-of the job reaches its contexts only once the transfer has ended.
+and its reserved record, and carries on as if no spill had been decided. From
+the request on, a stop of the job reaches its contexts only once the transfer
+has ended.
 
 A spill done with ok moves the slot to ``SLOT_FINISH`` in the next cycle and
 creates the entry of the record. The slot then retires like a finished job
@@ -1112,7 +1135,13 @@ way, that hold and run never meet, and every completion status.
 ``a_hold_not_run``, ``a_transfer_not_running``, ``a_spilled_flags``,
 ``a_number_held``, ``a_spill_banks_owned`` and ``a_restore_banks_owned`` (the
 banks a transfer names are those of the held slot record of its job, which
-no other record covers) run in every case.
+no other record covers) run in every case, and so do ``a_reserved_decided``,
+``a_reserved_free``, ``a_reserved_requested`` and ``a_decided_held`` (every
+decided spill holds a record of its own until its answer or until the job
+drops it, and the record stays free in the table until the request). The
+model also takes
+IN_USE as its own records together with ``o_record_reserved`` and fails a
+spill request whose record is not reserved.
 
 .. list-table::
    :header-rows: 1
@@ -1138,6 +1167,10 @@ no other record covers) run in every case.
      - aborts of two queues with a spilled job and of two with a spill or restore under way. The spilled jobs end ABORTED and release their records
      - 56
      - 52
+   * - sched_spill_enable_clear
+     - ENABLE cleared in the cycle after each of three decisions made with no record in use. IN_USE must be nonzero from the cycle after the decision, and no spill may be requested once the driver, reading IN_USE every eight cycles, has seen 0 and taken the area back for 20,000 cycles
+     - 47
+     - 47
    * - sched_spill_disabled
      - queue 0 disabled while one of its jobs is spilled, which is restored and ends
      - 22
@@ -2326,11 +2359,13 @@ The table has eight entries in flops, one per record.
      - 128
      - the tag computed at the end of the spill, valid in ``SP_HELD``
 
-An entry is in use (SPILL_STATUS.IN_USE) in every state but ``SP_FREE``. The
+An entry is in use in every state but ``SP_FREE``, and wdw_csr shows it in
+SPILL_STATUS.IN_USE together with the records the scheduler has reserved. The
 table, the spill counter and the key words are reset to zero. The round keys
 and the hash key are not reset, but the engine stays unready after a reset
 until a new key has been expanded, so a reset loses every record. ``o_record_free`` shows every free
-record below RECORDS, and the scheduler takes the lowest. The entry is
+record below RECORDS, and the scheduler reserves from them at its spill
+decision. The entry is
 written at the clock edge that takes the request, so the record is no longer
 free from the next cycle on.
 
@@ -2579,8 +2614,8 @@ wdw_spill moves the data. The types are in ``wdw_pkg`` (``spill_req_t``,
 
 A spill goes as follows. At the spill decision the scheduler raises
 ``i_ctx_hold`` of every slot of the job, with its run flag low, and waits
-until ``o_ctx_parked`` of each is high. It then picks the lowest record of
-``o_record_free`` and sends the spill request with the job's slots, their
+until ``o_ctx_parked`` of each is high. It then sends the spill request with
+the record it reserved at the decision, the job's slots, their
 segment masks and the job's identity. wdw_spill answers with one spill done
 {job, record, ok}. With ok the scheduler retires the held slots, which
 zeroizes their banks, clears the operand entries (``i_ob_clear_valid`` of
