@@ -373,6 +373,23 @@ void SpillTracker::check_record(SpillRecord& record) {
     const std::string part = what + " section " + std::to_string(s) + ": ";
     const int segments = kLanes[section.class_code] / 16;
 
+    // bank words, kept for the search of host memory
+    const size_t bank_words = static_cast<size_t>(section.variables) * kSlots[section.class_code] *
+                              kLanes[section.class_code];
+    bool bank_set = false;
+    for (size_t j = 0; j < bank_words; j++) {
+      uint64_t value = 0;
+      for (int b = 7; b >= 0; b--) value = value << 8 | plain[offset + spill::FIXED_BYTES + 8 * j + b];
+      const uint32_t low = static_cast<uint32_t>(value), high = static_cast<uint32_t>(value >> 32);
+      if (low >= 0x10000 && high >= 0x10000 && low != high) bank_words_.insert(value);
+      bank_set |= value != 0;
+    }
+
+    // a job is spilled only after it has run, so its bank holds its operands
+    if (!bank_set)
+      fail(part + "all " + std::to_string(bank_words) + " bank words are 0, so the bank was cleared under the " +
+           opcode_name(desc.opcode) + " of queue " + std::to_string(job->queue));
+
     // context word 0, the job fields
     const uint64_t mask = field(plain, offset, 10, 7);
     const uint64_t aligned = (1u << segments) - 1;
@@ -415,13 +432,18 @@ void SpillTracker::check_record(SpillRecord& record) {
       fail(part + "context word 1 does not hold the job's buffer addresses");
     if (!zero_bits(plain, offset + 32, 127, 123)) fail(part + "unused bits 127:123 of context word 2 set");
     if (!zero_bits(plain, offset + 48, 127, 123)) fail(part + "unused bits 127:123 of context word 3 set");
+    // A wrong bit-buffer count is reported by finish. It shows in every record of a job spilled
+    // again after a restore, so failing here would end a test before the restore it aims at.
     const uint64_t written = field(plain, offset + 48, 114, 108);
-    if (written > 64) fail(part + "bit buffer reports " + std::to_string(written) + " entries written");
+    if (written > 64) late_fault(part + "bit buffer reports " + std::to_string(written) + " entries written");
     for (uint64_t entry = written; entry < 64; entry++) {
       const size_t word = offset + 16 * (4 + entry / 2);
       const bool clear = entry % 2 == 0 ? zero_bits(plain, word, 127, 64) : zero_bits(plain, word, 63, 0);
-      if (!clear) fail(part + "bit-buffer entry " + std::to_string(entry) + " is not zero, " +
-                       std::to_string(written) + " written");
+      if (!clear) {
+        late_fault(part + "bit-buffer entry " + std::to_string(entry) + " is not zero, " + std::to_string(written) +
+                   " written");
+        break;
+      }
     }
 
     // operand and its status
@@ -433,15 +455,6 @@ void SpillTracker::check_record(SpillRecord& record) {
       if (!zero_bytes(plain, offset + spill::CONTEXT_BYTES + 16 * beat, 16))
         fail(part + "operand beat " + std::to_string(beat) + " past " + std::to_string(words) + " words is not zero");
 
-    // bank words, kept for the search of host memory
-    const size_t bank_words = static_cast<size_t>(section.variables) * kSlots[section.class_code] *
-                              kLanes[section.class_code];
-    for (size_t j = 0; j < bank_words; j++) {
-      uint64_t value = 0;
-      for (int b = 7; b >= 0; b--) value = value << 8 | plain[offset + spill::FIXED_BYTES + 8 * j + b];
-      const uint32_t low = static_cast<uint32_t>(value), high = static_cast<uint32_t>(value >> 32);
-      if (low >= 0x10000 && high >= 0x10000 && low != high) bank_words_.insert(value);
-    }
     offset += spill::FIXED_BYTES + 8 * bank_words;
   }
   if (offset != record.length) fail(what + ": sections add up to " + std::to_string(offset) + " bytes");
@@ -499,6 +512,12 @@ void SpillTracker::check_restore_reads(int r) const {
            std::to_string(beats[beat]) + " times by its restore");
 }
 
+int SpillTracker::in_use_count() const {
+  int count = 0;
+  for (int state : state_) count += state != 0;
+  return count;
+}
+
 int SpillTracker::held_count() const {
   int count = 0;
   for (int state : state_) count += state == 2;
@@ -526,8 +545,17 @@ std::vector<Done> SpillTracker::wait(const std::vector<int>& queues, size_t coun
   return out;
 }
 
+void SpillTracker::late_fault(const std::string& reason) {
+  std::printf("spill record check: %s\n", reason.c_str());
+  late_faults_.push_back(reason);
+}
+
 void SpillTracker::finish(bool check_counters) {
   poll();
+  if (!late_faults_.empty())
+    fail(late_faults_.front() + (late_faults_.size() > 1
+                                     ? " (and " + std::to_string(late_faults_.size() - 1) + " more record faults)"
+                                     : std::string()));
 
   // every area transfer falls in a record below RECORDS
   const uint64_t area_end = base + spill::STRIDE * 8;

@@ -112,11 +112,13 @@ class SpillTracker {
   uint32_t status();
   void expect_present() const;
 
-  // area transfers, requester IDs, counters and clear bank words, at the end of a test
+  // record faults kept from the checks, then area transfers, requester IDs, counters and clear bank
+  // words, at the end of a test
   void finish(bool check_counters = true);
 
-  // the number of records held in the cycle of the last event
+  // the number of records held in the cycle of the last event, and of those spilling, held or restoring
   int held_count() const;
+  int in_use_count() const;
   const SpillRecord* held(int record) const;
 
   World& world;
@@ -140,6 +142,7 @@ class SpillTracker {
 
  private:
   void take_key();
+  void late_fault(const std::string& reason);
   void check_record(SpillRecord& record);
   void check_area_transfers(const SpillRecord& record, size_t from_log) const;
   void check_restore_reads(int record) const;
@@ -166,6 +169,7 @@ class SpillTracker {
   std::vector<std::pair<uint64_t, uint16_t>> sys_rid_history_;
   std::map<int, uint64_t> counter_base_spills_, counter_base_restores_, counter_base_fails_;
   std::set<uint64_t> bank_words_;
+  std::vector<std::string> late_faults_;
 };
 
 // AES-256-GCM of the record with the identity block as AAD; false when the tag does not match

@@ -1,18 +1,17 @@
 #include <cstdio>
+#include <functional>
 #include <optional>
 
 #include "spill_check.h"
 #include "support.h"
 #include "traffic.h"
+#include "watch.h"
 
 namespace wdw {
 namespace {
 
 // bits 63:32 of the base are set so that SPILL_BASE_HI is used
 constexpr uint64_t kSpillBase = 0x3C0000000ull;
-
-// one C2048 drain with its park and request, well above L_MM + 40
-constexpr uint64_t kDecidedSpillCycles = 2000;
 
 // every resident job of a reserved set is overdrawn at the next expiry, so spills are frequent
 constexpr uint32_t kSlice = 1024;
@@ -47,11 +46,11 @@ class Bed {
   }
 
   // boots from reset, so that the monitor sees the key drawn after the scrub
-  void start(bool monitor = true) {
+  void start(bool monitor = true, uint32_t slice = kSlice) {
     tracker.begin();
     world.start();
     tracker.poll();
-    bench.write(reg::SLICE, kSlice);
+    bench.write(reg::SLICE, slice);
     bench.write(reg::QUANTUM, kQuantum);
     if (!monitor) return;
     tracker.expect_present();
@@ -80,6 +79,13 @@ class Bed {
     next_mod_handle += 8;
     moduli[handle] = modulus_of_bits(bench, bits);
     setup_modulus(world, queue, class_code, handle, moduli[handle].get());
+    return handle;
+  }
+
+  // system keys are open to every tenant, so a queue needs no key setup of its own
+  int system_key(int class_code) {
+    const int handle = class_code == C256 ? 89 : 91;
+    if (!moduli.count(handle)) moduli[handle] = bn_copy(curve_for_class(class_code).p.get());
     return handle;
   }
 
@@ -137,9 +143,11 @@ class Bed {
     return out;
   }
 
-  const LoadJob& job_of(const Done& done) const {
+  const LoadJob& job_of(const Done& done) const { return job_of(done.desc.cookie); }
+
+  const LoadJob& job_of(uint64_t cookie) const {
     for (const LoadJob& job : load)
-      if (job.desc.cookie == done.desc.cookie) return job;
+      if (job.desc.cookie == cookie) return job;
     fail("completion of a job that the load does not hold");
   }
 
@@ -176,6 +184,23 @@ class Bed {
 
   // the watchdog is the one limit, so a slow run reports how many jobs were still missing
   std::vector<Done> run_all() { return tracker.wait(queue_list(), load.size(), bench.watchdog - bench.cycle() - 1); }
+
+  // each completion is checked as it comes, so that a wrong result ends the run at once
+  void run_all(const std::function<void(const Done&)>& check) {
+    const std::vector<int> queues = queue_list();
+    size_t count = 0;
+    while (count < load.size()) {
+      if (bench.cycle() >= bench.watchdog - 1)
+        fail("timeout with " + std::to_string(count) + " of " + std::to_string(load.size()) + " jobs completed");
+      tracker.tick(1);
+      Done done;
+      for (int q : queues)
+        while (world.host.poll(q, done)) {
+          check(done);
+          count++;
+        }
+    }
+  }
 
   static Bn bn_shifted_one(int bits) {
     Bn out = bn_new();
@@ -242,6 +267,15 @@ void c256_queues(Bed& bed, int first_queue, int count, uint8_t tenant) {
   for (int q = first_queue; q < first_queue + count; q++) bed.queues({{q, tenant, 1}});
   const int handle = bed.modulus_key(first_queue, C256, 256);
   for (int q = first_queue; q < first_queue + count; q++) bed.modexp(q, C256, handle, 256);
+}
+
+// Short C256 exponentiations on the system key from queues of different tenants, several to a
+// queue, so that with SLICE 256 more jobs wait than the eight one-segment bank sets hold
+void system_queues(Bed& bed, int first_queue, int count, int jobs) {
+  const int handle = bed.system_key(C256);
+  for (int q = first_queue; q < first_queue + count; q++) bed.queues({{q, static_cast<uint8_t>(0x70 + q), 1}});
+  for (int round = 0; round < jobs; round++)
+    for (int q = first_queue; q < first_queue + count; q++) bed.modexp(q, C256, handle, 256);
 }
 
 void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const std::string& label) {
@@ -378,13 +412,30 @@ WDW_TEST(top_spill_restore_error) {
 
 namespace {
 
-enum class Tamper { Flip, Replay, Swap };
+enum class Tamper { Flip, Replay, SwapClass, SwapShapes };
 
-void tamper_case(Bench& bench, Tamper mode) {
-  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 7000000);
-  bed.start();
-  c2048_churn(bed, 30);
-  c256_queues(bed, 33, 4, 0x52);
+// Two C1024 queues of one tenant beside eight C256 queues, so that one- and two-segment records
+// are held together. The queues are enabled again after the key setup to zero its debt.
+void shapes_load(Bed& bed, int first_queue) {
+  bed.queues({{first_queue, 0x5A, 1}, {first_queue + 1, 0x5A, 1}});
+  const int handle = bed.modulus_key(first_queue, C1024, 1024);
+  bed.queues({{first_queue, 0x5A, 1}, {first_queue + 1, 0x5A, 1}});
+  for (int round = 0; round < 2; round++)
+    for (int q = first_queue; q < first_queue + 2; q++) bed.modexp(q, C1024, handle, 256);
+  system_queues(bed, first_queue + 3, 8, 2);
+}
+
+void tamper_case(Bench& bench, Tamper mode, const std::string& name) {
+  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 3000000);
+  if (mode == Tamper::Flip) {
+    bed.start();
+    c2048_churn(bed, 30);
+    c256_queues(bed, 33, 4, 0x52);
+  } else {
+    bed.start(true, 256);
+    if (mode == Tamper::SwapShapes) shapes_load(bed, 30);
+    else system_queues(bed, 30, 11, mode == Tamper::Replay ? 4 : 2);
+  }
   bed.tracker.program(true, 1);
 
   std::set<uint64_t> victims;
@@ -394,79 +445,97 @@ void tamper_case(Bench& bench, Tamper mode) {
   bed.tracker.on_store = [&](const SpillRecord& record) {
     if (done_tamper) return;
     const uint64_t start = kSpillBase + spill::STRIDE * record.record;
-    switch (mode) {
-      case Tamper::Flip: {
-        const uint64_t bit = bench.rng.below(static_cast<uint32_t>(record.length * 8));
-        bench.memory.write8(start + bit / 8, bench.memory.read8(start + bit / 8) ^ static_cast<uint8_t>(1u << (bit % 8)));
-        victims.insert(record.cookie);
-        victim_queues[record.cookie] = record.queue;
-        done_tamper = true;
-        break;
+    auto mark = [&](const SpillRecord& victim) {
+      victims.insert(victim.cookie);
+      victim_queues[victim.cookie] = victim.queue;
+      done_tamper = true;
+    };
+    if (mode == Tamper::Flip) {
+      const uint64_t bit = bench.rng.below(static_cast<uint32_t>(record.length * 8));
+      bench.memory.write8(start + bit / 8, bench.memory.read8(start + bit / 8) ^ static_cast<uint8_t>(1u << (bit % 8)));
+      mark(record);
+      return;
+    }
+    if (mode == Tamper::Replay) {
+      auto key = std::make_pair(record.record, record.cookie);
+      auto found = earlier.find(key);
+      if (found == earlier.end()) {
+        earlier[key] = record.ciphertext;
+        return;
       }
-      case Tamper::Replay: {
-        auto key = std::make_pair(record.record, record.cookie);
-        auto found = earlier.find(key);
-        if (found == earlier.end()) {
-          earlier[key] = record.ciphertext;
-          break;
-        }
-        bench.memory.write(start, found->second);
-        victims.insert(record.cookie);
-        victim_queues[record.cookie] = record.queue;
-        done_tamper = true;
-        break;
-      }
-      case Tamper::Swap:
-        for (int other = 0; other < 8; other++) {
-          const SpillRecord* held = bed.tracker.held(other);
-          if (other == record.record || !held) continue;
-          const uint64_t other_start = kSpillBase + spill::STRIDE * other;
-          Bytes mine = bench.memory.read(start, spill::STRIDE), theirs = bench.memory.read(other_start, spill::STRIDE);
-          bench.memory.write(start, theirs);
-          bench.memory.write(other_start, mine);
-          for (const SpillRecord* swapped : {&record, held}) {
-            victims.insert(swapped->cookie);
-            victim_queues[swapped->cookie] = swapped->queue;
-          }
-          done_tamper = true;
-          break;
-        }
-        break;
+      bench.memory.write(start, found->second);
+      std::printf("record %d of queue %d replaced by the ciphertext of its spill before\n", record.record,
+                  record.queue);
+      mark(record);
+      return;
+    }
+    const int own_class = bed.job_of(record.cookie).desc.class_code();
+    for (int other = 0; other < 8; other++) {
+      const SpillRecord* held = bed.tracker.held(other);
+      if (other == record.record || !held) continue;
+      const bool same = bed.job_of(held->cookie).desc.class_code() == own_class;
+      if (same != (mode == Tamper::SwapClass)) continue;
+      const uint64_t other_start = kSpillBase + spill::STRIDE * other;
+      Bytes mine = bench.memory.read(start, spill::STRIDE), theirs = bench.memory.read(other_start, spill::STRIDE);
+      bench.memory.write(start, theirs);
+      bench.memory.write(other_start, mine);
+      std::printf("records %d (queue %d, %zu bytes) and %d (queue %d, %zu bytes) exchanged\n", record.record,
+                  record.queue, record.length, other, held->queue, held->length);
+      mark(record);
+      mark(*held);
+      return;
     }
   };
 
   bed.submit_all();
   bool integrity_seen = false;
-  for (const Done& done : bed.run_all()) {
+  bed.run_all([&](const Done& done) {
     if (victims.count(done.desc.cookie)) {
       bed.check_failed(done, kStatusContextInvalid);
       integrity_seen |= (bed.tracker.status() & spill::STATUS_INTEGRITY) != 0;
     } else {
       bed.check_ok(done);
     }
-  }
+  });
   if (!done_tamper)
     fail(mode == Tamper::Replay ? "no job was spilled twice into one record, so no replay was made"
-                                : mode == Tamper::Swap ? "no two records were held at once, so none was swapped"
-                                                       : "no job was spilled");
+         : mode == Tamper::SwapClass ? "no two records of one class were held at once, so none was exchanged"
+         : mode == Tamper::SwapShapes ? "no two records of different shapes were held at once, so none was exchanged"
+                                      : "no job was spilled");
   expect(integrity_seen, "SPILL_STATUS.INTEGRITY was 0 after the failed restore");
   for (const auto& victim : victim_queues)
     if (bed.tracker.restores_failed[victim.second] < 1)
       fail("no failed restore was reported for queue " + std::to_string(victim.second));
+
+  // the tracker checked every later record for cleared banks, so at least one must have come
+  if (mode != Tamper::Flip) {
+    uint64_t failed_end = 0;
+    for (const SpillEvent& event : spill_events())
+      if (event.kind == SC_RESTORE_DONE && event.words[1] == kStatusContextInvalid) failed_end = event.cycle;
+    size_t later = 0;
+    for (const SpillRecord& record : bed.tracker.stored)
+      later += record.store_cycle > failed_end && !victims.count(record.cookie);
+    std::printf("%zu records of other jobs stored after the last failed restore at cycle %llu\n", later,
+                static_cast<unsigned long long>(failed_end));
+    if (!later) fail("no other job was spilled after the failed restores, so no bank of a third job was checked");
+  }
   bench.write(spill::STATUS, spill::STATUS_INTEGRITY);
   expect(!(bed.tracker.status() & spill::STATUS_INTEGRITY), "INTEGRITY still set after its W1C");
   bed.close();
+  print_cycles(bench, name);
 }
 
 }  // namespace
 
 // Not shown: a change in the last beat alone, which the flip reaches only by chance.
-WDW_TEST(top_spill_tamper_flip) { tamper_case(bench, Tamper::Flip); }
+WDW_TEST(top_spill_tamper_flip) { tamper_case(bench, Tamper::Flip, "top_spill_tamper_flip"); }
 // With RECORDS 1, so that a job spilled twice uses the same record. Not shown: a replay under
 // another record number.
-WDW_TEST(top_spill_tamper_replay) { tamper_case(bench, Tamper::Replay); }
-// Not shown: two records of different lengths swapped, since the load holds C256 records together.
-WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::Swap); }
+WDW_TEST(top_spill_tamper_replay) { tamper_case(bench, Tamper::Replay, "top_spill_tamper_replay"); }
+// Two C256 MODEXP records exchanged, and a C256 and a C1024 record. Not shown: records of one
+// shape and different lengths, such as MODEXP and ECDH.
+WDW_TEST(top_spill_tamper_swap) { tamper_case(bench, Tamper::SwapClass, "top_spill_tamper_swap"); }
+WDW_TEST(top_spill_tamper_swap_shapes) { tamper_case(bench, Tamper::SwapShapes, "top_spill_tamper_swap_shapes"); }
 
 // A queue abort aimed at the first spilled job, then one written as the next spill request is taken. Not shown: an abort
 // that meets a restore, and which of ABORTED or a restore failure is reported when both apply.
@@ -526,42 +595,99 @@ WDW_TEST(top_spill_abort) {
   if (aborted < 2) fail("the job aborted in mid-spill did not end ABORTED");
 }
 
-// SPILL_CTRL.ENABLE cleared while records are held. Not shown: a clear that lands between a
-// spill decision and the spill request.
+// ENABLE is cleared after every slice expiry at which no record is in use, so that a spill decided
+// at that expiry meets the clear. Once IN_USE reads 0 the area moves to the other of two, and no
+// spill transfer may come until ENABLE is set again. Not shown: a clear while another record is held.
 WDW_TEST(top_spill_enable_clear) {
-  Bed bed(bench, 8, 7000000);
-  bed.start();
-  c2048_churn(bed, 50);
-  c256_queues(bed, 53, 4, 0x53);
+  Bed bed(bench, 8, 3000000);
+  bed.start(true, 256);
+  system_queues(bed, 40, 11, 2);
   bed.tracker.program(true, 1);
+  const uint64_t areas[2] = {kSpillBase, kSpillBase + 8 * spill::STRIDE};
+  bed.world.claim(areas[1], 8 * spill::STRIDE, bed.world.host.system_requester);
+  Watch watch;
+  watch.begin();
   bed.submit_all();
 
-  // two records held at once where the load gives them within 200,000 cycles, otherwise one
-  const uint64_t prefer = bench.cycle() + 200000, end = bench.cycle() + 2000000;
-  while (bed.tracker.held_count() < (bench.cycle() < prefer ? 2 : 1)) {
-    if (bench.cycle() >= end) fail("no record was held");
-    bed.tracker.tick(1);
-  }
-  bench.write(spill::CTRL, spill::ctrl_value(false, 1, 8));
-  const uint64_t cleared = bench.cycle();
-  const int held_then = bed.tracker.held_count();
+  const std::vector<int> queues = bed.queue_list();
+  std::vector<Done> finished;
+  auto step = [&](uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      if (bench.cycle() >= bench.watchdog - 1)
+        fail("timeout with " + std::to_string(finished.size()) + " of " + std::to_string(bed.load.size()) +
+             " jobs completed");
+      bed.tracker.tick(1);
+      Done done;
+      for (int q : queues)
+        while (bed.world.host.poll(q, done)) finished.push_back(done);
+    }
+  };
+  auto spill_transfer = [&](size_t from) -> const Transfer* {
+    for (size_t i = from; i < bench.axi.log.size(); i++) {
+      const Transfer& transfer = bench.axi.log[i];
+      for (uint64_t area : areas)
+        if (transfer.address >= area && transfer.address < area + 8 * spill::STRIDE) return &transfer;
+    }
+    return nullptr;
+  };
 
-  for (const Done& done : bed.run_all()) bed.check_ok(done);
-  // The jobs of a spill decided before the write are requested one at a time, each once the
-  // last has been answered and the next has drained, so a request after the write must follow
-  // the write or the previous spill's answer within one drain.
-  uint64_t previous = cleared;
-  for (const SpillEvent& event : spill_events()) {
-    if (event.cycle <= cleared) continue;
-    if (event.kind == SC_SPILL_DONE) previous = event.cycle;
-    if (event.kind == SC_SPILL_REQ && event.cycle > previous + kDecidedSpillCycles)
-      fail("a spill was requested at cycle " + std::to_string(event.cycle) + ", after ENABLE was cleared at " +
-           std::to_string(cleared) + " and " + std::to_string(event.cycle - previous) +
-           " cycles after the last spill answer");
+  int current = 0, clears = 0, met = 0;
+  std::vector<std::pair<uint64_t, int>> moves = {{0, 0}};  // cycle of each SPILL_BASE move and the area it chose
+  size_t seen = watch.size();
+  while (finished.size() < bed.load.size()) {
+    step(1);
+    bool expiry = false;
+    for (; seen < watch.size(); seen++) expiry |= watch.events()[seen].kind == EV_EXPIRY;
+    if (!expiry || bed.tracker.in_use_count()) continue;
+
+    // past the charges of the expiry, so that its spill decision has been made
+    const uint64_t expired = bench.cycle();
+    step(24);
+    const uint64_t cleared = bench.cycle();
+    const int starts = bed.tracker.spill_starts;
+    bench.write(spill::CTRL, spill::ctrl_value(false, 1, 8));
+    while (bed.tracker.status() & spill::STATUS_IN_USE) step(64);
+    const uint64_t idle = bench.cycle();
+    const size_t logged = bench.axi.log.size();
+    clears++;
+
+    // the old area is released, and nothing may reach either area while ENABLE is 0
+    current ^= 1;
+    uint8_t resp = 0;
+    bench.write(spill::BASE_LO, static_cast<uint32_t>(areas[current]), &resp);
+    expect(resp == kRespOkay, "SPILL_BASE_LO write answered " + std::to_string(resp) + " after IN_USE read 0");
+    bench.write(spill::BASE_HI, static_cast<uint32_t>(areas[current] >> 32), &resp);
+    expect(resp == kRespOkay, "SPILL_BASE_HI write answered " + std::to_string(resp) + " after IN_USE read 0");
+    bed.tracker.base = areas[current];
+    moves.push_back({bench.cycle(), current});
+    step(2000);
+    if (const Transfer* transfer = spill_transfer(logged))
+      fail(std::string(transfer->write ? "spill write" : "restore read") + " of " + std::to_string(transfer->beats) +
+           " beats at " + hex(transfer->address) + " in cycle " + std::to_string(transfer->cycle) +
+           ", after SPILL_STATUS.IN_USE read 0 in cycle " + std::to_string(idle) + " with ENABLE cleared in cycle " +
+           std::to_string(cleared) + " after the slice expiry of cycle " + std::to_string(expired));
+    met += bed.tracker.spill_starts > starts;
+    bench.write(spill::CTRL, spill::ctrl_value(true, 1, 8));
+    seen = watch.size();
   }
-  std::printf("%d records held when ENABLE was cleared at cycle %llu\n", held_then,
-              static_cast<unsigned long long>(cleared));
+  for (const Done& done : finished) bed.check_ok(done);
+
+  // nothing reaches an area once it has been released
+  for (size_t i = 0; i < bench.axi.log.size(); i++) {
+    const Transfer& transfer = bench.axi.log[i];
+    int chosen = 0;
+    for (const auto& move : moves)
+      if (move.first <= transfer.cycle) chosen = move.second;
+    const uint64_t released = areas[chosen ^ 1];
+    if (transfer.address >= released && transfer.address < released + 8 * spill::STRIDE)
+      fail(std::string(transfer.write ? "write" : "read") + " at " + hex(transfer.address) + " in cycle " +
+           std::to_string(transfer.cycle) + ", in a spill area released before that cycle");
+  }
+  std::printf("%d clears of ENABLE, %d met a decided spill, %zu records stored\n", clears, met,
+              bed.tracker.stored.size());
+  if (!met) fail("no spill was decided at an expiry just before a clear of ENABLE");
   bed.close();
+  print_cycles(bench, "top_spill_enable_clear");
 }
 
 // Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
