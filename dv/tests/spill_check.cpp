@@ -432,8 +432,8 @@ void SpillTracker::check_record(SpillRecord& record) {
       fail(part + "context word 1 does not hold the job's buffer addresses");
     if (!zero_bits(plain, offset + 32, 127, 123)) fail(part + "unused bits 127:123 of context word 2 set");
     if (!zero_bits(plain, offset + 48, 127, 123)) fail(part + "unused bits 127:123 of context word 3 set");
-    // A wrong bit-buffer count is reported by finish. It shows in every record of a job spilled
-    // again after a restore, so failing here would end a test before the restore it aims at.
+    // A wrong bit-buffer count is reported by finish, because it shows in records of jobs spilled
+    // again after a restore, and failing here would end a test before the restore it aims at.
     const uint64_t written = field(plain, offset + 48, 114, 108);
     if (written > 64) late_fault(part + "bit buffer reports " + std::to_string(written) + " entries written");
     for (uint64_t entry = written; entry < 64; entry++) {

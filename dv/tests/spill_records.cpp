@@ -426,7 +426,7 @@ void shapes_load(Bed& bed, int first_queue) {
 }
 
 void tamper_case(Bench& bench, Tamper mode, const std::string& name) {
-  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, 3000000);
+  Bed bed(bench, mode == Tamper::Replay ? 1 : 8, mode == Tamper::Flip ? 7000000 : 3000000);
   if (mode == Tamper::Flip) {
     bed.start();
     c2048_churn(bed, 30);
