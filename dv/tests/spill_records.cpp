@@ -310,6 +310,8 @@ WDW_TEST(top_spill_records) {
   bed.submit_all();
   for (const Done& done : bed.run_all()) bed.check_ok(done);
 
+  bed.close();
+
   const char* labels[] = {"MODEXP C2048", "RSA_SIGN C2048", "MODEXP C2048", "MODEXP C256",
                           "MODEXP C256",  "ECDH P-256",     "X25519",       "X25519"};
   std::map<std::string, int> kinds;
@@ -321,7 +323,6 @@ WDW_TEST(top_spill_records) {
     std::printf("%s: %d records checked\n", kind.first.c_str(), kind.second);
     if (!kind.second) fail(kind.first + " was never spilled, so no record of it was checked");
   }
-  bed.close();
 }
 
 // The same load with SPILL_CTRL.ENABLE left at 0: no transfer reaches the area and no record is
