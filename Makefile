@@ -42,7 +42,7 @@ ci:
 	@$(MAKE) -s lint elab formal-ci >$(BUILD)/checks.log 2>&1 & checks=$$!; \
 	  status=0; $(MAKE) test || status=$$?; \
 	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab formal-ci"; status=1; }; \
-	  grep -E '^(PASS|KNOWN|FAIL) formal/' $(BUILD)/checks.log; \
+	  cat $(BUILD)/formal/ci.txt 2>/dev/null; \
 	  [ $$status -eq 0 ]
 	$(MAKE) mutants
 

@@ -21,25 +21,19 @@ top_rc=$?
 for dir in "$root"/dv/unit/*/; do
   [ -f "$dir/run.sh" ] || continue
   name=$(basename "$dir")
-  cat "$out/top/unit/$name.result" 2>/dev/null || echo "FAIL unit/$name (no result)"
+  cat "$out/top/unit/$name.result" 2>/dev/null || echo "FAIL unit/$name: no result"
 done >"$out/unit.txt"
 
-passed=0 failed=0 known=0
-while read -r verdict name rest; do
-  case "$verdict" in
-    PASS) passed=$((passed + 1)) ;;
-    KNOWN) known=$((known + 1)) ;;
-    FAIL)
-      if grep -qE "^${name}( |$)" "$known_list" 2>/dev/null; then
-        verdict=KNOWN
-        known=$((known + 1))
-      else
-        failed=$((failed + 1))
-      fi ;;
-    *) continue ;;
-  esac
-  echo "$verdict $name $rest"
-done < <(cat "$out/unit.txt"; grep -E '^(PASS|FAIL|KNOWN) ' "$out/top.txt")
+# the top-level verdicts are final, and a known issue excuses a unit's FAIL line only where its
+# entry quotes a part of it
+{
+  awk -f "$root/dv/known_issues.awk" "$known_list" "$out/unit.txt" || echo "FAIL $known_list does not read"
+  grep -E '^(PASS|FAIL|KNOWN) ' "$out/top.txt"
+} >"$out/verdicts.txt"
+cat "$out/verdicts.txt"
+passed=$(grep -c '^PASS ' "$out/verdicts.txt")
+failed=$(grep -c '^FAIL ' "$out/verdicts.txt")
+known=$(grep -c '^KNOWN ' "$out/verdicts.txt")
 
 # a top-level runner that failed without reporting tests is a failure
 if [ "$top_rc" -ne 0 ] && ! grep -qE '^(PASS|FAIL|KNOWN) ' "$out/top.txt"; then
@@ -49,11 +43,14 @@ if [ "$top_rc" -ne 0 ] && ! grep -qE '^(PASS|FAIL|KNOWN) ' "$out/top.txt"; then
 fi
 
 # every unit testbench reports, or the run fails
-units=$(ls "$root"/dv/unit/*/run.sh 2>/dev/null | wc -l)
-if [ "$(grep -c '^\(PASS\|FAIL\) unit/' "$out/unit.txt")" -ne "$units" ]; then
-  echo "FAIL unit testbenches: $units expected, $(grep -c '^\(PASS\|FAIL\) unit/' "$out/unit.txt") reported"
-  failed=$((failed + 1))
-fi
+for dir in "$root"/dv/unit/*/; do
+  [ -f "$dir/run.sh" ] || continue
+  name=$(basename "$dir")
+  if ! grep -qE "^(PASS|FAIL) unit/$name(/|:| |$)" "$out/unit.txt"; then
+    echo "FAIL unit/$name: no verdict"
+    failed=$((failed + 1))
+  fi
+done
 
 echo "known: $known"
 echo "$passed passed, $failed failed"

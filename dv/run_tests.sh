@@ -101,8 +101,16 @@ TIMEFORMAT="cpu %U"
 status=0
 { time timeout 7200 "$out/$name/wdw_sim" --test "$test" --seed "$seed" $restore >"$log" 2>&1; } 2>"$log.time" || status=$?
 line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
-# a crash or a time-out after the verdict line is still a failure
-[ "$status" -ne 0 ] && [ "${line%% *}" = PASS ] && line="FAIL $test seed=$seed: exit status $status after its PASS line"
+# A crash, a time-out or a stop after the verdict line is a failure of its own. Its text is not
+# the test's, so a known-issues entry for the test's FAIL line does not excuse it.
+case "$status ${line%% *}" in
+  "0 PASS" | "1 FAIL") ;;
+  *) line="FAIL $test seed=$seed: exit status $status${line:+ after its ${line%% *} line}${line:-, no result line}" ;;
+esac
+# a stop names the file and line of its assertion only, so the assertions that failed are added
+if [ "${line%% *}" = FAIL ] && grep -q '%Error: ' "$log"; then
+  line="$line; $(grep -o '%Error: .*' "$log" | sort -u | paste -s -d '|' | sed 's/|/; /g')"
+fi
 echo "$name $test $seed $(grep -E "^cycles " "$log" | tail -n 1); $(tail -n 1 "$log.time")" >"$out/results/$name.$test.$seed.time"
 echo "$name ${line:-FAIL $test seed=$seed: no result line}" >"$out/results/$name.$test.$seed"
 EOF
@@ -118,11 +126,25 @@ TIMEFORMAT="cpu %U"
 if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR="$out/unit/ccache"
 fi
-if { time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time"; then
-  echo "PASS unit/$name" >"$out/unit/$name.result"
-else
-  echo "FAIL unit/$name (see $log)" >"$out/unit/$name.result"
-fi
+status=0
+{ time timeout 7200 bash "$dir/run.sh" "$out/unit/$name" >"$log" 2>&1; } 2>"$log.time" || status=$?
+
+# A unit may give a verdict per case, as lines "PASS unit/NAME/CASE" or "FAIL unit/NAME/CASE: WHY".
+# It then exits 1 only for a failing case, so any other exit is a failure of the unit as well.
+cases=$(grep -E "^(PASS|FAIL) unit/$name/" "$log")
+first=$(grep -m 1 -E '^(FAIL|%Error)' "$log")
+{
+  if [ -n "$cases" ]; then
+    echo "$cases"
+    if [ "$status" -ne 0 ] && { [ "$status" -ne 1 ] || ! grep -q '^FAIL' <<<"$cases"; }; then
+      echo "FAIL unit/$name: exit status $status (see $log)"
+    fi
+  elif [ "$status" -eq 0 ]; then
+    echo "PASS unit/$name"
+  else
+    echo "FAIL unit/$name: exit status $status${first:+, $first} (see $log)"
+  fi
+} >"$out/unit/$name.result"
 EOF
 
 # the schedule: builds first, then the unit testbenches and the longest runs
@@ -188,19 +210,13 @@ done <"$out/runs.txt"
 cat "$out"/results/*.time >"$out/times.txt" 2>/dev/null || true
 find "$out/results" -type f ! -name '*.time' -exec cat {} + >"$out/results.txt"
 
-known=$(grep -v '^\s*\(#\|$\)' "$root/dv/tests/known_issues.txt" 2>/dev/null | awk '{print $1}' || true)
-passed=0 failed=0 known_count=0
-while read -r build_name verdict test rest; do
-  if [ "$verdict" = PASS ]; then
-    passed=$((passed + 1))
-  elif grep -qx -e "$test" -e "$build_name/$test" <<<"$known"; then
-    verdict=KNOWN
-    known_count=$((known_count + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  echo "$verdict $build_name/$test $rest"
-done < <(sort -k3 "$out/results.txt")
-echo "known: $known_count"
+# a known issue excuses only a FAIL line that contains the text its entry quotes
+[ -f "$root/dv/tests/known_issues.txt" ] || { echo "FAIL dv/tests/known_issues.txt is missing"; exit 1; }
+sort -k3 "$out/results.txt" | sed -E 's/^(\S+) (\S+) (\S+)/\2 \1\/\3/' |
+  awk -v check=1 -f "$root/dv/known_issues.awk" "$root/dv/tests/known_issues.txt" - >"$out/verdicts.txt"
+cat "$out/verdicts.txt"
+passed=$(grep -c '^PASS ' "$out/verdicts.txt" || true)
+failed=$(grep -c '^FAIL ' "$out/verdicts.txt" || true)
+echo "known: $(grep -c '^KNOWN ' "$out/verdicts.txt" || true)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

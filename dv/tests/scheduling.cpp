@@ -636,8 +636,8 @@ void fairness_case(Bench& bench, bool small_only, const std::string& name, bool 
   const std::string difference = model.compare(read_counters(bench), true);
   if (!difference.empty()) fail(difference);
   if (spill) spill_totals(bench, spill_watch, queues, name);
-  if (worst_error > 0.05) fail(worst + ", more than 5 percent off over 2,000,000 cycles");
   world.finish_test();
+  if (worst_error > 0.05) fail(worst + ", more than 5 percent off over 2,000,000 cycles");
   print_cycles(bench, name);
 }
 
