@@ -29,7 +29,30 @@ case "${1:-}" in
       # the fairness case has its own verdict in dv/unit/sched_fairness
       run obj -fairness
       run obj_spill spill ;;
-  spill*|fairness) compile obj_spill
+  fairness) compile obj_spill
+      # One process and one verdict per seed. A miss of the share ends its seed with the FAIL
+      # line of the bench, and a stop of the simulation leaves none.
+      status=0
+      for seed in 1 2 3 4 5 6 7 8; do
+        log="$build/fairness.$seed.log"
+        result=0
+        SCHED_SEED=$seed "$build/obj_spill/sched_tb" +verilator+seed+1 +verilator+rand+reset+2 fairness >"$log" 2>&1 ||
+          result=$?
+        cat "$log"
+        line=$(grep -E "^(PASS|FAIL) sched_fairness(_small)? seed $seed( |:)" "$log" | tail -n 1)
+        stop=$(grep -m 1 '^%Error' "$log" || true)
+        if [ "$result" -eq 0 ] && [ "${line%% *}" = PASS ]; then
+          echo "PASS unit/sched_fairness/seed$seed"
+        elif [ "$result" -eq 1 ] && [ "${line%% *}" = FAIL ] && [ -z "$stop" ]; then
+          echo "FAIL unit/sched_fairness/seed$seed: ${line#*: }"
+          status=1
+        else
+          echo "FAIL unit/sched_fairness/seed$seed: exit status $result${stop:+, $stop}"
+          status=1
+        fi
+      done
+      exit $status ;;
+  spill*) compile obj_spill
       run obj_spill "$1" ;;
   *) compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
      run obj "$1" ;;

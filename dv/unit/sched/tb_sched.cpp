@@ -1209,7 +1209,8 @@ bool fairness_case(unsigned seed, int small_queue) {
                 b.why_slot_[0], b.why_slot_[1], b.why_slot_[2], b.why_slot_[3], b.why_slot_[4], b.why_slot_[5]);
   }
   if (!ok) {
-    std::printf("FAIL %s: %s%s (%ld spills)\n", name, b.failure_.c_str(), detail.c_str(), b.spills_);
+    const std::string why = b.failure_.empty() ? "a share more than 5 percent off its weight," : b.failure_;
+    std::printf("FAIL %s: %s%s (%ld spills)\n", name, why.c_str(), detail.c_str(), b.spills_);
     return false;
   }
   std::printf("PASS %s (%s, longest eligible wait %ld, %ld spills)\n", name, detail.c_str(), b.max_wait_, b.spills_);
