@@ -1380,7 +1380,12 @@ folder, verilates the unit with ``-Wall``, ``--assert`` and
 ``rtl/lint/waivers.vlt``, and runs the C++ testbench from random initial state
 (``+verilator+rand+reset+2``) on fixed seeds. The script fails when the build
 or a check fails, and ``dv/run_suite.sh`` reports it as ``unit/<unit>`` in
-``make test``.
+``make test``. ``dv/unit/sched_fairness`` runs each of its eight seeds in a
+process of its own and reports them as ``unit/sched_fairness/seed1`` to
+``unit/sched_fairness/seed8``. An entry of ``dv/tests/known_issues.txt``
+quotes the part of the FAIL line that it excuses, so any other failure of the
+same test, case or proof fails the run, and a proof is excused only while its
+verdict is UNKNOWN.
 
 wdw_spill_gcm unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1743,8 +1748,11 @@ the waiting head's own resident job drove its D to 0 first.
      - SYS_RID changed after the first tag store: every spill write and restore read carries the value that stood at its start, Q_SPILLS and Q_RESTORES count
      - a change in the middle of a spill or restore
 
-The spill tests other than ``top_restore_rate`` are in make test-long, to keep
-CI within its time. On the RTL of f4872b1 (seed 1, full build without the
+``top_spill_records``, ``top_spill_write_error``, ``top_spill_restore_error``,
+``top_spill_tamper_flip``, ``top_spill_tamper_swap``,
+``top_spill_across_expiries`` and seed 1 of ``top_fairness_spill`` run in make
+test beside ``top_restore_rate``, and the other spill tests in make test-long.
+On the RTL of f4872b1 (seed 1, full build without the
 profile) the record and error tests gave: ``top_spill_write_error``, ``top_spill_restore_error`` and
 ``top_spill_tamper_flip`` pass, ``top_spill_records`` fails at cycle
 1,109,371 on a bit-buffer count of 68, and ``top_spill_tamper_swap`` stops on
