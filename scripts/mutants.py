@@ -447,22 +447,35 @@ def run(args):
     tasks = [("base", c) for c in commands] + [("mutant", r) for r in mutants]
 
     # The generated model names its own source paths, and chan passes its tree in -DRTL_DIR, so
-    # ccache can only serve a copy at the path of an earlier one. A testbench reuses its trees.
+    # ccache can only serve a copy at the path of an earlier one. A testbench reuses its trees,
+    # and a worker takes the first task whose testbench has a free tree or none yet, so that two
+    # workers build one testbench in a second tree, with a cold cache, only when nothing else
+    # is left.
     lock = threading.Lock()
     free = {b: [] for b in order}
     made = {}
+    pending = list(range(len(tasks)))
+    results = [None] * len(tasks)
 
-    def take(name):
-        with lock:
-            if free[name]:
-                return free[name].pop()
-            made[name] = made.get(name, 0) + 1
-            return os.path.join(args.build, f"{name}{made[name]}")
-
-    def work(task):
+    def bench_of(task):
         kind, item = task
-        name = bench(item if kind == "base" else item["test"])
-        tree = take(name)
+        return bench(item if kind == "base" else item["test"])
+
+    def pick():
+        with lock:
+            if not pending:
+                return None, None
+            chosen = next((p for p, i in enumerate(pending)
+                           if free[bench_of(tasks[i])] or bench_of(tasks[i]) not in made), 0)
+            index = pending.pop(chosen)
+            name = bench_of(tasks[index])
+            if free[name]:
+                return index, free[name].pop()
+            made[name] = made.get(name, 0) + 1
+            return index, os.path.join(args.build, f"{name}{made[name]}")
+
+    def work(task, tree):
+        kind, item = task
         start = time.monotonic()
         verdict = None
         try:
@@ -472,12 +485,20 @@ def run(args):
             label = "base " + item if kind == "base" else "mutant " + item["id"]
             seconds = time.monotonic() - start
             with lock:
-                free[name].append(tree)
-                with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks:
-                    tasks.write(f"{label}\t{os.path.basename(tree)}\t{seconds:.1f} s\t{verdict}\n")
+                free[bench_of(task)].append(tree)
+                with open(os.path.join(args.logs, "tasks.txt"), "a") as tasks_file:
+                    tasks_file.write(f"{label}\t{os.path.basename(tree)}\t{seconds:.1f} s\t{verdict}\n")
+
+    def worker():
+        while True:
+            index, tree = pick()
+            if index is None:
+                return
+            results[index] = work(tasks[index], tree)
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(work, tasks))
+        for done in [pool.submit(worker) for _ in range(args.jobs)]:
+            done.result()
     baseline = {t[1]: r for t, r in zip(tasks, results) if t[0] == "base"}
     verdicts = {t[1]["id"]: r for t, r in zip(tasks, results)
                 if t[0] == "mutant" and all(baseline[c] for c in commands_of(t[1]))}

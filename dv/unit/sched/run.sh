@@ -25,9 +25,9 @@ run() {
 
 case "${1:-}" in
   "") compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
-      compile obj_spill
       # the fairness case has its own verdict in dv/unit/sched_fairness
       run obj -fairness
+      compile obj_spill
       run obj_spill spill ;;
   fairness) compile obj_spill
       # One process and one verdict per seed. A miss of the share ends its seed with the FAIL
