@@ -1,4 +1,4 @@
-FORMAL_TASKS := banks wait segments admit
+FORMAL_TASKS := banks wait segments admit bmc
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
 

@@ -15,11 +15,13 @@ wait: depth 40
 admit: depth 18
 bmc: mode bmc
 bmc: depth 30
+bmc: timeout 1800
 waitcover: mode cover
 waitcover: depth 30
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 banks: read_slang -D FORMAL -D CHECK_BANKS -D SYNTHESIS -D WDW_PROPS_MM_LATENCY=3 -D WDW_PROPS_WAIT_BITS=7 --top wdw_sched_formal wdw_primes_pkg.sv wdw_pkg.sv wdw_dp_pkg.sv wdw_ram_1r1w.sv wdw_sched_pkg.sv wdw_sched_drr.sv wdw_sched_swap.sv wdw_sched_admit.sv wdw_sched_bankless.sv wdw_sched_cpl.sv wdw_sched_slots.sv wdw_sched_retire.sv wdw_sched_keycmd.sv wdw_sched_slices.sv wdw_sched_spill.sv wdw_sched.sv wdw_sched_props.sv wdw_sched_formal.sv
