@@ -57,6 +57,8 @@ module wdw_fwd_boot
   logic                     dma_error_r;
   logic                     len_error_r;
   logic                     param_error_r;
+  logic                     dma_fault_r;
+  logic                     param_fault_r;
   logic                     stop_r;
   logic  [      ADDR_W-1:0] addr_r;
   logic  [       RID_W-1:0] rid_r;
@@ -107,6 +109,8 @@ module wdw_fwd_boot
       dma_error_r   <= 1'b0;
       len_error_r   <= 1'b0;
       param_error_r <= 1'b0;
+      dma_fault_r   <= 1'b0;
+      param_fault_r <= 1'b0;
       stop_r        <= 1'b0;
       addr_r        <= '0;
       rid_r         <= '0;
@@ -118,6 +122,8 @@ module wdw_fwd_boot
       if (i_start && !done_r) begin
         dma_error_r   <= 1'b0;
         param_error_r <= 1'b0;
+        dma_fault_r   <= 1'b0;
+        param_fault_r <= 1'b0;
         stop_r        <= 1'b0;
         addr_r        <= {i_boot_cfg.base[ADDR_W-1:4], 4'd0};
         rid_r         <= i_boot_cfg.rid;
@@ -146,20 +152,24 @@ module wdw_fwd_boot
           + ((o_req_valid && i_req_ready) ? BEATS_W'(o_req.nbytes >> 4) : '0)
           - BEATS_W'(i_valid && o_ready);
 
-      // an error stops the requests, and the load ends once every issued beat is back
+      // An error stops the requests, and the load ends once every issued beat is back. The
+      // error bits are set only then, because the driver restarts the load as soon as it sees
+      // one and a START is ignored while BUSY is 1.
       if (i_valid && o_ready && i_data.err) begin
-        dma_error_r <= 1'b1;
+        dma_fault_r <= 1'b1;
         stop_r      <= 1'b1;
       end
       if (take_word && part_r == PT_PARAM && !skip_class && word != PARAM_WORD) begin
-        param_error_r <= 1'b1;
+        param_fault_r <= 1'b1;
         stop_r        <= 1'b1;
       end
 
       if ((bytes_left_r == '0 || stop_r) && !o_req_valid && beats_owed_r == '0
           && !(i_valid && o_ready) && beat_words_r == '0 && !o_xfer_valid) begin
-        busy_r <= 1'b0;
-        done_r <= !stop_r && table_end_r;
+        busy_r        <= 1'b0;
+        done_r        <= !stop_r && table_end_r;
+        dma_error_r   <= dma_fault_r;
+        param_error_r <= param_fault_r;
       end
     end
   end
@@ -311,6 +321,11 @@ module wdw_fwd_boot
       take_beat |-> beats_owed_r != '0 && i_data.tag == '0
       && (i_data.last || beats_owed_r != BEATS_W'(1)))
   else $error("wdw_fwd_boot: table beat that was not requested");
+
+  a_error_when_ended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r |-> !dma_error_r && !param_error_r && !len_error_r && !done_r)
+  else $error("wdw_fwd_boot: load status shows an end while the load is busy");
 
   a_slice_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

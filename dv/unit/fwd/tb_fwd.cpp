@@ -752,6 +752,8 @@ class Bench {
     top->i_clk = 1;
     top->eval();
     cycle++;
+    // busy, done, dma error, len error, param error
+    if ((top->o_boot_status & 0x8) && (top->o_boot_status & 0x17)) fail("boot load ended or failed while busy");
   }
 
   Load make_load(int cls, Source src, bool little_endian, bool longer, bool to_bits) {
@@ -898,6 +900,34 @@ int main(int argc, char** argv) {
   b.boot(base, kBootWords * 4, 0x2, 200000);
   b.boot_expect.clear();
   pass &= report("boot read error", b, b.failures.empty());
+
+  // the driver restarts as soon as it sees the error, while beats of the failed load may still be due
+  for (bool bad_param : {false, true}) {
+    b.build_boot_table(base, bad_param);
+    if (!bad_param) b.error_beats.insert(base + 16 * 40);
+    b.set_boot_cfg(base, kBootWords * 4);
+    b.top->i_boot_start = 1;
+    b.step();
+    b.top->i_boot_start = 0;
+    uint64_t end = b.cycle + 200000;
+    while (!(b.boot_status() & 0x12) && b.cycle < end) b.step();
+    if (b.boot_status() != (bad_param ? 0x10u : 0x2u)) b.fail("no error after a failed load");
+    b.error_beats.clear();
+    b.build_boot_table(base, false);
+    b.set_boot_cfg(base, kBootWords * 4);
+    b.top->i_boot_start = 1;
+    b.step();
+    b.top->i_boot_start = 0;
+    b.step();
+    if (b.boot_status() != 0x8) b.fail("START after the error did not start a load");
+    end = b.cycle + 400000;
+    while ((b.boot_status() & 8) && b.cycle < end) b.step();
+    if (b.boot_status() != 0x4 || !b.boot_expect.empty()) b.fail("load after the error did not complete");
+    pass &= report(bad_param ? "boot restart after a parameter error" : "boot restart after a read error", b,
+                   b.failures.empty());
+    // the good load leaves DONE set, so the next load starts from a reset
+    b.reset_mid_traffic();
+  }
   b.error_beats.clear();
   b.build_boot_table(base, false);
   before = b.boot_writes;
