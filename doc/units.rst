@@ -1442,15 +1442,21 @@ build. Each table word becomes one ``XF_CWRITE`` to the lane and constant
 address of its channel. One-segment classes are written into all four
 segments and two-segment classes into both pairs in the same cycle, so a
 word costs one bus cycle. A DMA error or a wrong parameter word stops the
-requests, and the load ends once every issued beat has returned.
+requests, and the load ends once every issued beat has returned. The failure
+is kept in a flag of its own and copied into DMA_ERROR or PARAM_ERROR in the
+cycle BUSY falls (checked by ``a_error_when_ended``), so a START written as
+soon as BOOT_ERROR is seen starts a new load. A wrong length sets LEN_ERROR
+without starting the load.
 
 Measured by dv/unit/fwd (make test, full and reduced build): residues of
 every load source, class and byte order against BIGNUM, entropy redraws after
 a zero draw and after failed range checks, the zero-residue check on moduli
-built as multiples of a channel prime, flushes, and the boot table. The full
-build writes 70,005 constant words in a boot load of 87,590 cycles, and the
-build without C4096 writes 36,078 words in 79,009 cycles. A 4096-bit operand
-takes 2,067 cycles from request to ``ld_done``.
+built as multiples of a channel prime, flushes, and the boot table, with a
+check in every cycle that no error bit shows while the load is busy and a
+restart written as soon as a read error or a wrong parameter word is seen. The
+full build writes 70,005 constant words in a boot load of 87,301 cycles, and
+the build without C4096 writes 36,078 words in 79,024 cycles. A 4096-bit
+operand takes 2,072 cycles from request to ``ld_done``.
 
 The unit has no RAM. The Horner accumulators and the load queue are flops.
 
@@ -1724,6 +1730,20 @@ context is not the engine owner or the engine is idle. A context reports
 done once it has ended or failed (or was stopped), has no request
 outstanding and is drained.
 
+A stop (``i_ctx_stop``) halts the program before its next instruction, and
+the context then reports ABORTED. Once the context has issued the conversion
+of its output (``RV_STORE`` or ``RV_GARNER``) the job's status is fixed and a
+stop is ignored. The job ends with OK and its whole output, or with
+DMA_WRITE when a write of the output fails, because that failure still stops
+the context. An output conversion is issued only after the one before it has
+completed, so a write error on r of an ECDSA sign stops the job before s is
+converted. The p half of a split RSA_CRT sign issues ``RV_GARNER`` only once
+the q half has ended with OK, so a later stop finds the q half already
+done. A context that has issued its output conversion is past its last
+macro-instruction, which no spill decision accepts, so the flag is not part
+of the saved context. ``a_output_after_last``, ``a_output_not_saved`` and
+``a_output_status_fixed`` check these rules.
+
 A stream of wdw_rev (``RV_TO_FWD``, ``RV_KEY_TO_FWD``, ``RV_MOD_N``,
 ``RV_PEER_TO_FWD`` and ``RV_M1_MOD_N``) starts only once the ``LS_REV`` load
 that takes its words waits in wdw_fwd. A stop or failure that meets a context
@@ -1795,7 +1815,7 @@ every bank of every segment is zeroized (``o_scrubbing``).
      - level, context s may issue. At most one per segment
    * - ``i_ctx_stop[s]``
      - sched
-     - level, abort or error. The program stops at its next boundary and reports done
+     - level, abort or error. The program stops at its next boundary and reports done. Ignored once the output conversion is issued
    * - ``i_ctx_retire[s]``
      - sched
      - event after done. Clears the context and zeroizes its bank
@@ -1845,8 +1865,10 @@ on several contexts at once, stops and swaps, the q half of a C2048 RSA_CRT
 sign whose run flag falls while finish waits behind its last PMUL, a C256
 exponentiation whose run flag falls while its last PMUL waits with room and
 which must end without running again, the same two cycles into that wait,
-when the PMUL is parked and the job runs again, and the scrub of all eight
-banks, which takes 513 cycles.
+when the PMUL is parked and the job runs again, a stop that meets an ECDH, an
+ECDSA sign (between r and s) and an exponentiation in the cycle after the
+grant of its output conversion, a write error on the r of an ECDSA sign, and
+the scrub of all eight banks, which takes 513 cycles.
 
 Context save and load
 ~~~~~~~~~~~~~~~~~~~~~

@@ -139,6 +139,7 @@ module wdw_seq_ctx
   logic                        flag_r;
   logic                        pair_open_r;
   logic                        fwd_open_r;
+  logic                        output_r;
 
 
   // decode
@@ -178,12 +179,14 @@ module wdw_seq_ctx
   logic    [      BIT_POS_W:0] rd_pos;
   logic                        key_push;
   logic                        key_pop;
+  logic                        output_op;
 
   // A stop or failure waits while the blinding pair is half written, so the key store always
   // holds a whole pair. It also waits for the load of a stream that the reverse converter has
   // taken, because the converter starts a stream only for a waiting load and the job would
-  // otherwise never see that request end.
-  assign stopping = failed_r || (i_stop && !ended_r);
+  // otherwise never see that request end. Once the conversion of the output is issued the job's
+  // status is fixed, so a stop is ignored and only a failure of the output write stops it.
+  assign stopping = failed_r || (i_stop && !ended_r && !output_r);
   assign halted   = stopping && !pair_open_r && !fwd_open_r;
 
   // rsa crt halves
@@ -246,7 +249,7 @@ module wdw_seq_ctx
     case (ir_r.kind)
       IK_MAC:  operands_ready = mac_operands || pred_skip;
       IK_KEY:  operands_ready = (ir_r.sub[1:0] != KR_STORE) || !pending_r[src_a];
-      IK_REV:  operands_ready = rev_operands;
+      IK_REV:  operands_ready = rev_operands && !(output_op && output_r && rev_count_r != '0);
       IK_BITS: operands_ready = (ir_r.sub != BSRC_BUFFER) || bit_available;
       IK_FAIL: operands_ready = (rev_count_r == '0);
       IK_JUMP: operands_ready = (ir_r.sub != JC_ZERO) || (rev_count_r == '0);
@@ -297,6 +300,15 @@ module wdw_seq_ctx
         default: ;
       endcase
     end
+  end
+
+  // An output conversion waits for the one before it, so a write error stops the job before
+  // its next field is written.
+  assign output_op = (ir_r.kind == IK_REV) && (rev_op_e'(ir_r.sub) inside {RV_STORE, RV_GARNER});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_retire || i_start || i_load) output_r <= 1'b0;
+    else if (i_rev_grant && output_op) output_r <= 1'b1;
   end
 
   // a peer request reads the other half's result once that half has ended
@@ -852,6 +864,22 @@ module wdw_seq_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stopping && fwd_open_r |-> !o_mac_valid && !o_rev_valid && !o_key_valid)
   else $error("wdw_seq_ctx: slot %0d issued past an open stream while stopping", SLOT);
+
+  // A job converting its output has passed its last macro-instruction and is never saved, so
+  // the flag needs no place in the saved context.
+  a_output_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rev_grant && output_op |-> last_r && !stopping)
+  else $error("wdw_seq_ctx: slot %0d converted its output before its last macro-instruction", SLOT);
+
+  a_output_not_saved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) output_r |-> !o_parked)
+  else $error("wdw_seq_ctx: slot %0d offered for a save after converting its output", SLOT);
+
+  a_output_status_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      output_r && done_r |-> status_r inside {ST_OK, ST_DMA_WRITE})
+  else $error("wdw_seq_ctx: slot %0d ended %0d after converting its output", SLOT, status_r);
 
   a_loop_stack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

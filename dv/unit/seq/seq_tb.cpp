@@ -517,7 +517,7 @@ const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
 enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_RSA_SIGN = 3, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
-enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
+enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_DMA_WRITE = 11, ST_ABORTED = 12 };
 enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_DQ = 5, KC_QINV = 6, KC_D = 7 };
 enum Vec { KV_QINV = 4, KV_BLIND_A = 5, KV_BLIND_B = 6 };
 const int KT_RSA_CRT = 3;
@@ -658,6 +658,10 @@ struct Job {
   int flags = 0;
   int exp_bits = 0;
   uint64_t stop_after = 0;  // assert stop this many cycles after the start
+  bool stop_at_output = false;  // assert stop once its first output conversion is on offer
+  bool output_error = false;    // the first output conversion ends with a write error
+  bool output_offered = false;
+  int outputs_taken = 0;
   bool hold = false;        // never given the segment
   uint64_t drain_after_hold = 0;  // run flag falls this many cycles into an engine hold
   uint64_t drain_cycle = 0;
@@ -1012,9 +1016,19 @@ void Bench::tick() {
   if (!load_words.empty()) store(load_words.front(), top->i_load_word);
 
   top->i_ctx_retire = retire;
+  // A request on offer was granted to its context in the cycle before, so a stop raised now
+  // meets the context in the cycle after the grant of its output conversion.
+  if (top->o_rev_valid) {
+    Packed offered = get_port(top->o_rev, kRev.total);
+    int op = int(kRev.get(offered, R_OP));
+    for (Job* job : jobs)
+      if (job->state == 1 && job->slot == int(kRev.get(offered, R_SLOT)) && (op == RV_STORE || op == RV_GARNER))
+        job->output_offered = true;
+  }
   uint32_t stop = 0;
   for (Job* job : jobs)
-    if (job->state == 1 && job->stop_after && g_cycle >= job->start_cycle + job->stop_after)
+    if (job->state == 1 && ((job->stop_after && g_cycle >= job->start_cycle + job->stop_after) ||
+                            (job->stop_at_output && job->output_offered)))
       stop |= 1u << job->slot;
   top->i_ctx_stop = stop;
 
@@ -1218,7 +1232,13 @@ void Bench::tick() {
   if (keys_xfer_take) g_xfer_keys.queue.pop_front();
   if (rev_xfer_take) g_xfer_rev.queue.pop_front();
   if (ld_take) g_fwd.loads.push_back({ld, g_cycle + delay(30)});
-  if (rev_take) g_rev.requests.push_back(rev);
+  if (rev_take) {
+    g_rev.requests.push_back(rev);
+    int op = int(kRev.get(rev, R_OP));
+    for (Job* job : jobs)
+      if (job->state == 1 && job->slot == int(kRev.get(rev, R_SLOT)) && (op == RV_STORE || op == RV_GARNER))
+        job->outputs_taken++;
+  }
   if (key_take) g_key.requests.push_back(key);
   if (rev_bits_take) {
     // a bit stream completes with its last word
@@ -1383,7 +1403,13 @@ void Bench::tick() {
       } else {
         error("rev operation not modelled " + std::to_string(op));
       }
-      if (op != RV_BITS && op != RV_BLIND) g_rev.done_events.push_back({slot, flag, ST_OK});
+      int status = ST_OK;
+      for (Job* job : jobs)
+        if (job->state == 1 && job->slot == slot && job->output_error && op == RV_STORE) {
+          status = ST_DMA_WRITE;
+          job->output_error = false;
+        }
+      if (op != RV_BITS && op != RV_BLIND) g_rev.done_events.push_back({slot, flag, status});
       g_rev.busy = false;
     }
   }
@@ -2266,6 +2292,41 @@ int main(int argc, char** argv) {
       error("abort active: stopped late");
   }
   report("ECDH aborts", before);
+
+  // A stop once the output conversion is issued has no effect, and ECDSA sign takes it between
+  // r and s. A write error on r stops the job before s is converted.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y, k = bn(), z = bn(), base = bn(), exponent = bn();
+    BN_rand_range(d.get(), g_p256.n.get());
+    BN_rand_range(k.get(), g_p256.n.get());
+    BN_rand(z.get(), 256, -1, 0);
+    if (BN_is_zero(d.get())) BN_one(d.get());
+    if (BN_is_zero(k.get())) BN_one(k.get());
+    random_point(g_p256, x, y);
+    BN_rand_range(base.get(), g_keys.comp(120, KC_N));
+    BN_rand(exponent.get(), 16, -1, 0);
+    Job* ecdh = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "ECDH stopped at its output");
+    ecdh->slot = 0;
+    ecdh->stop_at_output = true;
+    Job* sign = sign_job(g_p256, d.get(), k.get(), z.get(), false, "ECDSA sign stopped between r and s");
+    sign->slot = 2;
+    sign->stop_at_output = true;
+    Job* failed = sign_job(g_p256, d.get(), k.get(), z.get(), false, "ECDSA sign with a write error on r");
+    failed->slot = 4;
+    failed->output_error = true;
+    failed->expect_status = ST_DMA_WRITE;
+    Job* power = exp_job(OP_MODEXP, 0, 120, base.get(), exponent.get(), 16, ST_OK,
+                         "C256 modexp stopped at its output");
+    power->slot = 6;
+    power->stop_at_output = true;
+    bench.jobs = {ecdh, sign, failed, power};
+    bench.run(4000000);
+    for (Job* job : bench.jobs) check_job(*job);
+    if (sign->outputs_taken != 2) error(sign->name + ": " + std::to_string(sign->outputs_taken) + " outputs converted");
+    if (failed->outputs_taken != 1) error(failed->name + ": s converted after the error on r");
+  }
+  report("stop after the output conversion", before);
 
   // X25519 with the scalar in the key slot and in the buffer, u at or above p, top bit set,
   // and small-order points that give an all-zero result
