@@ -1853,11 +1853,9 @@ Context save and load
 
 A context spill writes a job out of its slot and restores it later, in the
 same slot or in another slot of the same shape. The sequencer reads a parked
-context out as 36 words of 128 bits and loads such words into a free slot, so
-that the job resumes at the instruction where it was parked. The bank words go
-separately over the transfer buses. The scheduler in ``wdw_top`` makes no
-spill decision yet and holds no context, so no context is saved or loaded
-there and the engine behaves as without the port.
+context out as 36 words of 128 bits and loads such words into the slot of a
+restore, so that the job resumes at the instruction where it was parked. The bank words go
+separately over the transfer buses.
 
 A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
 ``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
@@ -1883,14 +1881,21 @@ A save starts with a request (``i_save_valid``, ``i_save_slot``) and sends the
 parked until its last word has been taken. The four register words leave one
 per cycle, and the bit-buffer words one every four cycles.
 
-A load sends the same 36 words with the new slot and a new generation, equal
-on every word. The first word must name a free slot. ``o_ctx_free`` of that
-slot falls when the first word is taken. Words 0 to 2 are staged, word 3 loads
-the context, which is then resident and held, and words 4 to 35 write the bit
-buffer, one word in every two cycles (``o_load_ready`` is low in the second).
-The slot is held until its last word is written and is not reported as parked
-meanwhile. The scheduler then starts it with its run flag like any standby
-job. A save and a load may run at the same time on different slots.
+A restore starts with the scheduler's request (``i_restore_valid``), which
+gives each section its slot, bank set and generation. From that cycle the
+slots are held and reported neither free nor parked, until their context is
+loaded or they retire. The spill unit then sends the 36 words of each section
+with its slot and generation, equal on every word. Words 0 to 3 are staged,
+and words 4 to 35 write the bit buffer, one word in every two cycles
+(``o_load_ready`` is low in the second). No word reaches the context before
+the tag of the whole record has matched. When the spill unit answers with
+``i_restore_done_ok``, the staged words load the context of each section, one
+section a cycle from the next cycle on, and the context is then resident and
+held until the scheduler starts it with its run flag. When the restore fails,
+the staged words are cleared in the cycle after the answer, and the slots stay
+held with no context until the scheduler retires them. That retirement
+zeroizes the bank of each slot on exactly the segments that the request gave
+it. A save and a load may run at the same time on different slots.
 
 .. list-table::
    :header-rows: 1
@@ -1916,7 +1921,13 @@ job. A save and a load may run at the same time on different slots.
      - saved words in order, 128 bits each, last on word 35
    * - ``i_load_valid``, ``o_load_ready``, ``i_load_slot``, ``i_load_gen``, ``i_load_word``
      - spill
-     - words of a saved context into a free slot, with the slot and the new generation
+     - words of a saved context for a slot of the restore, with the slot and the new generation
+   * - ``i_restore_valid``, ``i_restore_sec[1:0]``, ``i_restore_gen[1:0]``
+     - sched
+     - restore request as the spill unit takes it, with the slot, segment mask and generation of each section (a section with an empty mask is unused)
+   * - ``i_restore_done_valid``, ``i_restore_done_ok``, ``i_restore_job``
+     - spill
+     - answer of the restore, with the class, operation, queue, tenant and flags of the job from the record table
    * - ``i_spill_valid[k]``, ``o_spill_ready[k]``, ``i_spill[k]``
      - spill
      - bank word transfer (``XF_READ`` or ``XF_WRITE``) of a held or free slot on the bus of segment k, one per cycle
@@ -1948,19 +1959,28 @@ entry is read again from the buffer. Nothing of the job stays in the
 multiplication engine, which is empty after the drain, or in the lane
 temporaries, which the drain zeroizes.
 
-A load re-bases the job to its new slot. The slot and generation fields come
-from ``i_load_slot`` and ``i_load_gen``, and the segment mask is shifted from
-the lead segment of the saved slot to the lead segment of the new one, so it
-keeps its shape. No other saved field names a segment or bank, because
-variables are numbered within the bank and every request takes its slot,
-generation and segments from the job. The half of a split RSA_CRT job (sign
-or key setup) is told by bit 2 of its slot, so such a context may move to
-the other bank but not to the other pair. A load that changes the shape or
-the half of a job fails an assertion, as do a save request for a slot that
-is not parked (``a_save_parked``) and a first load word for a slot that is
-not free (``a_load_free``). A reset drops a save or load in progress, no
-request is taken while reset is asserted, and the port is idle in the first
-cycle after reset.
+The loaded job takes its slot, generation and segment mask from the restore
+request, and its class, operation, queue, tenant and descriptor flags from
+``i_restore_job``. The requester ID, key handle, exponent length, system
+flag, addresses, status, program state and bit buffer come from the record,
+which is authenticated by then. No other saved field names a segment or bank,
+because variables are numbered within the bank and every request takes its
+slot, generation and segments from the job. The half of a split RSA_CRT job
+(sign or key setup) is told by bit 2 of its slot, so such a context may move
+to the other bank but not to the other pair.
+
+A matched record whose job word disagrees with ``i_restore_job``, or whose
+segment mask shifted to the new lead segment differs from the bank set of the
+request, fails ``a_load_shape``, and a half loaded into the other pair fails
+``a_load_half``. A context loaded before its tag matched fails
+``a_load_after_match``, a slot of a restore that issues a request or reports
+done before its load fails ``a_restore_slot_idle``, and a retirement before
+the load that zeroizes another bank set fails ``a_restore_zero_mask``. A save
+request for a slot that is not parked fails ``a_save_parked``, and a first
+load word for a slot that the restore was not given fails ``a_load_given``. A
+reset drops a save or load in progress and every staged word, no request is
+taken while reset is asserted, and the port is idle in the first cycle after
+reset.
 
 The bank words of a spilled job move over the transfer buses through the
 spill client, which has one port per segment bus. Port k takes one
@@ -2018,8 +2038,14 @@ with the result of OpenSSL and the macro-instructions of an uninterrupted
 run, and every request after the load carries the new generation and
 segment mask. The testbench also checks the saved job word, the loop and
 call depths, the bit position and the bit-buffer words against the job and
-its scalar, a load into a resident slot that fails ``a_load_free``, and a
+its scalar, a load into a resident slot that fails ``a_load_given``, and a
 reset after ten saved words, followed by a save and load that completes.
+Two failed restores move a P-256 ECDH parked in slot 0 to slot 3 beside a
+P-384 ECDH in slot 5, one from a record whose job word names a C2048 job on
+four segments and one from random words, as a replayed or exchanged record
+decrypts. In both, slot 3 takes no job, its retirement zeroizes bank 1 of
+segment 1 and no other bank of a segment the restore was not given, and the
+P-384 job ends with its result.
 A third case spills the bank words of a parked P-256 ECDH from slot 0 to
 slot 2 through the spill client, 122 words in each of 16 lanes each way.
 Its reads meet the zeroize of slot 1 on segment 0, and its writes meet the
@@ -2440,9 +2466,9 @@ mask and generation of each section}. wdw_spill then:
 3. takes each ciphertext beat from the restore buffer together with its
    keystream block, hands the beat to GHASH and XORs it with the keystream,
 4. writes the plaintext back in record order: the 36 context words through
-   the context port into the new slot, which stays held and cannot run, the
-   operand beats and status to wdw_rev, and the bank words by ``XF_WRITE``
-   through the sequencers' spill client into the new slot's banks,
+   the context port, where the sequencer stages them, the operand beats and
+   status to wdw_rev, and the bank words by ``XF_WRITE`` through the
+   sequencers' spill client into the new slot's banks,
 5. after the last beat, forms the tag and compares it.
 
 It frees the record and reports the restore with OK, DMA_READ (an error on
@@ -2451,11 +2477,17 @@ which also sets INTEGRITY). A read error takes precedence over the tag. The
 done follows the last bank write that the spill client has taken, so no
 write of the record reaches a bank after the scheduler has seen the done.
 
-Note that the plaintext is written into the new slot before the tag is
-known. The restored context stays held until the scheduler starts it after a
-restore with OK, so nothing of a record is used before its tag has matched.
-On a failure the scheduler stops and retires the job, which zeroizes the
-banks and clears the slot state that the restore wrote.
+The answer also carries the job's class (as its contexts run in it),
+operation, queue, tenant and descriptor flags from the record table
+(``o_restore_job``), and the sequencer gives these to the loaded context. The
+context words stay staged in the sequencer until a restore with OK, so no job
+takes its identity, shape or program state from a record before its tag has
+matched. The operand entry, the bit buffer and the banks are written as the
+plaintext arrives, but only into the slots and bank set that the scheduler
+gave the restore, which no job uses until the context is loaded. On a failure
+the scheduler retires those slots. The retirement zeroizes exactly the bank
+set of the request, clears the operand entries with the slot flush and resets
+the bit-buffer pointers.
 
 Block assembly
 ~~~~~~~~~~~~~~
@@ -2554,9 +2586,9 @@ and operations in flight in wdw_mme, the context's pending-variable
 scoreboard and request counts, and the DMA transfers of the slot exist only
 while something is outstanding, which a spillable job never has. The lane
 temporaries, ring registers and alpha accumulators are zeroized at every
-swap. The descriptor fields, tenant and requester ID stay in the scheduler's
-job entry and reach the new context with the restore's job start, with the
-new slot and generation.
+swap. At the restore the new context takes its slot, generation and segment
+mask from the restore request, its class, operation, queue, tenant and flags
+from the record table, and its other job fields from the matched record.
 
 Section layout
 ~~~~~~~~~~~~~~
@@ -2590,12 +2622,13 @@ or retire flags.
 
 A restore goes as follows. The scheduler admits the spilled job into free
 slots of its shape with new generations, raises their hold and sends the
-restore request with those slots, segment masks and generations. wdw_spill
-loads the context words into each slot (the first word takes the free slot,
-which is then resident and held), the operand entries and the bank words,
-and answers with one restore done {job, record, status}. With ``ST_OK`` the
-scheduler drops the hold, and the job is a standby job that can become ready.
-With any other status it stops and retires the job with that status. A
+restore request with those slots, segment masks and generations, which the
+sequencer takes at the same handshake. wdw_spill sends the context words of
+each slot, the operand entries and the bank words, and answers with one
+restore done {job, record, status}. With ``ST_OK`` the sequencer loads the
+contexts and the scheduler drops the hold, and the job is a standby job that
+can become ready. With any other status the slots have no context, and the
+scheduler ends the job with that status and retires them. A
 restore never waits for a spill, and wdw_spill runs one transfer at a time in
 the order the requests were taken.
 
@@ -2631,8 +2664,11 @@ Signals
      - sched
      - one cycle, after the last write response of the spill
    * - ``o_restore_done_valid``, ``o_restore_done``
-     - sched
+     - sched, seq
      - one cycle, after the tag compare or the last read of a failed restore
+   * - ``o_restore_job``
+     - seq
+     - with the restore done, the class (as the contexts run in it), operation, queue, tenant and flags of the job from the record table (``job_t``, other fields zero)
    * - ``i_scrubbing``
      - top
      - the key is drawn when it falls
@@ -2644,7 +2680,7 @@ Signals
      - save of a parked context, 36 words
    * - ``o_load_valid``, ``i_load_ready``, ``o_load_slot``, ``o_load_gen``, ``o_load_word``
      - seq
-     - load of 36 context words into a free slot
+     - 36 context words for each slot of a restore
    * - ``o_xfer_valid[3:0]``, ``i_xfer_ready[3:0]``, ``o_xfer[3:0]``
      - seq
      - the ports of the sequencers' spill client, port k on the bus of segment k, each with one ``XF_READ`` or ``XF_WRITE`` per cycle and src ``XS_SEQ``

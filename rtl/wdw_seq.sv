@@ -85,6 +85,14 @@ module wdw_seq
     input  logic [    GEN_W-1:0] i_load_gen,
     input  logic [   DATA_W-1:0] i_load_word,
 
+    // restore request and its answer
+    input logic                        i_restore_valid,
+    input spill_sec_t [1:0]            i_restore_sec,
+    input logic       [1:0][GEN_W-1:0] i_restore_gen,
+    input logic                        i_restore_done_valid,
+    input logic                        i_restore_done_ok,
+    input job_t                        i_restore_job,
+
     // bank words of a parked or free slot for the spill unit
     input  logic      [NUM_SEGS-1:0] i_spill_valid,
     output logic      [NUM_SEGS-1:0] o_spill_ready,
@@ -132,6 +140,8 @@ module wdw_seq
   logic                      [                  NUM_SLOTS-1:0]                parked;
   logic                      [                  NUM_SLOTS-1:0]                quiet;
   logic                      [                  NUM_SLOTS-1:0]                loading;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] restore_mask;
+  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] retire_mask;
   wdw_prog_pkg::ctx_regs_t   [                  NUM_SLOTS-1:0]                ctx_regs;
   wdw_prog_pkg::bits_regs_t  [                  NUM_SLOTS-1:0]                buffer_regs;
   wdw_prog_pkg::ctx_parked_t [                  NUM_SLOTS-1:0]                parked_op;
@@ -266,37 +276,45 @@ module wdw_seq
 
   // context save and load
   wdw_seq_save u_save (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_save_valid      (i_save_valid),
-      .o_save_ready      (o_save_ready),
-      .i_save_slot       (i_save_slot),
-      .o_save_word_valid (o_saved_valid),
-      .i_save_word_ready (i_saved_ready),
-      .o_save_word_slot  (o_saved_slot),
-      .o_save_word_last  (o_saved_last),
-      .o_save_word       (o_saved_word),
-      .i_load_valid      (i_load_valid),
-      .o_load_ready      (o_load_ready),
-      .i_load_slot       (i_load_slot),
-      .i_load_gen        (i_load_gen),
-      .i_load_word       (i_load_word),
-      .i_parked          (o_ctx_parked),
-      .i_free            (o_ctx_free),
-      .i_regs            (ctx_regs),
-      .i_buffer_regs     (buffer_regs),
-      .i_parked_op       (parked_op),
-      .o_save_rd_en      (save_rd_en),
-      .o_save_rd_addr    (save_rd_addr),
-      .i_save_rd_data    (save_rd_data),
-      .o_load            (load),
-      .o_load_regs       (load_regs),
-      .o_load_buffer_regs(load_buffer_regs),
-      .o_load_parked_op  (load_parked_op),
-      .o_load_wr_en      (load_wr_en),
-      .o_load_wr_addr    (load_wr_addr),
-      .o_load_wr_data    (load_wr_data),
-      .o_loading         (loading)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_save_valid        (i_save_valid),
+      .o_save_ready        (o_save_ready),
+      .i_save_slot         (i_save_slot),
+      .o_save_word_valid   (o_saved_valid),
+      .i_save_word_ready   (i_saved_ready),
+      .o_save_word_slot    (o_saved_slot),
+      .o_save_word_last    (o_saved_last),
+      .o_save_word         (o_saved_word),
+      .i_load_valid        (i_load_valid),
+      .o_load_ready        (o_load_ready),
+      .i_load_slot         (i_load_slot),
+      .i_load_gen          (i_load_gen),
+      .i_load_word         (i_load_word),
+      .i_restore_valid     (i_restore_valid),
+      .i_restore_sec       (i_restore_sec),
+      .i_restore_gen       (i_restore_gen),
+      .i_restore_done_valid(i_restore_done_valid),
+      .i_restore_done_ok   (i_restore_done_ok),
+      .i_restore_job       (i_restore_job),
+      .i_retire            (i_ctx_retire),
+      .i_parked            (o_ctx_parked),
+      .i_free              (o_ctx_free),
+      .i_regs              (ctx_regs),
+      .i_buffer_regs       (buffer_regs),
+      .i_parked_op         (parked_op),
+      .o_save_rd_en        (save_rd_en),
+      .o_save_rd_addr      (save_rd_addr),
+      .i_save_rd_data      (save_rd_data),
+      .o_load              (load),
+      .o_load_regs         (load_regs),
+      .o_load_buffer_regs  (load_buffer_regs),
+      .o_load_parked_op    (load_parked_op),
+      .o_load_wr_en        (load_wr_en),
+      .o_load_wr_addr      (load_wr_addr),
+      .o_load_wr_data      (load_wr_data),
+      .o_loading           (loading),
+      .o_restore_mask      (restore_mask)
   );
 
   assign o_ctx_parked = parked & ~loading;
@@ -382,6 +400,13 @@ module wdw_seq
   assign o_seg_uop  = seg_uop_r;
   assign o_ring_ctl = ring_ctl_r;
 
+  // a slot still waiting for its restore has no context and is cleared by the restore's bank set
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      retire_mask[slot] = loading[slot] ? restore_mask[slot] : seg_mask[slot];
+    end
+  end
+
   // bank zeroize at retirement and after reset
   wdw_seq_xfer u_xfer (
       .i_clk           (i_clk),
@@ -399,7 +424,7 @@ module wdw_seq
       .o_spill_ready   (o_spill_ready),
       .i_spill         (i_spill),
       .i_zero_start    (i_ctx_retire),
-      .i_zero_mask     (seg_mask),
+      .i_zero_mask     (retire_mask),
       .i_active        (seg_active),
       .i_active_bank   (seg_bank),
       .i_port_free     (seg_port_free),
@@ -415,7 +440,7 @@ module wdw_seq
       zero_mask_r <= '0;
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (i_ctx_retire[slot]) zero_mask_r[slot] <= seg_mask[slot];
+        if (i_ctx_retire[slot]) zero_mask_r[slot] <= retire_mask[slot];
       end
     end
   end
@@ -507,6 +532,46 @@ module wdw_seq
           seg,
           i_spill[seg].bank
       );
+  end
+
+  // a slot given to a restore has no job and issues nothing until the matched record loads it,
+  // and if it retires first it is cleared by exactly the bank set of the restore
+  logic [NUM_SLOTS-1:0]               given_r;
+  logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      given_r      <= '0;
+      given_mask_r <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (load[slot] || i_ctx_retire[slot]) given_r[slot] <= 1'b0;
+      end
+      for (int section = 0; section < 2; section++) begin
+        if (i_restore_valid && i_restore_sec[section].seg_mask != '0) begin
+          given_r[i_restore_sec[section].slot]      <= 1'b1;
+          given_mask_r[i_restore_sec[section].slot] <= i_restore_sec[section].seg_mask;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_restore_checks
+    a_restore_slot_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        given_r[slot] |-> !resident[slot] && !ld_valid[slot] && !rev_valid[slot]
+        && !key_valid[slot] && !o_ctx_done[slot] && !o_ctx_free[slot])
+    else $error("wdw_seq: slot %0d acts before the record of its restore matched", slot);
+
+    a_restore_zero_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ctx_retire[slot] && given_r[slot] |-> retire_mask[slot] == given_mask_r[slot])
+    else $error("wdw_seq: slot %0d retired from a restore clears another bank set", slot);
+
+    a_restore_load_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load[slot] |-> given_r[slot] && load_regs.job.seg_mask == given_mask_r[slot])
+    else $error("wdw_seq: restored context of slot %0d takes a shape it was not given", slot);
   end
 
   a_no_start_while_scrubbing :

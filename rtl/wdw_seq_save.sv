@@ -15,30 +15,38 @@ module wdw_seq_save
     output logic              o_save_word_last,
     output logic [DATA_W-1:0] o_save_word,
 
-    // load of a saved context into a free slot
-    input  logic              i_load_valid,
-    output logic              o_load_ready,
-    input  logic [SLOT_W-1:0] i_load_slot,
-    input  logic [ GEN_W-1:0] i_load_gen,
-    input  logic [DATA_W-1:0] i_load_word,
+    // load of a saved context into the slots of a restore
+    input  logic                                  i_load_valid,
+    output logic                                  o_load_ready,
+    input  logic       [   SLOT_W-1:0]            i_load_slot,
+    input  logic       [    GEN_W-1:0]            i_load_gen,
+    input  logic       [   DATA_W-1:0]            i_load_word,
+    input  logic                                  i_restore_valid,
+    input  spill_sec_t [          1:0]            i_restore_sec,
+    input  logic       [          1:0][GEN_W-1:0] i_restore_gen,
+    input  logic                                  i_restore_done_valid,
+    input  logic                                  i_restore_done_ok,
+    input  job_t                                  i_restore_job,
+    input  logic       [NUM_SLOTS-1:0]            i_retire,
 
     // contexts
-    input  logic        [    NUM_SLOTS-1:0]       i_parked,
-    input  logic        [    NUM_SLOTS-1:0]       i_free,
-    input  ctx_regs_t   [    NUM_SLOTS-1:0]       i_regs,
-    input  bits_regs_t  [    NUM_SLOTS-1:0]       i_buffer_regs,
-    input  ctx_parked_t [    NUM_SLOTS-1:0]       i_parked_op,
-    output logic        [    NUM_SLOTS-1:0]       o_save_rd_en,
-    output logic        [BUFFER_ADDR_W-1:0]       o_save_rd_addr,
-    input  logic        [    NUM_SLOTS-1:0][63:0] i_save_rd_data,
-    output logic        [    NUM_SLOTS-1:0]       o_load,
-    output ctx_regs_t                             o_load_regs,
-    output bits_regs_t                            o_load_buffer_regs,
-    output ctx_parked_t                           o_load_parked_op,
-    output logic        [    NUM_SLOTS-1:0]       o_load_wr_en,
-    output logic        [BUFFER_ADDR_W-1:0]       o_load_wr_addr,
-    output logic        [             63:0]       o_load_wr_data,
-    output logic        [    NUM_SLOTS-1:0]       o_loading
+    input  logic        [    NUM_SLOTS-1:0]               i_parked,
+    input  logic        [    NUM_SLOTS-1:0]               i_free,
+    input  ctx_regs_t   [    NUM_SLOTS-1:0]               i_regs,
+    input  bits_regs_t  [    NUM_SLOTS-1:0]               i_buffer_regs,
+    input  ctx_parked_t [    NUM_SLOTS-1:0]               i_parked_op,
+    output logic        [    NUM_SLOTS-1:0]               o_save_rd_en,
+    output logic        [BUFFER_ADDR_W-1:0]               o_save_rd_addr,
+    input  logic        [    NUM_SLOTS-1:0][        63:0] i_save_rd_data,
+    output logic        [    NUM_SLOTS-1:0]               o_load,
+    output ctx_regs_t                                     o_load_regs,
+    output bits_regs_t                                    o_load_buffer_regs,
+    output ctx_parked_t                                   o_load_parked_op,
+    output logic        [    NUM_SLOTS-1:0]               o_load_wr_en,
+    output logic        [BUFFER_ADDR_W-1:0]               o_load_wr_addr,
+    output logic        [             63:0]               o_load_wr_data,
+    output logic        [    NUM_SLOTS-1:0]               o_loading,
+    output logic        [    NUM_SLOTS-1:0][NUM_SEGS-1:0] o_restore_mask
 );
 
   localparam logic [CTX_INDEX_W-1:0] LAST_WORD = CTX_INDEX_W'(CTX_WORDS - 1);
@@ -207,67 +215,91 @@ module wdw_seq_save
   assign o_save_word_last  = out_last_r;
   assign o_save_word       = out_r;
 
-  // load: three header words are staged, the fourth loads the context, then the buffer entries
-  // are written two a word
-  logic                                load_busy_r;
-  logic              [     SLOT_W-1:0] load_slot_r;
-  logic              [      GEN_W-1:0] load_gen_r;
-  logic              [CTX_INDEX_W-1:0] load_index_r;
-  logic                                load_low_r;
-  // the old generation and the reserved bits are dropped at the load
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_word_job_t                       load_job_r;
-  ctx_word_program_t                   load_program_r;
-  ctx_word_bits_t                      load_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ctx_word_addr_t                      load_addr_r;
-  logic              [           63:0] load_low_data_r;
+  // Restore. The header words of each section are staged, and they reach the context only once
+  // the tag of the whole record has matched, because until then they are unauthenticated
+  // plaintext. The job's identity comes from the record table and its slot, generation and
+  // bank set from the restore request. Buffer entries go straight into the slot's own buffer,
+  // which nothing reads before the load.
+  localparam int unsigned SECTIONS = 2;
 
-  logic                                load_take;
-  logic              [     SLOT_W-1:0] load_slot;
-  logic              [      GEN_W-1:0] load_gen;
-  logic              [      SEG_W-1:0] old_lead;
-  logic              [      SEG_W-1:0] new_lead;
-  logic              [   NUM_SEGS-1:0] shape;
+  logic              [   SECTIONS-1:0]               section_r;
+  logic              [   SECTIONS-1:0][  SLOT_W-1:0] section_slot_r;
+  logic              [   SECTIONS-1:0]               staged_r;
+  logic              [   SECTIONS-1:0]               commit_r;
+  logic              [   SECTIONS-1:0][  SLOT_W-1:0] commit_slot_r;
+  logic              [  NUM_SLOTS-1:0]               waiting_r;
+  logic              [  NUM_SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
+  logic              [  NUM_SLOTS-1:0][   GEN_W-1:0] given_gen_r;
+  // the saved slot, generation, mask and reserved bits are dropped at the load, and of the
+  // record table's job only the identity is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t                                              ident_r;
+  ctx_word_job_t                                     unload_job;
+  ctx_word_program_t                                 unload_program;
+  ctx_word_bits_t                                    unload_bits;
+  ctx_word_job_t     [   SECTIONS-1:0]               stage_job_r;
+  ctx_word_program_t [   SECTIONS-1:0]               stage_program_r;
+  ctx_word_bits_t    [   SECTIONS-1:0]               stage_bits_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_word_addr_t    [   SECTIONS-1:0]               stage_addr_r;
+
+  logic                                              load_busy_r;
+  logic                                              load_section_r;
+  logic              [     SLOT_W-1:0]               load_slot_r;
+  logic              [CTX_INDEX_W-1:0]               load_index_r;
+  logic                                              load_low_r;
+  logic              [           63:0]               load_low_data_r;
+
+  logic                                              load_take;
+  logic                                              load_section;
+  logic                                              restore_match;
+  logic                                              restore_fail;
+  logic                                              unload;
+  logic                                              unload_section;
+  logic              [     SLOT_W-1:0]               unload_slot;
+  logic              [  NUM_SLOTS-1:0]               section_hit;
 
   assign o_load_ready = i_rst_n && !load_low_r;
   assign load_take = i_load_valid && o_load_ready;
-  assign load_slot = load_busy_r ? load_slot_r : i_load_slot;
-  assign load_gen = load_busy_r ? load_gen_r : i_load_gen;
-  assign load_bits = i_load_word;
+  assign load_section = load_busy_r ? load_section_r
+                                    : section_r[1] && i_load_slot == section_slot_r[1];
+  assign restore_match = i_restore_done_valid && i_restore_done_ok;
+  assign restore_fail = i_restore_done_valid && !i_restore_done_ok;
 
-  // The job is re-based to its new slot: the slot and generation come with the load, and the
-  // segment mask keeps its shape from the new lead segment.
-  assign old_lead = load_job_r.slot[SLOT_W-1:1];
-  assign new_lead = load_slot[SLOT_W-1:1];
-  assign shape = load_job_r.seg_mask >> old_lead;
+  // matched sections load one a cycle, the first in the cycle after the answer
+  assign unload = commit_r != '0;
+  assign unload_section = !commit_r[0];
+  assign unload_slot = commit_slot_r[unload_section];
+  assign unload_job = stage_job_r[unload_section];
+  assign unload_program = stage_program_r[unload_section];
+  assign unload_bits = stage_bits_r[unload_section];
 
   always_comb begin
     o_load_regs                = '0;
-    o_load_regs.job.slot       = load_slot;
-    o_load_regs.job.gen        = load_gen;
-    o_load_regs.job.seg_mask   = shape << new_lead;
-    o_load_regs.job.cls        = load_job_r.cls;
-    o_load_regs.job.op         = load_job_r.op;
-    o_load_regs.job.queue      = load_job_r.job_queue;
-    o_load_regs.job.tenant     = load_job_r.tenant;
-    o_load_regs.job.rid        = load_job_r.rid;
-    o_load_regs.job.flags      = load_job_r.flags;
-    o_load_regs.job.key_handle = load_job_r.key_handle;
-    o_load_regs.job.exp_bits   = load_job_r.exp_bits;
-    o_load_regs.job.in_addr    = load_addr_r.in_addr;
-    o_load_regs.job.out_addr   = load_addr_r.out_addr;
-    o_load_regs.job.sys        = load_job_r.sys;
-    o_load_regs.status         = load_job_r.status;
-    o_load_regs.flow           = load_program_r.flow;
-    o_load_regs.bitreg         = load_bits.bitreg;
-    o_load_buffer_regs         = load_bits.buffer;
-    o_load_parked_op           = load_program_r.parked;
+    o_load_regs.job.slot       = unload_slot;
+    o_load_regs.job.gen        = given_gen_r[unload_slot];
+    o_load_regs.job.seg_mask   = given_mask_r[unload_slot];
+    o_load_regs.job.cls        = ident_r.cls;
+    o_load_regs.job.op         = ident_r.op;
+    o_load_regs.job.queue      = ident_r.queue;
+    o_load_regs.job.tenant     = ident_r.tenant;
+    o_load_regs.job.flags      = ident_r.flags;
+    o_load_regs.job.rid        = unload_job.rid;
+    o_load_regs.job.key_handle = unload_job.key_handle;
+    o_load_regs.job.exp_bits   = unload_job.exp_bits;
+    o_load_regs.job.in_addr    = stage_addr_r[unload_section].in_addr;
+    o_load_regs.job.out_addr   = stage_addr_r[unload_section].out_addr;
+    o_load_regs.job.sys        = unload_job.sys;
+    o_load_regs.status         = unload_job.status;
+    o_load_regs.flow           = unload_program.flow;
+    o_load_regs.bitreg         = unload_bits.bitreg;
+    o_load_buffer_regs         = unload_bits.buffer;
+    o_load_parked_op           = unload_program.parked;
   end
 
   always_comb begin
     o_load = '0;
-    if (load_take && load_busy_r && load_index_r == BITS_WORD) o_load[load_slot_r] = 1'b1;
+    if (unload) o_load[unload_slot] = 1'b1;
   end
 
   // a buffer word writes its high entry as it is taken and its low entry in the next cycle
@@ -282,16 +314,67 @@ module wdw_seq_save
     end
   end
 
+  // sections of the restore under way
+  always_comb begin
+    section_hit = '0;
+    for (int section = 0; section < SECTIONS; section++) begin
+      if (i_restore_valid && i_restore_sec[section].seg_mask != '0) begin
+        section_hit[i_restore_sec[section].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      section_r      <= '0;
+      section_slot_r <= '0;
+      commit_r       <= '0;
+      commit_slot_r  <= '0;
+      ident_r        <= '0;
+      waiting_r      <= '0;
+      given_mask_r   <= '0;
+      given_gen_r    <= '0;
+    end else begin
+      if (unload) commit_r[unload_section] <= 1'b0;
+
+      if (i_restore_done_valid) begin
+        section_r     <= '0;
+        commit_slot_r <= section_slot_r;
+        if (restore_match) begin
+          commit_r <= section_r;
+          ident_r  <= i_restore_job;
+        end
+      end
+
+      if (i_restore_valid) begin
+        for (int section = 0; section < SECTIONS; section++) begin
+          section_r[section]      <= i_restore_sec[section].seg_mask != '0;
+          section_slot_r[section] <= i_restore_sec[section].slot;
+        end
+      end
+
+      // a slot given to a restore waits until its context is loaded or it retires
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (o_load[slot] || i_retire[slot]) waiting_r[slot] <= 1'b0;
+        if (section_hit[slot]) waiting_r[slot] <= 1'b1;
+      end
+      for (int section = 0; section < SECTIONS; section++) begin
+        if (i_restore_valid && i_restore_sec[section].seg_mask != '0) begin
+          given_mask_r[i_restore_sec[section].slot] <= i_restore_sec[section].seg_mask;
+          given_gen_r[i_restore_sec[section].slot]  <= i_restore_gen[section];
+        end
+      end
+    end
+  end
+
+  // context words
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_busy_r     <= 1'b0;
+      load_section_r  <= 1'b0;
       load_slot_r     <= '0;
-      load_gen_r      <= '0;
       load_index_r    <= '0;
       load_low_r      <= 1'b0;
-      load_job_r      <= '0;
-      load_addr_r     <= '0;
-      load_program_r  <= '0;
       load_low_data_r <= '0;
     end else begin
       if (load_low_r) begin
@@ -301,15 +384,9 @@ module wdw_seq_save
       end
 
       if (load_take) begin
-        load_busy_r <= 1'b1;
-        load_slot_r <= load_slot;
-        load_gen_r  <= load_gen;
-        case (load_busy_r ? load_index_r : '0)
-          CTX_INDEX_W'(0): load_job_r <= i_load_word;
-          CTX_INDEX_W'(1): load_addr_r <= i_load_word;
-          CTX_INDEX_W'(2): load_program_r <= i_load_word;
-          default: ;
-        endcase
+        load_busy_r    <= 1'b1;
+        load_section_r <= load_section;
+        load_slot_r    <= load_busy_r ? load_slot_r : i_load_slot;
         if (load_busy_r && load_index_r > BITS_WORD) begin
           load_low_r      <= 1'b1;
           load_low_data_r <= i_load_word[63:0];
@@ -320,9 +397,47 @@ module wdw_seq_save
     end
   end
 
+  // Staged words are cleared once loaded and at a failed tag, so a record that fails leaves
+  // none of its plaintext in the staging registers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_r        <= '0;
+      stage_job_r     <= '0;
+      stage_addr_r    <= '0;
+      stage_program_r <= '0;
+      stage_bits_r    <= '0;
+    end else begin
+      if (load_take) begin
+        case (load_busy_r ? load_index_r : '0)
+          CTX_INDEX_W'(0): stage_job_r[load_section] <= i_load_word;
+          CTX_INDEX_W'(1): stage_addr_r[load_section] <= i_load_word;
+          CTX_INDEX_W'(2): stage_program_r[load_section] <= i_load_word;
+          BITS_WORD: begin
+            stage_bits_r[load_section] <= i_load_word;
+            staged_r[load_section]     <= 1'b1;
+          end
+          default:         ;
+        endcase
+      end
+
+      for (int section = 0; section < SECTIONS; section++) begin
+        if (restore_fail || (unload && unload_section == section[0])) begin
+          staged_r[section]        <= 1'b0;
+          stage_job_r[section]     <= '0;
+          stage_addr_r[section]    <= '0;
+          stage_program_r[section] <= '0;
+          stage_bits_r[section]    <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_loading = waiting_r;
+
   always_comb begin
-    o_loading = '0;
-    if (load_busy_r) o_loading[load_slot_r] = 1'b1;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      o_restore_mask[slot] = waiting_r[slot] ? given_mask_r[slot] : '0;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -334,35 +449,74 @@ module wdw_seq_save
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_busy_r |-> i_parked[save_slot_r])
   else $error("wdw_seq_save: slot %0d left its parked state during its save", save_slot_r);
 
-  a_load_free :
+  a_load_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_take && !load_busy_r |-> i_free[i_load_slot])
-  else $error("wdw_seq_save: context loaded into slot %0d, which is not free", i_load_slot);
+      load_take && !load_busy_r |-> waiting_r[i_load_slot] && !i_free[i_load_slot]
+      && ((section_r[0] && i_load_slot == section_slot_r[0])
+          || (section_r[1] && i_load_slot == section_slot_r[1])))
+  else
+    $error(
+        "wdw_seq_save: context load into slot %0d, which the restore was not given", i_load_slot
+    );
 
   a_load_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_take && load_busy_r |-> i_load_slot == load_slot_r && i_load_gen == load_gen_r)
+      load_take |-> i_load_gen == given_gen_r[i_load_slot]
+      && (!load_busy_r || i_load_slot == load_slot_r))
   else $error("wdw_seq_save: load changed slot before its last word");
 
-  a_load_not_saved :
+  a_stage_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_busy_r && save_busy_r |-> load_slot_r != save_slot_r)
-  else $error("wdw_seq_save: one slot saved and loaded at once");
+      load_take && !load_busy_r |-> commit_r == '0 && !staged_r[load_section])
+  else $error("wdw_seq_save: section staged over one that is not yet loaded");
 
-  // the saved job keeps its shape, and the half of a split sign is named by its pair
+  // nothing of a record reaches a context before the tag of the whole record has matched
+  a_load_after_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load != '0) |-> $past(
+      restore_match
+  ) || $past(
+      restore_match, 2
+  ))
+  else $error("wdw_seq_save: context loaded before the tag of its record matched");
+
+  a_match_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_match |-> staged_r == section_r && !load_busy_r)
+  else $error("wdw_seq_save: tag matched before every section of the record was staged");
+
+  a_fail_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_fail |=> staged_r == '0 && commit_r == '0 && stage_job_r == '0
+      && stage_addr_r == '0 && stage_program_r == '0 && stage_bits_r == '0)
+  else $error("wdw_seq_save: a record that failed its tag left staged words");
+
+  a_retire_after_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_retire & ((section_r[0] ? (NUM_SLOTS'(1) << section_slot_r[0]) : '0)
+                   | (section_r[1] ? (NUM_SLOTS'(1) << section_slot_r[1]) : '0))) == '0)
+  else $error("wdw_seq_save: slot retired during its restore");
+
+  // A record that matched was saved by this job, so its own words agree with the record table
+  // and, re-based to the new lead segment, with the bank set of the restore.
+  logic [SEG_W-1:0] saved_lead;
+  logic [SEG_W-1:0] given_lead;
+
+  assign saved_lead = unload_job.slot[SLOT_W-1:1];
+  assign given_lead = unload_slot[SLOT_W-1:1];
+
   a_load_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load != '0) |-> $countones(
-      shape << new_lead
-  ) == $countones(
-      load_job_r.seg_mask
-  ) && (load_job_r.seg_mask == (shape << old_lead)))
-  else $error("wdw_seq_save: context loaded into a slot of another shape");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unload |-> ((unload_job.seg_mask >> saved_lead) << given_lead) == given_mask_r[unload_slot]
+      && unload_job.cls == ident_r.cls && unload_job.op == ident_r.op
+      && unload_job.job_queue == ident_r.queue && unload_job.tenant == ident_r.tenant
+      && unload_job.flags == ident_r.flags)
+  else $error("wdw_seq_save: matched record disagrees with its record table or restore");
 
   a_load_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_load != '0) && (load_job_r.op == OP_RSA_SIGN
-       || (load_job_r.op == OP_KEY_SETUP && key_type_e'(load_job_r.flags[7:4]) == KT_RSA_CRT))
-      |-> load_slot_r[SLOT_W-1] == load_job_r.slot[SLOT_W-1])
+      unload && (ident_r.op == OP_RSA_SIGN
+       || (ident_r.op == OP_KEY_SETUP && key_type_e'(ident_r.flags[7:4]) == KT_RSA_CRT))
+      |-> unload_slot[SLOT_W-1] == unload_job.slot[SLOT_W-1])
   else $error("wdw_seq_save: half of a split RSA_CRT job loaded into the other pair");
 
   a_save_word_stable :

@@ -27,6 +27,7 @@ module wdw_spill
     output spill_done_t                       o_spill_done,
     output logic                              o_restore_done_valid,
     output restore_done_t                     o_restore_done,
+    output job_t                              o_restore_job,
     input  logic                              i_record_release_valid,
     input  logic          [SPILL_RECORD_W-1:0] i_record_release,
 
@@ -249,6 +250,7 @@ module wdw_spill
       .o_spill_done        (o_spill_done),
       .o_restore_done_valid(o_restore_done_valid),
       .o_restore_done      (o_restore_done),
+      .o_restore_job       (o_restore_job),
       .o_open_valid        (open_valid),
       .o_open_record       (open_record),
       .o_open_job          (open_job),

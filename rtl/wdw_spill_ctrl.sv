@@ -20,6 +20,7 @@ module wdw_spill_ctrl
     output spill_done_t   o_spill_done,
     output logic          o_restore_done_valid,
     output restore_done_t o_restore_done,
+    output job_t          o_restore_job,
 
     // record table
     output logic                         o_open_valid,
@@ -305,9 +306,21 @@ module wdw_spill_ctrl
   logic restore_end;
   status_e restore_status;
 
-  assign spill_end       = state_r == CT_END && !restore_r;
-  assign restore_end     = state_r == CT_END && restore_r;
-  assign restore_status  = i_read_error ? ST_DMA_READ : mismatch_r ? ST_CONTEXT_INVALID : ST_OK;
+  assign spill_end      = state_r == CT_END && !restore_r;
+  assign restore_end    = state_r == CT_END && restore_r;
+  assign restore_status = i_read_error ? ST_DMA_READ : mismatch_r ? ST_CONTEXT_INVALID : ST_OK;
+
+  // identity of the restored job as the record table holds it, in the class its contexts run in
+  job_t restore_job;
+
+  always_comb begin
+    restore_job        = '0;
+    restore_job.cls    = layout_r.cls;
+    restore_job.op     = decode_opcode(aad_r[39:32]);
+    restore_job.queue  = aad_r[8+:QUEUE_W];
+    restore_job.tenant = aad_r[16+:TENANT_W];
+    restore_job.flags  = aad_r[47:40];
+  end
 
   assign o_held_valid    = spill_end && !wr_err_r;
   assign o_abandon_valid = spill_end && wr_err_r;
@@ -322,11 +335,13 @@ module wdw_spill_ctrl
       o_spill_done         <= '0;
       o_restore_done_valid <= 1'b0;
       o_restore_done       <= '0;
+      o_restore_job        <= '0;
     end else begin
       o_spill_done_valid   <= spill_end;
       o_spill_done         <= '{job: job_r, record: record_r, ok: !wr_err_r};
       o_restore_done_valid <= restore_end;
       o_restore_done       <= '{job: job_r, record: record_r, status: restore_status};
+      o_restore_job        <= restore_end ? restore_job : '0;
     end
   end
 

@@ -138,6 +138,7 @@ module wdw_top
   spill_done_t                              spill_done;
   logic                                     restore_done_valid;
   restore_done_t                            restore_done;
+  job_t                                     restore_job;
   logic                                     record_release_valid;
   logic         [SPILL_RECORD_W-1:0]        record_release;
   logic                                     spill_wr_req_valid;
@@ -771,6 +772,12 @@ module wdw_top
       .i_load_slot      (load_slot),
       .i_load_gen       (load_gen),
       .i_load_word      (load_word),
+      .i_restore_valid     (restore_req_valid && restore_req_ready),
+      .i_restore_sec       (restore_req.sec),
+      .i_restore_gen       (restore_req.gen),
+      .i_restore_done_valid(restore_done_valid),
+      .i_restore_done_ok   (restore_done.status == ST_OK),
+      .i_restore_job       (restore_job),
       .i_spill_valid    (spill_xfer_valid),
       .o_spill_ready    (spill_xfer_ready),
       .i_spill          (spill_xfer)
@@ -922,6 +929,7 @@ module wdw_top
       .o_spill_done        (spill_done),
       .o_restore_done_valid(restore_done_valid),
       .o_restore_done      (restore_done),
+      .o_restore_job       (restore_job),
       .i_record_release_valid(record_release_valid),
       .i_record_release    (record_release),
       .i_scrubbing         (scrubbing),

@@ -517,7 +517,7 @@ const Layout kXfer{2, 2, 4, 1, 4, 11, 2, 64, 2};
 enum { X_OP, X_SEG, X_MASK, X_BANK, X_LANE, X_ADDR, X_HALF, X_DATA, X_SRC };
 
 enum Op { OP_MODEXP = 1, OP_RSA_PUB = 2, OP_RSA_SIGN = 3, OP_ECDSA_SIGN = 4, OP_ECDSA_VERIFY = 5, OP_ECDH = 6, OP_X25519 = 7, OP_KEY_SETUP = 8, OP_SYS_SETUP = 10 };
-enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12 };
+enum Status { ST_OK = 0, ST_UNSUPPORTED = 2, ST_RANGE = 6, ST_POINT_INVALID = 7, ST_SIG_INVALID = 8, ST_RESULT_ZERO = 9, ST_ABORTED = 12, ST_CONTEXT_INVALID = 13 };
 enum Comp { KC_N = 0, KC_E = 1, KC_P = 2, KC_Q = 3, KC_DQ = 5, KC_QINV = 6, KC_D = 7 };
 enum Vec { KV_QINV = 4, KV_BLIND_A = 5, KV_BLIND_B = 6 };
 const int KT_RSA_CRT = 3;
@@ -688,6 +688,9 @@ struct Job {
   int bank_vars = 0;
   const Job* wait_for = nullptr;
   std::vector<Packed> saved;
+  // a restore whose record fails its tag, loaded from words rewritten by tamper first
+  bool restore_fails = false;
+  std::function<void(std::vector<Packed>&)> tamper;
 };
 
 int seg_mask_of(const Job& job) {
@@ -707,6 +710,7 @@ struct Bench {
   uint64_t slice_start[4] = {0, 0, 0, 0};
   std::map<int, int> zero_count[4][2];
   int zero_total[4][2] = {};
+  uint64_t zero_first[4][2] = {};  // cycle of the first zeroize word since zero_total was cleared
   uint64_t seen_fwd = 0, seen_keys = 0, seen_rev = 0;
   // context save and load port, driven as the spill unit would
   uint32_t hold = 0;
@@ -715,6 +719,10 @@ struct Bench {
   std::deque<Packed> load_words;
   int load_slot = 0, load_gen = 0;
   bool load_offered = false;
+  // restore request and its answer, each a pulse of one cycle
+  bool restore_request = false, restore_answer = false, restore_ok = false;
+  int restore_mask = 0;
+  Packed restore_job = Packed(kJob.total);
   bool reset_due = false;
   // spill transfer client, checked in order on each segment bus
   struct SpillItem {
@@ -781,6 +789,8 @@ void Bench::reset() {
   save_request = false;
   load_words.clear();
   load_offered = false;
+  restore_request = false;
+  restore_answer = false;
   reset_due = false;
   top->i_ctx_hold = 0;
   top->i_save_valid = 0;
@@ -790,6 +800,12 @@ void Bench::reset() {
   top->i_load_slot = 0;
   top->i_load_gen = 0;
   for (int index = 0; index < 4; index++) top->i_load_word[index] = 0;
+  top->i_restore_valid = 0;
+  top->i_restore_sec = 0;
+  top->i_restore_gen = 0;
+  top->i_restore_done_valid = 0;
+  top->i_restore_done_ok = 0;
+  store(Packed(kJob.total), top->i_restore_job);
   for (int cycle = 0; cycle < 8; cycle++) {
     top->i_clk = 0;
     top->eval();
@@ -962,14 +978,46 @@ void Bench::tick() {
           hold |= 1u << to;
           load_slot = to;
           load_gen = job->gen;
-          for (const Packed& word : job->saved) load_words.push_back(word);
-          job->spill_phase = 5;
+          restore_request = true;
+          restore_mask = seg_mask_of(*job);
+          job->spill_phase = 14;
         }
         break;
+      case 14: {
+        // the words follow the request, as the record's first block leaves the cipher
+        std::vector<Packed> words = job->saved;
+        if (job->tamper) job->tamper(words);
+        for (const Packed& word : words) load_words.push_back(word);
+        job->spill_phase = 5;
+        break;
+      }
       case 5:
         if (load_words.empty() && !((top->o_ctx_free >> to) & 1)) {
           job->spill_cycle = g_cycle;
           job->spill_phase = 6;
+        }
+        break;
+      case 6:
+        // the tag is compared once the bank words have arrived, and a failed restore retires
+        if (g_cycle >= job->spill_cycle + 4) {
+          restore_answer = true;
+          restore_ok = !job->restore_fails;
+          restore_job = Packed(kJob.total);
+          kJob.put(restore_job, J_CLS, job->cls);
+          kJob.put(restore_job, J_OP, job->op);
+          kJob.put(restore_job, J_FLAGS, job->flags);
+          job->spill_phase = job->restore_fails ? 8 : 7;
+        }
+        break;
+      case 8:
+        if (g_cycle >= job->spill_cycle + 8) {
+          retire |= 1u << to;
+          hold &= ~(1u << to);
+          job->state = 3;
+          job->status = ST_CONTEXT_INVALID;
+          job->spill_phase = 0;
+          job->move_to = -1;
+          g_slots[to] = SlotState();
         }
         break;
       default:
@@ -1010,6 +1058,14 @@ void Bench::tick() {
   top->i_load_slot = load_slot;
   top->i_load_gen = load_gen;
   if (!load_words.empty()) store(load_words.front(), top->i_load_word);
+  top->i_restore_valid = restore_request;
+  top->i_restore_sec = restore_request ? (load_slot << 4) | restore_mask : 0;
+  top->i_restore_gen = restore_request ? load_gen : 0;
+  top->i_restore_done_valid = restore_answer;
+  top->i_restore_done_ok = restore_answer && restore_ok;
+  store(restore_answer ? restore_job : Packed(kJob.total), top->i_restore_job);
+  restore_request = false;
+  restore_answer = false;
 
   top->i_ctx_retire = retire;
   uint32_t stop = 0;
@@ -1173,7 +1229,7 @@ void Bench::tick() {
           zero_max_gap = std::max(zero_max_gap, g_cycle - zero_last[seg][bank]);
         zero_last[seg][bank] = g_cycle;
         zero_count[seg][bank][int(kXfer.get(seg_xfer, X_ADDR, base))]++;
-        zero_total[seg][bank]++;
+        if (zero_total[seg][bank]++ == 0) zero_first[seg][bank] = g_cycle;
       } else if (src == 0) {
         seen_fwd++;
       } else if (src == 1) {
@@ -2610,6 +2666,67 @@ int main(int argc, char** argv) {
     }
   }
   report("context save and load", before);
+
+  // Failed restores. A P-256 ECDH parked in slot 0 is restored into slot 3 (bank 1 of segment 1)
+  // from a record that fails its tag, while a P-384 ECDH runs in slot 5 (bank 1 of segment 2).
+  // In the first record, word 0 names a C2048 job on all four segments. In the second, every
+  // word is random, as a replayed or exchanged record decrypts. Slot 3 must take no job, its
+  // retirement must clear bank 1 of segment 1 and nothing else, and the P-384 job must end with
+  // its result.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y, d384 = bn(), x384, y384;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    BN_rand_range(d384.get(), g_p384.n.get());
+    random_point(g_p384, x384, y384);
+    struct Case {
+      const char* name;
+      std::function<void(std::vector<Packed>&)> tamper;
+    };
+    const Case cases[] = {
+        {"record naming a C2048 job on four segments",
+         [](std::vector<Packed>& words) {
+           words[0].put(7, 4, 0xf);
+           words[0].put(11, 3, 4);
+         }},
+        {"replayed record",
+         [](std::vector<Packed>& words) {
+           for (Packed& word : words)
+             for (uint32_t& part : word.words) part = uint32_t(g_rng());
+         }}};
+    for (const Case& item : cases) {
+      std::string name = std::string("P-256 ECDH restored from a ") + item.name;
+      Job* job = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_CONTEXT_INVALID, name);
+      Job* beside = ecdh_job(g_p384, d384.get(), x384.get(), y384.get(), false, ST_OK,
+                             "P-384 ECDH beside the " + std::string(item.name));
+      job->slot = 0;
+      job->move_to = 3;
+      job->park_after_ops = 900;
+      job->restore_fails = true;
+      job->tamper = item.tamper;
+      beside->slot = 5;
+      bench.jobs = {job, beside};
+      for (int seg = 0; seg < 4; seg++)
+        for (int bank = 0; bank < 2; bank++) {
+          bench.zero_count[seg][bank].clear();
+          bench.zero_total[seg][bank] = 0;
+        }
+      bench.run(8000000);
+      check_job(*beside);
+      if (job->state != 3 || job->status != ST_CONTEXT_INVALID) {
+        error(name + ": the failed restore never retired");
+        continue;
+      }
+      if (bench.zero_count[1][1].size() != 256)
+        error(name + ": bank 1 of segment 1 not cleared after the failed restore");
+      if (bench.zero_total[0][1] != 0 || bench.zero_total[3][1] != 0)
+        error(name + ": bank 1 of segment 0 or 3 cleared, which the restore was not given");
+      if (bench.zero_total[2][1] != 0 && bench.zero_first[2][1] < beside->done_cycle)
+        error(name + ": bank 1 of segment 2 cleared while the P-384 job held it");
+    }
+  }
+  report("failed restores", before);
 
   // Spill transfers. A P-256 ECDH parked in slot 0 has its 122 variables read from every lane of
   // its bank while the bank of slot 1 is zeroized after the job there retires, and written into

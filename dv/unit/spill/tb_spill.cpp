@@ -247,6 +247,11 @@ struct Done {
   bool valid = false;
   int job = 0, record = 0, value = 0;
 };
+// job fields of a restore's answer, taken from the record table (job_t)
+struct Identity {
+  int cls = -1, op = -1, queue = -1, tenant = -1, flags = -1;
+};
+Identity restore_identity;
 Done spill_done, restore_done;
 bool spill_req_taken = false, restore_req_taken = false;
 std::vector<std::pair<int, int>> events;  // kind, queue
@@ -496,6 +501,11 @@ void sample_and_step() {
     restore_done.job = int(get(top->o_restore_done, 11, 4));
     restore_done.record = int(get(top->o_restore_done, 8, 3));
     restore_done.value = int(get(top->o_restore_done, 0, 8));
+    restore_identity.cls = int(get(top->o_restore_job, 194, 3));
+    restore_identity.op = int(get(top->o_restore_job, 190, 4));
+    restore_identity.queue = int(get(top->o_restore_job, 184, 6));
+    restore_identity.tenant = int(get(top->o_restore_job, 176, 8));
+    restore_identity.flags = int(get(top->o_restore_job, 152, 8));
   }
   if (top->o_event_valid) events.push_back({int(get(top->o_event, 6, 2)), int(get(top->o_event, 0, 6))});
   if (key_ready_cycle == 0 && get(top->o_spill_status, 10, 1)) key_ready_cycle = cycle;
@@ -795,6 +805,13 @@ RestoreResult restore(const Job& job, int record, const int gen[2], uint64_t sto
   result.status = restore_done.value;
   if (!result.done) fail("restore did not end");
   if (restore_done.job != job.job || restore_done.record != record) fail("restore done for another job or record");
+  // the sequencer takes the job's identity from this answer, never from the record's plaintext
+  const Identity& got = restore_identity;
+  if (got.cls != job.sec_cls() || got.op != job.op || got.queue != job.queue || got.tenant != job.tenant ||
+      got.flags != job.flags)
+    fail("restore answer names class " + std::to_string(got.cls) + ", operation " + std::to_string(got.op) +
+         ", queue " + std::to_string(got.queue) + ", tenant " + std::to_string(got.tenant) + ", flags " +
+         std::to_string(got.flags) + ", not those of the record table");
   return result;
 }
 
