@@ -1854,8 +1854,8 @@ Context save and load
 A context spill writes a job out of its slot and restores it later, in the
 same slot or in another slot of the same shape. The sequencer reads a parked
 context out as 36 words of 128 bits and loads such words into the slot of a
-restore, so that the job resumes at the instruction where it was parked. The bank words go
-separately over the transfer buses.
+restore, so that the job resumes at the instruction where it was parked. The
+bank words go separately over the transfer buses.
 
 A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
 ``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
@@ -2044,8 +2044,8 @@ Two failed restores move a P-256 ECDH parked in slot 0 to slot 3 beside a
 P-384 ECDH in slot 5, one from a record whose job word names a C2048 job on
 four segments and one from random words, as a replayed or exchanged record
 decrypts. In both, slot 3 takes no job, its retirement zeroizes bank 1 of
-segment 1 and no other bank of a segment the restore was not given, and the
-P-384 job ends with its result.
+segment 1 and neither bank 1 of segments 0 and 3 nor the bank of the P-384
+job, and the P-384 job ends with its result.
 A third case spills the bank words of a parked P-256 ECDH from slot 0 to
 slot 2 through the spill client, 122 words in each of 16 lanes each way.
 Its reads meet the zeroize of slot 1 on segment 0, and its writes meet the
