@@ -1050,23 +1050,23 @@ any claim. A running one drains as at a swap and is counted in
 of its contexts rises in the same cycle. Jobs that are not running are held
 from the cycle after the decision.
 
-The decision also reserves a record for each decided job. The n-th decided
-slot, counted from slot 0, takes the n-th record of ``i_record_free``. The
-record number of each slot and a mask of the reserved records are flops set
-at the decision, and the mask drives ``o_record_reserved``. A record stays
-reserved until the spill done of its job or until the job drops its spill,
-and wdw_spill holds it in its own table from the cycle after it takes the
-request. wdw_csr reads IN_USE as the OR of both, so a decided spill is in use
-from the cycle after the decision until its record is freed. No decision is
-made while a job of the last one waits, so the decision test never meets a
-reserved record. Admission prefers sets that a spill could empty only while a
-record is free and not reserved.
+The decision also reserves the lowest free records of ``i_record_free``, one
+for each decided job, in a mask of flops that drives ``o_record_reserved``.
+A request takes the lowest reserved record. A spill done gives up that
+record and a job that drops its spill gives up the highest one, so the mask
+always holds one record for each decided job whose spill has not been
+answered. wdw_spill holds a record in its own table from the cycle after it
+takes the request, and wdw_csr reads IN_USE as the OR of both, so a decided
+spill is in use from the cycle after the decision until its record is freed.
+No decision is made while a job of the last one waits, so the decision test
+never meets a reserved record. Admission prefers sets that a spill could
+empty only while a record is free and not reserved.
 
 One spill is requested at a time, and the next job is picked only when the
 answer of the last one has come. The pick is the lowest slot whose contexts
 all show ``i_ctx_parked``. The unit reads the tenant and descriptor flags of
 the job from the descriptor store, where a context start and a key command go
-first, and offers ``o_spill_req`` with the job's reserved record three cycles
+first, and offers ``o_spill_req`` with the lowest reserved record three cycles
 after the pick, if nothing else used the read port. A job whose context
 finishes, fails or is stopped before its request is offered drops its hold
 and its reserved record, and carries on as if no spill had been decided. From
@@ -1136,10 +1136,10 @@ way, that hold and run never meet, and every completion status.
 ``a_number_held``, ``a_spill_banks_owned`` and ``a_restore_banks_owned`` (the
 banks a transfer names are those of the held slot record of its job, which
 no other record covers) run in every case, and so do ``a_reserved_decided``,
-``a_reserved_free``, ``a_reserved_requested`` and ``a_decided_held`` (every
-decided spill holds a record of its own until its answer or until the job
-drops it, and the record stays free in the table until the request). The
-model also takes
+``a_reserved_free``, ``a_reserved_requested`` and ``a_decided_held`` (as many records are
+reserved as jobs are decided and unanswered, a reserved record stays free in
+the table until its request, and a request names the lowest reserved
+record). The model also takes
 IN_USE as its own records together with ``o_record_reserved`` and fails a
 spill request whose record is not reserved.
 

@@ -187,38 +187,28 @@ module wdw_sched_spill
   assign decide = i_swap_now && i_spill_enable && i_spill_key_ready && !i_spill_write_error
       && spill_r == '0 && in_set != '0 && (in_set & ~spillable) == '0 && records_enough;
 
-  // The decision reserves a record for each of its jobs, the n-th free one for the n-th decided
-  // slot, so that IN_USE counts the spill before its request and the idle check of the spill
-  // registers cannot pass while it waits for its contexts to park.
-  logic [SPILL_RECORDS-1:0] reserve_mask;
-  logic [SLOTS-1:0][SPILL_RECORD_W-1:0] reserve_record;
-  logic [SLOTS-1:0][SPILL_RECORD_W-1:0] spill_record_r;
+  // The decision reserves the lowest free records, one for each of its jobs, so that IN_USE counts
+  // a spill before its request and the idle check of the spill registers cannot pass while the
+  // job waits to park. A request takes the lowest reserved record.
   logic [SPILL_RECORDS-1:0] reserved_r;
+  logic [SPILL_RECORDS-1:0] reserved_low;
+  logic [SPILL_RECORD_W-1:0] reserved_first;
+  logic [SPILL_RECORDS-1:0] reserve_pool;
+  logic [SPILL_RECORD_W:0] reserve_count;
+  logic [SPILL_RECORDS-1:0] reserved_nxt;
+
+  assign reserved_low = reserved_r & (~reserved_r + SPILL_RECORDS'(1));
 
   always_comb begin
-    logic [SPILL_RECORD_W:0] free_rank[SPILL_RECORDS];
-    logic [SPILL_RECORD_W:0] slot_rank[SLOTS];
-    logic [SPILL_RECORD_W:0] free_count;
-    logic [SPILL_RECORD_W:0] slot_count;
-    free_count = '0;
+    logic [SPILL_RECORD_W:0] below;
+    reserved_first = '0;
+    for (int r = SPILL_RECORDS - 1; r >= 0; r--) begin
+      if (reserved_r[r]) reserved_first = SPILL_RECORD_W'(r);
+    end
+    below = '0;
     for (int r = 0; r < SPILL_RECORDS; r++) begin
-      free_rank[r] = free_count;
-      free_count += (SPILL_RECORD_W + 1)'(i_record_free[r]);
-    end
-    slot_count = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_rank[s] = slot_count;
-      slot_count += (SPILL_RECORD_W + 1)'(in_set[s]);
-    end
-    for (int r = 0; r < SPILL_RECORDS; r++) begin
-      reserve_mask[r] = i_record_free[r] && free_rank[r] < slot_count;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      reserve_record[s] = '0;
-      for (int r = 0; r < SPILL_RECORDS; r++) begin
-        if (i_record_free[r] && free_rank[r] == slot_rank[s])
-          reserve_record[s] = SPILL_RECORD_W'(r);
-      end
+      reserved_nxt[r] = reserve_pool[r] && below < reserve_count;
+      below += (SPILL_RECORD_W + 1)'(reserve_pool[r]);
     end
   end
 
@@ -306,7 +296,7 @@ module wdw_sched_spill
         end
         SEND_TAKE: begin
           spill_req_r.job            <= i_job_number[send_slot_r];
-          spill_req_r.record         <= spill_record_r[send_slot_r];
+          spill_req_r.record         <= reserved_first;
           spill_req_r.split          <= i_split[send_slot_r];
           spill_req_r.sec            <= job_sections(
               send_slot_r, i_job[send_slot_r].seg_mask, i_split[send_slot_r]
@@ -586,22 +576,23 @@ module wdw_sched_spill
     end
   end
 
-  // A reservation ends with the spill's answer, by which time the record table holds the record
-  // as written or abandoned, or with the cancel of its job.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      spill_record_r <= '0;
-      reserved_r     <= '0;
+  // A dropped spill gives up the highest reserved record and an answered one the lowest, which
+  // is the record of its request.
+  always_comb begin
+    logic [SLOTS-1:0] remaining;
+    remaining = spill_r & ~cancel & ~(spill_done ? sent : '0);
+    if (decide) begin
+      reserve_pool  = i_record_free;
+      reserve_count = (SPILL_RECORD_W + 1)'($countones(in_set));
     end else begin
-      if (decide) begin
-        spill_record_r <= reserve_record;
-        reserved_r     <= reserve_mask;
-      end
-      if (spill_done) reserved_r[spill_record_r[send_slot_r]] <= 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (cancel[s]) reserved_r[spill_record_r[s]] <= 1'b0;
-      end
+      reserve_pool  = reserved_r & ~(spill_done ? reserved_low : '0);
+      reserve_count = (SPILL_RECORD_W + 1)'($countones(remaining));
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reserved_r <= '0;
+    else reserved_r <= reserved_nxt;
   end
 
   assign o_record_reserved = reserved_r;
@@ -693,22 +684,17 @@ module wdw_sched_spill
       i_spill_done_valid |-> send_state_r == SEND_WAIT && i_spill_done.job == spill_req_r.job)
   else $error("wdw_sched_spill: spill done for a job not being spilled");
 
-  // every decided spill holds its own record until its answer or cancel
-  logic [SPILL_RECORDS-1:0] reserved_check;
+  // every decided spill holds a record of its own until its answer or cancel
   logic [SPILL_RECORDS-1:0] in_flight;
 
   always_comb begin
-    reserved_check = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (spill_r[s]) reserved_check[spill_record_r[s]] = 1'b1;
-    end
     in_flight = '0;
     if (offering) in_flight[spill_req_r.record] = 1'b1;
   end
 
   a_reserved_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reserved_r == reserved_check && $countones(reserved_r) == $countones(spill_r))
+      $countones(reserved_r) == $countones(spill_r))
   else $error("wdw_sched_spill: reserved records %b differ from the decided spills", reserved_r);
 
   a_reserved_free :
@@ -717,9 +703,8 @@ module wdw_sched_spill
   else $error("wdw_sched_spill: a reserved record is no longer free before its request");
 
   a_reserved_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_spill_req_valid |-> reserved_r[o_spill_req.record])
-  else $error("wdw_sched_spill: spill request for a record it did not reserve");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offering |-> in_flight == reserved_low)
+  else $error("wdw_sched_spill: spill request for a record other than the lowest reserved");
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_decided_checks
     a_decided_held :
