@@ -825,31 +825,36 @@ The scheduler is synthesized on its own by make synth-sched. The first
 column is the unit of commit c519f84, with every head summary and the
 configuration of all queues as ports, the second the unit with narrowed
 ports (commit 10b2432), the third the unit with context spill (commit
-78014c0), and the fourth the unit with the spill-aware reservation as
-described here (commit e28cc5c).
+78014c0), the fourth the unit with the spill-aware reservation (commit
+e28cc5c), and the fifth the unit with the record reservation of a spill
+decision as described here (commit c5d6e5e).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 15 15 15 15 16
 
    * - make synth-sched
      - c519f84
      - 10b2432
      - 78014c0
      - e28cc5c
+     - c5d6e5e
    * - ports (bits)
      - 16,123
      - 1,404
      - 1,560
      - 1,560
+     - 1,568
    * - cells
      - 57,467
      - 55,574
      - 62,614
      - 62,446
+     - 62,569
    * - RAM macros
      - 16
      - 16
+     - 17
      - 17
      - 17
    * - cell area
@@ -857,11 +862,13 @@ described here (commit e28cc5c).
      - 10,553 um2
      - 11,613 um2
      - 11,575 um2
+     - 11,641 um2
    * - worst setup slack at 320 MHz
      - +571 ps
      - +964 ps
      - +252 ps
      - +96 ps
+     - +165 ps
 
 On commit e28cc5c the worst setup path runs from the input i_record_free
 through the record count of the spill decision and the swap choice into the
