@@ -1808,3 +1808,100 @@ the known-issues list with its case.
      - FAIL
      - 765,280
      - the same job was spilled first after the reset with another plaintext
+
+Gate-level replay
+-----------------
+
+The synthesized netlist of each laid-out unit runs a top-level test at gate
+level. The top-level testbench is built once more with
+``dv/common/wdw_gate_record.sv`` bound to the lane, the ring segment, the
+scheduler and the DMA unit (``dv/unit/<unit>/gate/record.sv``). One instance
+of each writes its inputs and outputs as sampled at every rising clock edge:
+lane 0, ring segment 0, the scheduler and the DMA unit.
+``dv/common/gate_record.sh`` makes this build and runs ``modexp_basic`` with
+seed 1. The test boots from reset without a boot snapshot, so the recording
+begins where the netlist does. The build is not part of ``make test``.
+
+``dv/unit/<unit>/gate/tb_replay.v`` applies the recorded inputs to the
+unit's netlist in Icarus, with the ASAP7 cell models and the macro models of
+``dv/common/macros``, starting from X. The inputs of a cycle are applied at
+the falling edge, and the outputs are compared 100 ps before the next rising
+edge in every cycle from the first one after reset. The checker is
+``dv/common/gate_replay.v``, and its rules are:
+
+- A known output bit must equal the recording.
+- An unknown bit fails on a valid, ready or state output, and on a payload
+  while its valid is high. Other unknown bits are counted.
+- The replay fails when no cycle is compared or when no cycle carries a
+  transfer.
+
+``syn/gate.sh`` runs the replay after the reset check, so ``make gate-<unit>``
+and ``make pnr-<unit>`` run both. It makes the recording again when the
+recording is older than the RTL or the testbench sources.
+
+The netlists simulate at about 80 (scheduler) to 2,000 (ring segment) cycles
+per CPU second, so the lane, the scheduler and the DMA unit replay the first
+140,000 cycles of the test. That window holds the scrub, the boot table load,
+the system-key jobs and the first MODEXP jobs, whose output and completion
+writes reach the DMA unit from cycle 138,823. The ring segment replays the
+whole test. ``GATE_CYCLES`` sets another window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - A cycle with a transfer
+   * - lane
+     - ``o_xfer_rsp_valid`` or a value injected on the ring
+   * - ring segment
+     - a valid value at the ring exit or in the broadcast to lane 0, or ``o_xfer_rsp_valid``
+   * - scheduler
+     - ``o_admit_valid``, ``o_job_start_valid`` or ``o_cpl_valid``
+   * - DMA unit
+     - a read return (``o_rd_valid``) or a write response (``o_wr_rsp_valid``)
+
+The replays below ran on the synthesized netlists (``make synth-<unit>``,
+``1_2_yosys.v``) of the RTL of commit 79a2d7a, with the benches of 97c1c74.
+The routed netlists were not replayed. The two spill cipher blocks keep their
+known-answer benches and have no replay, because ``modexp_basic`` makes no
+spill and the first spill of the spill tests comes long after a window that
+Icarus can run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Window (cycles)
+     - Compared
+     - With a transfer
+     - Unknown payload bits, summed over cycles
+     - Result
+   * - lane
+     - 42,803
+     - 140,000
+     - 139,992
+     - 143
+     - 503,210
+     - passed
+   * - ring segment
+     - 5,288
+     - 166,711
+     - 166,703
+     - 28,647
+     - 0
+     - passed
+   * - scheduler
+     - 62,633
+     - 140,000
+     - 139,992
+     - 10
+     - 32,027,866
+     - passed
+   * - DMA unit
+     - 33,964
+     - 140,000
+     - 139,992
+     - 67,095
+     - 95,010,744
+     - passed
