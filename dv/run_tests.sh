@@ -178,16 +178,16 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
   done
   # make starts the ready goals in the listed order, so the unit testbenches come before the
   # top-level runs and none is left for the end. They wait for the builds, which would
-  # otherwise start behind them.
+  # otherwise start behind them. A unit that runs another unit's script (sched_fairness runs
+  # the sched one) is listed first and does not wait for that unit, because make queues a goal
+  # whose prerequisite is still running behind every goal that is ready. The other unit then
+  # takes the objects of their common build from ccache.
   if [ -n "$units" ]; then
-    for dir in "$units"/*/; do
+    shared=$(grep -l '\.\./[a-z_0-9]*/run\.sh' "$units"/*/run.sh 2>/dev/null | xargs -r -n 1 dirname)
+    for dir in $shared $(ls -d "$units"/*/ | sed 's:/$::' | grep -vxF -e "${shared:-/}"); do
       [ -f "$dir/run.sh" ] || continue
       name=$(basename "$dir")
       echo "$out/unit/$name.result: | $(for build in $needed; do printf '%s ' "$out/$build/wdw_sim"; done)"
-      # a unit that runs another unit's script starts after it, to find its objects in ccache
-      for other in $(grep -o '\.\./[a-z_0-9]*/run\.sh' "$dir/run.sh" | cut -d/ -f2 | sort -u); do
-        if [ -d "$units/$other" ]; then echo "$out/unit/$name.result: | $out/unit/$other.result"; fi
-      done
       echo "	bash $out/unit.sh $out $dir"
       echo "all: $out/unit/$name.result"
     done
