@@ -1383,9 +1383,9 @@ or a check fails, and ``dv/run_suite.sh`` reports it as ``unit/<unit>`` in
 ``make test``. ``dv/unit/sched_fairness`` runs each of its eight seeds in a
 process of its own and reports them as ``unit/sched_fairness/seed1`` to
 ``unit/sched_fairness/seed8``. An entry of ``dv/tests/known_issues.txt``
-quotes the part of the FAIL line that it excuses, so any other failure of the
-same test, case or proof fails the run, and a proof is excused only while its
-verdict is UNKNOWN.
+quotes the parts of the FAIL line that it excuses, among them every assertion
+that stops the run, so any other failure of the same test, case or proof fails
+the run, and a proof is excused only while its verdict is UNKNOWN.
 
 wdw_spill_gcm unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

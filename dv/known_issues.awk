@@ -1,6 +1,6 @@
 # usage: awk [-v check=1] -f dv/known_issues.awk dv/tests/known_issues.txt VERDICTS
 
-# entries of tests, with the quoted part of the FAIL line each excuses
+# entries of tests, each with the quoted parts of the FAIL line it excuses
 FILENAME == ARGV[1] {
   if ($0 ~ /^[ \t]*(#|$)/ || $1 ~ /:/) next
   rest = substr($0, index($0, $1) + length($1))
@@ -9,14 +9,21 @@ FILENAME == ARGV[1] {
     if (check) printf "FAIL %s: known-issues line %d quotes no failure\n", $1, FNR
     next
   }
-  close_quote = index(substr(rest, 2), "\"")
   entries++
   entry_name[entries] = $1
-  entry_match[entries] = substr(rest, 2, close_quote - 1)
+  quotes = ""
+  while (match(rest, /^"[^"]+"[ \t]*/)) {
+    part = substr(rest, 2, RLENGTH - 1)
+    sub(/"[ \t]*$/, "", part)
+    quotes = quotes (quotes == "" ? "" : SUBSEP) part
+    rest = substr(rest, RLENGTH + 1)
+  }
+  entry_quotes[entries] = quotes
   next
 }
 
-# a FAIL line becomes KNOWN where an entry of its name, with or without the build, quotes a part of it
+# A FAIL line becomes KNOWN where an entry of its name, with or without the build, quotes parts
+# that are all in the line, and every assertion that stopped the run is named in one of them.
 $1 == "FAIL" {
   text = substr($0, index($0, $2) + length($2))
   name = $2
@@ -24,13 +31,29 @@ $1 == "FAIL" {
   bare = name
   sub(/^(full|reduced)\//, "", bare)
 
-  # two assertions that failed at once are never the one failure an entry names
-  if (gsub(/%Error: /, "&", text) > 1) { print; next }
-  for (i = 1; i <= entries; i++)
-    if ((entry_name[i] == name || entry_name[i] == bare) && index(text, entry_match[i])) {
+  stops = split(text, stop, /%Error: /)
+  for (i = 1; i <= entries; i++) {
+    if (entry_name[i] != name && entry_name[i] != bare) continue
+    count = split(entry_quotes[i], quote, SUBSEP)
+    known = 1
+    for (q = 1; q <= count; q++)
+      if (!index(text, quote[q])) known = 0
+    for (s = 2; s <= stops; s++) {
+      label = stop[s]
+      if (match(label, /Assertion failed in [^: ]+/)) {
+        label = substr(label, RSTART + 20, RLENGTH - 20)
+        sub(/.*\./, "", label)
+      }
+      named = 0
+      for (q = 1; q <= count; q++)
+        if (index(quote[q], label)) named = 1
+      if (!named) known = 0
+    }
+    if (known) {
       $0 = "KNOWN" substr($0, 5)
       break
     }
+  }
 }
 
 { print }
