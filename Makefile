@@ -39,6 +39,7 @@ test:
 # leaving one idle before it.
 ci:
 	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/formal/ci.txt
 	@$(MAKE) -s lint elab formal-ci >$(BUILD)/checks.log 2>&1 & checks=$$!; \
 	  status=0; $(MAKE) test || status=$$?; \
 	  wait $$checks || { cat $(BUILD)/checks.log; echo "FAIL make lint elab formal-ci"; status=1; }; \
