@@ -26,9 +26,9 @@ the drain of a program's last macro-instruction and the ring.
 Rows DR-24 to DR-28 come from the review of the encrypted context spill,
 which the interface document specifies. Its architecture was worked through
 the same way before any RTL, and each row names the test or run that must
-cover it. ``top_restore_rate`` (make test) and ``top_spill_across_expiries``,
-``top_fairness_spill`` and the record and error tests (make test-long, to
-keep CI within its time) were run on the RTL of f4872b1, where the spill unit
+cover it. ``top_restore_rate``, ``top_spill_across_expiries``, seed 1 of
+``top_fairness_spill`` and the record and error tests, all in make test,
+were run on the RTL of f4872b1, where the spill unit
 and the scheduler's spill decisions are wired into wdw_top, with seed 1,
 each alone from the boot snapshot of ``dv/run_tests.sh`` and built without
 the profile. The other tests of make test-long were run on the RTL of
