@@ -1042,7 +1042,15 @@ Encryption Standard) and with the GHASH value of test case 2 of The
 Galois/Counter Mode of Operation (GCM), and both synthesized netlists pass
 (RTL of 747d95d).
 
-.. list-table::
+This reset check moves no data. The lane, the ring segment, the scheduler and
+the DMA unit also replay ``modexp_basic`` into their netlists, with every
+output compared in every cycle (verification document, Gate-level replay).
+On the synthesized netlists of the RTL of 79a2d7a all four replays passed,
+over 140,000 cycles for the lane, the scheduler and the DMA unit and over the
+whole 166,711-cycle test for the ring segment. The routed netlists and the
+spill cipher blocks have not been replayed.
+
+.. list-table:: Reset check
    :header-rows: 1
 
    * - Netlist
