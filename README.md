@@ -75,7 +75,26 @@ This tree is not a release. Since release 1.0 it has gained:
   spill client, the DMA spill and restore clients and the operand-entry port
   of wdw_rev (interface specification, Context spill). With SPILL_CTRL.ENABLE
   clear the tests of release 1.0 pass. With it set, the fair share is not yet
-  shown at the top level, and the spill tests that fail are listed.
+  shown at the top level, and the spill tests that fail are listed,
+- a restore that loads a context only once the record's tag has matched,
+  with the job's identity and shape taken from the record table and the
+  restore request, and a failed restore that zeroizes exactly the bank set it
+  was given (`top_spill_tamper_swap`, `top_spill_tamper_swap_shapes`,
+  `top_spill_tamper_replay`),
+- a spill record reserved at the spill decision, so that SPILL_STATUS.IN_USE
+  and the idle check of the spill registers count a decided spill
+  (`top_spill_enable_clear`),
+- a job status fixed once the program issues the conversion of its output,
+  so that an abort after it has no effect (`top_abort_output_modexp`,
+  `top_abort_output_ecdsa`, `top_abort_output_rsa`),
+- boot load errors shown in BOOT_STATUS only from the cycle BUSY falls, so
+  that a START written on BOOT_ERROR starts a new load
+  (`boot_restart_dma_error`, `boot_restart_param_error`),
+- port hold budgets that meet at every unit boundary (an output minimum
+  delay of -50 ps against the 50 ps input minimum), with each corner timed in
+  a mode of its own with its own `io_clock` latency in every flow step,
+- a replay of `modexp_basic` into the netlists of the lane, the ring segment,
+  the scheduler and the DMA unit, with every output compared in every cycle.
 
 `make acceptance` and `make test-long` have not been run on this RTL.
 
@@ -124,13 +143,15 @@ builds, the full default and the build without the 4096 class and X25519.
 | `make mutant-proofs` | the proofs of surviving mutants that are equivalent (eqy, and SymbiYosys for mutant 35) | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
 | `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler, the DMA unit, one half of the spill AES pipeline and the spill GHASH multiplier, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment, scheduler and the two spill cipher blocks) | no |
+| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment, scheduler and the two spill cipher blocks), and for the lane, the ring segment, the scheduler and the DMA unit a replay of `modexp_basic` with every output compared | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
-when lint, elab, test or mutants fails, or a proof that the known-issues list
-does not name. `make test` ends with a line
-`N passed, N failed`, and a test named in the known-issues list reports as
-known and does not fail the run.
+when lint, elab, test, a proof or mutants fails. `make test` ends with a line
+`N passed, N failed`. A failure is reported as known and does not fail the
+run only where the known-issues list names the test and quotes the parts of
+its FAIL line that it excuses, so any other failure of that test fails the
+run, and a listed proof is excused only while it ends UNKNOWN. The bounded
+proof (`formal/bmc`, depth 30) runs in CI beside the four k-induction proofs.
 
 `make test` holds one run of every operation, size class, error and reset
 case, and every target measured in cycles. `make test-long` holds the repeats:
