@@ -606,7 +606,7 @@ themselves are in register files, described below.
    * - ``o_record_reserved[7:0]``
      - csr
      - records held for decided spills, from flops, part of SPILL_STATUS.IN_USE
-   * - ``o_ctx_hold``, ``i_ctx_parked``, ``i_ctx_quiet``
+   * - ``o_ctx_hold``, ``i_ctx_parked``, ``i_ctx_quiet``, ``i_ctx_last_taken``
      - seq
      - hold of the contexts of a job being spilled or restored, and the context state of the spill test
 
@@ -1033,8 +1033,8 @@ A job is spillable at a slice expiry when its slot is in ``SLOT_RUN`` and
 started, it is not a start-up setup, it has run since its admission or
 restore and has seen at least SPILL_HOLD expiries since then, its queue has
 D <= 0, it is neither stopped nor has a fixed status, ``i_ctx_done`` and
-``i_ctx_last`` are low, ``i_ctx_quiet`` is high (of both contexts of a split
-job), ``i_slot_busy`` and the blinding-pair write-back of its slots are low,
+``i_ctx_last`` are low, ``i_ctx_quiet`` is high and ``i_ctx_last_taken`` is
+low (of both contexts of a split job), ``i_slot_busy`` and the blinding-pair write-back of its slots are low,
 and it is not draining. A running job qualifies and leaves its segments. A
 draining one qualifies once it has drained.
 
@@ -1068,8 +1068,11 @@ all show ``i_ctx_parked``. The unit reads the tenant and descriptor flags of
 the job from the descriptor store, where a context start and a key command go
 first, and offers ``o_spill_req`` with the job's reserved record three cycles
 after the pick, if nothing else used the read port. A job whose context
-finishes, fails or is stopped before its request is offered drops its hold
-and its reserved record, and carries on as if no spill had been decided. From
+finishes, fails, is stopped or takes its last macro-instruction before its
+request is offered drops its hold and its reserved record, and carries on as
+if no spill had been decided. A running job can take its last
+macro-instruction in the cycle of the decision, and the drain then parks it,
+so this drop is what keeps such a job out of a record. From
 the request on, a stop of the job reaches its contexts only once the transfer
 has ended.
 
@@ -1914,16 +1917,19 @@ bank words go separately over the transfer buses.
 
 A slot is parked when its job is resident and unfinished (``o_ctx_free`` and
 ``o_ctx_done`` low), its run flag is low and ``o_ctx_drained`` is high, it is
-held by ``i_ctx_hold``, it is neither stopped nor failed, it has not executed
-finish, and it has no load, reverse-converter or key-store request
-outstanding. ``o_ctx_parked`` reports exactly this state. A held context takes
+held by ``i_ctx_hold``, it is neither stopped nor failed, it has neither
+taken its last macro-instruction nor executed finish, and it has no load,
+reverse-converter or key-store request outstanding. ``o_ctx_parked`` reports exactly this state. A held context takes
 no step of its program, not even a jump, a bit fetch or a request that needs
 no engine, so its registers stay as they were saved until the slot is
 cleared. ``i_ctx_hold`` must never be high together with ``i_ctx_run`` of the
 slot. ``o_ctx_quiet`` reports the same state without the hold, the run flag
 and the drain (resident, unfinished, neither failed nor ended, no load,
 reverse-converter or key-store request outstanding), so the scheduler can
-tell at a slice expiry whether a job could be spilled. A spill raises the hold with the run flag already low, waits for
+tell at a slice expiry whether a job could be spilled. ``o_ctx_last_taken``
+is high from the cycle after the context takes its last macro-instruction
+into the core's register until the slot is cleared, also while that
+instruction is parked in the core, when ``o_ctx_last`` is low. A spill raises the hold with the run flag already low, waits for
 ``o_ctx_parked``, saves the slot, reads its bank words and then clears the slot
 with ``i_ctx_retire`` while the hold is still high. A retirement of a held
 context need not wait for done, and it zeroizes the bank on every segment the
@@ -1968,6 +1974,9 @@ it. A save and a load may run at the same time on different slots.
    * - ``o_ctx_quiet[s]``
      - sched
      - slot s holds an unfinished job with nothing outstanding
+   * - ``o_ctx_last_taken[s]``
+     - sched
+     - context s has taken its last macro-instruction
    * - ``i_save_valid``, ``o_save_ready``, ``i_save_slot``
      - spill
      - save request for a parked slot

@@ -146,7 +146,8 @@ module wdw_sched
     // contexts held for a spill or restore
     output logic [SLOTS-1:0] o_ctx_hold,
     input  logic [SLOTS-1:0] i_ctx_parked,
-    input  logic [SLOTS-1:0] i_ctx_quiet
+    input  logic [SLOTS-1:0] i_ctx_quiet,
+    input  logic [SLOTS-1:0] i_ctx_last_taken
 );
 
   localparam logic [SLOT_BITS-1:0] PEER_SLOT_BIT = SLOT_BITS'(SLOTS / 2);
@@ -741,6 +742,7 @@ module wdw_sched
       .i_slot_busy           (slot_busy),
       .i_ctx_parked          (i_ctx_parked),
       .i_ctx_quiet           (i_ctx_quiet),
+      .i_ctx_last_taken      (i_ctx_last_taken),
       .i_run                 (swap_run),
       .i_drain               (drain),
       .i_swap_now            (swap_now),

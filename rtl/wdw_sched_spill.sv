@@ -39,6 +39,7 @@ module wdw_sched_spill
     input logic [ SLOTS-1:0] i_slot_busy,
     input logic [ SLOTS-1:0] i_ctx_parked,
     input logic [ SLOTS-1:0] i_ctx_quiet,
+    input logic [ SLOTS-1:0] i_ctx_last_taken,
     input logic [ SLOTS-1:0] i_run,
     input logic [ SLOTS-1:0] i_drain,
     input logic              i_swap_now,
@@ -158,6 +159,7 @@ module wdw_sched_spill
   logic [SLOTS-1:0] sent;
   logic [SLOTS-1:0] in_set;
   logic [SLOTS-1:0] spillable;
+  logic [SLOTS-1:0] last_taken;
   logic [SLOTS-1:0] busy;
   logic decide;
   logic records_enough;
@@ -175,8 +177,10 @@ module wdw_sched_spill
       logic quiet;
       peer = SLOT_BITS'(s) ^ PEER_SLOT_BIT;
       quiet = i_ctx_quiet[s] && (!i_split[s] || i_ctx_quiet[peer]);
+      last_taken[s] = i_ctx_last_taken[s] || (i_split[s] && i_ctx_last_taken[peer]);
       in_set[s] = i_state[s] != SLOT_FREE && (i_cells[s] & i_res_cells) != '0;
       spillable[s] = i_state[s] == SLOT_RUN && !i_job[s].sys && i_started[s] && ran_r[s] && quiet
+          && !last_taken[s]
           && expiries_r[s] >= i_spill_hold && !i_credit[s]
           && !i_stop[s] && !i_fixed[s] && !i_ctx_done[s] && !i_ctx_last[s] && !i_slot_busy[s]
           && !i_drain[s] && !busy[s];
@@ -242,6 +246,8 @@ module wdw_sched_spill
   end
 
   // parked contexts, both halves of a split job
+  // A running job can take its last macro-instruction in the cycle of the decision, and the drain
+  // then parks it. Such a job is never saved, so its spill is dropped and it runs again for it.
   logic [SLOTS-1:0] parked;
   logic [SLOTS-1:0] cancel;
 
@@ -252,7 +258,7 @@ module wdw_sched_spill
       parked[s] = i_ctx_parked[s] && (!i_split[s] || i_ctx_parked[peer]) && !i_run[s]
           && !i_drain[s];
       cancel[s] = spill_r[s] && !(offering && send_slot_r == SLOT_BITS'(s))
-          && (i_stop[s] || i_fixed[s] || i_ctx_done[s]);
+          && (i_stop[s] || i_fixed[s] || i_ctx_done[s] || last_taken[s]);
     end
   end
 
@@ -715,6 +721,11 @@ module wdw_sched_spill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (reserved_r & ~in_flight & ~i_record_free) == '0)
   else $error("wdw_sched_spill: a reserved record is no longer free before its request");
+
+  a_requested_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spill_req_valid |-> !last_taken[send_slot_r])
+  else $error("wdw_sched_spill: spill of slot %0d after its last macro-instruction", send_slot_r);
 
   a_reserved_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

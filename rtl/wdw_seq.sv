@@ -21,6 +21,7 @@ module wdw_seq
     output logic    [NUM_SLOTS-1:0] o_ctx_drained,
     output logic    [NUM_SLOTS-1:0] o_ctx_ready,
     output logic    [NUM_SLOTS-1:0] o_ctx_last,
+    output logic    [NUM_SLOTS-1:0] o_ctx_last_taken,
     output logic    [NUM_SLOTS-1:0] o_ctx_free,
 
     // forward converter
@@ -229,6 +230,7 @@ module wdw_seq
         .o_drained         (o_ctx_drained[BASE+:NUM_BANKS]),
         .o_ready           (o_ctx_ready[BASE+:NUM_BANKS]),
         .o_last            (o_ctx_last[BASE+:NUM_BANKS]),
+        .o_last_taken      (o_ctx_last_taken[BASE+:NUM_BANKS]),
         .o_seg_mask        (seg_mask[BASE+:NUM_BANKS]),
         .i_peer_done       (peer_done[BASE+:NUM_BANKS]),
         .o_ld_valid        (ld_valid[BASE+:NUM_BANKS]),

@@ -22,6 +22,7 @@ module wdw_seq_core
     output logic    [NUM_BANKS-1:0]               o_drained,
     output logic    [NUM_BANKS-1:0]               o_ready,
     output logic    [NUM_BANKS-1:0]               o_last,
+    output logic    [NUM_BANKS-1:0]               o_last_taken,
     output logic    [NUM_BANKS-1:0][NUM_SEGS-1:0] o_seg_mask,
     input  logic    [NUM_BANKS-1:0]               i_peer_done,
 
@@ -199,6 +200,8 @@ module wdw_seq_core
     assign o_drained[bank] = (state_r == ENG_IDLE) || (owner_r != bank[0]);
     assign parked[bank] = parked_r[bank] || (park && owner_r == bank[0]);
     assign engine_quiet[bank] = (o_drained[bank] || engine_empty) && !parked[bank];
+
+    assign o_last_taken[bank] = ctx_last[bank];
 
     // The last macro-instruction counts as in flight once the macro-instruction register holds
     // it and a drain starting now would issue it.

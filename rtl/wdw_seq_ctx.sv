@@ -760,8 +760,10 @@ module wdw_seq_ctx
   assign o_cls = job_r.cls;
 
   // a job that can be saved: held, drained and with nothing outstanding
-  assign o_parked = resident_r && !done_r && !ended_r && !failed_r && !i_stop && i_hold && !i_run
-      && i_drained && !outstanding;
+  // A context past its last macro-instruction is never saved, because a record holds only jobs
+  // that will run again for it.
+  assign o_parked = resident_r && !done_r && !ended_r && !failed_r && !last_r && !i_stop && i_hold
+      && !i_run && i_drained && !outstanding;
   assign o_quiet = resident_r && !done_r && !ended_r && !failed_r && !outstanding;
 
   always_comb begin

@@ -445,6 +445,11 @@ module wdw_seq_save
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_take |-> i_parked[i_save_slot])
   else $error("wdw_seq_save: slot %0d saved while it is not parked", i_save_slot);
 
+  a_save_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      save_take |-> !i_regs[i_save_slot].status.last && !i_regs[i_save_slot].status.failed)
+  else $error("wdw_seq_save: slot %0d saved after its last macro-instruction", i_save_slot);
+
   a_save_stays_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_busy_r |-> i_parked[save_slot_r])
   else $error("wdw_seq_save: slot %0d left its parked state during its save", save_slot_r);

@@ -226,6 +226,7 @@ module wdw_top
   logic [NUM_SLOTS-1:0] ctx_hold;
   logic [NUM_SLOTS-1:0] ctx_parked;
   logic [NUM_SLOTS-1:0] ctx_quiet;
+  logic [NUM_SLOTS-1:0] ctx_last_taken;
   logic                 save_valid;
   logic                 save_ready;
   logic [   SLOT_W-1:0] save_slot;
@@ -647,7 +648,8 @@ module wdw_top
       .o_record_reserved    (record_reserved),
       .o_ctx_hold           (ctx_hold),
       .i_ctx_parked         (ctx_parked),
-      .i_ctx_quiet          (ctx_quiet)
+      .i_ctx_quiet          (ctx_quiet),
+      .i_ctx_last_taken     (ctx_last_taken)
   );
 
   wdw_keys #(
@@ -724,6 +726,7 @@ module wdw_top
       .o_ctx_drained    (ctx_drained),
       .o_ctx_ready      (ctx_ready),
       .o_ctx_last       (ctx_last),
+      .o_ctx_last_taken (ctx_last_taken),
       .o_ctx_free       (ctx_free),
       .o_ld_valid       (ld_valid),
       .i_ld_ready       (ld_ready),

@@ -225,7 +225,8 @@ module wdw_sched_formal
       .o_record_release     (),
       .o_ctx_hold           (),
       .i_ctx_parked         ('0),
-      .i_ctx_quiet          ('0)
+      .i_ctx_quiet          ('0),
+      .i_ctx_last_taken     ('0)
   );
 
   // history for the protocol rules

@@ -687,6 +687,7 @@ struct Job {
   int spill_from = -1;
   uint64_t spill_cycle = 0;
   uint64_t reset_after_words = 0;  // reset once this many saved words are taken
+  bool spill_dropped = false;      // dropped as the scheduler does once the last is taken
   // bank words moved over the spill client: variables of the program per lane, read from the
   // parked slot once wait_for has retired, and written into the new slot before the load
   int bank_vars = 0;
@@ -937,6 +938,14 @@ void Bench::tick() {
     int from = job->spill_from, to = job->move_to;
     switch (job->spill_phase) {
       case 1:
+        if ((top->o_ctx_last_taken >> from) & 1) {
+          if ((top->o_ctx_parked >> from) & 1) error(job->name + ": parked after its last macro-instruction");
+          hold &= ~(1u << from);
+          job->spill_phase = 0;
+          job->move_to = -1;
+          job->spill_dropped = true;
+          break;
+        }
         if (((top->o_ctx_parked >> from) & 1) && running[from / 2] != from && !save_request) {
           save_request = true;
           save_slot = from;
@@ -2727,6 +2736,38 @@ int main(int argc, char** argv) {
     }
   }
   report("context save and load", before);
+
+  // Spill at the last macro-instruction. A P-256 ECDH is held for a spill once its engine has
+  // executed all but its last macro-instruction, and once it has executed them all. A context
+  // that has taken its last macro-instruction must never be saved, so the spill is dropped and
+  // the job ends with its result. A context saved before it has bit 83 of word 0 clear.
+  before = g_errors.size();
+  {
+    Bn d = bn(), x, y;
+    BN_rand_range(d.get(), g_p256.n.get());
+    random_point(g_p256, x, y);
+    Job* plain = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK, "P-256 ECDH whole");
+    plain->slot = 0;
+    bench.jobs = {plain};
+    bench.run(2000000);
+    check_job(*plain);
+    for (int left = 1; left >= 0; left--) {
+      Job* job = ecdh_job(g_p256, d.get(), x.get(), y.get(), false, ST_OK,
+                          "P-256 ECDH held for a spill with " + std::to_string(left) +
+                              " macro-instruction left");
+      job->slot = 0;
+      job->move_to = 3;
+      job->park_after_ops = uint64_t(plain->op_count - left);
+      bench.jobs = {job};
+      bench.run(2000000);
+      check_job(*job);
+      if (!job->saved.empty() && saved_field(job->saved[0], 83, 1))
+        error(job->name + ": saved after its last macro-instruction");
+      if (job->saved.empty() && !job->spill_dropped) error(job->name + ": neither saved nor dropped");
+      printf("  %s: %s\n", job->name.c_str(), job->spill_dropped ? "spill dropped" : "saved and loaded");
+    }
+  }
+  report("spill at the last macro-instruction", before);
 
   // Failed restores. A P-256 ECDH parked in slot 0 is restored into slot 3 (bank 1 of segment 1)
   // from a record that fails its tag, while a P-384 ECDH runs in slot 5 (bank 1 of segment 2).
