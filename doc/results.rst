@@ -620,7 +620,7 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - 7cf0eb9
 
 Every port has a maximum delay of a quarter period and a minimum delay of
-50 ps (inputs) or -20 ps (outputs), referenced to a virtual clock whose 250 ps
+50 ps (inputs) or -50 ps (outputs), referenced to a virtual clock whose 250 ps
 source latency stands for the insertion delay of the flops on the other side.
 The reset input is not timed before placement, because its net has no buffer
 tree until then.

@@ -1,9 +1,12 @@
 set clk_period 3125
 set tree_latency 250
 set input_max [expr {0.25 * $clk_period}]
-set input_min 50
 set output_max [expr {0.25 * $clk_period}]
-set output_min -20
+
+# A unit's outputs must hold their data at least as long after the io_clock edge as the inputs of
+# the units they drive assume, because neither side checks the other. Both minimum delays are
+# therefore taken from this one figure.
+set port_hold 50
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set_clock_latency $tree_latency [get_clocks core_clock]
@@ -54,11 +57,9 @@ set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
 set_input_delay -max $input_max -clock io_clock $inputs
-set_input_delay -min $input_min -clock io_clock $inputs
+set_input_delay -min $port_hold -clock io_clock $inputs
 set_output_delay -max $output_max -clock io_clock $outputs
-
-# a negative minimum output delay keeps 20 ps of hold margin for the capturing flop
-set_output_delay -min $output_min -clock io_clock $outputs
+set_output_delay -min [expr {-$port_hold}] -clock io_clock $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
