@@ -691,13 +691,22 @@ reading the reports of all four units in the same way.
 
 The port delays are referenced to the virtual clock ``io_clock``, whose
 source latency stands for the insertion delay of the capturing flops in the
-neighbouring units. ``syn/constraint.sdc`` gives it, per unit and corner, the
+neighbouring units. ``syn/io_latency.tcl`` gives it, per unit and corner, the
 mean clock arrival at the unit's own flops and macros in its routed layout,
-and 250 ps where a unit has not been measured. OpenSTA applies one set of
-constraints to both corners, so every flow step uses the slow-corner figure
-and ``syn/sta.tcl`` sets each corner's figure before it times that corner.
-``syn/sta.tcl`` also writes the minimum, mean and maximum clock arrival of
-each corner into the report, from which the figures are taken.
+and 250 ps where a unit has not been measured. Every input has a minimum
+delay of 50 ps and every output one of -50 ps, both set from ``port_hold``
+in ``syn/constraint.sdc``, so an output holds its data for as long as the
+inputs of the next unit assume.
+
+Every flow step times the slow and the fast corner in two modes of their own
+(``syn/corners.tcl``, which the flow loads as its layer parasitics file), so
+that clock tree synthesis and the repair of setup and hold after it and after
+global routing see each corner's own ``io_clock`` latency. ``syn/sta.tcl``
+times the routed layout in the same two modes with the extracted parasitics
+and writes the minimum, mean and maximum clock arrival of each corner into
+the report, from which the figures are taken. The flow's metrics report
+(``report_metrics``) is skipped, because it stops on the first command that
+needs a ``-scene`` argument once there are two modes.
 
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both

@@ -35,9 +35,17 @@ export ADDER_MAP_FILE :=
 
 # corners
 export CORNER = WC
-export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Every step times the slow (WC) and fast (BC) corner in modes of their own, so that each corner
+# has its own io_clock latency. CORNERS stays unset, because the corners of define_corners lose
+# their constraints once modes are made, and report_metrics is skipped, because it stops on the
+# first command that needs a -scene argument.
+override PLATFORM_TCL = $(WDW_ROOT)/syn/libraries.tcl
+export PLATFORM_TCL
+export LAYER_PARASITICS_FILE = $(WDW_ROOT)/syn/corners.tcl
+export SKIP_REPORT_METRICS = 1
 
 # memory macros behind rtl/mem
 WDW_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64

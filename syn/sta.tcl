@@ -3,23 +3,28 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(WDW_STAGE)
 set report_file $::env(REPORTS_DIR)/wdw_$stage.rpt
 
-# The SDC written by the flow holds only the slow corner's io_clock latency, so the source SDC is
-# read again for the figures of both corners.
+# syn/corners.tcl, run by load_design, gives each corner its own mode and io_clock latency
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
-  read_sdc $::env(SDC_FILE)
 
   # the reset net has no buffer tree until floorplan, so its paths are timed only after placement
   set reset [get_ports -quiet i_rst_n]
   if {[llength $reset] > 0} {
-    set_false_path -from $reset
+    foreach corner {WC BC} {
+      set_mode $corner
+      set_false_path -from $reset
+    }
+    set_mode WC
   }
   set slack_checks {{setup WC max}}
 } else {
+  set ::env(WDW_SPEF) $::env(RESULTS_DIR)/6_final.spef
   load_design 6_final.odb 6_final.sdc
-  read_sdc $::env(SDC_FILE)
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-  set_propagated_clock [all_clocks]
+  foreach corner {WC BC} {
+    set_mode $corner
+    set_propagated_clock [all_clocks]
+  }
+  set_mode WC
   set slack_checks {{setup WC max} {setup BC max} {hold WC min} {hold BC min}}
 }
 
@@ -52,15 +57,14 @@ puts $out [format "area_um2 %.1f" $area]
 foreach check $slack_checks {
   lassign $check kind corner min_max
   set name ${kind}_[string tolower $corner]
-  set_io_latency $corner
-  set slack [worst_slack -$min_max -corner $corner]
+  set slack [worst_slack -$min_max -scene $corner]
   if {$slack eq "" || [string is double -strict $slack] == 0 || abs($slack) > 1e20} {
     puts $out "$name unconstrained"
   } else {
     puts $out [format "%s %.1f" $name $slack]
   }
   if {$stage eq "final"} {
-    puts $out [format "%s_tns %.1f" $name [total_negative_slack -$min_max -corner $corner]]
+    puts $out [format "%s_tns %.1f" $name [total_negative_slack -$min_max -scene $corner]]
   }
 }
 
@@ -100,8 +104,7 @@ close $out
 # worst paths
 foreach check $slack_checks {
   lassign $check kind corner min_max
-  set_io_latency $corner
-  report_checks -path_delay $min_max -corner $corner -group_path_count 1 \
+  report_checks -path_delay $min_max -scenes $corner -group_path_count 1 \
     -format full_clock_expanded -fields {fanout cap slew} -digits 1 >> $report_file
 }
 
