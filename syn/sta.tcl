@@ -4,27 +4,24 @@ set stage $::env(WDW_STAGE)
 set report_file $::env(REPORTS_DIR)/wdw_$stage.rpt
 
 # syn/corners.tcl, run by load_design, gives each corner its own mode and io_clock latency
+set ::env(WDW_SDC) $::env(SDC_FILE)
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
 
   # the reset net has no buffer tree until floorplan, so its paths are timed only after placement
   set reset [get_ports -quiet i_rst_n]
   if {[llength $reset] > 0} {
-    foreach corner {WC BC} {
-      set_mode $corner
+    in_each_corner {
       set_false_path -from $reset
     }
-    set_mode WC
   }
   set slack_checks {{setup WC max}}
 } else {
   set ::env(WDW_SPEF) $::env(RESULTS_DIR)/6_final.spef
   load_design 6_final.odb 6_final.sdc
-  foreach corner {WC BC} {
-    set_mode $corner
+  in_each_corner {
     set_propagated_clock [all_clocks]
   }
-  set_mode WC
   set slack_checks {{setup WC max} {setup BC max} {hold WC min} {hold BC min}}
 }
 
