@@ -4,7 +4,7 @@
 # corner keeps the 250 ps estimate there.
 #   dma   slow corner 265.5 ps, fast corner 149.6 ps (make pnr-dma)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
-#   ring_seg  slow corner 150.7 ps, fast corner 82.7 ps (make pnr-ring_seg)
+#   ring_seg  slow corner 148.0 ps, fast corner 81.0 ps (make pnr-ring_seg)
 #   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
 set io_latency [dict create WC 250 BC 250]
 switch -- $::env(WDW_BLOCK) {
@@ -17,8 +17,8 @@ switch -- $::env(WDW_BLOCK) {
     dict set io_latency BC 160.8
   }
   ring_seg {
-    dict set io_latency WC 150.7
-    dict set io_latency BC 82.7
+    dict set io_latency WC 148.0
+    dict set io_latency BC 81.0
   }
   sched {
     dict set io_latency WC 335.9
