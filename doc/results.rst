@@ -702,11 +702,19 @@ Every flow step times the slow and the fast corner in two modes of their own
 (``syn/corners.tcl``, which the flow loads as its layer parasitics file), so
 that clock tree synthesis and the repair of setup and hold after it and after
 global routing see each corner's own ``io_clock`` latency. ``syn/sta.tcl``
-times the routed layout in the same two modes with the extracted parasitics
-and writes the minimum, mean and maximum clock arrival of each corner into
-the report, from which the figures are taken. The flow's metrics report
-(``report_metrics``) is skipped, because it stops on the first command that
-needs a ``-scene`` argument once there are two modes.
+reads ``syn/constraint.sdc`` into the same two modes, times the routed layout
+with the extracted parasitics and writes the minimum, mean and maximum clock
+arrival of each corner into the report, from which the figures are taken. The
+flow's metrics report (``report_metrics``) is skipped, because it stops on the
+first command that needs a ``-scene`` argument once there are two modes.
+
+The ring segment and the DMA unit were laid out again with these budgets and
+modes, and the lane and the scheduler were not. Their layouts below were
+made with an output minimum delay of -20 ps and with the slow corner's
+``io_clock`` latency in every flow step, so their hold figures do not show
+whether they meet the current budgets. The lane was left out for lack of
+time, because its detailed routing alone takes more than two hours, and the
+scheduler because its RTL has changed since its layout.
 
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both
@@ -898,48 +906,43 @@ has not been laid out.
      - 0
 
 A ring segment has about 2,750 ports and is placed at 12 % core utilization,
-so that its die edge holds its pins at the default pitch on M4 and M5. Its
-first layout was timed with the insertion delay of its tree after CTS
-(186.4 ps slow, 115.3 ps fast, estimated from placement). The routed tree
-reached its flops at a mean of 150.7 ps (slow) and 82.7 ps (fast), and these
-figures are in the SDC, with which the sign-off step was run again on the same
-routed layout.
+so that its die edge holds its pins at the default pitch on M4 and M5. It was
+laid out with the current port budgets and the two corner modes (``make
+pnr-ring_seg`` on 6e804c1). The flow steps of that commit timed the outputs
+without their 4 fF load, which the copy into the two modes dropped, so the
+sign-off step was run again on the same routed layout with the scripts of
+eeb6cb8. These read the source SDC into both modes and carry the segment's
+measured clock arrivals. Clock tree synthesis and the repair after global
+routing found no hold violation, so no hold buffer was placed. The whole run
+took 44 minutes on three cores beside other work, of which detailed routing
+took 33 minutes and peaked at 5.1 GB. The gate-level check passes on the
+routed netlist.
 
-.. list-table:: Ring segment after routing (``make pnr-ring_seg``, ``syn/report.py``, ring RTL of 73c1984)
+.. list-table:: Ring segment after routing (``make pnr-ring_seg`` on 6e804c1, sign-off step of eeb6cb8)
    :header-rows: 1
 
    * - Quantity
-     - With the tree after CTS
-     - With the routed tree arrivals
-   * - standard cells, with tap, tie, hold and buffer cells
-     - 9,158
-     - 9,158
-   * - cell area
-     - 998.6 um2
-     - 998.6 um2
-   * - utilization
-     - 17.5 %
-     - 17.5 %
+     - Value
+   * - standard cells, with tap, tie and buffer cells
+     - 6,969
+   * - cell area and utilization
+     - 841.4 um2 and 14.7 %
    * - worst setup slack, slow and fast corner
-     - +1,040.3 ps and +1,327.4 ps
-     - +1,040.3 ps and +1,327.4 ps
+     - +1,056.0 ps and +1,335.4 ps
    * - worst hold slack, slow and fast corner
-     - +96.9 ps and +33.7 ps
-     - +75.8 ps and +33.7 ps
+     - +69.6 ps and +11.4 ps
+   * - total negative setup and hold slack
+     - 0
    * - clock arrival at flops, slow corner (minimum, mean, maximum)
-     - 136.0, 150.7 and 170.1 ps
-     - the same layout
+     - 138.2, 148.0 and 158.3 ps
    * - clock arrival at flops, fast corner (minimum, mean, maximum)
-     - 71.3, 82.7 and 96.9 ps
-     - the same layout
+     - 73.3, 81.0 and 88.8 ps
    * - nets routed
-     - all
      - all
    * - DRC violations after detailed routing
      - 0
-     - 0
-
-The gate-level check passed on the routed netlist of the segment.
+   * - gate-level check of the routed netlist
+     - passed
 
 The scheduler of commit 10b2432 reads head summaries and queue registers by
 queue (1,404 ports), writes its register files only from flops inside the
