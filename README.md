@@ -170,10 +170,10 @@ details and the figures that no target states are in `doc/results.rst`.
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
 | scheduler synthesis | 62,446 cells, 17 RAM macros, +95.6 ps setup slack and 1,560 ports with context spill (e28cc5c), above the 60,000 cells that one layout can route on the build machine; 55,574 cells before spill | no target stated | `make synth-sched` |
-| layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11) | no negative slack | `make pnr-lane` |
+| layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11), with the former output minimum delay of -20 ps and not laid out again with the current one | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
-| layout of a ring segment | all nets routed, 0 DRC, setup +1,040.3 and +1,327.4 ps, hold +75.8 and +33.7 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed (73c1984) | no negative slack | `make pnr-ring_seg` |
-| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports); the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
+| layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
+| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports), with the former output minimum delay of -20 ps; the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | whole run: every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches, wdw_keys 100.0 % and 95.6 %, wdw_seq 99.1 % and 99.2 %; 363 of 1,134 covergroup bins hit and every other bin given its reason; every uncovered line has a reason (1e90c11, before context spill) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, eight of them in the spill unit; all 53 passed in `.ci/run` on ccd17b9 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
