@@ -62,7 +62,8 @@ bind wdw_sched wdw_gate_record #(
           i_restore_done_valid,
           i_restore_done,
           i_ctx_parked,
-          i_ctx_quiet
+          i_ctx_quiet,
+          i_ctx_last_taken
         }
     )),
     .OUT_W($bits(
@@ -168,7 +169,8 @@ bind wdw_sched wdw_gate_record #(
       i_restore_done_valid,
       i_restore_done,
       i_ctx_parked,
-      i_ctx_quiet
+      i_ctx_quiet,
+      i_ctx_last_taken
     }),
     .i_outputs({
       o_head_queue,

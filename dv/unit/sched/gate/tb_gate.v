@@ -180,7 +180,8 @@ module tb_gate;
       .o_record_reserved    (o_record_reserved),
       .o_ctx_hold           (o_ctx_hold),
       .i_ctx_parked         (8'd0),
-      .i_ctx_quiet          (8'd0)
+      .i_ctx_quiet          (8'd0),
+      .i_ctx_last_taken     (8'd0)
   );
 
   always #(PERIOD / 2) i_clk = ~i_clk;

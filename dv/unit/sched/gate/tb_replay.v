@@ -63,6 +63,7 @@ module tb_replay;
   wire [14:0] i_restore_done;
   wire [7:0] i_ctx_parked;
   wire [7:0] i_ctx_quiet;
+  wire [7:0] i_ctx_last_taken;
 
   wire [5:0] o_head_queue;
   wire o_admit_valid;
@@ -217,7 +218,8 @@ module tb_replay;
         i_restore_done_valid,
         i_restore_done,
         i_ctx_parked,
-        i_ctx_quiet
+        i_ctx_quiet,
+        i_ctx_last_taken
       }),
       .o_expected(expected),
       .i_outputs({
@@ -325,6 +327,7 @@ module tb_replay;
       .i_restore_done(i_restore_done),
       .i_ctx_parked(i_ctx_parked),
       .i_ctx_quiet(i_ctx_quiet),
+      .i_ctx_last_taken(i_ctx_last_taken),
       .o_head_queue(o_head_queue),
       .o_admit_valid(o_admit_valid),
       .o_admit_queue(o_admit_queue),
