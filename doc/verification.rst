@@ -291,6 +291,22 @@ test that relies on them fails when they report nothing.
        status and output of the model. On the RTL of 419f6b4 the job aborted
        67 cycles after its start (reduced build, seed 1) wrote no record
        (``weakness:isolation_stall``)
+   * - Abort around the conversion of the output
+     - ``top_abort_output_modexp``, ``top_abort_output_ecdsa``, ``top_abort_output_rsa``
+     - a C256 MODEXP on key 89 with an 8-bit exponent, a P-256 ECDSA_SIGN and
+       a C2048 RSA_SIGN, each alone at memory latency 10 and SLICE 4,096. A
+       reference run finds the first output AW (and for ECDSA that of r and
+       of s). Reruns from in-memory checkpoints find the latest abort that
+       leaves the output untouched, and CTRL.ABORT is then written in every
+       cycle of a 64-cycle window around it. Every run must end OK with the
+       model's output or ABORTED with the buffer untouched
+   * - Boot load restarted on its error
+     - ``boot_restart_dma_error``, ``boot_restart_param_error``
+     - a boot load of 280,048 bytes at memory latency 100 with one SLVERR
+       beat among the first 200, or with word 207 at 0x0200_000B. No error
+       bit may be read with BUSY. A START written as soon as STATUS.BOOT_ERROR
+       is seen must show BUSY alone, and the new load must reach READY with
+       DONE, after which a MODEXP on key 89 ends OK
    * - Take statuses of every operation and class
      - ``top_fault_states_completion_take``
      - before boot, one descriptor for each opcode (an unknown one included),
@@ -1707,6 +1723,14 @@ keeps the positive D that holds its reservation until the expiry. Loads in
 which each queue had several jobs in flight gave no spill at all, because
 the waiting head's own resident job drove its D to 0 first.
 
+The tamper and enable-clear tests use a denser load: C256 MODEXP jobs on
+system key 89 from 11 queues of different tenants, SLICE 256 and QUANTUM 256,
+so that late jobs force spills within a few hundred thousand cycles. A
+record is also checked for bank words that are all zero, which a bank
+cleared under a resident job would leave. A bit-buffer count above 64 is
+reported at the end of the test rather than at the tag store, so that a run
+reaches its later checks.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 40 36
@@ -1730,17 +1754,20 @@ the waiting head's own resident job drove its D to 0 first.
      - one ciphertext bit of the first stored record flipped: CONTEXT_INVALID for that job, INTEGRITY set and cleared by W1C, Q_RESTORE_FAILS, the other jobs OK
      - a flip placed in a chosen block
    * - ``top_spill_tamper_replay``
-     - with RECORDS 1, the first ciphertext of a job written back over a later spill of the same job into the same record
+     - with RECORDS 1 and four C256 MODEXP jobs on each of 11 queues at SLICE 256, the first ciphertext of a job written back over its second spill into the same record: that job ends CONTEXT_INVALID, every other result matches the model and every later record holds bank data
      - a replay under another record number
    * - ``top_spill_tamper_swap``
-     - the first two records held at once exchanged whole: both jobs end CONTEXT_INVALID
-     - records of different lengths
+     - two held C256 MODEXP records of jobs of different tenants exchanged whole: both jobs end CONTEXT_INVALID, every other result matches the model, and a record of another job is stored after the failed restores with bank data that is not all zero
+     - records of the other classes
+   * - ``top_spill_tamper_swap_shapes``
+     - the same with a C256 and a C1024 MODEXP record, so that each restore is given a bank set of another shape than its record names
+     - a C2048 record
    * - ``top_spill_abort``
      - CTRL.ABORT of the queue of the first spilled job as its tag is stored, and of the queue of the next spill request as it is taken: its jobs end ABORTED with their outputs untouched, the spilled record is not restored, IN_USE reaches 0
      - an abort that meets a restore, and the counters, which the test leaves unchecked
    * - ``top_spill_enable_clear``
-     - ENABLE cleared while two records are held, or one if the load holds no two at once within 200,000 cycles: no spill request later than 2,000 cycles after the write or after the answer of the spill before it (the jobs of one decision are requested one at a time, each after a drain), the held jobs are restored and complete OK, IN_USE reaches 0
-     - a clear between a spill decision and its request
+     - ENABLE cleared 24 cycles after every slice expiry that finds no record in use, IN_USE polled until it reads 0, SPILL_BASE moved to a second area and ENABLE kept clear for 2,000 cycles: no spill transfer in that time and none into a released area, and at least one clear meets a spill decided at its expiry
+     - a clear while records are held
    * - ``top_spill_reset``
      - reset while a record is held, with fixed memory timing: IN_USE, WRITE_ERROR and INTEGRITY read 0 after the scrub, a new key is drawn, and the first record of the same load after the reset holds the same plaintext under different ciphertext
      - WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore
