@@ -105,16 +105,16 @@ reason each. The main ones are:
   jobs per segment (`top_fairness` misses by 12.1 % on seed 1, and
   `top_fairness_small` misses too). With spill enabled, `dv/unit/sched_fairness`
   meets it on seeds 1 to 4 and 8 and misses on seeds 5, 6 and 7 by up to
-  7.0 %, and the top-level `top_fairness_spill` has not yet given a share.
-- Context spill: a record swapped for one of another shape stops the engine on
-  an assertion before its tag is checked (`top_spill_tamper_swap`), a
-  bit-buffer count above 64 is seen in stored records (`top_spill_records`),
-  the scheduler is at 62,446 cells against 60,000, and three scheduler proofs
-  are undecided with spill.
-- Layout is closed for the lane, the ring segment, the DMA unit and the
-  scheduler, each with its measured clock arrivals in the SDC, the DMA unit
-  and the scheduler on their RTL before context spill. The DMA unit's spill
-  clients, the scheduler's spill logic (62,446 cells, over the 60,000 one
+  7.0 %, and the top-level `top_fairness_spill` misses by 6.5 % on seed 1.
+- Context spill: the load of `top_spill_records` no longer spills a C256
+  MODEXP job, so that record kind is not shown. The scheduler is at 62,569
+  cells against 60,000, and three scheduler proofs are undecided (UNKNOWN)
+  with spill.
+- Layout: the ring segment is laid out with the current port budgets and
+  meets every check. The lane and the scheduler were laid out with the
+  former output minimum delay and their RTL before context spill for the
+  scheduler, the DMA unit's spill clients are being laid out with the current
+  budgets, and the scheduler's spill logic (62,569 cells, over the 60,000 one
   layout routes) and the spill cipher blocks have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
