@@ -66,11 +66,11 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler and the DMA unit, every net routed, no DRC violation, no negative slack at either corner
-     - the lane, the ring segment, the DMA unit and the scheduler meet every check at sign-off with their measured clock arrivals, the DMA unit on its RTL before the spill clients were added. The spill cipher blocks are not laid out, see `Layout`_
+     - the ring segment meets every check with the current port budgets. The lane, the DMA unit (on its RTL before the spill clients) and the scheduler met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
      - as stated
-     - met for the four units
+     - met for the ring segment, not shown for the other three
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
-     - e3f4534, 73c1984, 419f6b4, 1de2cb9
+     - 1e90c11, 6e804c1, 419f6b4, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -708,13 +708,16 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-The ring segment and the DMA unit were laid out again with these budgets and
-modes, and the lane and the scheduler were not. Their layouts below were
-made with an output minimum delay of -20 ps and with the slow corner's
-``io_clock`` latency in every flow step, so their hold figures do not show
-whether they meet the current budgets. The lane was left out for lack of
-time, because its detailed routing alone takes more than two hours, and the
-scheduler because its RTL has changed since its layout.
+Of the four units, only the ring segment has been laid out with these
+budgets and modes. The layouts of the lane, the DMA unit and the scheduler
+below were made with an output minimum delay of -20 ps and with the slow
+corner's ``io_clock`` latency in every flow step, so their hold figures do
+not show whether they meet the current budgets. A layout of the DMA unit of
+this tree, with its spill clients, was started on eeb6cb8 and had not
+finished detailed routing when these figures were recorded, and the lane,
+whose detailed routing alone takes more than two hours, was not started for
+lack of time. The scheduler was not laid out again because its
+RTL has changed since its layout.
 
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both
