@@ -111,11 +111,12 @@ reason each. The main ones are:
   cells against 60,000, and three scheduler proofs are undecided (UNKNOWN)
   with spill.
 - Layout: the ring segment is laid out with the current port budgets and
-  meets every check. The lane and the scheduler were laid out with the
-  former output minimum delay and their RTL before context spill for the
-  scheduler, the DMA unit's spill clients are being laid out with the current
-  budgets, and the scheduler's spill logic (62,569 cells, over the 60,000 one
-  layout routes) and the spill cipher blocks have not been laid out.
+  meets every check. The lane, the DMA unit and the scheduler were laid out
+  with the former output minimum delay, the DMA unit before its spill clients
+  and the scheduler before context spill. A layout of the DMA unit with the
+  current budgets was stopped in detailed routing. The scheduler's spill
+  logic (62,569 cells, over the 60,000 one layout routes) and the spill
+  cipher blocks have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
 - Beside four busy job read clients the restore client reaches 9.28 bytes
