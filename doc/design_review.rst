@@ -27,12 +27,12 @@ Rows DR-24 to DR-28 come from the review of the encrypted context spill,
 which the interface document specifies. Its architecture was worked through
 the same way before any RTL, and each row names the test or run that must
 cover it. ``top_restore_rate``, ``top_spill_across_expiries``, seed 1 of
-``top_fairness_spill`` and the record and error tests, all in make test,
-were run on the RTL of f4872b1, where the spill unit
-and the scheduler's spill decisions are wired into wdw_top, with seed 1,
-each alone from the boot snapshot of ``dv/run_tests.sh`` and built without
-the profile. The other tests of make test-long were run on the RTL of
-cc26239 only, where the assertion
+``top_fairness_spill`` and the record, error and tamper tests are in make
+test, and their verdicts on the RTL of this tree are those of ``.ci/run`` on
+223c60e, given in the results document. Where a row below names the RTL of
+f4872b1, that figure was measured there and the test passes again on this
+tree unless the known-issues list names it. The other tests of make
+test-long were run on the RTL of cc26239 only, where the assertion
 ``a_uop_own_bank`` of wdw_top, which then knew no restore, stopped each of
 them before its checks.
 
