@@ -84,6 +84,12 @@ ifeq ($(WDW_BLOCK),dma)
   export HOLD_SLACK_MARGIN = 25
 endif
 
+# With its spill write and restore read clients the DMA unit still had about 333 DRC violations
+# after the third pass of detailed routing at 40 % utilization, so its core is sized at 35 %.
+ifeq ($(WDW_BLOCK),dma)
+  export CORE_UTILIZATION = 35
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.

@@ -2,15 +2,15 @@
 # corner, the mean clock arrival at its flops and macros in the routed layout (tree_wc_mean and
 # tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
-#   dma   slow corner 265.5 ps, fast corner 149.6 ps (make pnr-dma)
+#   dma   slow corner 280.1 ps, fast corner 158.6 ps (make pnr-dma)
 #   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
 #   ring_seg  slow corner 148.0 ps, fast corner 81.0 ps (make pnr-ring_seg)
 #   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
 set io_latency [dict create WC 250 BC 250]
 switch -- $::env(WDW_BLOCK) {
   dma {
-    dict set io_latency WC 265.5
-    dict set io_latency BC 149.6
+    dict set io_latency WC 280.1
+    dict set io_latency BC 158.6
   }
   lane {
     dict set io_latency WC 280.5
