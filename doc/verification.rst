@@ -85,7 +85,7 @@ optimizations (``-O0``, ``-fno-inline-funcs``), and an item that assigns a
 result variable is counted normally. The functions of ``wdw_keys``,
 ``wdw_seq`` and ``wdw_mme`` are therefore written with a result variable that
 each branch assigns and one ``return`` at the end. Those of the other units
-and of the shared packages still return from their items. Some other
+and of the shared packages return from their items. Some other
 functions with runtime callers (``cls_bytes``, ``cls_channels``,
 ``decode_opcode``) also record no hit in their bodies. These lines stay
 counted as missing-test, and their reason begins with "no test is missing".
@@ -159,7 +159,11 @@ says that no run of the list reaches it.
 Corner cases
 ------------
 
-Each corner case that the requirements name is reached by the tests below.
+The tests below reach each corner case that the requirements name.
+Preemption on the last multiplication is reached for MODEXP only
+(``weakness:preempt_last_mm``), and the tests marked ``make test-long`` have
+not been run on this RTL.
+
 The monitors of ``dv/coverage/wdw_cover_watch.sv`` are bound into the test
 and coverage builds of the top-level testbench. They report the events of the
 scheduler, the slice timer and each sequencer context to the test through a
@@ -174,22 +178,25 @@ test that relies on them fails when they report nothing.
      - Tests
      - Shown by
    * - Moduli at the bottom and top of each size class
-     - ``top_modexp_edges`` (C256 to C1536), ``top_modexp_edges_large``
-       (C2048, C3072), ``top_modexp_edges_c4096``, ``rsa_sign_edges_2048``,
-       ``rsa_sign_edges_3072``, ``rsa_sign_edges_4096``
+     - ``top_modexp_edges`` (C256 to C1536) and ``top_modexp_edges_c4096``,
+       and in ``make test-long`` ``top_modexp_edges_large`` (C2048, C3072),
+       ``rsa_sign_edges_2048``, ``rsa_sign_edges_3072`` and
+       ``rsa_sign_edges_4096``
      - the moduli are built at the lowest and the highest bit length of the
        class. MODEXP of N - 1 and of a random base is checked against
        ``BN_mod_exp`` and base N against RANGE, and the RSA_SIGN results of
        both keys against OpenSSL
    * - Scalar 0 and n - 1
-     - ``ecdh_scalar_edges``, ``ecdh_p256_buffer``,
-       ``ecdsa_sign_edges_p256``, ``ecdsa_sign_edges_p384``,
-       ``ecdsa_verify_sums_p256``, ``ecdsa_verify_sums_p384``
+     - ``ecdh_scalar_edges``, ``ecdh_p256_buffer`` and
+       ``ecdsa_sign_edges_p256``, and in ``make test-long``
+       ``ecdsa_sign_edges_p384``, ``ecdsa_verify_sums_p256`` and
+       ``ecdsa_verify_sums_p384``
      - scalars 0 and n end with RANGE from the buffer and at key setup, n - 1
        agrees with the EVP derive, d = n - 1 signs a digest that reduces to
        0, and digest 0 runs the generator ladder of a verify with scalar 0
    * - Additions that double or reach infinity through the complete formulas
-     - ``ecdsa_verify_sums_p256``, ``ecdsa_verify_sums_p384``
+     - ``ecdsa_verify_sums_p256`` and ``ecdsa_verify_sums_p384``
+       (``make test-long``)
      - with z = r d the two ladder results of a verify are equal and their
        sum doubles (OK, accepted by OpenSSL), and with z = -r d they cancel
        and the sum is at infinity (SIG_INVALID, as the model says)
@@ -453,59 +460,16 @@ that later use the slot and of the restored job itself.
        other tenant's result and every status must match the model, and
        aborts meet spilled jobs as they come
 
-On the RTL of f4872b1 (seed 1, full build without the profile, each alone
-from the boot snapshot), ``top_spill_across_expiries`` passes in 832,090
-cycles, ``top_restore_rate`` passes with three C2048 restores of 4,308
-cycles (15.47 bytes per cycle at a memory latency of 100 cycles), and
-``top_fairness_spill`` reaches the end of its window with shares 0.1317,
-0.1169, 0.2485 and 0.5028, so queue 51 misses the 5 % by 6.5 % (known
-issue). The other tests of make test-long were not run on that RTL.
-
-The runs below were made earlier on the RTL of cc26239, the first tree with
-the spill unit wired into wdw_top, in the full build, each alone from the boot
-snapshot of ``dv/run_tests.sh``. Every run that spills a job is stopped by
-the assertion ``a_uop_own_bank`` of wdw_top on all four segments
-("micro-operation on segment N read a bank of another context") before it
-reaches its checks, so none of the spill rules above has been shown yet.
-The two tests of a job that runs alone spill nothing and pass.
-
-.. list-table:: Spill test runs on cc26239
-   :header-rows: 1
-   :widths: 34 10 56
-
-   * - Test
-     - Seed
-     - Outcome
-   * - ``top_rsa2048_sign_cycles_spill``
-     - 1
-     - passed. 246,924 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
-   * - ``top_p256_sign_cycles_spill``
-     - 1
-     - passed. 370,537 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
-   * - ``top_spill_across_expiries``
-     - 1
-     - stopped at cycle 745,733. Queue 40 was spilled from slot 0 (cycles 714,984 to 723,415) and restored into slot 0 (737,138 to 745,467, OK), its run flag rose at cycle 745,730, and the assertion fired at its first micro-operation (events printed by a scratch copy of the test, not committed)
-   * - ``top_spill_disabled_queue``
-     - 1
-     - stopped at cycle 745,733, after a spill of queue 40 ended at cycle 723,415 and the queue was disabled
-   * - ``top_spill_quota_one``
-     - 1
-     - stopped at cycle 747,959, after a spill of queue 40 ended at cycle 724,614
-   * - ``top_restore_rate``
-     - 1
-     - stopped at cycle 746,881, before any restore ended
-   * - ``top_spill_rsa4096_halves``
-     - 1
-     - stopped at cycle 3,444,935, about 30,000 cycles into the sign
-   * - ``top_fairness_spill``
-     - 1 to 8
-     - stopped at cycles 409,328, 438,836, 430,373, 389,363, 447,164, 434,674, 430,372 and 434,883, before the measured window ended, so no share was measured
-   * - ``top_fairness_small_spill``
-     - 1
-     - stopped at cycle 409,705
-   * - ``top_isolation_spill``
-     - 1
-     - stopped at cycle 1,081,490
+In ``.ci/run`` of 223c60e, ``top_spill_across_expiries`` and
+``top_restore_rate`` passed, and seed 1 of ``top_fairness_spill`` missed the
+5 %, a known issue. ``top_spill_disabled_queue``, ``top_spill_quota_one``,
+``top_spill_rsa4096_halves``, ``top_fairness_small_spill``,
+``top_isolation_spill`` and seeds 2 to 8 of ``top_fairness_spill`` are in
+``make test-long`` and have not been run on this RTL. Their last runs, on
+cc26239, stopped on ``a_uop_own_bank``, which did not yet allow for a
+restore. ``top_rsa2048_sign_cycles_spill`` and ``top_p256_sign_cycles_spill``
+(``make test-long``), which spill nothing, passed on cc26239 (results
+document, section Spill test runs on earlier RTL).
 
 Results
 -------
@@ -650,743 +614,14 @@ line of a unit has its reason or its missing case in
 and is not held to the target: its uncovered lines are the ``return`` items
 of the case functions of ``wdw_pkg``, ``wdw_sched_pkg``, ``wdw_rev_pkg``,
 ``wdw_lane_pkg`` and ``wdw_fwd_boot``, which Verilator 5.052 does not count,
-and each is listed with the count of calls the runs made. wdw_keys went from
-84.1 % to 100.0 % of lines and wdw_seq from 83.3 % to 99.2 % of branches
-against the run on 0a3ed3f below.
+and each is listed with the count of calls the runs made.
 
-363 of the 1,134 covergroup bins were hit, against 266 on 0a3ed3f. Each of the
-771 bins not hit has its reason in ``dv/coverage/holes.txt``: 736 are
-unreachable by the interface specification, and 35 are reached by a case of
+363 of the 1,134 covergroup bins were hit. Each of the 771 bins not hit has
+its reason in ``dv/coverage/holes.txt``. 736 are unreachable by the
+interface specification, and 35 are reached only by cases of
 ``make test-long``, which ``make coverage`` does not run. ``cg_fault``
 dma_write x standby is hit, by ``cover_rsa_sign_write_standby``. The run
 predates the context spill, whose RTL has not been run under coverage.
-
-Earlier run on 0a3ed3f
-~~~~~~~~~~~~~~~~~~~~~~
-
-The figures below come from one whole run of ``make coverage`` (four jobs)
-on the RTL and testbenches of commit 0a3ed3f, the tree that ``.ci/run``
-measured, with the coverage bind of the next commit: every run of
-``dv/tests/list.txt`` in the full and the reduced model and every unit
-testbench. Four runs fail as in ``make test`` and are known (``top_fairness``,
-``top_fairness_small``, ``sched_config_slice`` seed 1 and
-``unit/sched_fairness``), and their data is counted. The data files were
-merged with ``verilator_coverage --write``, and the table was produced by
-``dv/coverage/report.py`` with the exclusions of that tree. Lines is the
-number of counted lines, and Excluded the number of uncovered lines listed
-as unreachable or reached only in another build. The tree keeps the figures
-of that run but not its report, so the cycles and CPU times of its
-runs and the list of its covergroup holes are not recorded. Three entries of
-``dv/coverage/exclusions.txt`` have since been moved to the lines their
-reasons name (the ``BS_PREV`` arm of ``wdw_seq_ctx`` and the ``ldc`` and
-``zero`` builders of ``wdw_prog_pkg``), which can move the ``wdw_seq``
-figures by a line in a new run.
-
-.. list-table:: Line, branch and toggle coverage per unit (``make coverage``, 0a3ed3f)
-   :header-rows: 1
-   :widths: 16 10 10 10 10 10 12 12
-
-   * - Unit
-     - Lines
-     - Excluded
-     - Line %
-     - Branch %
-     - Toggle %
-     - Return lines
-     - Return branches
-   * - wdw_csr
-     - 174
-     - 3
-     - 100.0
-     - 100.0
-     - 93.4
-     - 0
-     - 0
-   * - wdw_fetch
-     - 196
-     - 2
-     - 100.0
-     - 100.0
-     - 76.9
-     - 0
-     - 0
-   * - wdw_dma
-     - 126
-     - 0
-     - 100.0
-     - 100.0
-     - 84.1
-     - 0
-     - 0
-   * - wdw_sched
-     - 560
-     - 1
-     - 96.4
-     - 94.6
-     - 40.2
-     - 20
-     - 8
-   * - wdw_keys
-     - 491
-     - 0
-     - 84.1
-     - 90.3
-     - 75.2
-     - 68
-     - 12
-   * - wdw_fwd
-     - 296
-     - 6
-     - 97.3
-     - 100.0
-     - 86.0
-     - 8
-     - 0
-   * - wdw_lane
-     - 559
-     - 1
-     - 98.0
-     - 98.9
-     - 90.2
-     - 11
-     - 1
-   * - wdw_ring
-     - 69
-     - 0
-     - 100.0
-     - 100.0
-     - 98.7
-     - 0
-     - 0
-   * - wdw_seq
-     - 379
-     - 224
-     - 95.8
-     - 83.3
-     - 82.9
-     - 12
-     - 44
-   * - wdw_rev
-     - 586
-     - 7
-     - 92.7
-     - 98.6
-     - 85.7
-     - 32
-     - 0
-   * - memories
-     - 3
-     - 0
-     - 100.0
-     - 100.0
-     - 100.0
-     - 0
-     - 0
-   * - packages
-     - 141
-     - 19
-     - 67.4
-     - 66.7
-     - not measured
-     - 32
-     - 2
-   * - wdw_top
-     - 61
-     - 0
-     - 100.0
-     - 95.2
-     - not measured
-     - 0
-     - 2
-
-
-The target fails in the lines of ``wdw_keys`` and the branches of
-``wdw_seq``. Every uncovered line has a reason in
-``dv/coverage/exclusions.txt``, and all but a few of the missed points of
-these two units are return statements, which Verilator 5.052 does not count.
-The packages are marked under target in the report but are not held to it.
-266 of the 1,134 covergroup bins are hit, and the cg_completion holes have
-not all been given a case or a reason.
-
-In that run all 78 uncovered lines of ``wdw_keys`` lay in functions that
-returned from a ``case`` (``needed_type``, ``half_cls``, ``key_granules``,
-``comp_words``, ``fermat_base``, ``comp_base``, ``field_comp``,
-``blob_bytes`` and ``low_words``, and the RSA_CRT branch of ``vec_base``):
-68 were ``return`` items and the others opened an inner ``case`` whose items
-returned. The keys testbench alone gave the same 413 covered lines, and so
-did its merge with every run above, so no test could raise the figure. Of
-its 23 uncovered branch points, 12 were ``if`` branches that returned
-(``sys_word``, ``field_comp``) and one was the RSA_CRT branch of
-``vec_base``, which returned as well. Five are waits for the
-key RAM grant in ``wdw_keys_cmd``, which the runs above never withheld at
-those states. The other five (a failed system key setup, a use count at
-either limit, a flush of the key sequence and the last-word test of a
-sequence read) have not been worked through.
-
-``wdw_seq`` met the line target. Of its 48 uncovered branch points, 44 were
-``if`` branches that returned (``fetch``, ``entry_pc``, ``job_entry_pc``,
-``const_exp_bit``, ``rename``). The case ``cover_key_setup_rsa_crt_c4096``
-(``dv/tests/cover_cases.cpp``) runs the C4096 RSA_CRT key setup, which
-covers ``mac``, ``other_half``, ``crt_pass`` and the p to q swaps of
-``wdw_seq_ctx``. The q to p and dq to dp swaps of
-a q context are not reached by the RSA_SIGN runs either.
-
-These functions, ``op_length`` of ``wdw_mme`` and the functions of
-``wdw_prog_pkg`` that run in simulation have since been rewritten to assign
-a result variable in each branch and to return it once. The exclusions that
-named only their ``return`` items were removed. Their ``default`` arms and
-the items that only some classes or builds reach are listed again with
-their own reasons. ``make coverage`` has not been run whole on the rewritten
-RTL, so the table above still holds the figures of 0a3ed3f.
-
-The whole run hit 266 of the 1,134 covergroup bins. They are the 1,071 bins
-of ``cg_completion`` (1,040 in its cross and 31 in its coverpoints), the 59
-of ``cg_fault`` (45 and 14) and the 4 of ``cg_preempt``. The earlier partial
-run on commit 1b785b9 (see Runs) hit 153.
-
-The ``cg_completion`` counts of every run are short of what its tests reach,
-because the group counts no job that retires from a slot. ``wdw_cover.sv``
-samples the job of the retiring slot when the scheduler pushes a record while
-``retire_valid`` is set, but ``wdw_sched`` pushes the record of a retired job
-in the cycle after ``retire_valid`` (``record_push_r``). The take statuses,
-the failures at admission and the bankless completions (KEY_DELETE) are
-counted. A status that a job reaches after admission (OK, RANGE,
-POINT_INVALID, SIG_INVALID, RESULT_ZERO, DMA_READ, DMA_WRITE and ABORTED,
-and every status of a KEY_SETUP that passed its take) is counted only when
-another job retires in the record's cycle, and then against that job's
-operation and class. This was found in the coverage runs of the new cases
-below, whose RSA_PUB jobs ended with DMA_READ, DMA_WRITE, ABORTED and OK
-while no bin of RSA_PUB at C2048 was hit. ``wdw_cover.sv`` now holds the
-operation and class of the retiring job for the push of its record. Run alone
-under coverage after that change, ``cover_rsa_pub_faults`` hits RSA_PUB at
-C2048 with OK, DMA_READ, DMA_WRITE and ABORTED and KEY_SETUP at C2048 with OK.
-The whole coverage run has not been repeated with the change, so every
-``cg_completion`` figure above is of the earlier sampling.
-
-Because the report of the whole run is not kept, the holes of the two crosses
-were worked out from the interface specification, the RTL and the tests of
-``dv/tests/list.txt`` and ``dv/tests/list_long.txt``, and not read from a
-report. ``dv/coverage/holes.txt`` gives every bin that a test of
-``dv/tests/list.txt`` does not reach either the reason it cannot happen or the
-case that reaches it. A test reaches a bin when it ends a job of the bin's
-operation and class with the bin's status and checks that status:
-
-.. list-table:: Cross bins by the tests that reach them
-   :header-rows: 1
-   :widths: 22 13 17 17 17 14
-
-   * - Cross
-     - Bins
-     - Reached in ``make test``
-     - Reached in ``make test-long`` only
-     - Cannot happen
-     - Open
-   * - ``cg_completion``
-     - 1,040
-     - 292
-     - 36
-     - 712
-     - 0
-   * - ``cg_fault``
-     - 45
-     - 20
-     - 1
-     - 24
-     - 0
-
-Of the 292 ``cg_completion`` bins of ``make test``, 201 are take statuses,
-admission failures and KEY_DELETE completions, which the group counts, and 91
-are statuses that jobs reach after admission, which it does not. With the
-coverpoint bins they hit and the ``cg_fault`` and ``cg_preempt`` bins, the
-201 come to about 260, an estimate from the tests and not a count, which is
-near the 266 of the whole run. The cases
-``cover_rsa_pub_faults`` and ``cover_rsa_pub_left_out`` of
-``dv/tests/cover_cases.cpp`` reach 4 of the 292, a read error, a write error
-and an abort of a C2048 RSA_PUB and a C4096 RSA_PUB that the reduced build
-refuses. They were written after the whole run. The 36 bins of
-``make test-long`` are reached by these cases and tests:
-
-.. list-table:: ``cg_completion`` bins of ``make test-long`` only
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Bins
-   * - ``cover_large_faults_c3072``, ``cover_large_faults_c4096``
-     - MODEXP and RSA_PUB at C3072 and C4096 with DMA_READ, DMA_WRITE and
-       ABORTED, RSA_PUB at both classes with OK and RANGE, MODEXP at C3072
-       with RANGE (also ``top_modexp_edges_large``)
-   * - ``cover_rsa_sign_faults_c2048``, ``cover_rsa_sign_faults_c3072``,
-       ``cover_rsa_sign_faults_c4096``
-     - RSA_SIGN at C2048 with ABORTED, and at C3072 and C4096 with
-       DMA_READ, DMA_WRITE and ABORTED
-   * - ``cover_curve_statuses``
-     - DMA_WRITE of ECDH and ECDSA_SIGN at C384 and of X25519, and
-       RESULT_ZERO of ECDSA_SIGN at C384
-   * - ``rsa_sign_2048``, ``rsa_sign_dma_errors``, ``rsa_sign_3072``,
-       ``rsa_sign_4096``
-     - RSA_SIGN at C2048 with RANGE, DMA_READ and DMA_WRITE, and at C3072
-       and C4096 with OK and RANGE
-   * - ``ecdsa_verify_sums_p384``
-     - ECDSA_VERIFY at C384 with OK
-
-``make coverage`` leaves these out unless ``WDW_LIST`` names the long list.
-
-Of the 20 ``cg_fault`` bins of ``make test``, 9 are named in
-``dv/coverage/holes.txt`` with the test that aims at them, among them an
-abort while loading, which ``cover_faults_while_loading`` reaches with a C256
-job that waits in the bank next to a running C2048 job. The other 11 have no
-line there. A DMA read error and a range failure while loading (from the same
-case), a write error in writing back, and an abort and a range failure while
-running were hit in the coverage runs of the new cases. Every take status at
-admission, a point failure while running and an abort at admission are
-expected from the tests of those statuses, which do not check the job state.
-A write error of an RSA_SIGN that has the segments to itself is placed in
-running, because it writes through ``RV_GARNER`` and the monitor counts only
-``RV_STORE`` as the start of the write-back. ``cover_rsa_sign_write_standby``
-places one in standby. A C2048 MODEXP of another tenant shares the segments
-with a C2048 sign on a 256-cycle slice, and at the first expiry after the
-sign's last multiplication the lead half leaves the segments and is never
-started again, so the write error of its Garner step meets it in its bank.
-
-The new cases were run one by one with the full coverage model of
-``dv/coverage/build_top.sh``, built from this tree's testbench on the RTL of
-0a3ed3f, as the scripts of ``dv/coverage/run.sh`` run them (seed 1). The
-cycles count from reset and include the boot of 135,538 cycles, which every
-case but ``cover_rsa_pub_left_out`` makes:
-
-.. list-table:: Coverage runs of the new cases
-   :header-rows: 1
-   :widths: 40 14 22 24
-
-   * - Test
-     - Verdict
-     - Cycles
-     - CPU seconds
-   * - ``cover_rsa_pub_left_out``
-     - PASS
-     - 12,501
-     - 1
-   * - ``cover_faults_while_loading``
-     - PASS
-     - 415,977
-     - 33
-   * - ``cover_rsa_pub_faults``
-     - PASS
-     - 433,494
-     - 36
-   * - ``cover_rsa_sign_faults_c2048``
-     - PASS
-     - 694,223
-     - 56
-   * - ``cover_curve_statuses``
-     - PASS
-     - 795,339
-     - 60
-   * - ``cover_large_faults_c3072``
-     - PASS
-     - 1,234,861
-     - 96
-   * - ``cover_rsa_sign_faults_c3072``
-     - PASS
-     - 1,812,984
-     - 160
-   * - ``cover_large_faults_c4096``
-     - PASS
-     - 1,968,389
-     - 160
-   * - ``cover_rsa_sign_faults_c4096``
-     - PASS
-     - 4,805,325
-     - 413
-
-Every run ended each job with the status it aims at. The statuses and
-outputs were checked against the model, except that an aborted job is only
-checked to leave its output untouched. ``make coverage`` has not been run
-again with them, and ``$(BUILD)/coverage/report.txt`` of such a run lists
-every hole with its reason.
-
-``cover_rsa_sign_write_standby`` was run the same way on the RTL with the
-rewritten functions. It passed in 2,247,635 cycles and 225 CPU seconds, met
-the lead half in standby in its first round and hit ``dma_write`` x
-``standby`` of ``cg_fault``.
-
-Runs
-~~~~
-
-The runs of the whole run were not recorded one by one. The tables below are
-those of an earlier run of the same scripts on commit 1b785b9, whose RTL is
-that of 9acfd41. Its schedule ran every unit testbench and was stopped after
-59 of the 80 runs of the full build, before the reduced model was built, and
-its list did not yet hold the ``top_fault_states`` cases.
-
-.. list-table:: Unit testbenches
-   :header-rows: 1
-   :widths: 40 20 20
-
-   * - Testbench
-     - Verdict
-     - CPU seconds
-   * - ``chan``
-     - PASS
-     - 508
-   * - ``csr``
-     - PASS
-     - 54
-   * - ``dma``
-     - PASS
-     - 27
-   * - ``fetch``
-     - PASS
-     - 202
-   * - ``fwd``
-     - PASS
-     - 84
-   * - ``keys``
-     - PASS
-     - 38
-   * - ``rev``
-     - PASS
-     - 46
-   * - ``sched``
-     - PASS
-     - 278
-   * - ``sched_fairness``
-     - FAIL
-     - 1,295
-   * - ``seq``
-     - PASS
-     - 304
-
-.. list-table:: Top-level runs of the full coverage model (seed 1)
-   :header-rows: 1
-   :widths: 34 12 18 14 22
-
-   * - Test
-     - Verdict
-     - Cycles
-     - CPU seconds
-     - Cycles per CPU second
-   * - ``abort_during_write_back``
-     - PASS
-     - 408,394
-     - 26
-     - 15,893
-   * - ``axil_backpressure``
-     - PASS
-     - 7,628
-     - 1
-     - 7,674
-   * - ``axuser_requester``
-     - PASS
-     - 148,714
-     - 10
-     - 15,448
-   * - ``boot_errors``
-     - PASS
-     - 221,597
-     - 15
-     - 15,138
-   * - ``boot_sequence``
-     - PASS
-     - 137,554
-     - 11
-     - 13,056
-   * - ``completion_phase_wrap``
-     - PASS
-     - 13,675
-     - 1
-     - 10,870
-   * - ``completion_ring_full``
-     - PASS
-     - 22,863
-     - 2
-     - 13,882
-   * - ``cover_key_setup_rsa_crt_c4096``
-     - PASS
-     - 3,196,882
-     - 322
-     - 9,916
-   * - ``desc_malformed``
-     - PASS
-     - 15,982
-     - 1
-     - 12,847
-   * - ``desc_unsupported``
-     - PASS
-     - 13,576
-     - 1
-     - 9,859
-   * - ``dma_completion_write_error``
-     - PASS
-     - 16,063
-     - 1
-     - 11,881
-   * - ``dma_fetch_error``
-     - PASS
-     - 15,177
-     - 2
-     - 8,266
-   * - ``doorbell_many_queues``
-     - PASS
-     - 24,263
-     - 2
-     - 13,562
-   * - ``ecdh_dma_errors``
-     - PASS
-     - 410,028
-     - 34
-     - 12,211
-   * - ``ecdh_key_deleted``
-     - PASS
-     - 410,661
-     - 33
-     - 12,598
-   * - ``ecdh_key_owner``
-     - PASS
-     - 409,887
-     - 29
-     - 14,284
-   * - ``ecdh_p256_buffer``
-     - PASS
-     - 408,432
-     - 26
-     - 15,910
-   * - ``ecdh_p384_slot``
-     - PASS
-     - 646,827
-     - 49
-     - 13,213
-   * - ``ecdh_point_invalid``
-     - PASS
-     - 419,323
-     - 35
-     - 11,913
-   * - ``ecdh_range``
-     - PASS
-     - 139,871
-     - 11
-     - 12,310
-   * - ``ecdh_scalar_edges``
-     - PASS
-     - 138,736
-     - 10
-     - 14,202
-   * - ``ecdsa_dma_errors``
-     - PASS
-     - 507,184
-     - 44
-     - 11,602
-   * - ``ecdsa_p256``
-     - PASS
-     - 507,915
-     - 39
-     - 12,945
-   * - ``ecdsa_verify_p384``
-     - PASS
-     - 153,235
-     - 10
-     - 14,961
-   * - ``irq_enable_w1c``
-     - PASS
-     - 12,890
-     - 1
-     - 8,663
-   * - ``key_setup_dropped_claim``
-     - PASS
-     - 694,554
-     - 76
-     - 9,150
-   * - ``key_setup_errors``
-     - PASS
-     - 159,571
-     - 12
-     - 13,743
-   * - ``key_setup_under_change``
-     - PASS
-     - 364,647
-     - 24
-     - 15,069
-   * - ``key_setup_zero_residue``
-     - PASS
-     - 354,930
-     - 31
-     - 11,605
-   * - ``model_selfcheck``
-     - PASS
-     - 0
-     - 2
-     - 0
-   * - ``modexp_basic``
-     - PASS
-     - 166,782
-     - 14
-     - 11,916
-   * - ``modexp_keys``
-     - PASS
-     - 603,101
-     - 59
-     - 10,248
-   * - ``not_ready_before_boot``
-     - PASS
-     - 12,715
-     - 1
-     - 10,614
-   * - ``queue_abort``
-     - PASS
-     - 681,563
-     - 53
-     - 12,967
-   * - ``quota_limits_outstanding``
-     - PASS
-     - 208,401
-     - 17
-     - 12,503
-   * - ``reg_readwrite``
-     - PASS
-     - 3,880
-     - 1
-     - 6,424
-   * - ``reg_reset_values``
-     - PASS
-     - 7,547
-     - 1
-     - 9,364
-   * - ``reg_unmapped_slverr``
-     - PASS
-     - 520
-     - 0
-     - 1,121
-   * - ``reset_mid_traffic``
-     - PASS
-     - 42,949
-     - 4
-     - 11,533
-   * - ``rsa_pub_2048``
-     - PASS
-     - 389,991
-     - 37
-     - 10,413
-   * - ``rsa_sign_key_checks``
-     - PASS
-     - 906,250
-     - 80
-     - 11,295
-   * - ``rsa_sign_preempted``
-     - PASS
-     - 1,291,507
-     - 123
-     - 10,527
-   * - ``stats_jobs``
-     - PASS
-     - 475,998
-     - 49
-     - 9,768
-   * - ``stats_mixed``
-     - PASS
-     - 405,680
-     - 30
-     - 13,468
-   * - ``stats_records``
-     - PASS
-     - 32,482
-     - 3
-     - 11,903
-   * - ``stats_reset_values``
-     - PASS
-     - 15,739
-     - 2
-     - 9,591
-   * - ``stats_startup_charge``
-     - PASS
-     - 160,637
-     - 11
-     - 14,232
-   * - ``top_abort_loading``
-     - PASS
-     - 864,736
-     - 79
-     - 10,899
-   * - ``top_admission_large``
-     - PASS
-     - 490,097
-     - 42
-     - 11,687
-   * - ``top_dma_error_preempted``
-     - PASS
-     - 602,888
-     - 55
-     - 11,036
-   * - ``top_expiry_chinv``
-     - PASS
-     - 426,349
-     - 32
-     - 13,233
-   * - ``top_p256_sign_cycles``
-     - PASS
-     - 506,572
-     - 41
-     - 12,401
-   * - ``top_preempt_last_mm``
-     - PASS
-     - 669,124
-     - 66
-     - 10,201
-   * - ``top_preempt_last_mm_aimed``
-     - PASS
-     - 607,153
-     - 51
-     - 11,976
-   * - ``top_refill_idle_bank``
-     - PASS
-     - 478,158
-     - 44
-     - 10,890
-   * - ``top_rsa2048_sign_cycles``
-     - PASS
-     - 935,443
-     - 86
-     - 10,854
-   * - ``x25519``
-     - PASS
-     - 295,161
-     - 19
-     - 15,234
-   * - ``x25519_rfc7748``
-     - PASS
-     - 614,377
-     - 44
-     - 13,875
-   * - ``x25519_u_edges``
-     - PASS
-     - 614,316
-     - 51
-     - 12,088
-
-Not run in the full build on 1b785b9: ``reset_during_jobs``, ``top_halt_admission``, ``top_range_reuse``, ``top_reset_both_banks``, ``x25519_constant_time``, ``ecdsa_p384``, ``ecdsa_sign_edges_p256``, ``top_modexp_c3072``, ``top_disable_admission``, ``top_p256_sign_x4``, ``top_abort_preempted``, ``x25519_low_order``, ``top_stuck_queue``, ``key_setup_rsa_crt_bad``, ``top_bounded_wait``, ``ecdsa_verify_p256``, ``top_modexp_edges``, ``top_isolation``, ``top_modexp_edges_c4096``, ``top_fairness_small``, ``top_fairness``.
-Not run on 1b785b9, with the reduced model: ``model_selfcheck``, ``desc_unsupported``, ``reg_reset_values``, ``rsa_sign_4096``, ``top_modexp_edges_c4096``, ``x25519``, ``top_modexp_c3072``.
-
-Cost
-~~~~
-
-The figures of this section come from the run on 1b785b9. The full model
-took about 40 minutes to build on two jobs of the shared machine, including
-the instrumented compile and its training run. Its CPU time was not
-recorded. A boot takes 135,538 cycles, which every coverage run
-spends before its test starts, because Verilator refuses ``--savable``
-together with coverage. The key setups of a test are part of its own cycles.
-
-The profiled model simulated between 9,150 and 13,875 cycles per CPU
-second in the runs of more than 500,000 cycles above (11,516 over all runs,
-including process start and the boot). The model of the earlier results,
-compiled at ``-O1`` without a profile, simulated about 3,260 cycles per CPU
-second on an earlier tree, and ``ecdh_range``, the same test at the same
-cycle count, took 57 CPU seconds there against 11 here. At 10,000
-cycles per CPU second the 80 runs of the full build (41.7 million cycles after
-their starts by the list's ``cycles=`` fields, and 10.8 million more for their
-boots) would take about 1.5 CPU hours, and the unit testbenches above took
-2,837 CPU seconds, of which ``sched_fairness`` took 1,295. ``make coverage``
-is not part of CI.
 
 Unit testbenches
 ----------------
@@ -1630,36 +865,45 @@ document's table are checked against the testbench's layout first.
 Every transfer must end within 200,000 cycles. Every spill transfer is
 checked for source ``XS_SEQ``, both halves enabled, a segment mask of its own
 segment and an address inside the bank. The stimulus comes from one
-``std::mt19937_64`` seeded with 20261223 (``+seed=`` selects another). Every
-case passed with the default seed and with ``+seed=1`` to ``+seed=3``.
+``std::mt19937_64`` seeded with 20261223 (``+seed=`` selects another).
+``make test`` runs the default seed. Every case passed with the default seed
+and with ``+seed=1`` to ``+seed=3`` on eb0686a, before the per-segment spill
+client (f54eb5b) and the restore that waits for the tag (b18a303).
 
-.. list-table:: wdw_spill figures (``dv/unit/spill`` and ``dv/unit/spill_rate``)
+.. list-table:: wdw_spill figures (``make test``, ``dv/unit/spill`` and ``dv/unit/spill_rate``)
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 32 18
 
    * - Figure
      - Value
+     - Commit
    * - fourth entropy word to KEY_READY
      - 33 cycles
+     - 04d8edf
    * - C2048 MODEXP restore, 66,640 bytes, latency 100
      - 4,285 cycles, 15.55 bytes per cycle
+     - 9efee42
    * - C2048 MODEXP spill, 66,640 bytes
      - 4,356 cycles, 15.30 bytes per cycle
+     - 9efee42
    * - C1024 MODEXP restore, 33,872 bytes, latency 100
      - 2,237 cycles, 15.14 bytes per cycle
+     - 9efee42
    * - C256 ECDH restore, 16,720 bytes, latency 100 (one segment)
      - 2,141 cycles, 7.81 bytes per cycle
+     - 9efee42
    * - restore reads in flight at the peak
      - 8
+     - 04d8edf
    * - simulated cycles of ``dv/unit/spill``
      - 239,613
+     - 989d211
    * - simulation of ``dv/unit/spill`` on the shared machine
      - 3.5 s
+     - eb0686a
 
-Mutants 53 to 56 of ``dv/mutants.tsv`` lie in the control of wdw_spill and
-are killed by this testbench. The eight spill rows (48, 49 and 51 to 56) were
-run with ``scripts/mutants.py run --only``, and each was killed. The whole of
-``make mutants`` was not run.
+Mutants 53 to 56 of ``dv/mutants.tsv`` lie in wdw_spill outside the cipher
+and are killed by this testbench.
 
 The rates above were measured with the sequencers' spill client taking one
 transfer per segment bus in a cycle, and the restore meets the 12 bytes per
@@ -1729,14 +973,16 @@ so that late jobs force spills within a few hundred thousand cycles. A
 record is also checked for bank words that are all zero, which a bank
 cleared under a resident job would leave. A bit-buffer count above 64 is
 reported at the end of the test rather than at the tag store, so that a run
-reaches its later checks.
+reaches its later checks. ``top_spill_abort``, ``top_spill_reset`` and
+``top_spill_sys_rid`` have not yet shown their rule, and ``top_spill_records``
+has not shown the C256 MODEXP record (known issues).
 
 .. list-table::
    :header-rows: 1
    :widths: 24 40 36
 
    * - Test
-     - Rule covered and stimulus
+     - Rule and stimulus
      - Not shown
    * - ``top_spill_records``
      - record layout, cipher and identity of MODEXP C2048 and C256, RSA_SIGN C2048 (two sections), ECDH P-256 and X25519 records, on six queues. Fails when any of these kinds was never spilled
@@ -1776,86 +1022,26 @@ reaches its later checks.
      - a change in the middle of a spill or restore
 
 ``top_spill_records``, ``top_spill_write_error``, ``top_spill_restore_error``,
-``top_spill_tamper_flip``, ``top_spill_tamper_swap``,
-``top_spill_across_expiries`` and seed 1 of ``top_fairness_spill`` run in make
-test beside ``top_restore_rate``, and the other spill tests in make test-long.
-On the RTL of f4872b1 (seed 1, full build without the
-profile) the record and error tests gave: ``top_spill_write_error``, ``top_spill_restore_error`` and
-``top_spill_tamper_flip`` pass, ``top_spill_records`` fails at cycle
-1,109,371 on a bit-buffer count of 68, and ``top_spill_tamper_swap`` stops on
-``a_load_shape`` at cycle 391,818, as on 829c8e3 (both known issues). The
-other tests of make test-long were not run on that RTL.
-
-Each test above was run once, seed 1, on the RTL of commit 829c8e3 with the
-testbench of this tree, built without the profile. The cycles are those of
-the run, the boot included. A failing test stays in the list and is named in
-the known-issues list with its case.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 14 44
-
-   * - Test
-     - Verdict
-     - Cycles
-     - Records checked and outcome
-   * - ``top_spill_disabled``
-     - PASS
-     - 890,816
-     - no spill transfer and no record in use
-   * - ``top_spill_tamper_flip``
-     - PASS
-     - 799,703
-     - 5 records, 5 restores, one of them CONTEXT_INVALID
-   * - ``top_spill_enable_clear``
-     - PASS
-     - 911,213
-     - 5 records, each restored after the clear
-   * - ``top_spill_restore_error``
-     - PASS
-     - 793,660
-     - 3 records, one restore DMA_READ
-   * - ``top_spill_write_error``
-     - PASS
-     - 812,566
-     - one spill abandoned, spills again after the W1C
-   * - ``top_spill_records``
-     - FAIL
-     - 1,112,652
-     - 4 records passed, the fifth (P-256 ECDH) reports 68 bit-buffer entries written
-   * - ``top_spill_sys_rid``
-     - FAIL
-     - 403,157
-     - a record reports 96 bit-buffer entries written
-   * - ``top_spill_tamper_swap``
-     - FAIL
-     - 406,188
-     - ``a_load_shape`` fires in the restore of the exchanged record
-   * - ``top_spill_abort``
-     - FAIL
-     - 779,843
-     - the spilled job ended ABORTED and was not restored, but no second spill request came for the abort in mid-spill
-   * - ``top_spill_tamper_replay``
-     - FAIL
-     - 806,615
-     - one spill with RECORDS 1, so no replay was made
-   * - ``top_spill_reset``
-     - FAIL
-     - 765,280
-     - the same job was spilled first after the reset with another plaintext
+the four tamper tests, ``top_spill_enable_clear``,
+``top_spill_across_expiries``, ``top_restore_rate`` and seed 1 of
+``top_fairness_spill`` run in ``make test``. The other spill tests run in
+``make test-long``. In ``.ci/run`` of 223c60e every spill test of
+``make test`` passed except ``top_spill_records``, whose load no longer
+spills a C256 MODEXP job, and ``top_fairness_spill``. Both are known issues.
 
 Gate-level replay
 -----------------
 
-The synthesized netlist of each laid-out unit runs a top-level test at gate
-level. The top-level testbench is built once more with
-``dv/common/wdw_gate_record.sv`` bound to the lane, the ring segment, the
-scheduler and the DMA unit (``dv/unit/<unit>/gate/record.sv``). One instance
-of each writes its inputs and outputs as sampled at every rising clock edge:
-lane 0, ring segment 0, the scheduler and the DMA unit.
-``dv/common/gate_record.sh`` makes this build and runs ``modexp_basic`` with
-seed 1. The test boots from reset without a boot snapshot, so the recording
-begins where the netlist does. The build is not part of ``make test``.
+The synthesized netlists of the lane, the ring segment, the scheduler and
+the DMA unit run a top-level test at gate level. The top-level testbench is
+built once more with ``dv/common/wdw_gate_record.sv`` bound to the lane, the
+ring segment, the scheduler and the DMA unit
+(``dv/unit/<unit>/gate/record.sv``). One instance of each writes its inputs
+and outputs as sampled at every rising clock edge: lane 0, ring segment 0,
+the scheduler and the DMA unit. ``dv/common/gate_record.sh`` makes this
+build and runs ``modexp_basic`` with seed 1. The test boots from reset
+without a boot snapshot, so the recording begins where the netlist does. The
+build is not part of ``make test``.
 
 ``dv/unit/<unit>/gate/tb_replay.v`` applies the recorded inputs to the
 unit's netlist in Icarus, with the ASAP7 cell models and the macro models of
