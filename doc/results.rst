@@ -60,15 +60,15 @@ Targets
      - ``make test``, ``top_bounded_wait``
      - ba2a0d3
    * - worst setup slack of the full design at 320 MHz, ASAP7 slow corner, before placement
-     - +478 ps, see `Synthesis`_
+     - +478 ps before context spill, see `Synthesis`_
      - 0 ps or more
-     - met
+     - met before context spill, not run since
      - ``make synth``
      - bf8f80f
-   * - layout of the lane, a ring segment, the scheduler and the DMA unit, every net routed, no DRC violation, no negative slack at either corner
-     - the ring segment meets every check with the current port budgets. The lane, the DMA unit (on its RTL before the spill clients) and the scheduler met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
+   * - layout of the lane, a ring segment, the scheduler, the DMA unit and the two spill cipher blocks, every net routed, no DRC violation, no negative slack at either corner
+     - the ring segment meets every check with the current port budgets. The lane, the DMA unit (on its RTL before the spill clients) and the scheduler (before context spill) met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
      - as stated
-     - met for the ring segment, not shown for the other three
+     - met for the ring segment, not shown for the other five
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
      - 1e90c11, 6e804c1, 419f6b4, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
@@ -137,12 +137,6 @@ otherwise. No requirement states these figures.
      - 1,595, 37,938 and 145,443
      - ``make test``, ``dv/unit/rev``
      - ba2a0d3
-
-The two full-build C4096 runs of ``make test-long`` (``rsa_sign_edges_4096``
-and ``rsa_constant_time_4096``) passed when run one by one with the binary of
-``make test``, 9.51 million cycles each (4cde570). Each takes more than 20 CPU
-minutes, and neither was run on 9acfd41, nor was ``rsa_sign_4096``.
-``make test-long`` has not been run as a whole on 9acfd41.
 
 Montgomery multiplication
 -------------------------
@@ -218,13 +212,75 @@ C256 jobs only. The expected shares are 0.125, 0.125, 0.25 and 0.5, and the
 requirement allows 5 % of each.
 
 The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
-``wdw_sched`` with a sequencer model in which a C2048 job runs for 25,000 to
-35,000 cycles and a C256 job for 7,000 to 11,000. It counts the lane-cycles
-of each running context, and gave these shares on ba2a0d3, the same as on
-9acfd41, and on a85339d for the seeds recorded there. Seeds 4 and 5 are the
-small variant.
+``wdw_sched`` with context spill (SPILL_HOLD 1, eight records) and a
+sequencer model in which a C2048 job runs for 25,000 to 35,000 cycles and a
+C256 job for 7,000 to 11,000. It counts the lane-cycles of each running
+context. Seeds 4 and 5 are the small variant. With the spill-aware
+reservation it gave these shares on e28cc5c.
 
-.. list-table::
+.. list-table:: Scheduler testbench with context spill (``make test``, ``dv/unit/sched_fairness``, e28cc5c)
+   :header-rows: 1
+
+   * - Seed
+     - Queue 0 (1)
+     - Queue 1 (1)
+     - Queue 2 (2)
+     - Queue 3 (4)
+     - Verdict
+   * - 1
+     - 0.1302
+     - 0.1300
+     - 0.2404
+     - 0.4995
+     - met
+   * - 2
+     - 0.1304
+     - 0.1240
+     - 0.2402
+     - 0.5054
+     - met
+   * - 3
+     - 0.1258
+     - 0.1221
+     - 0.2483
+     - 0.5038
+     - met
+   * - 4 (small)
+     - 0.1270
+     - 0.1284
+     - 0.2466
+     - 0.4979
+     - met
+   * - 5 (small)
+     - 0.1252
+     - 0.1338
+     - 0.2423
+     - 0.4986
+     - missed
+   * - 6
+     - 0.1330
+     - 0.1281
+     - 0.2468
+     - 0.4921
+     - missed
+   * - 7
+     - 0.1322
+     - 0.1245
+     - 0.2409
+     - 0.5023
+     - missed
+   * - 8
+     - 0.1246
+     - 0.1263
+     - 0.2524
+     - 0.4967
+     - met
+
+Without spill (``SCHED_SPILL=0 dv/unit/sched_fairness/run.sh``) the
+testbench gave these shares on ba2a0d3, the same as on 9acfd41, and on
+a85339d for the seeds recorded there.
+
+.. list-table:: Scheduler testbench without spill (``SCHED_SPILL=0``, ba2a0d3)
    :header-rows: 1
 
    * - Seed
@@ -281,6 +337,14 @@ small variant.
      - 0.2547
      - 0.4943
      - missed
+
+On 10b2432 without spill, seed 2 alone missed (0.1295, 0.1280, 0.2370 and
+0.5055, queue 2 5.2 % short) and the other seeds met the figure. Two changes
+of the scheduler were tried in this testbench without spill and not kept
+(recorded with c88f6dc): a refill whenever every resident job was overdrawn
+and no head with credit fitted a free set (seeds 1, 2, 3 and 5 missed, with a
+weight-4 share of 0.33 to 0.45), and a reservation that preferred the banks
+of narrower jobs (seeds 2, 4 and 5 missed, worst 7.2 %).
 
 At the top level, ``top_fairness`` and ``top_fairness_small`` run the same mix
 through descriptors, DMA and the engine, and read each share from the
@@ -385,22 +449,169 @@ by 14.8 %, 7.4 % and 15.8 %. On 5f6aa40, run one by one with the binary of
 ``make test``, only seed 3 of them met it, by up to 10.9 % on the others.
 On the design of e3f4534, before the drain, admission and fetch changes of
 5f6aa40, every seed of ``top_fairness`` but seed 5 missed, by up to 13.6 %,
-and ``top_fairness_small`` seed 1 met the figure on 3448d14. The known-issues
-list gives those shares.
+and ``top_fairness_small`` seed 1 met the figure on 3448d14. The table below
+gives the shares of these runs and those of seed 1 on 10b2432, whose
+scheduler writes its register files from flops. The runs on 10b2432 started
+from the boot snapshot of ``dv/run_tests.sh``, and those on 5f6aa40 were
+made one by one with its ``make test`` binary.
+
+.. list-table:: Top-level shares on earlier designs
+   :header-rows: 1
+
+   * - Test and seed
+     - Queue 50 (1)
+     - Queue 51 (1)
+     - Queue 52 (2)
+     - Queue 53 (4)
+     - Verdict
+     - Commit
+   * - ``top_fairness`` 1
+     - 0.1295
+     - 0.1095
+     - 0.2371
+     - 0.5239
+     - missed
+     - 10b2432
+   * - ``top_fairness_small`` 1
+     - 0.1278
+     - 0.1132
+     - 0.2423
+     - 0.5167
+     - missed
+     - 10b2432
+   * - ``top_fairness_small`` 1
+     - 0.1234
+     - 0.1376
+     - 0.2571
+     - 0.4818
+     - missed
+     - 9acfd41
+   * - ``top_fairness`` 1
+     - 0.1273
+     - 0.1253
+     - 0.2495
+     - 0.4980
+     - met
+     - 5f6aa40
+   * - ``top_fairness`` 2
+     - 0.1213
+     - 0.1114
+     - 0.2492
+     - 0.5181
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 3
+     - 0.1201
+     - 0.1197
+     - 0.2404
+     - 0.5198
+     - met
+     - 5f6aa40
+   * - ``top_fairness`` 4
+     - 0.1345
+     - 0.1236
+     - 0.2421
+     - 0.4998
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 5
+     - 0.1206
+     - 0.1335
+     - 0.2471
+     - 0.4989
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 6
+     - 0.1238
+     - 0.1145
+     - 0.2544
+     - 0.5073
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 7
+     - 0.1257
+     - 0.1169
+     - 0.2444
+     - 0.5130
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 8
+     - 0.1379
+     - 0.1196
+     - 0.2438
+     - 0.4987
+     - missed
+     - 5f6aa40
+   * - ``top_fairness`` 1
+     - 0.1286
+     - 0.1119
+     - 0.2409
+     - 0.5187
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 2
+     - 0.1103
+     - 0.1341
+     - 0.2441
+     - 0.5115
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 3
+     - 0.1110
+     - 0.1223
+     - 0.2449
+     - 0.5218
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 4
+     - 0.1148
+     - 0.1308
+     - 0.2408
+     - 0.5136
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 5
+     - 0.1206
+     - 0.1242
+     - 0.2539
+     - 0.5013
+     - met
+     - e3f4534
+   * - ``top_fairness`` 6
+     - 0.1080
+     - 0.1292
+     - 0.2569
+     - 0.5059
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 7
+     - 0.1176
+     - 0.1218
+     - 0.2380
+     - 0.5227
+     - missed
+     - e3f4534
+   * - ``top_fairness`` 8
+     - 0.1338
+     - 0.1345
+     - 0.2348
+     - 0.4969
+     - missed
+     - e3f4534
 
 The top level misses by more than the scheduler testbench for two reasons,
 which a copy of the test that sampled the scheduler in every cycle showed on
-the design of e3f4534. A C2048 job at the top level is charged about 2.35
-million lane-cycles (36,700 active cycles on seed 1), against a mean of 1.92
-million in the testbench, so one job is 15 % of a weight-1 share instead of
-12 %. The deficit of the weight-4 queue also rises far above
-WEIGHT * QUANTUM, because it gathers refills while it holds its QUOTA of 4 and
-so has no waiting head. The deficits therefore spread over about twice the
-range that they take in the testbench. The jobs of a queue count against
-QUOTA while they load their operands over DMA and while they finish their
-reverse conversion, result writes and completion record, which take far
-longer at the top level than in the testbench. The known-issues list gives
-the figures of these runs.
+the design of e3f4534. That copy is not in this tree, so the figures of this
+paragraph cannot be reproduced from it. A C2048 job at the top level is
+charged about 2.35 million lane-cycles (36,700 active cycles on seed 1),
+against a mean of 1.92 million in the testbench, so one job is 15 % of a
+weight-1 share instead of 12 %. The deficit of the weight-4 queue also rises
+far above WEIGHT * QUANTUM, because it gathers refills while it holds its
+QUOTA of 4 and so has no waiting head. The deficits therefore spread over
+about twice the range that they take in the testbench. The jobs of a queue
+count against QUOTA while they load their operands over DMA and while they
+finish their reverse conversion, result writes and completion record, which
+take far longer at the top level than in the testbench.
 
 Bounded wait
 ------------
@@ -416,9 +627,8 @@ the same, of 182. On e3f4534 the worst return took 2,396 cycles against 2,266,
 because a drain waited for a whole MO_CHINV of a displaced job. The sequencer
 now issues CHINV in eight steps that are each shorter than an MM. The
 assertion ``a_bounded_wait`` checks every eligible or claimed slot against the
-same bound in every top-level test. No test of ``make test`` stopped on it on
-5f6aa40, and none of the top-level runs listed in `Runs on ba2a0d3`_ and
-`Runs on 9acfd41`_ did.
+same bound in every top-level test. No test of ``make test`` stopped on it in
+``.ci/run`` of 223c60e.
 
 Acceptance
 ----------
@@ -427,9 +637,7 @@ Acceptance
 3072 and 4096 bits and ECDSA sign on P-256 and P-384, one run per key,
 outside CI. It ran whole on ba2a0d3, whose RTL is that of the release, four
 keys at a time, in 2 hours 3 minutes. Every key passed, and every key of a
-kind took the same number of cycles from issue to completion. The earlier
-runs on the design of 3d5a359 gave 249,649, 557,767, 1,614,087, 373,446 and
-664,090 cycles, and RSA-4096 had run 14 of its keys.
+kind took the same number of cycles from issue to completion.
 
 .. list-table::
    :header-rows: 1
@@ -563,12 +771,12 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - ``make synth-ring``
      - f3b22d9
    * - wdw_sched
-     - 55,574
-     - 16
-     - 10,553
-     - +963.6 ps
+     - 62,569
+     - 17
+     - 11,641
+     - +164.9 ps
      - ``make synth-sched``
-     - 10b2432
+     - c5d6e5e
    * - wdw_dma
      - 27,791
      - 4
@@ -618,6 +826,40 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - +1,032 ps
      - ``make synth-rev``
      - 7cf0eb9
+   * - wdw_spill
+     - 134,889
+     - not recorded
+     - not recorded
+     - +1,250 ps
+     - ``make synth-spill``
+     - 500f632
+   * - wdw_spill_aes (AES pipeline)
+     - 68,509
+     - not recorded
+     - not recorded
+     - +1,327 ps
+     - ``make synth-spill_aes``
+     - f979e1c
+   * - wdw_spill_aes_rounds (rounds 1 to 7)
+     - 31,461
+     - not recorded
+     - not recorded
+     - +1,315 ps
+     - ``make synth-spill_aes_rounds``
+     - f979e1c
+   * - wdw_spill_ghash
+     - 40,145
+     - not recorded
+     - not recorded
+     - +2,172 ps
+     - ``make synth-spill_ghash``
+     - f979e1c
+
+The scheduler gave 55,574 cells, 16 RAM macros and +963.6 ps before context
+spill (10b2432). The wdw_dma row is of the unit before its spill write and
+restore clients. With them it synthesizes to 33,964 cells (``make synth-dma``
+on 79a2d7a), and the macros, area and slack of that run are not recorded.
+The spill blocks are mapped for area.
 
 Every port has a maximum delay of a quarter period and a minimum delay of
 50 ps (inputs) or -50 ps (outputs), referenced to a virtual clock whose 250 ps
@@ -660,21 +902,24 @@ slack of the paths inside the lane.
    * - worst setup slack of the full design
      - +478 ps
 
-Only the lane is modelled. The nine other units are timed from their netlists
-together with the top-level glue (602 cells). The lane netlist is the current
-one, with the offsets of its six channels on its constant port (42,803 cells).
-The DMA unit in this run is the one before its read and write sides shared
-``wdw_dma_burst`` (28,001 cells), 210 cells more than the current unit. Cells,
-macros and area are the sums of the unit reports over every instance, plus the
-glue. The clock is ideal, with 250 ps of estimated insertion delay at every
-flop, and the reset input is not timed. The worst path starts and ends in
-wdw_fwd and passes through logic of wdw_rev and wdw_seq on the way.
+The run predates context spill, and ``make synth`` has not been run since
+wdw_spill joined the full design (fba58f2). Only the lane is modelled. The
+nine other units of bf8f80f are timed from their netlists together with the
+top-level glue (602 cells). The lane netlist has the offsets of its six
+channels on its constant port (42,803 cells). The DMA unit in this run is
+the one before its read and write sides shared ``wdw_dma_burst`` (28,001
+cells against 27,791 on d4fe610). Cells, macros and area are the sums of the
+unit reports over every instance, plus the glue. The clock is ideal, with
+250 ps of estimated insertion delay at every flop, and the reset input is
+not timed. The worst path starts and ends in wdw_fwd and passes through
+logic of wdw_rev and wdw_seq on the way.
 
 Layout
 ------
 
 ``make pnr`` runs the stock OpenROAD flow on the lane, a ring segment, the
-scheduler and the DMA unit one at a time, from the config and SDC of
+scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
+the spill GHASH multiplier, one at a time, from the config and SDC of
 synthesis, because the full design is far past 40,000 cells. The ring unit
 ``wdw_ring`` holds four ``wdw_ring_seg`` and the return registers of the
 joined rings, and the segment is laid out on its own (``make pnr-ring_seg``),
@@ -687,7 +932,7 @@ worst and total negative setup and hold slack per corner, whether every net is
 routed and the number of DRC violations left by the router. It fails when a
 report or a line of one is missing or not a number, when a slack is negative,
 when a net is unrouted or when a DRC violation remains. ``make pnr`` ends by
-reading the reports of all four units in the same way.
+reading the reports of all six units in the same way.
 
 The port delays are referenced to the virtual clock ``io_clock``, whose
 source latency stands for the insertion delay of the capturing flops in the
@@ -708,16 +953,17 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-Of the four units, only the ring segment has been laid out with these
+Of the six units, only the ring segment has been laid out with these
 budgets and modes. The layouts of the lane, the DMA unit and the scheduler
 below were made with an output minimum delay of -20 ps and with the slow
 corner's ``io_clock`` latency in every flow step, so their hold figures do
 not show whether they meet the current budgets. A layout of the DMA unit of
-this tree, with its spill clients, was started on eeb6cb8 and had not
-finished detailed routing when these figures were recorded, and the lane,
-whose detailed routing alone takes more than two hours, was not started for
-lack of time. The scheduler was not laid out again because its
-RTL has changed since its layout.
+this tree, with its spill clients, was stopped in detailed routing on
+eeb6cb8 with about 333 DRC violations left after its third pass, so it gave
+no figure. The lane has not been laid out with the current budgets. The
+scheduler with context spill (62,569 cells on c5d6e5e) is over the 60,000
+cells that one layout routes on the build machine and has not been laid
+out. The spill cipher blocks have not been laid out.
 
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both
@@ -731,13 +977,13 @@ again on the same routed layout. With them the lane meets every check. A
 second ``make pnr-lane`` on the lane RTL of 1e90c11 (the same lane RTL), now
 with those arrivals in the committed SDC from the start, routes every net
 with no DRC violation and meets every check at both corners, and the
-gate-level check passes on its routed netlist (third column). Its detailed
-routing took 2 hours 15 minutes on two threads of a machine shared with
-other runs and peaked at 14.7 GB. The lane (42,755
-cells and five RAM macros) is placed on a core of aspect ratio 1.4, because
-its 167 um constant ROM macro is taller than the side of a square core at
-40 % utilization. Detailed routing took about 75 minutes on five threads and
-peaked at 14.8 GB.
+gate-level check passes on its routed netlist (third column). The lane
+(42,755 cells and five RAM macros) is placed on a core of aspect ratio 1.4,
+because its 167 um constant ROM macro is taller than the side of a square
+core at 40 % utilization. The first layout's detailed routing took about 75
+minutes on five threads and peaked at 14.8 GB. The second took 2 hours 15
+minutes on two threads of a machine shared with other runs and peaked at
+14.7 GB.
 
 .. list-table:: Lane after routing (``make pnr-lane``, ``syn/report.py``, lane RTL of e3f4534 and of 1e90c11)
    :header-rows: 1
@@ -795,16 +1041,16 @@ peaked at 14.8 GB.
      - not run
      - passed
 
-The DMA unit's one finished layout routes every net with no DRC violation
-left and meets setup at both corners and hold at the slow corner, but missed
-hold at the fast corner on its output ports, with 250 ps at both corners. The
-unit (27,791 cells and four fakeregfile_64x64 macros) is placed at 40 % core
-utilization on a die of 111 by 111 um, with its 2,020 ports on M4 and M5 along
-the edges and the macros against the left and right edges with their pins
-facing the core. After global routing no layer overflowed (M2 29.9 %, M3
-26.2 %, M4 8.5 % used), and the placed cell density was even (0.55 to 0.59 in
-5 um bins, with one bin at 0.74 beside the pin edge of a read-buffer macro).
-Detailed routing took 35 minutes on five threads.
+The first layout of the DMA unit (e3f4534) routes every net with no DRC
+violation left and meets setup at both corners and hold at the slow corner,
+but missed hold at the fast corner on its output ports, with 250 ps at both
+corners. The unit (27,791 cells and four fakeregfile_64x64 macros) is placed
+at 40 % core utilization on a die of 111 by 111 um, with its 2,020 ports on
+M4 and M5 along the edges and the macros against the left and right edges
+with their pins facing the core. After global routing no layer overflowed
+(M2 29.9 %, M3 26.2 %, M4 8.5 % used), and the placed cell density was even
+(0.55 to 0.59 in 5 um bins, with one bin at 0.74 beside the pin edge of a
+read-buffer macro). Detailed routing took 35 minutes on five threads.
 
 .. list-table:: DMA unit after routing (``make pnr-dma``, ``syn/report.py``, e3f4534)
    :header-rows: 1
@@ -831,24 +1077,24 @@ Detailed routing took 35 minutes on five threads.
      - 0
 
 Its worst fast-corner hold path ran from a flop of the write side
-(``o_axi_awuser[4]``) through a hold buffer and the output buffer to its port,
-where it arrived at 230 ps against a required 270 ps, while the unit's own
-clock tree reached its flops in about 147 ps at that corner. The SDC now gives
-the DMA unit 147 ps at the fast corner, and the second layout was made with
-it. Its flow steps, which time the slow corner's figure, are those of the
-first layout, and it gives the same cells, area and setup slack. At sign-off
-every output port meets hold at both corners (the path above has +63.0 ps),
-and its routed tree reached its flops at a mean of 262.2 ps (slow) and
-146.7 ps (fast), which the SDC now holds. The sign-off step run again with
-them gives the same result. The unit misses fast-corner hold by 7.8 ps
-(total -122.9 ps) on the write-data pins of a read-buffer register file: the
-data leaves a flop clocked at 145.0 ps and reaches the macro at 214.0 ps,
-while the macro's clock pin, on its own branch of the tree with a 93 ps wire,
-arrives at 171.8 ps and the macro model asks 50 ps of hold. The flow repairs
-hold with the parasitics estimated before detailed routing, and the routed
-wires moved this path by the 7.8 ps. The next layout would repair hold with a
-margin (``HOLD_SLACK_MARGIN``) that covers that difference. Detailed routing
-took about two hours on two threads beside other runs.
+(``o_axi_awuser[4]``) through a hold buffer and the output buffer to its
+port, where it arrived at 230 ps against a required 270 ps, while the unit's
+own clock tree reached its flops in about 147 ps at that corner. The second
+layout was made with 147 ps at the fast corner. Its flow steps, which time
+the slow corner's figure, are those of the first layout, and it gives the
+same cells, area and setup slack. At sign-off every output port meets hold
+at both corners (the path above has +63.0 ps), and its routed tree reached
+its flops at a mean of 262.2 ps (slow) and 146.7 ps (fast), with which the
+sign-off step was run again. It gives the same result. The unit misses
+fast-corner hold by 7.8 ps (total -122.9 ps) on the write-data pins of a
+read-buffer register file: the data leaves a flop clocked at 145.0 ps and
+reaches the macro at 214.0 ps, while the macro's clock pin, on its own
+branch of the tree with a 93 ps wire, arrives at 171.8 ps and the macro
+model asks 50 ps of hold. The flow repairs hold with the parasitics
+estimated before detailed routing, and the routed wires moved this path by
+the 7.8 ps. The next layout would repair hold with a margin
+(``HOLD_SLACK_MARGIN``) that covers that difference. Detailed routing took
+about two hours on two threads beside other runs.
 
 .. list-table:: DMA unit, second layout (``make pnr-dma``, ``syn/report.py``, DMA RTL of 9acfd41)
    :header-rows: 1
@@ -878,11 +1124,11 @@ which covers the shift that the routed wires gave the second layout's worst
 path. It routes every net with no DRC violation left and meets setup and
 hold at both corners, and the gate-level check passes on its routed netlist.
 Its routed tree reached the flops and macros at a mean of 265.5 ps (slow)
-and 149.6 ps (fast), which the SDC now holds. The sign-off step run again
-with them gives the same figures. The layout took 77 minutes on three cores
-beside other work. The DMA unit has since gained the spill write and restore
-read clients (33,964 cells in synthesis against 27,791 before), and that RTL
-has not been laid out.
+and 149.6 ps (fast), which ``syn/io_latency.tcl`` holds. The sign-off step
+run again with them gives the same figures. The layout took 77 minutes on
+three cores beside other work. The DMA unit has since gained the spill write
+and restore read clients (33,964 cells in synthesis against 27,791 before),
+and that RTL has not been laid out.
 
 .. list-table:: DMA unit, third layout (``make pnr-dma``, ``syn/report.py``, DMA RTL of 419f6b4)
    :header-rows: 1
@@ -950,8 +1196,8 @@ routed netlist.
 The scheduler of commit 10b2432 reads head summaries and queue registers by
 queue (1,404 ports), writes its register files only from flops inside the
 unit and sizes its core at 40 % utilization. Its first layout (make
-pnr-sched on the scheduler RTL of 1de2cb9, the RTL of this tree) routes every
-net with no DRC violation left. With 250 ps of port clock latency it met
+pnr-sched on the scheduler RTL of 1de2cb9, before context spill) routes
+every net with no DRC violation left. With 250 ps of port clock latency it met
 setup at both corners and hold at the slow corner, and missed fast-corner
 hold by 19.2 ps (total -1,624.2 ps) on output ports, for the reason the lane
 and the DMA unit did: the path from the flop of ``o_cpl[88]``, clocked at
@@ -1003,7 +1249,8 @@ at 19.3 GB in detailed routing.
 
 The two layouts below are of the scheduler before commit 10b2432.
 
-The scheduler (58,218 cells and 16 RAM macros after synthesis on this RTL)
+The scheduler (58,218 cells and 16 RAM macros after synthesis on the RTL of
+ba2a0d3)
 had 16,123 ports, so its core is sized for the pins at 7 % utilization, a
 die of about 387 by 387 um. Neither of its two layouts was routed. Clock tree
 synthesis builds one tree for the 32 clock pins of the RAM macros and one for
@@ -1043,19 +1290,19 @@ Gate-level check
 ``make gate-<unit>`` runs the synthesized netlist of a unit, or the netlist
 named by ``GATE_NETLIST``, in Icarus with the ASAP7 cell models, from X
 through 16 reset cycles with every input idle. The testbench is
-``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros beside
-it. The DMA unit, the lane, the ring, the ring segment and the scheduler have one, and each drives the reset
-checker of ``dv/common/gate_reset_check.v``. It checks that no ready or valid
-output is asserted after the first clock of reset and that every control
-output is known in each of the 64 cycles after reset. For the DMA unit WLAST
-is checked only while WVALID is high, because it is the head of the W queue
-and is X while the queue is empty, which AXI allows while WVALID is low.
-The testbenches of ``wdw_spill_aes_rounds`` and ``wdw_spill_ghash`` drive the
-same checker and, after eight idle cycles, load the keys and compare one block
-with the state that starts round 8 in Appendix C.3 of FIPS 197 (Advanced
-Encryption Standard) and with the GHASH value of test case 2 of The
-Galois/Counter Mode of Operation (GCM), and both synthesized netlists pass
-(RTL of 747d95d).
+``dv/unit/<unit>/gate/tb_gate.v``, with models of the unit's RAM macros
+beside it. The DMA unit, the lane, the ring, the ring segment, the scheduler
+and the two spill cipher blocks have one, and each drives the reset checker
+of ``dv/common/gate_reset_check.v``. It checks that no ready or valid output
+is asserted after the first clock of reset and that every control output is
+known in each of the 64 cycles after reset. For the DMA unit WLAST is
+checked only while WVALID is high, because it is the head of the W queue and
+is X while the queue is empty, which AXI allows while WVALID is low. The
+testbenches of ``wdw_spill_aes_rounds`` and ``wdw_spill_ghash`` also load
+the keys after eight idle cycles and compare one block with the state that
+starts round 8 in Appendix C.3 of FIPS 197 (Advanced Encryption Standard)
+and with the GHASH value of test case 2 of The Galois/Counter Mode of
+Operation (GCM), and both synthesized netlists pass (RTL of 747d95d).
 
 This reset check moves no data. The lane, the ring segment, the scheduler and
 the DMA unit also replay ``modexp_basic`` into their netlists, with every
@@ -1090,8 +1337,8 @@ spill cipher blocks have not been replayed.
 Runs on ba2a0d3
 ---------------
 
-The runs below were made on the RTL of commit ba2a0d3, the RTL of this tree
-and the same as that of 0a3ed3f. The top-level tests ran with seed 1, two at a
+The runs below were made on the RTL of commit ba2a0d3, the RTL of release 1.0
+and of 0a3ed3f. The top-level tests ran with seed 1, two at a
 time, with the full build that ``make test-long`` makes with the
 profile-guided compile, run from a folder of its own with ``WDW_CASES`` naming
 ``dv/tests/cases``. The first six tests below, which measure the figures of
@@ -1423,3 +1670,123 @@ without the 4096 class and X25519 was not built at the top level.
    * - ``segments``
      - ``make formal``
      - passed, k-induction at length 4
+
+Spill test runs on earlier RTL
+------------------------------
+
+The runs below were made with seed 1 in the full build without the
+profile-guided compile. A test that boots the engine itself (``boot`` in its
+list line) ran from reset, and the others ran alone from the boot snapshot
+of ``dv/run_tests.sh``. Cycles are those of the whole run, the boot
+included.
+
+On cc26239, the first tree with the spill unit wired into wdw_top, every run
+that spilled a job was stopped by the assertion ``a_uop_own_bank`` of wdw_top
+on all four segments ("micro-operation on segment N read a bank of another
+context") before it reached its checks. That version of the assertion did
+not yet allow for a restore. The two tests of a job that runs alone spilled
+nothing and passed.
+
+.. list-table:: Spill test runs on cc26239
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Test
+     - Seed
+     - Outcome
+   * - ``top_rsa2048_sign_cycles_spill``
+     - 1
+     - passed. 246,924 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
+   * - ``top_p256_sign_cycles_spill``
+     - 1
+     - passed. 370,537 cycles with ENABLE clear and with it set for both keys, Q_SPILLS 0
+   * - ``top_spill_across_expiries``
+     - 1
+     - stopped at cycle 745,733. Queue 40 was spilled from slot 0 (cycles 714,984 to 723,415) and restored into slot 0 (737,138 to 745,467, OK), its run flag rose at cycle 745,730, and the assertion fired at its first micro-operation
+   * - ``top_spill_disabled_queue``
+     - 1
+     - stopped at cycle 745,733, after a spill of queue 40 ended at cycle 723,415 and the queue was disabled
+   * - ``top_spill_quota_one``
+     - 1
+     - stopped at cycle 747,959, after a spill of queue 40 ended at cycle 724,614
+   * - ``top_restore_rate``
+     - 1
+     - stopped at cycle 746,881, before any restore ended
+   * - ``top_spill_rsa4096_halves``
+     - 1
+     - stopped at cycle 3,444,935, about 30,000 cycles into the sign
+   * - ``top_fairness_spill``
+     - 1 to 8
+     - stopped at cycles 409,328, 438,836, 430,373, 389,363, 447,164, 434,674, 430,372 and 434,883, before the measured window ended, so no share was measured
+   * - ``top_fairness_small_spill``
+     - 1
+     - stopped at cycle 409,705
+   * - ``top_isolation_spill``
+     - 1
+     - stopped at cycle 1,081,490
+
+On 829c8e3 the record, error and security tests were run with the testbench
+of that commit.
+
+.. list-table:: Spill test runs on 829c8e3
+   :header-rows: 1
+   :widths: 30 12 14 44
+
+   * - Test
+     - Verdict
+     - Cycles
+     - Records checked and outcome
+   * - ``top_spill_disabled``
+     - PASS
+     - 890,816
+     - no spill transfer and no record in use
+   * - ``top_spill_tamper_flip``
+     - PASS
+     - 799,703
+     - 5 records, 5 restores, one of them CONTEXT_INVALID
+   * - ``top_spill_enable_clear``
+     - PASS
+     - 911,213
+     - 5 records, each restored after the clear
+   * - ``top_spill_restore_error``
+     - PASS
+     - 793,660
+     - 3 records, one restore DMA_READ
+   * - ``top_spill_write_error``
+     - PASS
+     - 812,566
+     - one spill abandoned, spills again after the W1C
+   * - ``top_spill_records``
+     - FAIL
+     - 1,112,652
+     - 4 records passed, the fifth (P-256 ECDH) reports 68 bit-buffer entries written
+   * - ``top_spill_sys_rid``
+     - FAIL
+     - 403,157
+     - a record reports 96 bit-buffer entries written
+   * - ``top_spill_tamper_swap``
+     - FAIL
+     - 406,188
+     - ``a_load_shape`` fires in the restore of the exchanged record
+   * - ``top_spill_abort``
+     - FAIL
+     - 779,843
+     - the spilled job ended ABORTED and was not restored, but no second spill request came for the abort in mid-spill
+   * - ``top_spill_tamper_replay``
+     - FAIL
+     - 806,615
+     - one spill with RECORDS 1, so no replay was made
+   * - ``top_spill_reset``
+     - FAIL
+     - 765,280
+     - the same job was spilled first after the reset with another plaintext
+
+On f4872b1, ``top_spill_across_expiries`` passed in 832,090 cycles, and
+``top_restore_rate`` passed with three C2048 restores of 66,640 bytes in
+4,308 cycles each (15.47 bytes per cycle at a memory latency of 100
+cycles). ``top_fairness_spill`` reached the end of its window with shares
+0.1317, 0.1169, 0.2485 and 0.5028 (queue 51 6.5 % short).
+``top_spill_write_error``, ``top_spill_restore_error`` and
+``top_spill_tamper_flip`` passed, ``top_spill_records`` failed at cycle
+1,109,371 on a bit-buffer count of 68, and ``top_spill_tamper_swap`` stopped
+on ``a_load_shape`` at cycle 391,818.
