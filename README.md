@@ -45,8 +45,11 @@ over two bases of primes 2^32 - c with basis extension on a segmentable ring, as
   exponentiation, and key setup and delete of modulus, RSA public, RSA CRT and EC private keys.
 - Per-tenant key isolation with owner tags on 96 key-store granules, bank zeroization between
   tenants, and per-job error containment.
+- Encrypted context spill (AES-256-GCM) of resident jobs to up to eight records in host
+  memory, with 16 job entries in the scheduler, enabled by SPILL_CTRL.
 - Statistics registers: lane-cycles charged, jobs completed and jobs ended by error per queue,
-  busy cycles per segment, slice swaps and DMA errors, as 48-bit counters.
+  spills, restores and failed restores per queue, busy cycles per segment, slice swaps and DMA
+  errors, as 48-bit counters.
 - Build options `WDW_HAS_4096` and `WDW_HAS_X25519` (both 1 by default).
 
 ## Release
@@ -56,79 +59,45 @@ Release 1.0 is commit 0b9b5ac. Its RTL is that of commit ba2a0d3, on which
 tests (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds 2, 4
 and 7 missed as known.
 
-This tree is not a release. Since release 1.0 it has gained:
-
-- the scheduler's narrow boundary, with 1,404 ports instead of 16,123, head
-  summaries and queue registers read by queue, and register files written
-  from flops inside the unit, and its split into modules,
-- a fix of a hang in which a queue abort or a DMA error stopped a sequencer
-  context after wdw_rev had taken one of its stream requests and before the
-  context issued the load of that stream (`top_abort_stream_load`),
-- `BOOT_CTRL.START` capturing BOOT_BASE, BOOT_LEN and SYS_RID at its write,
-  also during the scrub (`reg_boot_scrub`),
-- key-store, sequencer and MM-engine functions with one return each, so that
-  coverage counts their branches,
-- encrypted context spill, wired into `wdw_top`: wdw_spill with its
-  AES-256-GCM engine, record table and key draw, the spill registers and
-  counters, the scheduler's 16 job entries, spill decisions, spill-aware
-  reservation and restores, the sequencers' context port and per-segment
-  spill client, the DMA spill and restore clients and the operand-entry port
-  of wdw_rev (interface specification, Context spill). With SPILL_CTRL.ENABLE
-  clear the tests of release 1.0 pass. With it set, the fair share is not yet
-  shown at the top level, and the spill tests that fail are listed,
-- a restore that loads a context only once the record's tag has matched,
-  with the job's identity and shape taken from the record table and the
-  restore request, and a failed restore that zeroizes exactly the bank set it
-  was given (`top_spill_tamper_swap`, `top_spill_tamper_swap_shapes`,
-  `top_spill_tamper_replay`),
-- a spill record reserved at the spill decision, so that SPILL_STATUS.IN_USE
-  and the idle check of the spill registers count a decided spill
-  (`top_spill_enable_clear`),
-- a job status fixed once the program issues the conversion of its output,
-  so that an abort after it has no effect (`top_abort_output_modexp`,
-  `top_abort_output_ecdsa`, `top_abort_output_rsa`),
-- boot load errors shown in BOOT_STATUS only from the cycle BUSY falls, so
-  that a START written on BOOT_ERROR starts a new load
-  (`boot_restart_dma_error`, `boot_restart_param_error`),
-- port hold budgets that meet at every unit boundary (an output minimum
-  delay of -50 ps against the 50 ps input minimum), with each corner timed in
-  a mode of its own with its own `io_clock` latency in every flow step,
-- a replay of `modexp_basic` into the netlists of the lane, the ring segment,
-  the scheduler and the DMA unit, with every output compared in every cycle.
-
-`make acceptance` and `make test-long` have not been run on this RTL.
+This tree is not a release. Its RTL is that of commit 223c60e, which adds
+encrypted context spill, a narrower scheduler boundary and fixes to the RTL
+of release 1.0. `make acceptance` and `make test-long` have not been run on
+this RTL.
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
 
 - The 5 % fair share: without spill it is a stated limit of two resident
-  jobs per segment (`top_fairness` misses by 12.1 % on seed 1, and
-  `top_fairness_small` misses too). With spill enabled, `dv/unit/sched_fairness`
-  meets it on seeds 1 to 4 and 8 and misses on seeds 5, 6 and 7 by up to
-  7.0 %, and the top-level `top_fairness_spill` misses by 6.5 % on seed 1.
+  jobs per segment (`top_fairness` and `top_fairness_small` miss on seed 1).
+  With spill enabled, `dv/unit/sched_fairness` misses on seeds 5, 6 and 7
+  and the top-level `top_fairness_spill` on seed 1, and the cause has not
+  been traced.
 - Context spill: the load of `top_spill_records` no longer spills a C256
-  MODEXP job, so that record kind is not shown. The scheduler is at 62,569
-  cells against 60,000, and three scheduler proofs are undecided (UNKNOWN)
-  with spill.
+  MODEXP job, so that record kind is not shown. The scheduler synthesizes to
+  more cells than one layout routes (see Results), and three scheduler
+  proofs are undecided (UNKNOWN) with spill.
 - Layout: the ring segment is laid out with the current port budgets and
   meets every check. The lane, the DMA unit and the scheduler were laid out
   with the former output minimum delay, the DMA unit before its spill clients
   and the scheduler before context spill. A layout of the DMA unit with the
-  current budgets was stopped in detailed routing. The scheduler's spill
-  logic (62,569 cells, over the 60,000 one layout routes) and the spill
-  cipher blocks have not been laid out.
+  current budgets was stopped in detailed routing. The scheduler with
+  context spill and the spill cipher blocks have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
-- Beside four busy job read clients the restore client reaches 9.28 bytes
-  per cycle, below the 12 it reaches alone.
+- Beside four job read clients that request back to back, the restore
+  client reaches 9.28 bytes per cycle, below the 12 that the interface
+  specification requires (`make test`, `dv/unit/dma`, 3f11952). Alone it
+  reaches 15.59.
 - CI takes 67.7 minutes on two cores against an aim of half an hour.
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang, g++ and OpenSSL's
-libcrypto (`libssl-dev`). Layout and synthesis use the OpenROAD flow scripts
-with the ASAP7 PDK, named by `FLOW_HOME`. Lint, elab and test each cover two
-builds, the full default and the build without the 4096 class and X25519.
+The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with
+Yices, g++, Python 3 and OpenSSL's libcrypto (`libssl-dev`).
+`make mutant-proofs` also needs eqy, and the gate-level checks need Icarus
+Verilog. Layout and synthesis use the OpenROAD flow scripts with the ASAP7
+PDK, named by `FLOW_HOME`. Lint, elab and test each cover two builds, the
+full default and the build without the 4096 class and X25519.
 
 | target | what it runs | in CI |
 | --- | --- | --- |
@@ -154,12 +123,17 @@ its FAIL line that it excuses, so any other failure of that test fails the
 run, and a listed proof is excused only while it ends UNKNOWN. The bounded
 proof (`formal/bmc`, depth 30) runs in CI beside the four k-induction proofs.
 
-`make test` holds one run of every operation, size class, error and reset
-case, and every target measured in cycles. `make test-long` holds the repeats:
-`top_fairness` and `stats_mixed` on seeds 2 to 8, second keys, sizes and edge
-moduli of an operation, further error and abort placements, the constant-time
-comparisons other than `x25519_constant_time`, the figures that no target
-states, and the reduced build of every operation.
+`make test` runs the unit testbenches and the top-level tests of
+`dv/tests/list.txt`, every target measured in cycles among them.
+`make test-long` holds `top_fairness` and `stats_mixed` on seeds 2 to 8,
+second keys, sizes and edge moduli of an operation, further error and abort
+placements, the constant-time comparisons other than `x25519_constant_time`,
+the figures that no target states and the reduced build of every operation.
+It also holds the context spill cases that take too long for CI
+(`top_spill_abort`, `top_spill_reset`, `top_spill_sys_rid`,
+`top_spill_disabled`, `top_spill_disabled_queue`, `top_spill_quota_one`,
+`top_spill_rsa4096_halves` and the spill variants of the sign-cycle,
+fairness and isolation tests).
 
 `make pnr` runs the stock OpenROAD flow on the lane, a ring segment, the
 scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
@@ -181,23 +155,23 @@ details and the figures that no target states are in `doc/results.rst`.
 | four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (ba2a0d3) | at most 5 % | `make test`, `top_p256_sign_x4` |
 | fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190, ba2a0d3), missed, a stated limit; 1.8 % on 9acfd41, before the scheduler moved its descriptor fields into register files | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 %, a stated limit (ba2a0d3) | within 5 % | `make test-long`, `top_fairness` |
-| the same on this tree, seed 1 | worst error 12.4 % (queue 51 share 0.1095), missed, a stated limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness` |
-| the same with one weight-1 queue of C256 jobs only, on this tree | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
+| the same, seed 1, in `.ci/run` before context spill | worst error 12.4 % (queue 51 share 0.1095), missed, a stated limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness` |
+| the same with one weight-1 queue of C256 jobs only, in `.ci/run` before context spill | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
 | the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
-| the same mix in the scheduler testbench, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test-long`, `top_fairness_spill` |
+| the same mix in the scheduler testbench without spill, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `SCHED_SPILL=0 dv/unit/sched_fairness/run.sh` |
+| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test`, `top_fairness_spill` |
 | the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (e28cc5c) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, f4872b1) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
 | wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
-| worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f) | 0 or more | `make synth` |
-| scheduler synthesis | 62,446 cells, 17 RAM macros, +95.6 ps setup slack and 1,560 ports with context spill (e28cc5c), above the 60,000 cells that one layout can route on the build machine; 55,574 cells before spill | no target stated | `make synth-sched` |
+| worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f, before context spill), not run with wdw_spill | 0 or more | `make synth` |
+| scheduler synthesis | 62,569 cells, 17 RAM macros and +164.9 ps setup slack with context spill (c5d6e5e), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
 | layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11), with the former output minimum delay of -20 ps and not laid out again with the current one | no negative slack | `make pnr-lane` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
-| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9, 1,404 ports), with the former output minimum delay of -20 ps; the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
+| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9 before context spill, 1,404 ports), with the former output minimum delay of -20 ps; the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | whole run: every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches, wdw_keys 100.0 % and 95.6 %, wdw_seq 99.1 % and 99.2 %; 363 of 1,134 covergroup bins hit and every other bin given its reason; every uncovered line has a reason (1e90c11, before context spill) | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | exclusive bank ownership, all-or-none segments, bounded wait and admission progress proved by k-induction, at depths 4, 4, 40 and 18 (6bb61ed) | proved | `make formal` |
+| scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed. Exclusive bank ownership, all-or-none segments and admission progress are undecided (UNKNOWN) with the spill module (223c60e). All four were proved by k-induction before context spill (6bb61ed) | proved | `make formal` |
 | one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, eight of them in the spill unit; all 53 passed in `.ci/run` on ccd17b9 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 | the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
