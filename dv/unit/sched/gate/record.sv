@@ -104,6 +104,7 @@ bind wdw_sched wdw_gate_record #(
           o_restore_req,
           o_record_release_valid,
           o_record_release,
+          o_record_reserved,
           o_ctx_hold
         }
     ))
@@ -209,6 +210,7 @@ bind wdw_sched wdw_gate_record #(
       o_restore_req,
       o_record_release_valid,
       o_record_release,
+      o_record_reserved,
       o_ctx_hold
     })
 );

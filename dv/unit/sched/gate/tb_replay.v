@@ -101,12 +101,13 @@ module tb_replay;
   wire [28:0] o_restore_req;
   wire o_record_release_valid;
   wire [2:0] o_record_release;
+  wire [7:0] o_record_reserved;
   wire [7:0] o_ctx_hold;
 
-  wire [710:0] expected;
+  wire [718:0] expected;
 
   // a payload may be unknown only while its valid is low
-  wire [710:0] control = {
+  wire [718:0] control = {
     {6{1'b1}},
     1'b1,
     {6{o_admit_valid === 1'b1}},
@@ -148,13 +149,14 @@ module tb_replay;
     {29{o_restore_req_valid === 1'b1}},
     1'b1,
     {3{o_record_release_valid === 1'b1}},
+    {8{1'b1}},
     {8{1'b1}}
   };
 
   gate_replay #(
       .UNIT  ("sched"),
-      .IN_W  (848),
-      .OUT_W (711),
+      .IN_W  (856),
+      .OUT_W (719),
       .WINDOW(140000)
   ) u_replay (
       .o_clk(i_clk),
@@ -259,6 +261,7 @@ module tb_replay;
         o_restore_req,
         o_record_release_valid,
         o_record_release,
+        o_record_reserved,
         o_ctx_hold
       }),
       .i_control(control),
@@ -364,6 +367,7 @@ module tb_replay;
       .o_restore_req(o_restore_req),
       .o_record_release_valid(o_record_release_valid),
       .o_record_release(o_record_release),
+      .o_record_reserved(o_record_reserved),
       .o_ctx_hold(o_ctx_hold)
   );
 
