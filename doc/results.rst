@@ -66,11 +66,11 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler, the DMA unit and the two spill cipher blocks, every net routed, no DRC violation, no negative slack at either corner
-     - the ring segment meets every check with the current port budgets. The lane, the DMA unit (on its RTL before the spill clients) and the scheduler (before context spill) met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
+     - the ring segment and the DMA unit with its spill clients meet every check with the current port budgets. The lane and the scheduler (before context spill) met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
      - as stated
-     - met for the ring segment, not shown for the other five
+     - met for the ring segment and the DMA unit, not shown for the other four
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
-     - 1e90c11, 6e804c1, 419f6b4, 1de2cb9
+     - 1e90c11, 6e804c1, d48768e, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -771,12 +771,12 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - ``make synth-ring``
      - f3b22d9
    * - wdw_sched
-     - 62,569
+     - 62,899
      - 17
-     - 11,641
-     - +164.9 ps
+     - 11,671
+     - +271.3 ps
      - ``make synth-sched``
-     - c5d6e5e
+     - 26ae174
    * - wdw_dma
      - 27,791
      - 4
@@ -953,17 +953,15 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-Of the six units, only the ring segment has been laid out with these
-budgets and modes. The layouts of the lane, the DMA unit and the scheduler
-below were made with an output minimum delay of -20 ps and with the slow
-corner's ``io_clock`` latency in every flow step, so their hold figures do
-not show whether they meet the current budgets. A layout of the DMA unit of
-this tree, with its spill clients, was stopped in detailed routing on
-eeb6cb8 with about 333 DRC violations left after its third pass, so it gave
-no figure. The lane has not been laid out with the current budgets. The
-scheduler with context spill (62,569 cells on c5d6e5e) is over the 60,000
-cells that one layout routes on the build machine and has not been laid
-out. The spill cipher blocks have not been laid out.
+Of the six units, the ring segment and the DMA unit have been laid out with
+these budgets and modes, and both meet every check. The layouts of the lane
+and the scheduler below were made with an output minimum delay of -20 ps and
+with the slow corner's ``io_clock`` latency in every flow step, so their hold
+figures do not show whether they meet the current budgets. The lane has not
+been laid out with the current budgets. The scheduler with context spill
+(62,899 cells in ``make synth-sched`` on 26ae174) is over the 60,000 cells
+that one layout routes on the build machine and has not been laid out. The
+spill cipher blocks have not been laid out.
 
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both
@@ -1126,9 +1124,7 @@ hold at both corners, and the gate-level check passes on its routed netlist.
 Its routed tree reached the flops and macros at a mean of 265.5 ps (slow)
 and 149.6 ps (fast), which ``syn/io_latency.tcl`` holds. The sign-off step
 run again with them gives the same figures. The layout took 77 minutes on
-three cores beside other work. The DMA unit has since gained the spill write
-and restore read clients (33,964 cells in synthesis against 27,791 before),
-and that RTL has not been laid out.
+three cores beside other work.
 
 .. list-table:: DMA unit, third layout (``make pnr-dma``, ``syn/report.py``, DMA RTL of 419f6b4)
    :header-rows: 1
@@ -1153,6 +1149,46 @@ and that RTL has not been laid out.
      - all
    * - DRC violations after detailed routing
      - 0
+
+The DMA unit with its spill write and restore read clients (DMA RTL of
+223c60e) was first laid out at 40 % utilization (``make pnr-dma`` on
+eeb6cb8) and stopped in detailed routing with about 333 DRC violations left
+after the third pass. Its core is now sized at 35 % (``syn/config.mk``), and
+``make pnr-dma`` on the tree of d48768e routes every net with no DRC
+violation left. The flow steps ran with the latencies of the former layout
+(265.5 and 149.6 ps) and gave +79.0 and +21.9 ps of hold. The routed tree
+reached the flops and macros at a mean of 280.1 ps (slow) and 158.6 ps
+(fast), which ``syn/io_latency.tcl`` now holds, and the sign-off step run
+again with them on the same routed layout gives the figures below. The
+gate-level check and the replay of ``modexp_basic`` pass on the routed
+netlist. The layout took about 80 minutes on three cores beside other work,
+and detailed routing peaked at 13.7 GB.
+
+.. list-table:: DMA unit with its spill clients (``make pnr-dma`` on d48768e, ``syn/report.py``, DMA RTL of 223c60e)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells, with tap, tie, hold and buffer cells, and RAM macros
+     - 41,209 and 6
+   * - cell area and utilization
+     - 6,987.8 um2 and 39.1 %
+   * - worst setup slack, slow and fast corner
+     - +678.8 ps and +1,107.9 ps
+   * - worst hold slack, slow and fast corner
+     - +64.4 ps and +12.9 ps
+   * - total negative setup and hold slack
+     - 0
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 267.8, 280.1 and 294.1 ps
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 150.9, 158.6 and 178.4 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
+   * - gate-level check and replay of the routed netlist
+     - passed
 
 A ring segment has about 2,750 ports and is placed at 12 % core utilization,
 so that its die edge holds its pins at the default pitch on M4 and M5. It was
@@ -1309,8 +1345,11 @@ the DMA unit also replay ``modexp_basic`` into their netlists, with every
 output compared in every cycle (verification document, Gate-level replay).
 On the synthesized netlists of the RTL of 79a2d7a all four replays passed,
 over 140,000 cycles for the lane, the scheduler and the DMA unit and over the
-whole 166,711-cycle test for the ring segment. The routed netlists and the
-spill cipher blocks have not been replayed.
+whole 166,711-cycle test for the ring segment. On the RTL of 223c60e the
+replay passes on the synthesized scheduler (``make gate-sched`` on 26ae174
+with the bench of a22b47d, 140,000 cycles) and on the routed DMA unit of its
+layout above (140,000 cycles, 67,095 of them with a transfer). The other
+routed netlists and the spill cipher blocks have not been replayed.
 
 .. list-table:: Reset check
    :header-rows: 1
@@ -1318,9 +1357,9 @@ spill cipher blocks have not been replayed.
    * - Netlist
      - Result
      - Commit
-   * - DMA unit, synthesized and routed (``6_final.v``)
+   * - DMA unit, routed (``make pnr-dma``)
      - passed
-     - e3f4534
+     - DMA RTL of 223c60e (d48768e)
    * - lane, synthesized (``make gate-lane``) and routed
      - passed
      - lane RTL of e3f4534
@@ -1332,7 +1371,7 @@ spill cipher blocks have not been replayed.
      - ring RTL of 73c1984
    * - scheduler, synthesized (``make gate-sched``)
      - passed
-     - 10b2432
+     - 26ae174
 
 Runs on ba2a0d3
 ---------------

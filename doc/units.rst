@@ -827,7 +827,8 @@ configuration of all queues as ports, the second the unit with narrowed
 ports (commit 10b2432), the third the unit with context spill (commit
 78014c0), the fourth the unit with the spill-aware reservation (commit
 e28cc5c), and the fifth the unit with the record reservation of a spill
-decision as described here (commit c5d6e5e).
+decision and the last-instruction input of the contexts, as described here
+(make gate-sched on 26ae174, which runs make synth-sched).
 
 .. list-table::
    :header-rows: 1
@@ -838,19 +839,19 @@ decision as described here (commit c5d6e5e).
      - 10b2432
      - 78014c0
      - e28cc5c
-     - c5d6e5e
+     - 26ae174
    * - ports (bits)
      - 16,123
      - 1,404
      - 1,560
      - 1,560
-     - 1,568
+     - 1,576
    * - cells
      - 57,467
      - 55,574
      - 62,614
      - 62,446
-     - 62,569
+     - 62,899
    * - RAM macros
      - 16
      - 16
@@ -862,13 +863,13 @@ decision as described here (commit c5d6e5e).
      - 10,553 um2
      - 11,613 um2
      - 11,575 um2
-     - 11,641 um2
+     - 11,671 um2
    * - worst setup slack at 320 MHz
      - +571 ps
      - +964 ps
      - +252 ps
      - +96 ps
-     - +165 ps
+     - +271 ps
 
 On commit e28cc5c the worst setup path runs from the input i_record_free
 through the record count of the spill decision and the swap choice into the
