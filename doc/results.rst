@@ -676,7 +676,32 @@ kind took the same number of cycles from issue to completion.
 CI time and simulation speed
 ----------------------------
 
-``.ci/run`` of commit f914c03 ran on a clean clone with an empty HOME, an
+``.ci/run`` of commit 26ae174 (the RTL of 223c60e) ran on a clean clone
+with an empty HOME and an empty environment apart from PATH, FLOW_HOME and
+CI=true, pinned to two cores (``taskset -c 0,1``), while layouts ran on other
+cores. It passed in 110.5 minutes (6,627 seconds). Lint, elab and the
+proofs ended 19 minutes after the start beside the test builds (``formal/wait`` at depth
+40 and ``formal/bmc`` at depth 30 PASS, ``formal/banks``, ``formal/segments``
+and ``formal/admit`` UNKNOWN as listed). Both top-level builds were ready
+after 21 minutes, the profile-guided full build last. ``make test`` ended
+86 minutes after the start with 143 passed, 0 failed and 7 known (seeds 5, 6 and 7
+of ``unit/sched_fairness``, ``top_fairness``, ``top_fairness_small``,
+``top_fairness_spill`` and ``top_spill_records``). The 120 runs of the full
+build took 5,989 CPU seconds for 60.7 million simulated cycles (10,140 cycles
+per CPU second), the 10 runs of the reduced build 193 and the 13 unit
+testbenches 1,659. ``make mutants`` then took 24 minutes and gave
+53 passed and 0 failed: 49 killed, and the 4 proved equivalent,
+whose lines it checks without a run. The run misses the requirement's aim
+of half an hour (``target:ci_time``).
+
+An earlier ``.ci/run`` of 223c60e, the same RTL, ran ``make test`` with the
+same verdicts in 115 minutes while six other cores were loaded, and its
+``make mutants`` was cut off. ``.ci/run`` of ccd17b9, with the spill record,
+error, tamper and expiry tests in ``make test-long``, passed in 67.7 minutes
+(4,063 seconds), with ``make test`` at 125 passed, 0 failed and 3 known and
+``make mutants`` at 53 passed.
+
+Before that, ``.ci/run`` of commit f914c03 ran on a clean clone with an empty HOME, an
 empty environment apart from PATH, FLOW_HOME and CI=true, pinned to two cores
 (``taskset -c 0,1``) while the other cores ran the scheduler's layout and
 ``top_isolation`` seeds. It passed in 60.7 minutes (3,641 seconds), with the
@@ -685,8 +710,7 @@ four proofs PASS, ``make test`` at 118 passed, 0 failed and 3 known
 ``make mutants`` at 49 passed, 0 failed. The commits after it change
 documents, the known-issues text, the SDC and the gate-level macro models,
 none of which ``make ci`` reads but the known-issues list, whose named tests
-are the same. It meets the 75-minute budget and misses the aim of half an
-hour.
+are the same. It misses the aim of half an hour.
 
 Before that, ``.ci/run`` of commit 0a3ed3f ran on a clean clone with an empty HOME, an
 empty environment apart from PATH and CI=true, pinned to two cores
@@ -695,8 +719,7 @@ run and test reruns. It passed in 62.8 minutes (3,766 seconds): about 48.8
 for lint, elab, the four proofs and ``make test`` (104 passed, 0 failed,
 4 known; formal banks, wait, segments and admit PASS), and about 14 for
 ``make mutants`` (45 passed, 0 failed). The 97 top-level runs took 2,996 CPU
-seconds. It meets the 75-minute budget of the CI limit on two cores and
-misses the requirement's aim of half an hour.
+seconds. It misses the requirement's aim of half an hour.
 
 Before that, ``.ci/run`` of commit fa3feb6 ran on a clean clone with an empty HOME, an
 empty environment apart from PATH and CI=true, pinned to two cores

@@ -1028,6 +1028,15 @@ the four tamper tests, ``top_spill_enable_clear``,
 ``make test-long``. In ``.ci/run`` of 223c60e every spill test of
 ``make test`` passed except ``top_spill_records``, whose load no longer
 spills a C256 MODEXP job, and ``top_fairness_spill``. Both are known issues.
+The same spill tests ran in ``.ci/run`` of 26ae174 with the same verdicts.
+
+Built with the RTL of 79a2d7a and the tests of 26ae174 (full build without
+the profile, seed 1), ``top_spill_tamper_swap`` stops on ``a_load_shape``,
+``top_spill_tamper_replay`` gets an all-zero MODEXP output,
+``top_spill_enable_clear`` sees a spill write after IN_USE read 0, the three
+``top_abort_output`` tests see ABORTED with the output written, and both
+``boot_restart`` tests read an error bit with BUSY and start no new load.
+All eight pass on the RTL of 223c60e.
 
 Gate-level replay
 -----------------

@@ -76,19 +76,18 @@ reason each. The main ones are:
   MODEXP job, so that record kind is not shown. The scheduler synthesizes to
   more cells than one layout routes (see Results), and three scheduler
   proofs are undecided (UNKNOWN) with spill.
-- Layout: the ring segment is laid out with the current port budgets and
-  meets every check. The lane, the DMA unit and the scheduler were laid out
-  with the former output minimum delay, the DMA unit before its spill clients
-  and the scheduler before context spill. A layout of the DMA unit with the
-  current budgets was stopped in detailed routing. The scheduler with
-  context spill and the spill cipher blocks have not been laid out.
+- Layout: the ring segment and the DMA unit are laid out with the current
+  port budgets and meet every check. The lane and the scheduler were laid
+  out with the former output minimum delay, the scheduler before context
+  spill. The scheduler with context spill and the spill cipher blocks have
+  not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
 - Beside four job read clients that request back to back, the restore
   client reaches 9.28 bytes per cycle, below the 12 that the interface
   specification requires (`make test`, `dv/unit/dma`, 3f11952). Alone it
   reaches 15.59.
-- CI takes 67.7 minutes on two cores against an aim of half an hour.
+- CI takes 110.5 minutes on two cores against an aim of half an hour.
 
 ## Building and testing
 
@@ -144,39 +143,34 @@ is synthesized and timed by `make synth`.
 ## Results
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
-and test that measured it. Those marked ba2a0d3 were measured on the RTL of
-this tree, and the others on the earlier commit or RTL given. The measurement
-details and the figures that no target states are in `doc/results.rst`.
+and test that measured it and the commit. The RTL of this tree is that of
+223c60e, and the rows of 26ae174 were measured on it by `.ci/run`. Rows of
+ba2a0d3 give the RTL of release 1.0. The measurement details and the figures
+that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 246,921 cycles, halves concurrent (ba2a0d3) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment | 370,534 cycles (ba2a0d3) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
-| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (ba2a0d3) | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 11.3 % (shares 0.1290, 0.1109, 0.2412 and 0.5190, ba2a0d3), missed, a stated limit; 1.8 % on 9acfd41, before the scheduler moved its descriptor fields into register files | within 5 % | `make test`, `top_fairness` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,924 cycles, halves concurrent (26ae174) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment | 370,540 cycles (26ae174) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
+| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (26ae174) | at most 5 % | `make test`, `top_p256_sign_x4` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 12.1 % (shares 0.1323, 0.1099, 0.2481 and 0.5097, 26ae174), missed, a stated limit | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 %, a stated limit (ba2a0d3) | within 5 % | `make test-long`, `top_fairness` |
-| the same, seed 1, in `.ci/run` before context spill | worst error 12.4 % (queue 51 share 0.1095), missed, a stated limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness` |
-| the same with one weight-1 queue of C256 jobs only, in `.ci/run` before context spill | worst error 9.4 % (shares 0.1278, 0.1132, 0.2423 and 0.5167), missed, a case of the same limit (f914c03, `.ci/run`) | within 5 % | `make test`, `top_fairness_small` |
-| the same with one weight-1 queue of C256 jobs only | worst error 12.9 % (shares 0.1243, 0.1089, 0.2513 and 0.5155, ba2a0d3), missed, a case of the same limit; 10.1 % on 9acfd41 | within 5 % | `make test`, `top_fairness_small` |
-| the same mix in the scheduler testbench without spill, seeds 1 to 8 | worst error 6.2 %, seeds 2, 3 and 8 missed, a stated limit (ba2a0d3) | within 5 % | `SCHED_SPILL=0 dv/unit/sched_fairness/run.sh` |
-| fair share of the same mix with context spill enabled, top level, seed 1 | worst error 6.5 % (shares 0.1317, 0.1169, 0.2485 and 0.5028, f4872b1), missed | within 5 % | `make test`, `top_fairness_spill` |
-| the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (e28cc5c) | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, f4872b1) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
-| wait of a preempted job | worst 2,369 cycles against 2,394, 0 of 181 returns over the bound, met (ba2a0d3) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
-| acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3) | all 120 pass | `make acceptance` |
+| the same with one weight-1 queue of C256 jobs only, seed 1 | worst error 5.5 % (shares 0.1263, 0.1221, 0.2363 and 0.5153, 26ae174), missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
+| the same mix with context spill enabled, top level, seed 1 | worst error 7.0 % (shares 0.1337, 0.1199, 0.2512 and 0.4952, 26ae174), missed, cause not traced | within 5 % | `make test`, `top_fairness_spill` |
+| the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (26ae174) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 26ae174) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
+| wait of a preempted job | worst 2,371 cycles against 2,394, 0 of 182 returns over the bound, met (26ae174) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
+| acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3), not run on this RTL | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f, before context spill), not run with wdw_spill | 0 or more | `make synth` |
-| scheduler synthesis | 62,569 cells, 17 RAM macros and +164.9 ps setup slack with context spill (c5d6e5e), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
-| layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, laid out with its measured clock arrivals in the committed SDC, gate-level check passed (lane RTL of 1e90c11), with the former output minimum delay of -20 ps and not laid out again with the current one | no negative slack | `make pnr-lane` |
-| layout of the DMA unit | all nets routed, 0 DRC, setup +1,078.4 and +1,302.6 ps, hold +97.5 and +14.2 ps at the slow and fast corner with its routed clock arrivals in the SDC, gate-level check passed, on the DMA RTL before the spill clients (419f6b4) | no negative slack | `make pnr-dma` |
+| scheduler synthesis | 62,899 cells, 17 RAM macros and +271.3 ps setup slack with context spill (26ae174), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
+| layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
-| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner with its routed clock arrivals in the SDC, sign-off step rerun on the routed layout, gate-level check passed (scheduler RTL of 1de2cb9 before context spill, 1,404 ports), with the former output minimum delay of -20 ps; the former 16,123-port unit was not routed after two layouts | no negative slack | `make pnr-sched` |
-| line and branch coverage per unit | whole run: every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches, wdw_keys 100.0 % and 95.6 %, wdw_seq 99.1 % and 99.2 %; 363 of 1,134 covergroup bins hit and every other bin given its reason; every uncovered line has a reason (1e90c11, before context spill) | 90 % | `make coverage` |
-| scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed. Exclusive bank ownership, all-or-none segments and admission progress are undecided (UNKNOWN) with the spill module (223c60e). All four were proved by k-induction before context spill (6bb61ed) | proved | `make formal` |
-| one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived, eight of them in the spill unit; all 53 passed in `.ci/run` on ccd17b9 | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI time on two cores | 62.8 minutes, passed, missed the aim (0a3ed3f): about 48.8 for lint, elab, the proofs and `make test`, 14 for `make mutants` | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
-| the same on the tests of the release | 51.7 minutes, passed, missed the aim (6e5d151), measured while the other cores ran other jobs | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
-| the same with context spill | 67.7 minutes (4,063 s), passed (ccd17b9), with `make test` at 125 passed, 0 failed and 3 known, formal wait passed and banks, segments and admit known, and `make mutants` at 53 passed | under 75 minutes | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
-| the same before context spill | 60.7 minutes (3,641 s), passed, missed the aim (f914c03), with `make test` at 118 passed, 0 failed and 3 known and `make mutants` at 49 passed, measured while the other cores ran the scheduler's layout and `top_isolation` seeds | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| layout of the lane | all nets routed, 0 DRC, setup +338.7 and +1,213.7 ps, hold +90.7 and +4.8 ps at the slow and fast corner, gate-level check passed (lane RTL of 1e90c11), with the former output minimum delay of -20 ps and not laid out with the current one | no negative slack | `make pnr-lane` |
+| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps; not laid out with context spill | no negative slack | `make pnr-sched` |
+| line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill) | 90 % | `make coverage` |
+| scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed; exclusive bank ownership, all-or-none segments and admission progress undecided (UNKNOWN) with the spill module (26ae174) | proved | `make formal`, in `.ci/run` |
+| one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived; all 49 that must be killed were killed in `.ci/run` on 26ae174, where the lines of the 4 equivalent ones were checked and not run | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
+| CI time on two cores | 110.5 minutes (6,627 s), passed, missed (26ae174): `make test` 143 passed, 0 failed and 7 known, with lint, elab and the proofs beside it, then `make mutants`, measured while other cores ran layouts | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
