@@ -208,14 +208,14 @@ ba2a0d3, the RTL of release 1.0.
      - high
      - a spilled job is a waiting job exempt from the ENABLE and QUOTA tests, keeps its queue backlogged, and comes before the queue's head descriptor
      - ``top_spill_disabled_queue`` (spill a queue's only job, clear ENABLE, and wait for its completion record with the model's result and for BUSY = 0) and ``top_spill_quota_one`` (the same with QUOTA 1 and a second descriptor in the ring)
-     - not shown on this RTL. Both tests are in ``make test-long``, which has not been run on this RTL, and their last runs, on cc26239, stopped on ``a_uop_own_bank``, which did not then allow for a restore. dv/unit/sched covers the rule in its spill cases for a disabled queue and for QUOTA 1 (``sched_spill_disabled`` and ``sched_spill_quota``), which pass in ``make test``
+     - passes. Both tests are in ``make test-long`` and passed on 26ae174 (seed 1, results document, section Spill tests of make test-long). dv/unit/sched covers the rule in its spill cases for a disabled queue and for QUOTA 1 (``sched_spill_disabled`` and ``sched_spill_quota``), which pass in ``make test``
 
    * - DR-27
      - a C4096 RSA_SIGN holds s_q in wdw_rev's operand entry of its slot from the q half to the Garner step. It is spilled, another tenant's job uses the slot and leaves its secret exponent there, and the sign is restored into the same slot, so the Garner step mixes the other tenant's exponent into a signature that the first tenant can undo
      - high
      - the record holds every per-slot state outside the bank that a later instruction reads (the list is in the units document under wdw_spill), and each is cleared at the end of every spill and written into the new slot at the restore
      - ``top_spill_rsa4096_halves`` (a C4096 RSA_SIGN spilled between its halves while another tenant's MODEXP with a secret exponent uses the slot, its signature verified with OpenSSL), and an assertion that every per-slot state of that list is zero after every spill
-     - not shown on this RTL. ``top_spill_rsa4096_halves`` is in ``make test-long`` (full build) and has not been run on this RTL, and its last run, on cc26239, stopped on ``a_uop_own_bank`` about 30,000 cycles into the sign. The assertion on the per-slot state has not been written. In its place every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry flushed before it is used again. The other per-slot states of the list are seen only through the results of later jobs in the slot
+     - not shown. ``top_spill_rsa4096_halves`` (``make test-long``, full build) on 26ae174 verified the signature and every other result, but the sign was restored into the slot it left after each of its 70 spills in the second half with no job of the other tenant in that slot between, so the test fails on its own check that the case was reached (known issue). The assertion on the per-slot state has not been written. In its place every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry flushed before it is used again. The other per-slot states of the list are seen only through the results of later jobs in the slot
 
    * - DR-28
      - an AES-256 pipeline of about 45,000 cells and a GHASH multiplier of about 35,000 exceed the 60,000 cells that one layout run routes on the build machine, and the scheduler grows with 16 job entries

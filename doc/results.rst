@@ -66,11 +66,11 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler, the DMA unit and the two spill cipher blocks, every net routed, no DRC violation, no negative slack at either corner
-     - the ring segment and the DMA unit with its spill clients meet every check with the current port budgets. The lane and the scheduler (before context spill) met every check with the former output minimum delay of -20 ps and have not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
+     - the lane, the ring segment and the DMA unit with its spill clients meet every check with the current port budgets. The scheduler (before context spill) met every check with the former output minimum delay of -20 ps and has not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
      - as stated
-     - met for the ring segment and the DMA unit, not shown for the other four
+     - met for the lane, the ring segment and the DMA unit, not shown for the other three
      - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
-     - 1e90c11, 6e804c1, d48768e, 1de2cb9
+     - d48768e, 6e804c1, d48768e, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -976,16 +976,53 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-Of the six units, the ring segment and the DMA unit have been laid out with
-these budgets and modes, and both meet every check. The layouts of the lane
-and the scheduler below were made with an output minimum delay of -20 ps and
-with the slow corner's ``io_clock`` latency in every flow step, so their hold
-figures do not show whether they meet the current budgets. The lane has not
-been laid out with the current budgets. The scheduler with context spill
-(62,899 cells in ``make synth-sched`` on 26ae174) is over the 60,000 cells
-that one layout routes on the build machine and has not been laid out. The
-spill cipher blocks have not been laid out.
+Of the six units, the lane, the ring segment and the DMA unit have been laid
+out with these budgets and modes, and all three meet every check. The
+scheduler's layout below was made with an output minimum delay of -20 ps and
+with the slow corner's ``io_clock`` latency in every flow step, so its hold
+figures do not show whether it meets the current budgets. The scheduler with
+context spill (62,899 cells in ``make synth-sched`` on 26ae174) is over the
+60,000 cells that one layout routes on the build machine and has not been
+laid out. The spill cipher blocks have not been laid out.
 
+The lane of this tree (its RTL is unchanged since 1e90c11) was laid out with
+the current budgets by ``make pnr-lane`` on the tree of d48768e. The flow
+steps ran with the latencies of the former layout (280.5 and 160.8 ps) and
+gave +286.3 and +1,088.6 ps of setup and +73.8 and +34.5 ps of hold. The
+routed tree reached the flops and macros at a mean of 312.5 ps (slow) and
+179.9 ps (fast), which ``syn/io_latency.tcl`` now holds, and the sign-off
+step run again with them on the same routed layout gives the figures below.
+The gate-level check passes on the routed netlist. The layout took about 95
+minutes on two cores beside other work, of which detailed routing took 68
+minutes and peaked at 14.3 GB.
+
+.. list-table:: Lane with the current port budgets (``make pnr-lane`` on d48768e, ``syn/report.py``, lane RTL of 1e90c11)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells, with tap, tie, hold and buffer cells, and RAM macros
+     - 42,702 and 5
+   * - cell area and utilization
+     - 9,676.4 um2 and 40.5 %
+   * - worst setup slack, slow and fast corner
+     - +254.3 ps and +1,088.6 ps
+   * - worst hold slack, slow and fast corner
+     - +73.8 ps and +19.3 ps
+   * - total negative setup and hold slack
+     - 0
+   * - clock arrival at flops and macros, slow corner (minimum, mean, maximum)
+     - 189.1, 312.5 and 332.5 ps
+   * - clock arrival at flops and macros, fast corner (minimum, mean, maximum)
+     - 137.9, 179.9 and 211.9 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
+   * - gate-level check of the routed netlist
+     - passed
+
+The earlier layouts of the lane follow.
 The lane was laid out with 250 ps at both corners (``make pnr-lane``). Its
 layout routes every net with no DRC violation left and meets setup at both
 corners and hold at the slow corner, and missed hold at the fast corner by
@@ -1383,9 +1420,9 @@ routed netlists and the spill cipher blocks have not been replayed.
    * - DMA unit, routed (``make pnr-dma``)
      - passed
      - DMA RTL of 223c60e (d48768e)
-   * - lane, synthesized (``make gate-lane``) and routed
+   * - lane, synthesized (``make gate-lane``) and routed (``make pnr-lane``)
      - passed
-     - lane RTL of e3f4534
+     - lane RTL of 1e90c11 (d48768e)
    * - ring, synthesized (``make gate-ring``)
      - passed
      - ring RTL of e3f4534
@@ -1732,6 +1769,79 @@ without the 4096 class and X25519 was not built at the top level.
    * - ``segments``
      - ``make formal``
      - passed, k-induction at length 4
+
+Spill tests of make test-long
+-----------------------------
+
+The spill tests of ``make test-long`` ran on 26ae174 (the RTL of 223c60e) with
+the profile-guided full build of its ``.ci/run``, four at a time, each alone
+from the boot snapshot of seed 1 or, where its list line says ``boot``, from
+reset. Seeds 2 to 8 of ``top_fairness_spill`` booted themselves. Cycles are
+those of the whole run, the boot included.
+
+.. list-table:: Spill tests of make test-long on 26ae174
+   :header-rows: 1
+
+   * - Test
+     - Verdict
+     - Cycles
+     - Figures
+   * - ``top_spill_disabled``
+     - passed
+     - 890,816
+     -
+   * - ``top_spill_sys_rid``
+     - passed
+     - 894,387
+     -
+   * - ``top_spill_disabled_queue``
+     - passed
+     - 832,676
+     -
+   * - ``top_spill_quota_one``
+     - passed
+     - 941,975
+     -
+   * - ``top_rsa2048_sign_cycles_spill``
+     - passed
+     - 1,982,124
+     - 246,924 cycles with ENABLE clear and with it set
+   * - ``top_p256_sign_cycles_spill``
+     - passed
+     - 1,248,352
+     - 370,540 cycles with ENABLE clear and with it set
+   * - ``top_fairness_small_spill``
+     - passed
+     - 2,775,576
+     -
+   * - ``top_isolation_spill``
+     - passed
+     - 1,682,284
+     -
+   * - ``top_fairness_spill``, seeds 4 to 8
+     - passed
+     - 2,776,431 to 2,881,816
+     - worst error 4.0 % (seed 8, queue 51 0.1200)
+   * - ``top_fairness_spill``, seed 2
+     - failed, known
+     - 2,723,153
+     - queue 50 0.1178, 5.8 % short
+   * - ``top_fairness_spill``, seed 3
+     - failed, known
+     - 2,750,290
+     - queue 50 0.1334 and queue 51 0.1171, 6.7 % over and 6.3 % short
+   * - ``top_spill_abort``
+     - failed, known
+     - 777,792
+     - no second spill request came
+   * - ``top_spill_reset``
+     - failed, known
+     - 757,098
+     - the first record after the reset holds another context
+   * - ``top_spill_rsa4096_halves``
+     - failed, known
+     - 6,806,646
+     - 70 spills of the sign in its second half, none with the other tenant's job in its slot, signature verified
 
 Spill test runs on earlier RTL
 ------------------------------

@@ -462,14 +462,15 @@ that later use the slot and of the restored job itself.
 
 In ``.ci/run`` of 223c60e, ``top_spill_across_expiries`` and
 ``top_restore_rate`` passed, and seed 1 of ``top_fairness_spill`` missed the
-5 %, a known issue. ``top_spill_disabled_queue``, ``top_spill_quota_one``,
-``top_spill_rsa4096_halves``, ``top_fairness_small_spill``,
-``top_isolation_spill`` and seeds 2 to 8 of ``top_fairness_spill`` are in
-``make test-long`` and have not been run on this RTL. Their last runs, on
-cc26239, stopped on ``a_uop_own_bank``, which did not yet allow for a
-restore. ``top_rsa2048_sign_cycles_spill`` and ``top_p256_sign_cycles_spill``
-(``make test-long``), which spill nothing, passed on cc26239 (results
-document, section Spill test runs on earlier RTL).
+5 %, a known issue. The spill tests of ``make test-long`` ran on 26ae174
+(results document, section Spill tests of make test-long).
+``top_spill_disabled_queue``, ``top_spill_quota_one``,
+``top_fairness_small_spill``, ``top_isolation_spill``,
+``top_rsa2048_sign_cycles_spill``, ``top_p256_sign_cycles_spill`` and seeds
+4 to 8 of ``top_fairness_spill`` passed. Seeds 2 and 3 of
+``top_fairness_spill`` missed the 5 %, and ``top_spill_rsa4096_halves`` never
+had the other tenant's job in the slot that the sign left, so it did not reach
+its case. Both are known issues.
 
 Results
 -------
@@ -973,9 +974,9 @@ so that late jobs force spills within a few hundred thousand cycles. A
 record is also checked for bank words that are all zero, which a bank
 cleared under a resident job would leave. A bit-buffer count above 64 is
 reported at the end of the test rather than at the tag store, so that a run
-reaches its later checks. ``top_spill_abort``, ``top_spill_reset`` and
-``top_spill_sys_rid`` have not yet shown their rule, and ``top_spill_records``
-has not shown the C256 MODEXP record (known issues).
+reaches its later checks. ``top_spill_sys_rid`` passed on 26ae174.
+``top_spill_abort`` and ``top_spill_reset`` have not yet shown their rule, and
+``top_spill_records`` has not shown the C256 MODEXP record (known issues).
 
 .. list-table::
    :header-rows: 1

@@ -3,7 +3,7 @@
 # tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
 #   dma   slow corner 280.1 ps, fast corner 158.6 ps (make pnr-dma)
-#   lane  slow corner 280.5 ps, fast corner 160.8 ps (make pnr-lane)
+#   lane  slow corner 312.5 ps, fast corner 179.9 ps (make pnr-lane)
 #   ring_seg  slow corner 148.0 ps, fast corner 81.0 ps (make pnr-ring_seg)
 #   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
 set io_latency [dict create WC 250 BC 250]
@@ -13,8 +13,8 @@ switch -- $::env(WDW_BLOCK) {
     dict set io_latency BC 158.6
   }
   lane {
-    dict set io_latency WC 280.5
-    dict set io_latency BC 160.8
+    dict set io_latency WC 312.5
+    dict set io_latency BC 179.9
   }
   ring_seg {
     dict set io_latency WC 148.0
