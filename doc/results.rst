@@ -992,7 +992,8 @@ gave +286.3 and +1,088.6 ps of setup and +73.8 and +34.5 ps of hold. The
 routed tree reached the flops and macros at a mean of 312.5 ps (slow) and
 179.9 ps (fast), which ``syn/io_latency.tcl`` now holds, and the sign-off
 step run again with them on the same routed layout gives the figures below.
-The gate-level check passes on the routed netlist. The layout took about 95
+The gate-level check and the replay of ``modexp_basic`` (140,000 cycles) pass
+on the routed netlist. The layout took about 95
 minutes on two cores beside other work, of which detailed routing took 68
 minutes and peaked at 14.3 GB.
 
@@ -1019,7 +1020,7 @@ minutes and peaked at 14.3 GB.
      - all
    * - DRC violations after detailed routing
      - 0
-   * - gate-level check of the routed netlist
+   * - gate-level check and replay of the routed netlist
      - passed
 
 The earlier layouts of the lane follow.
@@ -1408,8 +1409,9 @@ over 140,000 cycles for the lane, the scheduler and the DMA unit and over the
 whole 166,711-cycle test for the ring segment. On the RTL of 223c60e the
 replay passes on the synthesized scheduler (``make gate-sched`` on 26ae174
 with the bench of a22b47d, 140,000 cycles) and on the routed DMA unit of its
-layout above (140,000 cycles, 67,095 of them with a transfer). The other
-routed netlists and the spill cipher blocks have not been replayed.
+layout above (140,000 cycles, 67,095 of them with a transfer), and on the
+routed lane of d48768e (140,000 cycles). The routed ring segment and
+scheduler netlists and the spill cipher blocks have not been replayed.
 
 .. list-table:: Reset check
    :header-rows: 1

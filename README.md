@@ -165,7 +165,7 @@ that no target states are in `doc/results.rst`.
 | scheduler synthesis | 62,899 cells, 17 RAM macros and +271.3 ps setup slack with context spill (26ae174), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
 | layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
-| layout of the lane | all nets routed, 0 DRC, setup +254.3 and +1,088.6 ps, hold +73.8 and +19.3 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed on the routed netlist (lane RTL of 1e90c11, d48768e) | no negative slack | `make pnr-lane` |
+| layout of the lane | all nets routed, 0 DRC, setup +254.3 and +1,088.6 ps, hold +73.8 and +19.3 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (lane RTL of 1e90c11, d48768e) | no negative slack | `make pnr-lane` |
 | layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps; not laid out with context spill | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed; exclusive bank ownership, all-or-none segments and admission progress undecided (UNKNOWN) with the spill module (26ae174) | proved | `make formal`, in `.ci/run` |
