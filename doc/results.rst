@@ -66,11 +66,11 @@ Targets
      - ``make synth``
      - bf8f80f
    * - layout of the lane, a ring segment, the scheduler, the DMA unit and the two spill cipher blocks, every net routed, no DRC violation, no negative slack at either corner
-     - the lane, the ring segment and the DMA unit with its spill clients meet every check with the current port budgets. The scheduler (before context spill) met every check with the former output minimum delay of -20 ps and has not been laid out with the current one. The spill cipher blocks are not laid out, see `Layout`_
+     - the lane, the ring segment, the DMA unit with its spill clients and the spill AES half pipeline meet every check with the current port budgets. The scheduler (before context spill) met every check with the former output minimum delay of -20 ps and has not been laid out with the current one. The spill GHASH multiplier is not laid out, see `Layout`_
      - as stated
-     - met for the lane, the ring segment and the DMA unit, not shown for the other three
-     - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-sched``
-     - d48768e, 6e804c1, d48768e, 1de2cb9
+     - met for the lane, the ring segment, the DMA unit and the AES half pipeline, not shown for the scheduler and the GHASH multiplier
+     - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-spill_aes_rounds``, ``make pnr-sched``
+     - d48768e, 6e804c1, d48768e, d48768e, 1de2cb9
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -976,14 +976,15 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-Of the six units, the lane, the ring segment and the DMA unit have been laid
-out with these budgets and modes, and all three meet every check. The
+Of the six units, the lane, the ring segment, the DMA unit and one half of
+the spill AES pipeline have been laid out with these budgets and modes, and
+all four meet every check. The
 scheduler's layout below was made with an output minimum delay of -20 ps and
 with the slow corner's ``io_clock`` latency in every flow step, so its hold
 figures do not show whether it meets the current budgets. The scheduler with
 context spill (62,899 cells in ``make synth-sched`` on 26ae174) is over the
 60,000 cells that one layout routes on the build machine and has not been
-laid out. The spill cipher blocks have not been laid out.
+laid out. The spill GHASH multiplier has not been laid out.
 
 The lane of this tree (its RTL is unchanged since 1e90c11) was laid out with
 the current budgets by ``make pnr-lane`` on the tree of d48768e. The flow
@@ -1249,6 +1250,46 @@ and detailed routing peaked at 13.7 GB.
    * - DRC violations after detailed routing
      - 0
    * - gate-level check and replay of the routed netlist
+     - passed
+
+One seven-round half of the spill AES pipeline (``wdw_spill_aes_rounds``,
+RTL of 223c60e) was laid out by ``make pnr-spill_aes_rounds`` on the tree of
+d48768e, with 250 ps of ``io_clock`` latency at both corners because the block
+had no measured figure. It routes every net with no DRC violation left and
+meets setup at both corners, and missed fast-corner hold by 37.0 ps (total
+-2,661.4 ps) on output ports such as ``o_state[126]``, whose flops the
+block's own tree reached at about 108 ps. Its routed tree reached the flops
+at a mean of 193.3 ps (slow) and 108.1 ps (fast), which
+``syn/io_latency.tcl`` now holds, and the sign-off step run again with them
+on the same routed layout gives the figures below. The gate-level check of
+the routed netlist passes, with the state after round 7 of Appendix C.3 of
+FIPS 197 in cycle 7. The layout took about 35 minutes on three cores beside
+other work, and detailed routing peaked at 9.5 GB.
+
+.. list-table:: Spill AES half pipeline (``make pnr-spill_aes_rounds`` on d48768e, ``syn/report.py``, RTL of 223c60e)
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - standard cells, with tap, tie, hold and buffer cells
+     - 32,755
+   * - cell area and utilization
+     - 4,340.7 um2 and 41.6 %
+   * - worst setup slack, slow and fast corner
+     - +1,200.7 ps and +1,809.7 ps
+   * - worst hold slack, slow and fast corner
+     - +100.2 ps and +47.8 ps
+   * - total negative setup and hold slack
+     - 0
+   * - clock arrival at flops, slow corner (minimum, mean, maximum)
+     - 185.3, 193.3 and 200.6 ps
+   * - clock arrival at flops, fast corner (minimum, mean, maximum)
+     - 102.8, 108.1 and 113.0 ps
+   * - nets routed
+     - all
+   * - DRC violations after detailed routing
+     - 0
+   * - gate-level check of the routed netlist
      - passed
 
 A ring segment has about 2,750 ports and is placed at 12 % core utilization,

@@ -6,6 +6,7 @@
 #   lane  slow corner 312.5 ps, fast corner 179.9 ps (make pnr-lane)
 #   ring_seg  slow corner 148.0 ps, fast corner 81.0 ps (make pnr-ring_seg)
 #   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
+#   spill_aes_rounds  slow corner 193.3 ps, fast corner 108.1 ps (make pnr-spill_aes_rounds)
 set io_latency [dict create WC 250 BC 250]
 switch -- $::env(WDW_BLOCK) {
   dma {
@@ -23,5 +24,9 @@ switch -- $::env(WDW_BLOCK) {
   sched {
     dict set io_latency WC 335.9
     dict set io_latency BC 193.1
+  }
+  spill_aes_rounds {
+    dict set io_latency WC 193.3
+    dict set io_latency BC 108.1
   }
 }

@@ -76,11 +76,11 @@ reason each. The main ones are:
   MODEXP job, so that record kind is not shown. The scheduler synthesizes to
   more cells than one layout routes (see Results), and three scheduler
   proofs are undecided (UNKNOWN) with spill.
-- Layout: the lane, the ring segment and the DMA unit are laid out with the
-  current port budgets and meet every check. The scheduler was laid out with
-  the former output minimum delay and before context spill, and the
-  scheduler with context spill and the spill cipher blocks have not been
-  laid out.
+- Layout: the lane, the ring segment, the DMA unit and one half of the spill
+  AES pipeline are laid out with the current port budgets and meet every
+  check. The scheduler was laid out with the former output minimum delay and
+  before context spill, and the scheduler with context spill and the spill
+  GHASH multiplier have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
 - Beside four job read clients that request back to back, the restore
@@ -167,6 +167,7 @@ that no target states are in `doc/results.rst`.
 | layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e) | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
 | layout of the lane | all nets routed, 0 DRC, setup +254.3 and +1,088.6 ps, hold +73.8 and +19.3 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (lane RTL of 1e90c11, d48768e) | no negative slack | `make pnr-lane` |
+| layout of one half of the spill AES pipeline | all nets routed, 0 DRC, setup +1,200.7 and +1,809.7 ps, hold +100.2 and +47.8 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed on the routed netlist (RTL of 223c60e, d48768e) | no negative slack | `make pnr-spill_aes_rounds` |
 | layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps; not laid out with context spill | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill) | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed; exclusive bank ownership, all-or-none segments and admission progress undecided (UNKNOWN) with the spill module (26ae174) | proved | `make formal`, in `.ci/run` |
