@@ -1475,6 +1475,9 @@ scheduler netlists and the spill cipher blocks have not been replayed.
    * - scheduler, synthesized (``make gate-sched``)
      - passed
      - 26ae174
+   * - spill AES half pipeline, routed (``make pnr-spill_aes_rounds``)
+     - passed
+     - RTL of 223c60e (d48768e)
 
 Runs on ba2a0d3
 ---------------
