@@ -79,14 +79,11 @@ endif
 
 # The DMA unit's second layout missed fast-corner hold by 7.8 ps on register-file write data,
 # because hold is repaired on parasitics estimated before detailed routing and the routed wires
-# moved that path. Its hold repair therefore aims 25 ps above zero.
+# moved that path. Its hold repair therefore aims 25 ps above zero. With its spill write and
+# restore read clients it still had about 333 DRC violations after the third pass of detailed
+# routing at 40 % utilization, so its core is sized at 35 %.
 ifeq ($(WDW_BLOCK),dma)
   export HOLD_SLACK_MARGIN = 25
-endif
-
-# With its spill write and restore read clients the DMA unit still had about 333 DRC violations
-# after the third pass of detailed routing at 40 % utilization, so its core is sized at 35 %.
-ifeq ($(WDW_BLOCK),dma)
   export CORE_UTILIZATION = 35
 endif
 

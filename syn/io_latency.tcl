@@ -2,11 +2,6 @@
 # corner, the mean clock arrival at its flops and macros in the routed layout (tree_wc_mean and
 # tree_bc_mean of wdw_final.rpt, written by make pnr-<unit>). A unit without a figure for a
 # corner keeps the 250 ps estimate there.
-#   dma   slow corner 280.1 ps, fast corner 158.6 ps (make pnr-dma)
-#   lane  slow corner 312.5 ps, fast corner 179.9 ps (make pnr-lane)
-#   ring_seg  slow corner 148.0 ps, fast corner 81.0 ps (make pnr-ring_seg)
-#   sched slow corner 335.9 ps, fast corner 193.1 ps (make pnr-sched)
-#   spill_aes_rounds  slow corner 193.3 ps, fast corner 108.1 ps (make pnr-spill_aes_rounds)
 set io_latency [dict create WC 250 BC 250]
 switch -- $::env(WDW_BLOCK) {
   dma {
