@@ -1089,7 +1089,7 @@ creates the entry of the record. The slot then retires like a finished job
 but pushes no completion record and keeps its key use: ``o_ctx_retire`` of
 both contexts while the hold is still high, which zeroizes the banks, and
 ``o_flush_valid`` for both slots, which clears the operand entries of
-wdw_rev as its spill-port clear does, so ``i_ob_clear_valid`` is not used. The hold
+wdw_rev. The hold
 falls when the slot is free. A spill done without ok drops the hold, and
 the job is a standby job again.
 
@@ -1696,9 +1696,6 @@ ties the port off with no request, clear or load.
    * - ``o_ob_beat_words``, ``o_ob_beat_fresh``
      - spill
      - word count (9 bits, 0 to 128 words of 32 bits) and fresh flag of the entry, the same on every beat of a read-out
-   * - ``i_ob_clear_valid``, ``i_ob_clear_slot``
-     - sched
-     - clear of the slot's entry, an event without a ready
    * - ``i_ob_load_valid``, ``o_ob_load_ready``, ``i_ob_load_slot``, ``i_ob_load_index``, ``i_ob_load_data``
      - spill
      - beats 0 to 31 of a restored entry, in order
@@ -2689,7 +2686,7 @@ until ``o_ctx_parked`` of each is high. It then sends the spill request with
 the record it reserved at the decision, the job's slots, their
 segment masks and the job's identity. wdw_spill answers with one spill done
 {job, record, ok}. With ok the scheduler retires the held slots, which
-zeroizes their banks, clears the operand entries (``i_ob_clear_valid`` of
+zeroizes their banks, clears the operand entries (``i_flush_valid`` of
 wdw_rev) and marks the job spilled. Without ok it drops the hold and the job
 is a resident standby job again. wdw_spill never drives the hold, run, stop
 or retire flags.
@@ -2999,6 +2996,3 @@ Not built
 ---------
 
 * The use of ``RV_MOD_N``.
-* The clear port of wdw_rev's operand entries (``i_ob_clear_valid``), which
-  wdw_top ties off, because the scheduler's flush of a spilled slot clears
-  the entry in the same way.

@@ -378,8 +378,8 @@ same DPI call as the monitors of ``dv/coverage/wdw_cover_watch.sv``:
   done with its status,
 * each rise of ``o_ctx_free`` of ``wdw_seq`` (slot empty and its bank
   zeroized on every segment it held),
-* each ``i_ob_clear_valid`` and ``i_flush_valid`` of ``wdw_rev`` with its
-  slot, either of which clears the slot's operand entry,
+* each ``i_flush_valid`` of ``wdw_rev`` with its slot, which clears the
+  slot's operand entry,
 * each change of ``o_dbg_seg_valid`` or ``o_dbg_seg_queue`` of ``wdw_top``.
 
 After every test the events are checked against these rules:

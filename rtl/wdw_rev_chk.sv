@@ -45,8 +45,6 @@ module wdw_rev_chk
     input  logic [    DATA_W-1:0] i_put_data,
     input  logic [   OB_WORD_W:0] i_put_words,
     input  logic                  i_put_fresh,
-    input  logic                  i_clear_valid,
-    input  logic [    SLOT_W-1:0] i_clear_slot,
     output logic [ NUM_SLOTS-1:0] o_loading,
 
     input logic              i_flush_valid,
@@ -178,11 +176,9 @@ module wdw_rev_chk
     if (i_cap_valid) o_loading[i_cap_slot] = 1'b1;
   end
 
-  // a flush and a spill clear empty the entry alike
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      clear_hit[slot] = (i_flush_valid && i_flush_slot == SLOT_W'(slot)) ||
-          (i_clear_valid && i_clear_slot == SLOT_W'(slot));
+      clear_hit[slot] = i_flush_valid && i_flush_slot == SLOT_W'(slot);
     end
   end
 

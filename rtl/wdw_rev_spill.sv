@@ -32,8 +32,6 @@ module wdw_rev_spill
     input logic                       i_load_ready,
     input logic     [     SLOT_W-1:0] i_load_slot,
     input logic     [ BEAT_IDX_W-1:0] i_load_index,
-    input logic                       i_clear_valid,
-    input logic     [     SLOT_W-1:0] i_clear_slot,
     input logic                       i_rev_valid,
     input rev_req_t                   i_rev,
     input logic     [REQ_ENTRIES-1:0] i_table_valid,
@@ -157,7 +155,7 @@ module wdw_rev_spill
   function automatic logic drained(logic [SLOT_W-1:0] slot);
     logic quiet;
     quiet = !i_loading[slot] && !(i_rev_valid && i_rev.slot == slot) &&
-        !(i_flush_valid && i_flush_slot == slot) && !(i_clear_valid && i_clear_slot == slot);
+        !(i_flush_valid && i_flush_slot == slot);
     for (int entry = 0; entry < REQ_ENTRIES; entry++) begin
       if (i_table_valid[entry] && i_table[entry].slot == slot) quiet = 1'b0;
     end

@@ -903,8 +903,6 @@ module wdw_top
       .o_ob_beat_words (ob_beat_words),
       .o_ob_beat_fresh (ob_beat_fresh),
       // the scheduler's flush of a spilled slot clears its operand entry
-      .i_ob_clear_valid(1'b0),
-      .i_ob_clear_slot ('0),
       .i_ob_load_valid (ob_load_valid),
       .o_ob_load_ready (ob_load_ready),
       .i_ob_load_slot  (ob_load_slot),

@@ -81,15 +81,12 @@ module wdw_spill_watch_clear
 (
     input logic              i_clk,
     input logic              i_rst_n,
-    input logic              i_clear_valid,
-    input logic [SLOT_W-1:0] i_clear_slot,
     input logic              i_flush_valid,
     input logic [SLOT_W-1:0] i_flush_slot
 );
 
-  // the scheduler clears a spilled slot's operand entry by a flush, and either port clears it
+  // the scheduler clears a spilled slot's operand entry by a flush
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && i_clear_valid) wdw_watch_event(EV_OB_CLEAR, int'(i_clear_slot), 0);
     if (i_rst_n && i_flush_valid) wdw_watch_event(EV_OB_CLEAR, int'(i_flush_slot), 1);
   end
 
@@ -152,8 +149,6 @@ bind wdw_seq wdw_spill_watch_free u_spill_watch_free (
 bind wdw_rev wdw_spill_watch_clear u_spill_watch_clear (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_clear_valid(i_ob_clear_valid),
-    .i_clear_slot (i_ob_clear_slot),
     .i_flush_valid(i_flush_valid),
     .i_flush_slot (i_flush_slot)
 );

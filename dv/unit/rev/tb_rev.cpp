@@ -317,7 +317,6 @@ class Bench {
   int entry_ready_percent = 75;
   int entry_load_percent = 75;
   bool entry_load_offered = false;
-  int entry_clear = -1;
   uint64_t entry_read_cycle = 0;
 
   // forward converter model: LS_REV loads parked per slot, one wanted slot at a time, and the
@@ -411,8 +410,6 @@ class Bench {
     top->i_ob_read_valid = !entry_reads.empty();
     top->i_ob_read_slot = entry_reads.empty() ? 0 : entry_reads.front();
     top->i_ob_beat_ready = chance(entry_ready_percent);
-    top->i_ob_clear_valid = entry_clear >= 0;
-    top->i_ob_clear_slot = entry_clear >= 0 ? entry_clear : 0;
     entry_load_offered = !entry_loads.empty() && (entry_load_offered || chance(entry_load_percent));
     top->i_ob_load_valid = entry_load_offered;
     if (!entry_loads.empty()) {
@@ -549,7 +546,6 @@ class Bench {
       entry_loads.pop_front();
       entry_load_offered = false;
     }
-    entry_clear = -1;
   }
 
   void take_xfer() {
@@ -1190,8 +1186,7 @@ std::string read_entry(Bench& tb, int slot, const std::vector<std::array<uint32_
 const std::vector<std::array<uint32_t, 4>> kEmptyEntry(32, std::array<uint32_t, 4>{0, 0, 0, 0});
 
 void clear_entry(Bench& tb, int slot) {
-  tb.entry_clear = slot;
-  tb.tick();
+  flush(tb, slot);
   tb.run_until([] { return false; }, 40);
 }
 
