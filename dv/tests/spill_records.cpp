@@ -36,6 +36,7 @@ struct QueuePlan {
   int queue;
   uint8_t tenant;
   int weight;
+  int quota = 1;
 };
 
 class Bed {
@@ -68,7 +69,7 @@ class Bed {
 
   void queues(const std::vector<QueuePlan>& plans) {
     for (const QueuePlan& plan : plans) {
-      world.queue(plan.queue, plan.tenant, 1);
+      world.queue(plan.queue, plan.tenant, plan.quota);
       bench.write(reg::queue(plan.queue, reg::Q_WEIGHT), static_cast<uint32_t>(plan.weight));
     }
   }
@@ -228,6 +229,19 @@ void c2048_churn(Bed& bed, int first_queue) {
 }
 
 void c256_queues(Bed& bed, int first_queue, int count, uint8_t tenant);
+
+// Four queues of one tenant with one C2048 MODEXP each and QUOTA 1, enabled again after the key
+// setup so that every deficit starts at 0. Two jobs fill the two whole-ring bank sets and two
+// wait, and a waiting queue holds no job that could charge its deficit, so it keeps its reservation
+// until the set is spilled. With one job gone, three still need the two sets and a spill follows.
+void c2048_waiting(Bed& bed, int first_queue) {
+  std::vector<QueuePlan> plans;
+  for (int q = first_queue; q < first_queue + 4; q++) plans.push_back({q, 0x41, 1});
+  bed.queues(plans);
+  const int handle = bed.modulus_key(first_queue, C2048, 2048);
+  bed.queues(plans);
+  for (int q = first_queue; q < first_queue + 4; q++) bed.modexp(q, C2048, handle, 256);
+}
 
 // The churn with two C256 queues beside it. Three whole-ring queues alone gave no spill on the
 // RTL of 829c8e3, while every load with one-segment jobs beside them did.
@@ -543,7 +557,7 @@ WDW_TEST(top_spill_tamper_swap_shapes) { tamper_case(bench, Tamper::SwapShapes, 
 WDW_TEST(top_spill_abort) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  mixed_churn(bed, 40);
+  c2048_waiting(bed, 40);
   bed.tracker.program(true, 1);
 
   // the queue of the first spilled job
