@@ -137,6 +137,27 @@ class Bed {
     for (const LoadJob& job : load) tracker.submit(job.queue, job.desc);
   }
 
+  void submit(const LoadJob& job) { tracker.submit(job.queue, job.desc); }
+
+  // the deficit of a queue that is not backlogged stays at or below 0, and its jobs run to completion
+  void disable(int queue) { bench.write(reg::queue(queue, reg::Q_CTRL), 0); }
+
+  bool spilled(const LoadJob& job) const { return spill_count(job) > 0; }
+
+  int spill_count(const LoadJob& job) const {
+    auto found = tracker.spills_of_job.find(job.desc.cookie);
+    return found == tracker.spills_of_job.end() ? 0 : found->second;
+  }
+
+  // ticks with the record checks until done holds, and fails with the case not reached after limit cycles
+  void run_until(const std::function<bool()>& done, uint64_t limit, const std::string& missed) {
+    const uint64_t end = bench.cycle() + limit;
+    while (!done()) {
+      if (bench.cycle() >= end) fail(missed + " within " + std::to_string(limit) + " cycles");
+      tracker.tick(1);
+    }
+  }
+
   std::vector<int> queue_list() const {
     std::vector<int> out;
     for (const LoadJob& job : load)
@@ -299,40 +320,95 @@ void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const s
   std::printf("%s: %d spills\n", label.c_str(), found->second);
 }
 
+std::string kind_label(const LoadJob& job) {
+  switch (job.kind) {
+    case Kind::Modexp: return job.desc.class_code() == C2048 ? "MODEXP C2048" : "MODEXP C256";
+    case Kind::RsaSign: return "RSA_SIGN C2048";
+    case Kind::Ecdh: return "ECDH P-256";
+    case Kind::X25519: return "X25519";
+  }
+  return "";
+}
+
+bool started(const Watch& watch, int queue, int op) {
+  return find_event(watch, watch.first(), started_for(queue, op)) < watch.size();
+}
+
 }  // namespace
 
-// Every record of a mixed load is decrypted at its tag store and checked. Not shown: C384,
-// C1024, C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record
-// whose bank words equal small integers, which the search of host memory leaves out.
+// Every record is decrypted at its tag store and checked, and the load is built so that every
+// record kind must be spilled. Queue 10 has WEIGHT 255 with QUANTUM 1,024, so a refill gives it
+// four slices of a whole-ring job, and when its next job reserves a bank set, a set that holds its
+// resident job has D > 0 and is not preferred. Every other queue is disabled once its job is
+// resident, so its deficit stays at or below 0 and its set is preferred. Not shown: C384, C1024,
+// C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record whose bank
+// words equal small integers, which the search of host memory leaves out.
 WDW_TEST(top_spill_records) {
   Bed bed(bench, 8, 9000000);
   bed.start();
-  bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x1A, 1}, {13, 0x3C, 1}, {14, 0x4D, 1}, {15, 0x5E, 1}});
+  const std::vector<QueuePlan> plans = {{10, 0x1A, 255, 2}, {11, 0x2B, 1}, {13, 0x3C, 1},
+                                        {14, 0x4D, 1},      {15, 0x5E, 1}, {16, 0x5E, 1}};
+  bed.queues(plans);
   const int big = bed.modulus_key(10, C2048, 2048);
   const int small = bed.modulus_key(13, C256, 256);
   const int signer = bed.rsa_key(11, 5);
+  bed.queues(plans);
+  bench.write(reg::QUANTUM, 1024);
   bed.tracker.program(true, 1);
+  Watch watch;
+  watch.begin();
 
   bed.modexp(10, C2048, big, 256);
-  bed.rsa_sign(11, signer);
-  bed.modexp(12, C2048, big, 256);
-  bed.modexp(13, C256, small, 256);
   bed.modexp(13, C256, small, 256);
   bed.ecdh(14);
   bed.x25519(15);
-  bed.x25519(15);
-  bed.submit_all();
-  for (const Done& done : bed.run_all()) bed.check_ok(done);
+  bed.x25519(16);
+  bed.modexp(10, C2048, big, 256);
+  bed.rsa_sign(11, signer);
+  const LoadJob& first = bed.load[0];
+  const std::vector<const LoadJob*> one_segment = {&bed.load[1], &bed.load[2], &bed.load[3], &bed.load[4]};
+  const LoadJob& second = bed.load[5];
+  const LoadJob& sign = bed.load[6];
 
+  // the one-segment jobs fill the bank set that the first job leaves free
+  bed.submit(first);
+  bed.run_until([&] { return started(watch, 10, kJobModexp); }, 100000, "the first C2048 MODEXP did not start");
+  for (const LoadJob* job : one_segment) bed.submit(*job);
+  bed.run_until(
+      [&] {
+        return started(watch, 13, kJobModexp) && started(watch, 14, kJobEcdh) && started(watch, 15, kJobX25519) &&
+               started(watch, 16, kJobX25519);
+      },
+      200000, "the four one-segment jobs did not all start");
+  for (int q : {13, 14, 15, 16}) bed.disable(q);
+
+  // the second job of queue 10 reserves their set and spills all four
+  bed.submit(second);
+  bed.run_until(
+      [&] {
+        for (const LoadJob* job : one_segment)
+          if (!bed.spilled(*job)) return false;
+        return true;
+      },
+      300000, "the one-segment jobs were not all spilled for the second C2048 MODEXP of queue 10");
+
+  // both bank sets now hold jobs of queue 10, so the sign spills one of them
+  const int modexp_spills = bed.spill_count(first) + bed.spill_count(second);
+  bed.submit(sign);
+  bed.run_until([&] { return bed.spill_count(first) + bed.spill_count(second) > modexp_spills; }, 300000,
+                "no C2048 MODEXP of queue 10 was spilled for the RSA_SIGN");
+
+  // the spilled job of queue 10 then reserves the set of the sign
+  bed.run_until([&] { return started(watch, 11, kJobRsaSign); }, 300000, "the RSA_SIGN did not start");
+  bed.disable(11);
+  bed.run_until([&] { return bed.spilled(sign); }, 600000,
+                "the RSA_SIGN was not spilled for the spilled C2048 MODEXP of queue 10");
+
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
   bed.close();
 
-  const char* labels[] = {"MODEXP C2048", "RSA_SIGN C2048", "MODEXP C2048", "MODEXP C256",
-                          "MODEXP C256",  "ECDH P-256",     "X25519",       "X25519"};
   std::map<std::string, int> kinds;
-  for (size_t i = 0; i < bed.load.size(); i++) {
-    auto found = bed.tracker.spills_of_job.find(bed.load[i].desc.cookie);
-    kinds[labels[i]] += found == bed.tracker.spills_of_job.end() ? 0 : found->second;
-  }
+  for (const LoadJob& job : bed.load) kinds[kind_label(job)] += bed.spill_count(job);
   for (const auto& kind : kinds) {
     std::printf("%s: %d records checked\n", kind.first.c_str(), kind.second);
     if (!kind.second) fail(kind.first + " was never spilled, so no record of it was checked");
