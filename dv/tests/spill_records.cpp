@@ -781,21 +781,58 @@ WDW_TEST(top_spill_enable_clear) {
   print_cycles(bench, "top_spill_enable_clear");
 }
 
-// Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
+namespace {
+
+// the parts of a one-section plaintext in which two records differ, as offsets of 16-byte context
+// and operand words and of 8-byte bank words
+std::string record_difference(const Bytes& before, const Bytes& after) {
+  if (before.size() != after.size())
+    return "lengths " + std::to_string(before.size()) + " and " + std::to_string(after.size());
+  std::map<std::string, std::vector<size_t>> words;
+  for (size_t i = 0; i < before.size(); i++) {
+    if (before[i] == after[i]) continue;
+    std::string part = "bank word";
+    size_t word = (i - spill::FIXED_BYTES) / 8;
+    if (i < spill::CONTEXT_BYTES) part = "context word", word = i / 16;
+    else if (i < spill::CONTEXT_BYTES + spill::OPERAND_BYTES) part = "operand beat", word = (i - spill::CONTEXT_BYTES) / 16;
+    else if (i < spill::FIXED_BYTES) part = "operand status", word = 0;
+    std::vector<size_t>& list = words[part];
+    if (list.empty() || list.back() != word) list.push_back(word);
+  }
+  std::string out;
+  for (const auto& part : words) {
+    const size_t count = part.second.size();
+    out += (out.empty() ? "" : ", ") + std::to_string(count) + " " + part.first + (count > 1 ? "s" : "") +
+           ", the first at " + std::to_string(part.second.front());
+  }
+  return out;
+}
+
+}  // namespace
+
+// The same load before and after a reset, up to its first stored tag. A record holds the job's
+// buffer addresses (context word 1), which the harness draws from the generator that also gives
+// the entropy words, so the generator is copied once the key is drawn and put back at the same
+// point after the reset. The first record then holds the same context under a new key and the
+// same IV. Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
 WDW_TEST(top_spill_reset) {
   fixed_timing(bench);
   Bytes first_plain, first_cipher, first_key;
+  Rng after_key;
 
-  // the same deterministic load before and after the reset, up to its first stored tag
-  auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher) {
+  auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher, bool replay) {
     bed.start();
-    bed.queues({{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}, {63, 0x62, 1}});
+    if (replay) bench.rng = after_key;
+    else after_key = bench.rng;
+    const std::vector<QueuePlan> plans = {{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}, {63, 0x62, 1}};
+    bed.queues(plans);
     Bn modulus = fixed_modulus();
     bed.moduli[0] = bn_copy(modulus.get());
     setup_modulus(bed.world, 60, C2048, 0, modulus.get());
     Bn small = bn_rshift_bits(modulus.get(), 1792);
     bed.moduli[8] = bn_copy(small.get());
     setup_modulus(bed.world, 63, C256, 8, small.get());
+    bed.queues(plans);
     bed.tracker.program(true, 1);
     for (int q : {60, 61, 62}) {
       Bn base = bn_word(0x1234567u + static_cast<uint32_t>(q));
@@ -809,14 +846,17 @@ WDW_TEST(top_spill_reset) {
       if (bench.cycle() >= end) fail("no spill ended");
       bed.tracker.tick(1);
     }
-    plain = bed.tracker.stored.front().plaintext;
-    cipher = bed.tracker.stored.front().ciphertext;
+    const SpillRecord& record = bed.tracker.stored.front();
+    std::printf("first record: queue %d, record %d, IV %llu, tag stored at cycle %llu\n", record.queue, record.record,
+                static_cast<unsigned long long>(record.iv), static_cast<unsigned long long>(record.store_cycle));
+    plain = record.plaintext;
+    cipher = record.ciphertext;
     expect(bed.tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF, "no record in use after a stored tag");
   };
 
   {
     Bed bed(bench, 8, 4000000);
-    first_spill(bed, first_plain, first_cipher);
+    first_spill(bed, first_plain, first_cipher, false);
     first_key = bed.tracker.key;
     bed.tracker.finish(false);
   }
@@ -831,10 +871,11 @@ WDW_TEST(top_spill_reset) {
     if (status & (spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY | 0xFF00u))
       fail("SPILL_STATUS reads " + hex(status) + " after reset");
     Bytes plain, cipher;
-    first_spill(bed, plain, cipher);
+    first_spill(bed, plain, cipher, true);
     if (bed.tracker.key == first_key) fail("the same spill key was drawn after the reset");
     if (plain != first_plain)
-      fail("the first record after the reset holds another context, so the load was not deterministic");
+      fail("the first record after the reset holds another context, so the load was not deterministic (" +
+           record_difference(first_plain, plain) + ")");
     if (cipher == first_cipher) fail("the same context gave the same ciphertext after the reset");
     bed.tracker.finish(false);
   }
