@@ -524,48 +524,53 @@ std::vector<uint64_t> reads_of(const Bench& bench, uint64_t address, size_t from
 
 }  // namespace
 
-// a C4096 sign spilled during its second half, while another tenant's exponentiation with a
-// secret exponent takes the freed slot
+// A C4096 sign spilled during its second half while another tenant's exponentiation with a
+// secret exponent takes the freed slot. The other tenant keeps one job on each of two queues
+// with QUOTA 1, so the one that waits has no resident job charging its deficit and holds its
+// reservation until the set it reserved is spilled and admits it.
 WDW_TEST(top_spill_rsa4096_halves) {
   World world(bench);
   world.start();
   if (!kHas4096) fail("the C4096 class is left out of this build");
   bench.watchdog = 16000000;
-  const int signer = 30, other = 31;
+  const int signer = 30;
+  const std::vector<int> others = {31, 32};
   world.queue(signer, 0x31);
   RsaKey key = case_rsa_key(C4096, 3);
   world.run(signer, world.key_setup(KEY_RSA_CRT, C4096, 0, rsa_crt_blob(key, 512)), ST_OK, 4000000);
-  Tenant tenant = modexp_tenant(world, other, 0x32, rsa_key_granules(C4096));
-  expect_status(world.finish(other, 1500000), ST_OK);
+  Tenant tenant = modexp_tenant(world, others[0], 0x32, rsa_key_granules(C4096), 1);
+  expect_status(world.finish(others[0], 1500000), ST_OK);
   world.queue(signer, 0x31);
-  world.queue(other, 0x32);
+  for (int q : others) world.queue(q, 0x32, 1);
   clear_counters(bench);
   enable_spill(world, 8, 1);
   SpillWatch spill_watch;
   spill_watch.begin(bench);
   const size_t logged = bench.axi.log.size();
 
-  // the other tenant keeps two exponentiations waiting for the whole sign
   Bn m = bn_random_below(bench.rng, key.n.get());
   Descriptor sign = rsa_sign(world, C4096, 0, m.get());
   world.submit(signer, sign);
-  size_t backlog = 0, other_done = 0;
+  std::map<int, bool> outstanding;
+  size_t other_done = 0;
   Done signed_done;
   bool have_sign = false;
   bench.wait_until(
       [&] {
-        while (backlog < 2) {
-          world.submit(other, modexp(world, tenant, 256));
-          backlog++;
-        }
+        for (int q : others)
+          if (!outstanding[q]) {
+            world.submit(q, modexp(world, tenant, 256));
+            outstanding[q] = true;
+          }
         bench.tick(256);
         Done done;
-        while (world.host.poll(other, done)) {
-          world.check(done);
-          expect_status(done, ST_OK);
-          backlog--;
-          other_done++;
-        }
+        for (int q : others)
+          while (world.host.poll(q, done)) {
+            world.check(done);
+            expect_status(done, ST_OK);
+            outstanding[q] = false;
+            other_done++;
+          }
         if (world.host.poll(signer, done)) {
           signed_done = done;
           have_sign = true;
@@ -575,12 +580,13 @@ WDW_TEST(top_spill_rsa4096_halves) {
       12000000, "the C4096 sign to complete");
   world.check(signed_done);
   expect_rsa_signature(world, signed_done, key, m.get());
-  collect(world, {other}, backlog, 1500000);
+  for (int q : others)
+    if (outstanding[q]) collect(world, {q}, 1, 1500000);
 
   const SpillHistory history = spill_watch.history();
   spill_watch.print(history);
   spill_watch.check(history);
-  spill_watch.check_counters(bench, history, {signer, other});
+  spill_watch.check_counters(bench, history, {signer, others[0], others[1]});
 
   // the second read of m starts the second half
   const std::vector<uint64_t> reads = reads_of(bench, sign.in_addr, logged);
@@ -596,7 +602,7 @@ WDW_TEST(top_spill_rsa4096_halves) {
     for (int slot : spill.slots) {
       const size_t start = find_event(spill_watch.watch, spill_watch.watch.first(), [&](const WatchEvent& event) {
         return event.kind == EV_START && event.slot == slot && event.cycle > spill.end && event.cycle < back &&
-               watch_job(event).queue == other;
+               std::count(others.begin(), others.end(), watch_job(event).queue);
       });
       taken_over += start < spill_watch.watch.size();
     }
