@@ -1816,6 +1816,119 @@ without the 4096 class and X25519 was not built at the top level.
      - ``make formal``
      - passed, k-induction at length 4
 
+Spill tests of make test and their rebuilt loads
+------------------------------------------------
+
+The loads of ``top_spill_records``, ``top_spill_abort``, ``top_spill_reset``
+and ``top_spill_rsa4096_halves`` are built from the rules of Admission and
+Spill scheduling in the interface specification, so that each test reaches
+its case and fails with the case it missed otherwise. Every spill test of
+``make test`` and the three rebuilt tests of ``make test-long`` ran with
+seed 1 in one ``dv/run_tests.sh`` run with two jobs, the full build
+profile-guided, on the tree of 81cda9a (RTL of 833c5ff), while other work
+loaded the machine. Cycles are those of the whole run, the boot included.
+
+.. list-table:: Spill tests on 81cda9a
+   :header-rows: 1
+   :widths: 30 10 12 10 10 28
+
+   * - Test
+     - List
+     - Verdict
+     - Cycles
+     - CPU seconds
+     - Figures
+   * - ``top_spill_records``
+     - ``make test``
+     - passed
+     - 1,664,195
+     - 153
+     - 11 records checked: 2 C256 MODEXP, 2 ECDH, 4 X25519, 2 C2048 MODEXP and 1 RSA_SIGN
+   * - ``top_spill_write_error``
+     - ``make test``
+     - passed
+     - 806,105
+     - 75
+     -
+   * - ``top_spill_restore_error``
+     - ``make test``
+     - passed
+     - 788,582
+     - 67
+     -
+   * - ``top_spill_tamper_flip``
+     - ``make test``
+     - passed
+     - 794,699
+     - 76
+     -
+   * - ``top_spill_across_expiries``
+     - ``make test``
+     - passed
+     - 832,090
+     - 68
+     -
+   * - ``top_fairness_spill``
+     - ``make test``
+     - failed, known
+     - 2,730,800
+     - 289
+     - queue 50 0.1337, 7.0 % over
+   * - ``spill_reg_reset_values``, ``spill_reg_slverr``, ``spill_status_w1c``
+     - ``make test``
+     - passed
+     - 3,731, 297 and 12,392
+     - under 2 each
+     - ``spill_reg_reset_values`` in both builds
+   * - ``top_restore_rate``
+     - ``make test``
+     - passed
+     - 822,872
+     - 68
+     -
+   * - ``top_spill_tamper_swap``
+     - ``make test``
+     - passed
+     - 306,933
+     - 31
+     -
+   * - ``top_spill_tamper_swap_shapes``
+     - ``make test``
+     - passed
+     - 545,468
+     - 46
+     -
+   * - ``top_spill_tamper_replay``
+     - ``make test``
+     - passed
+     - 516,639
+     - 45
+     -
+   * - ``top_spill_enable_clear``
+     - ``make test``
+     - passed
+     - 336,830
+     - 34
+     -
+   * - ``top_spill_abort``
+     - ``make test-long``
+     - passed
+     - 579,440
+     - 51
+     - queue 41 aborted at the tag store of its spill and queue 42 at its spill request, both jobs ABORTED, 2 records
+   * - ``top_spill_reset``
+     - ``make test-long``
+     - passed
+     - 757,210
+     - 59
+     - the first record before and after the reset (queue 61, IV 0) has the same plaintext and another ciphertext
+   * - ``top_spill_rsa4096_halves``
+     - ``make test-long``
+     - passed
+     - 6,138,724
+     - 727
+     - 5 spills of the sign in its second half. After the first a new job of the other tenant started in the slot, and after the other four the other tenant's spilled job was restored into it. Signature verified
+
 Spill tests of make test-long
 -----------------------------
 
@@ -1876,18 +1989,6 @@ those of the whole run, the boot included.
      - failed, known
      - 2,750,290
      - queue 50 0.1334 and queue 51 0.1171, 6.7 % over and 6.3 % short
-   * - ``top_spill_abort``
-     - failed, known
-     - 777,792
-     - no second spill request came
-   * - ``top_spill_reset``
-     - failed, known
-     - 757,098
-     - the first record after the reset holds another context
-   * - ``top_spill_rsa4096_halves``
-     - failed, known
-     - 6,806,646
-     - 70 spills of the sign in its second half, none with the other tenant's job in its slot, signature verified
 
 Spill test runs on earlier RTL
 ------------------------------
