@@ -36,6 +36,7 @@ struct QueuePlan {
   int queue;
   uint8_t tenant;
   int weight;
+  int quota = 1;
 };
 
 class Bed {
@@ -68,7 +69,7 @@ class Bed {
 
   void queues(const std::vector<QueuePlan>& plans) {
     for (const QueuePlan& plan : plans) {
-      world.queue(plan.queue, plan.tenant, 1);
+      world.queue(plan.queue, plan.tenant, plan.quota);
       bench.write(reg::queue(plan.queue, reg::Q_WEIGHT), static_cast<uint32_t>(plan.weight));
     }
   }
@@ -134,6 +135,27 @@ class Bed {
 
   void submit_all() {
     for (const LoadJob& job : load) tracker.submit(job.queue, job.desc);
+  }
+
+  void submit(const LoadJob& job) { tracker.submit(job.queue, job.desc); }
+
+  // the deficit of a queue that is not backlogged stays at or below 0, and its jobs run to completion
+  void disable(int queue) { bench.write(reg::queue(queue, reg::Q_CTRL), 0); }
+
+  bool spilled(const LoadJob& job) const { return spill_count(job) > 0; }
+
+  int spill_count(const LoadJob& job) const {
+    auto found = tracker.spills_of_job.find(job.desc.cookie);
+    return found == tracker.spills_of_job.end() ? 0 : found->second;
+  }
+
+  // ticks with the record checks until done holds, and fails with the case not reached after limit cycles
+  void run_until(const std::function<bool()>& done, uint64_t limit, const std::string& missed) {
+    const uint64_t end = bench.cycle() + limit;
+    while (!done()) {
+      if (bench.cycle() >= end) fail(missed + " within " + std::to_string(limit) + " cycles");
+      tracker.tick(1);
+    }
   }
 
   std::vector<int> queue_list() const {
@@ -229,6 +251,19 @@ void c2048_churn(Bed& bed, int first_queue) {
 
 void c256_queues(Bed& bed, int first_queue, int count, uint8_t tenant);
 
+// Four queues of one tenant with one C2048 MODEXP each and QUOTA 1, enabled again after the key
+// setup so that every deficit starts at 0. Two jobs fill the two whole-ring bank sets and two
+// wait, and a waiting queue holds no job that could charge its deficit, so it keeps its reservation
+// until the set is spilled. With one job gone, three still need the two sets and a spill follows.
+void c2048_waiting(Bed& bed, int first_queue) {
+  std::vector<QueuePlan> plans;
+  for (int q = first_queue; q < first_queue + 4; q++) plans.push_back({q, 0x41, 1});
+  bed.queues(plans);
+  const int handle = bed.modulus_key(first_queue, C2048, 2048);
+  bed.queues(plans);
+  for (int q = first_queue; q < first_queue + 4; q++) bed.modexp(q, C2048, handle, 256);
+}
+
 // The churn with two C256 queues beside it. Three whole-ring queues alone gave no spill on the
 // RTL of 829c8e3, while every load with one-segment jobs beside them did.
 void mixed_churn(Bed& bed, int first_queue) {
@@ -285,40 +320,95 @@ void expect_spilled(const SpillTracker& tracker, const Descriptor& desc, const s
   std::printf("%s: %d spills\n", label.c_str(), found->second);
 }
 
+std::string kind_label(const LoadJob& job) {
+  switch (job.kind) {
+    case Kind::Modexp: return job.desc.class_code() == C2048 ? "MODEXP C2048" : "MODEXP C256";
+    case Kind::RsaSign: return "RSA_SIGN C2048";
+    case Kind::Ecdh: return "ECDH P-256";
+    case Kind::X25519: return "X25519";
+  }
+  return "";
+}
+
+bool started(const Watch& watch, int queue, int op) {
+  return find_event(watch, watch.first(), started_for(queue, op)) < watch.size();
+}
+
 }  // namespace
 
-// Every record of a mixed load is decrypted at its tag store and checked. Not shown: C384,
-// C1024, C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record
-// whose bank words equal small integers, which the search of host memory leaves out.
+// Every record is decrypted at its tag store and checked, and the load is built so that every
+// record kind must be spilled. Queue 10 has WEIGHT 255 with QUANTUM 1,024, so a refill gives it
+// four slices of a whole-ring job, and when its next job reserves a bank set, a set that holds its
+// resident job has D > 0 and is not preferred. Every other queue is disabled once its job is
+// resident, so its deficit stays at or below 0 and its set is preferred. Not shown: C384, C1024,
+// C1536, C3072 and C4096 records, ECDSA, RSA_PUB and key-setup records, and a record whose bank
+// words equal small integers, which the search of host memory leaves out.
 WDW_TEST(top_spill_records) {
   Bed bed(bench, 8, 9000000);
   bed.start();
-  bed.queues({{10, 0x1A, 1}, {11, 0x2B, 2}, {12, 0x1A, 1}, {13, 0x3C, 1}, {14, 0x4D, 1}, {15, 0x5E, 1}});
+  const std::vector<QueuePlan> plans = {{10, 0x1A, 255, 2}, {11, 0x2B, 1}, {13, 0x3C, 1},
+                                        {14, 0x4D, 1},      {15, 0x5E, 1}, {16, 0x5E, 1}};
+  bed.queues(plans);
   const int big = bed.modulus_key(10, C2048, 2048);
   const int small = bed.modulus_key(13, C256, 256);
   const int signer = bed.rsa_key(11, 5);
+  bed.queues(plans);
+  bench.write(reg::QUANTUM, 1024);
   bed.tracker.program(true, 1);
+  Watch watch;
+  watch.begin();
 
   bed.modexp(10, C2048, big, 256);
-  bed.rsa_sign(11, signer);
-  bed.modexp(12, C2048, big, 256);
-  bed.modexp(13, C256, small, 256);
   bed.modexp(13, C256, small, 256);
   bed.ecdh(14);
   bed.x25519(15);
-  bed.x25519(15);
-  bed.submit_all();
-  for (const Done& done : bed.run_all()) bed.check_ok(done);
+  bed.x25519(16);
+  bed.modexp(10, C2048, big, 256);
+  bed.rsa_sign(11, signer);
+  const LoadJob& first = bed.load[0];
+  const std::vector<const LoadJob*> one_segment = {&bed.load[1], &bed.load[2], &bed.load[3], &bed.load[4]};
+  const LoadJob& second = bed.load[5];
+  const LoadJob& sign = bed.load[6];
 
+  // the one-segment jobs fill the bank set that the first job leaves free
+  bed.submit(first);
+  bed.run_until([&] { return started(watch, 10, kJobModexp); }, 100000, "the first C2048 MODEXP did not start");
+  for (const LoadJob* job : one_segment) bed.submit(*job);
+  bed.run_until(
+      [&] {
+        return started(watch, 13, kJobModexp) && started(watch, 14, kJobEcdh) && started(watch, 15, kJobX25519) &&
+               started(watch, 16, kJobX25519);
+      },
+      200000, "the four one-segment jobs did not all start");
+  for (int q : {13, 14, 15, 16}) bed.disable(q);
+
+  // the second job of queue 10 reserves their set and spills all four
+  bed.submit(second);
+  bed.run_until(
+      [&] {
+        for (const LoadJob* job : one_segment)
+          if (!bed.spilled(*job)) return false;
+        return true;
+      },
+      300000, "the one-segment jobs were not all spilled for the second C2048 MODEXP of queue 10");
+
+  // both bank sets now hold jobs of queue 10, so the sign spills one of them
+  const int modexp_spills = bed.spill_count(first) + bed.spill_count(second);
+  bed.submit(sign);
+  bed.run_until([&] { return bed.spill_count(first) + bed.spill_count(second) > modexp_spills; }, 300000,
+                "no C2048 MODEXP of queue 10 was spilled for the RSA_SIGN");
+
+  // the spilled job of queue 10 then reserves the set of the sign
+  bed.run_until([&] { return started(watch, 11, kJobRsaSign); }, 300000, "the RSA_SIGN did not start");
+  bed.disable(11);
+  bed.run_until([&] { return bed.spilled(sign); }, 600000,
+                "the RSA_SIGN was not spilled for the spilled C2048 MODEXP of queue 10");
+
+  for (const Done& done : bed.run_all()) bed.check_ok(done);
   bed.close();
 
-  const char* labels[] = {"MODEXP C2048", "RSA_SIGN C2048", "MODEXP C2048", "MODEXP C256",
-                          "MODEXP C256",  "ECDH P-256",     "X25519",       "X25519"};
   std::map<std::string, int> kinds;
-  for (size_t i = 0; i < bed.load.size(); i++) {
-    auto found = bed.tracker.spills_of_job.find(bed.load[i].desc.cookie);
-    kinds[labels[i]] += found == bed.tracker.spills_of_job.end() ? 0 : found->second;
-  }
+  for (const LoadJob& job : bed.load) kinds[kind_label(job)] += bed.spill_count(job);
   for (const auto& kind : kinds) {
     std::printf("%s: %d records checked\n", kind.first.c_str(), kind.second);
     if (!kind.second) fail(kind.first + " was never spilled, so no record of it was checked");
@@ -543,7 +633,7 @@ WDW_TEST(top_spill_tamper_swap_shapes) { tamper_case(bench, Tamper::SwapShapes, 
 WDW_TEST(top_spill_abort) {
   Bed bed(bench, 8, 7000000);
   bed.start();
-  mixed_churn(bed, 40);
+  c2048_waiting(bed, 40);
   bed.tracker.program(true, 1);
 
   // the queue of the first spilled job
@@ -691,21 +781,58 @@ WDW_TEST(top_spill_enable_clear) {
   print_cycles(bench, "top_spill_enable_clear");
 }
 
-// Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
+namespace {
+
+// the parts of a one-section plaintext in which two records differ, as offsets of 16-byte context
+// and operand words and of 8-byte bank words
+std::string record_difference(const Bytes& before, const Bytes& after) {
+  if (before.size() != after.size())
+    return "lengths " + std::to_string(before.size()) + " and " + std::to_string(after.size());
+  std::map<std::string, std::vector<size_t>> words;
+  for (size_t i = 0; i < before.size(); i++) {
+    if (before[i] == after[i]) continue;
+    std::string part = "bank word";
+    size_t word = (i - spill::FIXED_BYTES) / 8;
+    if (i < spill::CONTEXT_BYTES) part = "context word", word = i / 16;
+    else if (i < spill::CONTEXT_BYTES + spill::OPERAND_BYTES) part = "operand beat", word = (i - spill::CONTEXT_BYTES) / 16;
+    else if (i < spill::FIXED_BYTES) part = "operand status", word = 0;
+    std::vector<size_t>& list = words[part];
+    if (list.empty() || list.back() != word) list.push_back(word);
+  }
+  std::string out;
+  for (const auto& part : words) {
+    const size_t count = part.second.size();
+    out += (out.empty() ? "" : ", ") + std::to_string(count) + " " + part.first + (count > 1 ? "s" : "") +
+           ", the first at " + std::to_string(part.second.front());
+  }
+  return out;
+}
+
+}  // namespace
+
+// The same load before and after a reset, up to its first stored tag. A record holds the job's
+// buffer addresses (context word 1), which the harness draws from the generator that also gives
+// the entropy words, so the generator is copied once the key is drawn and put back at the same
+// point after the reset. The first record then holds the same context under a new key and the
+// same IV. Not shown: WRITE_ERROR and INTEGRITY set before the reset, and a reset during a restore.
 WDW_TEST(top_spill_reset) {
   fixed_timing(bench);
   Bytes first_plain, first_cipher, first_key;
+  Rng after_key;
 
-  // the same deterministic load before and after the reset, up to its first stored tag
-  auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher) {
+  auto first_spill = [&](Bed& bed, Bytes& plain, Bytes& cipher, bool replay) {
     bed.start();
-    bed.queues({{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}, {63, 0x62, 1}});
+    if (replay) bench.rng = after_key;
+    else after_key = bench.rng;
+    const std::vector<QueuePlan> plans = {{60, 0x61, 1}, {61, 0x61, 1}, {62, 0x61, 1}, {63, 0x62, 1}};
+    bed.queues(plans);
     Bn modulus = fixed_modulus();
     bed.moduli[0] = bn_copy(modulus.get());
     setup_modulus(bed.world, 60, C2048, 0, modulus.get());
     Bn small = bn_rshift_bits(modulus.get(), 1792);
     bed.moduli[8] = bn_copy(small.get());
     setup_modulus(bed.world, 63, C256, 8, small.get());
+    bed.queues(plans);
     bed.tracker.program(true, 1);
     for (int q : {60, 61, 62}) {
       Bn base = bn_word(0x1234567u + static_cast<uint32_t>(q));
@@ -719,14 +846,17 @@ WDW_TEST(top_spill_reset) {
       if (bench.cycle() >= end) fail("no spill ended");
       bed.tracker.tick(1);
     }
-    plain = bed.tracker.stored.front().plaintext;
-    cipher = bed.tracker.stored.front().ciphertext;
+    const SpillRecord& record = bed.tracker.stored.front();
+    std::printf("first record: queue %d, record %d, IV %llu, tag stored at cycle %llu\n", record.queue, record.record,
+                static_cast<unsigned long long>(record.iv), static_cast<unsigned long long>(record.store_cycle));
+    plain = record.plaintext;
+    cipher = record.ciphertext;
     expect(bed.tracker.status() >> spill::STATUS_IN_USE_SHIFT & 0xFF, "no record in use after a stored tag");
   };
 
   {
     Bed bed(bench, 8, 4000000);
-    first_spill(bed, first_plain, first_cipher);
+    first_spill(bed, first_plain, first_cipher, false);
     first_key = bed.tracker.key;
     bed.tracker.finish(false);
   }
@@ -741,10 +871,11 @@ WDW_TEST(top_spill_reset) {
     if (status & (spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY | 0xFF00u))
       fail("SPILL_STATUS reads " + hex(status) + " after reset");
     Bytes plain, cipher;
-    first_spill(bed, plain, cipher);
+    first_spill(bed, plain, cipher, true);
     if (bed.tracker.key == first_key) fail("the same spill key was drawn after the reset");
     if (plain != first_plain)
-      fail("the first record after the reset holds another context, so the load was not deterministic");
+      fail("the first record after the reset holds another context, so the load was not deterministic (" +
+           record_difference(first_plain, plain) + ")");
     if (cipher == first_cipher) fail("the same context gave the same ciphertext after the reset");
     bed.tracker.finish(false);
   }
