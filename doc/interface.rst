@@ -1690,14 +1690,17 @@ most 16 beats, and a restore burst is issued only when the restore buffer of
 128 beats has room for every beat requested and not yet delivered. When a
 restore burst and a burst of another read client are both ready, the read
 address channel alternates between the restore and the other clients at each
-burst. The other clients share their turns round robin as before. Spill
+burst. The other clients share their turns round robin as before. From the
+acceptance of a restore until the last beat of its last burst has arrived, the
+other clients issue a burst only while none of their reads is in flight. Spill
 writes are one more write client in the round-robin write arbitration, under
 the same rules as the others.
 
-A record moves at up to 16 bytes per cycle, 8 bytes per cycle for a job on
-one segment. At a memory latency of 100 cycles a restore reaches at least
-12 bytes per cycle. A C2048 MODEXP record of 66,640 bytes therefore takes
-about 4,300 cycles each way (an estimate, which no make target measures yet).
+A record moves at up to 16 bytes per cycle, 8 bytes per cycle for a job on one
+segment. At a memory latency of 100 cycles a restore reaches at least 12 bytes
+per cycle, also while the other read clients request back to back. A C2048
+MODEXP record of 66,640 bytes therefore takes about 4,300 cycles each way (an
+estimate, which no make target measures yet).
 
 Spill scheduling
 ~~~~~~~~~~~~~~~~

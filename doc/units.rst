@@ -428,6 +428,15 @@ both have a burst ready, AR alternates between the restore client and the
 others at every burst. A client can issue a burst every second cycle at
 most, because its next length is registered.
 
+While a restore is busy, from the acceptance of its request until the last
+beat of its last burst, a job client is issued a burst only while no other
+job read is in flight (``RESTORE_OTHER_READS`` of ``wdw_dma_rd``, 1). R
+carries the beats of every burst in flight, so a client's share of R follows
+its share of those beats, and turns on AR alone leave the restore below 12
+bytes per cycle beside four busy job clients. Reads issued
+before the restore are not cut short, so the job clients can hold more than
+one read for up to one memory latency after its start.
+
 The first AR of a restore leaves three cycles after its request is taken, and
 a beat reaches ``o_restore_valid`` four cycles after its R handshake when the
 output queue is empty.
@@ -465,7 +474,9 @@ testbench's memory model.
    * - restore throughput
      - 4,096 beats at a memory latency of 100 cycles, fabric never stalled: 4,203 cycles from the request to the last beat (15.59 bytes per cycle against the 12 required), eight restore reads in flight at the peak
    * - restore beside job reads
-     - the same restore while all four job read clients issue requests of up to 64 beats back to back, with dead generations on ``RD_OPERAND``: restore 9.28 bytes per cycle, job clients 5.95, R 14.75 of 16. Both progress in every 1,000 cycles, 16 reads in flight with eight of the restore at the peak, every beat intact
+     - the same restore while all four job read clients issue requests of up to 64 beats back to back, with dead generations on ``RD_OPERAND``: restore 14.10 bytes per cycle (at least 12 required), job clients 1.85 together, R 14.97 of 16. Both progress in every 1,000 cycles, nine reads in flight with eight of the restore at the peak, no job read issued during the restore beside another job read, every beat intact
+   * - restore beside job reads served first
+     - the same with requests of 64 beats aligned to 1 KB, so every job burst has 16 beats, and a memory that returns the beats of the lowest ready ID first, so job beats go ahead of restore beats: restore 13.49 bytes per cycle, job clients 2.27 together, R 15.39 of 16, the same checks
    * - restore backpressure
      - a restore client that takes 40 % of the beats, then none for 3,000 cycles: no burst issued beyond the reserved room, data intact
    * - restore read errors

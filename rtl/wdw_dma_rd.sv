@@ -5,7 +5,8 @@ module wdw_dma_rd
     parameter int unsigned MAX_READS = 16,
     parameter int unsigned BUF_BEATS = 16,
     parameter int unsigned RESTORE_READS = 8,
-    parameter int unsigned RESTORE_BEATS = 128
+    parameter int unsigned RESTORE_BEATS = 128,
+    parameter int unsigned RESTORE_OTHER_READS = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -69,6 +70,9 @@ module wdw_dma_rd
   logic         [        READS_W-1:0]              reads_r;
   logic         [RESTORE_READS_W-1:0]              restore_reads_r;
   logic                                            restore_room;
+  logic                                            restore_busy;
+  logic         [        READS_W-1:0]              other_reads;
+  logic                                            other_room;
 
   // burst bookkeeping per ID
   logic         [        CLIENTS-1:0]              info_pop;
@@ -130,7 +134,7 @@ module wdw_dma_rd
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_request
     // beats reserved in the client buffer at issue and freed when delivered or dropped
-    assign room[c] = (space_r[c] >= SPACE_W'(burst_beats[c]));
+    assign room[c] = (space_r[c] >= SPACE_W'(burst_beats[c])) && other_room;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -172,8 +176,15 @@ module wdw_dma_rd
 
   assign room[RESTORE] = restore_room && (restore_reads_r < RESTORE_READS_W'(RESTORE_READS));
 
+  // R is shared in proportion to the beats in flight, so alternating turns on AR alone leaves
+  // the restore below 12 bytes per cycle beside busy job clients. The others are held to
+  // RESTORE_OTHER_READS reads in flight from the restore's acceptance until its last beat.
+  assign restore_busy = !o_req_ready[RESTORE] || (restore_reads_r != '0);
+  assign other_reads = reads_r - READS_W'(restore_reads_r);
+  assign other_room = !restore_busy || (other_reads < READS_W'(RESTORE_OTHER_READS));
+
   // read data register
-  assign o_axi_rready  = !i_hold && i_rst_n;
+  assign o_axi_rready = !i_hold && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,6 +300,11 @@ module wdw_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_valid_r && r_restore |-> !r_info.tag.is_job)
   else $error("wdw_dma_rd: restore beat with a job tag");
+
+  a_restore_others :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_busy && (grant[NUM_RD-1:0] != '0) |-> other_reads < READS_W'(RESTORE_OTHER_READS))
+  else $error("wdw_dma_rd: more than %0d other reads issued during a restore", RESTORE_OTHER_READS);
 
   a_reads_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READS_W'(MAX_READS))

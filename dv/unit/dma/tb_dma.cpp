@@ -170,6 +170,13 @@ class Bench {
   int64_t restore_owed = 0;  // beats requested on AR and not yet taken by the client
   int64_t peak_restore_owed = 0;
   uint64_t job_beats = 0;
+  // cycles of the restore request's acceptance and of its last R beat, and the first AR cycle
+  uint64_t restore_since = 0;
+  uint64_t restore_until = 0;
+  bool restore_open = false;
+  uint64_t ar_shown = 0;
+  bool ar_waiting = false;
+  int peak_shared_reads = 0;
 
   // write client progress
   bool wr_active[kWriteClients] = {};
@@ -181,6 +188,7 @@ class Bench {
   uint32_t max_latency = 30;
   uint32_t ar_ready_percent = 70;
   uint32_t r_valid_percent = 85;
+  bool r_jobs_first = false;  // R serves the lowest ready ID instead of a random one
   uint32_t aw_ready_percent = 70;
   uint32_t w_ready_percent = 80;
   std::deque<SlaveBurst> r_bursts[16];
@@ -315,7 +323,7 @@ class Bench {
       std::vector<int> ready;
       for (int id = 0; id < 16; id++)
         if (!r_bursts[id].empty() && r_bursts[id].front().ready <= cycle) ready.push_back(id);
-      if (!ready.empty()) r_current = ready[pick(ready.size())];
+      if (!ready.empty()) r_current = r_jobs_first ? ready.front() : ready[pick(ready.size())];
     }
     top->i_axi_rvalid = r_current >= 0;
     if (r_current >= 0) {
@@ -512,6 +520,8 @@ class Bench {
       rd_cursor[kRestoreId].push_back({r.addr, r.beats, sys_rid, 0});
       restore_accept_cycle = cycle;
       restore_first_ar = restore_first_r = restore_first_out = 0;
+      restore_since = cycle;
+      restore_open = true;
       restore_pending.pop_front();
     }
     if (top->o_restore_valid && top->i_restore_ready) {
@@ -555,10 +565,29 @@ class Bench {
 
   uint32_t latency() { return min_latency + pick(max_latency - min_latency + 1); }
 
+  // the AR was granted the cycle before it showed, and a grant sees the restore from the cycle
+  // after its acceptance until the cycle after its last beat
+  bool granted_in_restore(uint64_t shown) const {
+    if (restore_since == 0 || shown < restore_since + 2) return false;
+    return restore_open || shown <= restore_until + 2;
+  }
+
   void sample_slave() {
+    if (top->o_axi_arvalid && !ar_waiting) {
+      ar_shown = cycle;
+      ar_waiting = true;
+    }
     if (top->o_axi_arvalid && top->i_axi_arready) {
       int id = top->o_axi_arid;
       int beats = top->o_axi_arlen + 1;
+      ar_waiting = false;
+      if (id != kRestoreId && granted_in_restore(ar_shown)) {
+        int others = reads_in_flight - restore_reads;
+        if (others != 0)
+          fail("read of client " + std::to_string(id) + " issued during a restore beside " + std::to_string(others) +
+               " other reads in flight");
+        peak_shared_reads = std::max(peak_shared_reads, others + 1);
+      }
       if (top->o_axi_arsize != 4 || top->o_axi_arburst != 1) fail("AR size or burst type");
       if (id > kRestoreId) fail("ARID out of range");
       else check_cursor(rd_cursor[id], top->o_axi_araddr, beats, top->o_axi_aruser, "read");
@@ -581,7 +610,13 @@ class Bench {
       if (++b.done == b.beats) {
         r_bursts[r_current].pop_front();
         reads_in_flight--;
-        if (r_current == kRestoreId) restore_reads--;
+        if (r_current == kRestoreId) {
+          restore_reads--;
+          if (restore_reads == 0 && rd_cursor[kRestoreId].empty() && restore_open) {
+            restore_open = false;
+            restore_until = cycle;
+          }
+        }
       }
       r_current = -1;
     }
@@ -709,6 +744,8 @@ class Bench {
     restore_expect.clear();
     restore_reads = 0;
     restore_owed = 0;
+    restore_open = ar_waiting = false;
+    restore_since = restore_until = 0;
     for (int id = 0; id < 16; id++) {
       r_bursts[id].clear();
       b_bursts[id].clear();
@@ -795,6 +832,49 @@ bool report(const char* name, Bench& b, bool ok) {
   printf("  fail %s\n", name);
   for (auto& f : b.failures) printf("       %s\n", f.c_str());
   return false;
+}
+
+// a restore of 4,096 beats while every job read client requests back to back
+bool restore_beside_jobs(Bench& b, const char* name, uint64_t offset, bool whole_bursts) {
+  b.restore_pending.push_back({(1ull << 28) | offset, 4096, 0});
+  for (int n = 0; n < 60; n++)
+    for (int c = 0; c < kReadClients; c++) {
+      Request r = read_request(b, c, 1, 64, !whole_bursts && c == 1 && chance(30));
+      if (whole_bursts) {
+        r.addr &= ~0x3ffull;
+        r.nbytes = 1024;
+      }
+      r.delay = 0;
+      b.rd_pending[c].push_back(r);
+    }
+  b.restore_delivered = 0;
+  b.job_beats = 0;
+  b.peak_reads = b.peak_restore_reads = b.peak_shared_reads = 0;
+  uint64_t start = b.cycle;
+  uint64_t r_start = b.r_beats;
+  uint64_t restore_seen = 0;
+  uint64_t job_seen = 0;
+  while (!b.restore_expect.empty() || !b.restore_pending.empty()) {
+    for (int i = 0; i < 1000; i++) b.step();
+    bool jobs_waiting = false;
+    for (int c = 0; c < kReadClients; c++) jobs_waiting |= !b.rd_pending[c].empty() || !b.rd_expect[c].empty();
+    if (b.restore_delivered == restore_seen) b.fail("restore made no progress in 1000 cycles");
+    if (jobs_waiting && b.job_beats == job_seen) b.fail("job reads made no progress in 1000 cycles");
+    restore_seen = b.restore_delivered;
+    job_seen = b.job_beats;
+    if (b.cycle - start > 60000) break;
+  }
+  uint64_t span = b.restore_last_out - b.restore_accept_cycle + 1;
+  double shared = b.restore_rate();
+  double jobs = 16.0 * b.job_beats / double(b.cycle - start);
+  double used = 16.0 * (b.r_beats - r_start) / double(b.cycle - start);
+  bool ok = b.run_until_idle(200000);
+  printf("  %s: restore %.2f bytes per cycle over %llu cycles, job clients %.2f, R channel %.2f, peak reads %d "
+         "(restore %d, others issued beside it %d)\n",
+         name, shared, (unsigned long long)span, jobs, used, b.peak_reads, b.peak_restore_reads, b.peak_shared_reads);
+  if (shared < 12.0) b.fail(std::string(name) + ": restore below 12 bytes per cycle");
+  if (b.peak_restore_reads != kRestoreReads) b.fail("restore peak reads " + std::to_string(b.peak_restore_reads));
+  return report(name, b, ok);
 }
 
 }  // namespace
@@ -934,40 +1014,12 @@ int main(int argc, char** argv) {
   if (b.peak_restore_reads != kRestoreReads) b.fail("restore peak reads " + std::to_string(b.peak_restore_reads));
   pass &= report("restore throughput", b, ok);
 
-  // restore beside busy job read clients, with dead generations on client 1
-  b.restore_pending.push_back({(1ull << 28) | 0x380000, 4096, 0});
-  for (int n = 0; n < 60; n++)
-    for (int c = 0; c < kReadClients; c++) {
-      b.rd_pending[c].push_back(read_request(b, c, 1, 64, c == 1 && chance(30)));
-      b.rd_pending[c].back().delay = 0;
-    }
-  b.restore_delivered = 0;
-  b.job_beats = 0;
-  b.peak_reads = b.peak_restore_reads = 0;
-  uint64_t start = b.cycle;
-  uint64_t r_start = b.r_beats;
-  uint64_t restore_seen = 0;
-  uint64_t job_seen = 0;
-  while (!b.restore_expect.empty() || !b.restore_pending.empty()) {
-    for (int i = 0; i < 1000; i++) b.step();
-    bool jobs_waiting = false;
-    for (int c = 0; c < kReadClients; c++) jobs_waiting |= !b.rd_pending[c].empty() || !b.rd_expect[c].empty();
-    if (b.restore_delivered == restore_seen) b.fail("restore made no progress in 1000 cycles");
-    if (jobs_waiting && b.job_beats == job_seen) b.fail("job reads made no progress in 1000 cycles");
-    restore_seen = b.restore_delivered;
-    job_seen = b.job_beats;
-    if (b.cycle - start > 60000) break;
-  }
-  uint64_t span = b.restore_last_out - b.restore_accept_cycle + 1;
-  double shared = b.restore_rate();
-  double jobs = 16.0 * b.job_beats / double(b.cycle - start);
-  double used = 16.0 * (b.r_beats - r_start) / double(b.cycle - start);
-  ok = b.run_until_idle(200000);
-  printf("  restore beside job reads: restore %.2f bytes per cycle over %llu cycles, job clients %.2f, "
-         "R channel %.2f, peak reads %d (restore %d)\n",
-         shared, (unsigned long long)span, jobs, used, b.peak_reads, b.peak_restore_reads);
-  if (b.peak_restore_reads != kRestoreReads) b.fail("restore peak reads " + std::to_string(b.peak_restore_reads));
-  pass &= report("restore beside job reads", b, ok);
+  // restore beside busy job read clients, with dead generations on client 1, then beside whole
+  // job bursts that the memory answers ahead of the restore's
+  pass &= restore_beside_jobs(b, "restore beside job reads", 0x380000, false);
+  b.r_jobs_first = true;
+  pass &= restore_beside_jobs(b, "restore beside job reads served first", 0x3a0000, true);
+  b.r_jobs_first = false;
 
   // a stalled restore client holds no more than its buffer
   b.random_latency();
