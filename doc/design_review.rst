@@ -199,9 +199,9 @@ ba2a0d3, the RTL of release 1.0.
    * - DR-25
      - wdw_dma issues a read burst only when its client's 16-beat buffer has room, so at the memory latency of 100 cycles a client gets about 2 bytes per cycle, and a 64 KB restore takes about 30,000 cycles, as long as the C2048 job itself. Service is again a whole job at a time
      - medium
-     - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, and the read address channel alternates between it and the other clients at each burst
-     - ``top_restore_rate`` (a 66,640-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and a dv/unit/dma case with restore reads beside the other read clients that checks the limit of 8 restore bursts, the 16 reads in flight and the alternation
-     - ``top_restore_rate`` passes in ``make test``. The dv/unit/dma case with restore reads beside the other read clients passes in ``make test``. It checks the in-flight limits and the progress of both sides, and the restore rate it reaches there is below 12 bytes per cycle (``weakness:restore_shared_rate``)
+     - the restore client keeps up to eight 16-beat bursts of the 16 reads in flight, with room kept in its own 128-beat buffer for every beat requested, the read address channel alternates between it and the other clients at each burst, and while a restore is busy the other clients hold at most one read in flight between them
+     - ``top_restore_rate`` (a 66,640-byte record restored at a memory latency of 100 cycles, at least 12 bytes per cycle), and two dv/unit/dma cases with a restore beside four job read clients that read back to back, which check the 12 bytes per cycle, the limit of 8 restore bursts, the one job read in flight during the restore and the progress of both sides
+     - ``top_restore_rate`` and both dv/unit/dma cases pass in ``make test``. The job clients get about 2 bytes per cycle together during a restore (``weakness:restore_shared_rate``)
 
    * - DR-26
      - a queue's only job is spilled, then software clears the queue's ENABLE, or QUOTA is 1. A disabled queue is not backlogged and earns no credit, and the pointer stops only at queues with positive deficit, so the job is never restored and BUSY stays 1

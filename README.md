@@ -83,10 +83,9 @@ reason each. The main ones are:
   GHASH multiplier have not been laid out.
 - `make coverage` last ran whole on 1e90c11, before context spill, whose
   RTL has not been run under coverage.
-- Beside four job read clients that request back to back, the restore
-  client reaches 9.28 bytes per cycle, below the 12 that the interface
-  specification requires (`make test`, `dv/unit/dma`, 3f11952). Alone it
-  reaches 15.59.
+- While a restore is busy, the job read clients hold one read in flight
+  between them and get about 2 bytes per cycle together (`dv/unit/dma`),
+  also during a one-segment restore that takes only 8 bytes per cycle.
 - CI takes 110.5 minutes on two cores against an aim of half an hour.
 
 ## Building and testing
@@ -159,7 +158,8 @@ that no target states are in `doc/results.rst`.
 | the same mix with context spill enabled, top level, seed 1 | worst error 7.0 % (shares 0.1337, 0.1199, 0.2512 and 0.4952, 26ae174), missed, cause not traced | within 5 % | `make test`, `top_fairness_spill` |
 | the same, seeds 2 to 8 | met on seeds 4 to 8, missed on seeds 2 and 3 by up to 6.7 % (26ae174) | within 5 % | `make test-long`, `top_fairness_spill` |
 | the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (26ae174) | within 5 % | `make test`, `dv/unit/sched_fairness` |
-| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 26ae174) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
+| restore at a memory latency of 100 cycles beside four job read clients that read back to back, DMA testbench | 14.10 bytes per cycle, 13.49 when the memory answers job beats first (7ed7e92) | at least 12 bytes per cycle | `make test`, `dv/unit/dma` |
+| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 26ae174, the same on 7ed7e92) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
 | wait of a preempted job | worst 2,371 cycles against 2,394, 0 of 182 returns over the bound, met (26ae174) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3), not run on this RTL | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f, before context spill), not run with wdw_spill | 0 or more | `make synth` |
