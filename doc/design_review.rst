@@ -215,7 +215,7 @@ ba2a0d3, the RTL of release 1.0.
      - high
      - the record holds every per-slot state outside the bank that a later instruction reads (the list is in the units document under wdw_spill), and each is cleared at the end of every spill and written into the new slot at the restore
      - ``top_spill_rsa4096_halves`` (a C4096 RSA_SIGN spilled between its halves while another tenant's MODEXP with a secret exponent uses the slot, its signature verified with OpenSSL), and an assertion that every per-slot state of that list is zero after every spill
-     - not shown. ``top_spill_rsa4096_halves`` (``make test-long``, full build) on 26ae174 verified the signature and every other result, but the sign was restored into the slot it left after each of its 70 spills in the second half with no job of the other tenant in that slot between, so the test fails on its own check that the case was reached (known issue). The assertion on the per-slot state has not been written. In its place every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry flushed before it is used again. The other per-slot states of the list are seen only through the results of later jobs in the slot
+     - shown in part. ``top_spill_rsa4096_halves`` (``make test-long``, full build, 81cda9a) spills the sign five times in its second half, and after one of them a job of the other tenant is admitted into the slot the sign left. The signature and every other result verify. After the other four the other tenant's own spilled job was restored into that slot, which the test does not count. The assertion on the per-slot state has not been written. In its place every spill test checks at the ports that each spilled slot is retired, reads free and zeroized (``o_ctx_free``) and has its operand entry flushed before it is used again. The other per-slot states of the list are seen only through the results of later jobs in the slot
 
    * - DR-28
      - an AES-256 pipeline of about 45,000 cells and a GHASH multiplier of about 35,000 exceed the 60,000 cells that one layout run routes on the build machine, and the scheduler grows with 16 job entries
