@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -330,6 +331,151 @@ class Bench {
  public:
   long debt_cycles_[3] = {};
 
+  // per-queue ledger of the fairness window, printed with SCHED_DUMP
+  struct Ledger {
+    long run = 0, drain = 0, claim = 0, charged = 0, gain = 0, refills = 0;
+    long credit_wait = 0, spilled = 0, spills = 0, restores = 0;
+    // running lane-cycles on credit, and overdrawn in the reserved set, beside it during a
+    // transfer, beside it otherwise and with no reservation
+    long kind[5] = {};
+    int64_t low = 0, high = 0, start = 0, last = 0;
+  };
+  bool ledger_on_ = false;
+  Ledger ledger_[4];
+  // turnovers of a reserved set, from the spill decision to the first run of another job there
+  long turn_since_ = -1, turn_cells_ = 0, turn_beside_ = 0;
+  std::vector<uint64_t> turn_cookies_;
+  long turns_ = 0, turn_cycles_ = 0, turn_most_ = 0, turn_lanes_ = 0, turn_lanes_most_ = 0;
+
+  int64_t deficit_of(int q) const {
+    return int64_t(dut_->rootp->wdw_sched__DOT__u_drr__DOT__deficit_r[q] << 24) >> 24;
+  }
+
+  // bank cells {segment, bank} of a slot's job
+  int cells_of(int s) const {
+    int cells = 0;
+    for (int seg = 0; seg < 4; seg++)
+      if ((slot_[s].seg_mask >> seg) & 1) cells |= 1 << (seg * 2 + (s & 1));
+    return cells;
+  }
+
+  void ledger_start() {
+    ledger_on_ = true;
+    for (int q = 0; q < 4; q++) {
+      ledger_[q] = Ledger();
+      ledger_[q].start = ledger_[q].last = ledger_[q].low = ledger_[q].high = deficit_of(q);
+    }
+  }
+
+  void end_turnover(long beside) {
+    long length = cycle_ - turn_since_;
+    turns_++;
+    turn_cycles_ += length;
+    turn_most_ = std::max(turn_most_, length);
+    turn_lanes_ += beside;
+    turn_lanes_most_ = std::max(turn_lanes_most_, beside);
+    turn_since_ = -1;
+  }
+
+  void ledger_step() {
+    auto* root = dut_->rootp;
+    uint64_t positive = root->wdw_sched__DOT__positive;
+    bool res = root->wdw_sched__DOT__u_drr__DOT__res_valid_r;
+    int res_cells = root->wdw_sched__DOT__u_drr__DOT__res_cells_r;
+    int drain = root->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__drain_r;
+    int claim = root->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__claim_r;
+    for (int s = 0; s < kSlots; s++) {
+      const Context& c = slot_[s];
+      if (c.state == Context::FREE || c.sys || c.job.queue >= 4) continue;
+      Ledger& l = ledger_[c.job.queue];
+      int lanes = 16 * __builtin_popcount(c.seg_mask);
+      if ((drain >> s) & 1) l.drain += lanes;
+      if ((claim >> s) & 1) l.claim += lanes;
+      if (!c.running) continue;
+      l.run += lanes;
+      int kind = ((positive >> c.job.queue) & 1) ? 0 : res && (res_cells & cells_of(s)) ? 1 : !res ? 4
+                 : xfer_timer_ >= 0 ? 2 : 3;
+      l.kind[kind] += lanes;
+    }
+
+    if (turn_since_ < 0 && root->wdw_sched__DOT__swap_now && root->wdw_sched__DOT__u_spill__DOT__decide) {
+      turn_since_ = cycle_;
+      turn_cells_ = res_cells;
+      turn_beside_ = 0;
+      turn_cookies_.clear();
+      for (int s = 0; s < kSlots; s++)
+        if ((root->wdw_sched__DOT__u_spill__DOT__in_set >> s) & 1) turn_cookies_.push_back(slot_[s].job.cookie);
+    } else if (turn_since_ >= 0) {
+      for (int s = 0; s < kSlots && turn_since_ >= 0; s++) {
+        const Context& c = slot_[s];
+        if (c.state == Context::FREE || !c.running) continue;
+        bool left = std::count(turn_cookies_.begin(), turn_cookies_.end(), c.job.cookie) > 0;
+        if ((cells_of(s) & turn_cells_) && !left) end_turnover(turn_beside_);
+        else if (!(cells_of(s) & turn_cells_) && !((positive >> c.job.queue) & 1))
+          turn_beside_ += 16 * __builtin_popcount(c.seg_mask);
+      }
+    }
+
+    if (dut_->o_stat_charge_valid && dut_->o_stat_charge_queue < 4)
+      ledger_[dut_->o_stat_charge_queue].charged += dut_->o_stat_charge_amount;
+    if (root->wdw_sched__DOT__u_drr__DOT__refill_start)
+      for (int q = 0; q < 4; q++) ledger_[q].refills++;
+    for (int q = 0; q < 4; q++) {
+      Ledger& l = ledger_[q];
+      int64_t d = deficit_of(q);
+      if (d > l.last) l.gain += d - l.last;
+      l.last = d;
+      l.low = std::min(l.low, d);
+      l.high = std::max(l.high, d);
+      if (((root->wdw_sched__DOT__waiting & positive) >> q) & 1) l.credit_wait++;
+      if ((root->wdw_sched__DOT__spilled >> q) & 1) l.spilled++;
+    }
+    if (std::getenv("SCHED_WATCH") && root->wdw_sched__DOT__swap_now) watch();
+  }
+
+  // one line an expiry while some queue is more than SCHED_WATCH lane-cycles in debt
+  void watch() {
+    auto* root = dut_->rootp;
+    bool deep = false;
+    for (int q = 0; q < 4; q++) deep = deep || deficit_of(q) < -std::atol(std::getenv("SCHED_WATCH"));
+    if (!deep) return;
+    std::printf("%ld D", cycle_);
+    for (int q = 0; q < 4; q++) std::printf(" %ld", (long)deficit_of(q));
+    std::printf(" spilled %lx res %d:q%d/%02x |", (unsigned long)(root->wdw_sched__DOT__spilled & 15),
+                root->wdw_sched__DOT__u_drr__DOT__res_valid_r, root->wdw_sched__DOT__u_drr__DOT__res_queue_r,
+                root->wdw_sched__DOT__u_drr__DOT__res_cells_r);
+    int run = root->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__run_r;
+    int elig = root->wdw_sched__DOT__u_slices__DOT__u_swap__DOT__eligible;
+    int able = root->wdw_sched__DOT__u_spill__DOT__spillable;
+    for (int s = 0; s < kSlots; s++) {
+      const Context& c = slot_[s];
+      if (c.state == Context::FREE) continue;
+      std::printf(" %d:q%d/c%d/%c%s%s%s", s, c.job.queue, c.job.cls, ((run >> s) & 1) ? 'R' : 'w',
+                  ((elig >> s) & 1) ? "e" : "", ((able >> s) & 1) ? "s" : "", ((dut_->o_ctx_hold >> s) & 1) ? "h" : "");
+    }
+    std::printf(" decide %d\n", root->wdw_sched__DOT__u_spill__DOT__decide);
+  }
+
+  void ledger_print() const {
+    std::printf("queue       run    drain    claim   charged refills      gain     lost   d-start     d-end     d-low"
+                "    d-high credit-wait spilled spills restores\n");
+    for (int q = 0; q < 4; q++) {
+      const Ledger& l = ledger_[q];
+      long lost = l.gain - l.charged - long(l.last - l.start);
+      std::printf("%5d %9ld %8ld %8ld %9ld %7ld %9ld %8ld %9ld %9ld %9ld %9ld %11ld %7ld %6ld %8ld\n", q, l.run, l.drain,
+                  l.claim, l.charged, l.refills, l.gain, lost, (long)l.start, (long)l.last, (long)l.low, (long)l.high,
+                  l.credit_wait, l.spilled, l.spills, l.restores);
+    }
+    std::printf("queue    credit  reserved  transfer    beside      none\n");
+    for (int q = 0; q < 4; q++)
+      std::printf("%5d %9ld %9ld %9ld %9ld %9ld\n", q, ledger_[q].kind[0], ledger_[q].kind[1], ledger_[q].kind[2],
+                  ledger_[q].kind[3], ledger_[q].kind[4]);
+    if (turns_)
+      std::printf("turnovers %ld, decision to first run mean %ld most %ld cycles, overdrawn lane-cycles beside mean %ld "
+                  "most %ld\n",
+                  turns_, turn_cycles_ / turns_, turn_most_, turn_lanes_ / turns_, turn_lanes_most_);
+  }
+
  private:
   bool res_valid_seen_ = false;
 
@@ -538,6 +684,7 @@ class Bench {
     rec.cookie = rec.ctx[0].job.cookie;
     spill_count_[rec.cookie]++;
     spills_++;
+    if (ledger_on_ && queue < 4) ledger_[queue].spills++;
     xfer_spill_ = true;
     xfer_record_ = r;
     xfer_status_ = ST_OK;
@@ -577,6 +724,7 @@ class Bench {
       restoring_slots_ |= 1 << slots[i];
     }
     restores_++;
+    if (ledger_on_ && rec.ctx[0].job.queue < 4) ledger_[rec.ctx[0].job.queue].restores++;
     xfer_spill_ = false;
     xfer_record_ = r;
     xfer_status_ = ST_OK;
@@ -875,14 +1023,13 @@ class Bench {
       if (c.running && !c.sys) {
         lane_cycles_[c.job.queue] += 16 * __builtin_popcount(c.seg_mask);
         bool pos = (root->wdw_sched__DOT__positive >> c.job.queue) & 1;
-        int cellmask = 0;
-        for (int seg = 0; seg < 4; seg++)
-          if ((c.seg_mask >> seg) & 1) cellmask |= 1 << (seg * 2 + (s & 1));
         bool reserved = root->wdw_sched__DOT__u_drr__DOT__res_valid_r &&
-                        (root->wdw_sched__DOT__u_drr__DOT__res_cells_r & cellmask);
+                        (root->wdw_sched__DOT__u_drr__DOT__res_cells_r & cells_of(s));
         debt_cycles_[pos ? 0 : reserved ? 1 : 2] += 16 * __builtin_popcount(c.seg_mask);
       }
     }
+    if (ledger_on_) ledger_step();
+
     // the first refill gives every backlogged queue weight times quantum
     bool refilling = root->wdw_sched__DOT__refilling;
     if (refilling_seen_ && !refilling && !first_refill_checked_) {
@@ -1192,8 +1339,11 @@ bool fairness_case(unsigned seed, int small_queue) {
                                       big ? b.rand(25000, 35000) : b.rand(7000, 11000)));
       }
     }
-    if (t == 200000)
+    if (t == 0 && std::getenv("SCHED_WATCH")) b.ledger_start();
+    if (t == 200000) {
       for (int q = 0; q < 4; q++) start_lanes[q] = b.lane_cycles_[q];
+      if (std::getenv("SCHED_DUMP")) b.ledger_start();
+    }
     if (std::getenv("SCHED_DUMP") && t % 100000 == 0) b.deficits();
     b.run(1000);
   }
@@ -1216,6 +1366,7 @@ bool fairness_case(unsigned seed, int small_queue) {
   std::snprintf(name, sizeof name, "sched_fairness%s seed %u", small_queue >= 0 ? "_small" : "", seed);
   if (std::getenv("SCHED_DUMP")) {
     b.deficits();
+    b.ledger_print();
     std::printf("lane-cycles with positive deficit %ld, overdrawn in a reservation %ld, overdrawn otherwise %ld\n",
                 b.debt_cycles_[0], b.debt_cycles_[1], b.debt_cycles_[2]);
     std::printf("expiries with a reservation: %ld decided, %ld with a spill under way, %ld with a resident not "
