@@ -360,9 +360,10 @@ Context spill
 
 Release 1.0 keeps every admitted job in its bank until the job ends. A C2048
 job holds one bank on all four segments, so at most two are resident, and
-the fair share is missed (see Fair-share bound). Context spill removes that
-limit. It is specified in the interface document and in the units document
-under wdw_spill, and it is not built yet.
+the fair share is missed (see Fair-share bound). Context spill removes the
+limit of two resident jobs per segment, but the fair share is still missed
+for the reason given in that section. It is specified in the interface
+document and in the units document under wdw_spill.
 
 When the admission pointer has reserved a bank set, the scheduler may write
 the jobs resident there out to the spill area in host memory instead of
@@ -464,7 +465,7 @@ Budgets of the spill
    * - Budget
      - Estimate
    * - fair share
-     - an overdrawn job leaves a reserved set after at most SPILL_HOLD slices and one drain, so the J term of the fair-share bound falls from about 1.9 million lane-cycles to 64 (SLICE + L_MM + 40), 284,288 at the default slice and SPILL_HOLD 1. The bound then becomes 634,112 lane-cycles for a weight-1 queue of the 1:1:2:4 mix, against its margin of 0.8 million (interface document, section Bounds with spill)
+     - an overdrawn job leaves a reserved set after at most SPILL_HOLD slices and one drain, 284,288 lane-cycles at the default slice and SPILL_HOLD 1, against about 1.9 million without spilling. The job beside the set runs on through the spill and the restore, so the fair-share bound stays above the margin (see Fair-share bound)
    * - area
      - about 45,000 cells for the AES pipeline (14 round stages, round keys in flops), about 35,000 for the one-cycle GHASH multiplier, and the record table in flops. One layout run routes at most 60,000 cells on the build machine, so make pnr takes the AES pipeline and the GHASH multiplier as units of their own, and the scheduler with 16 job entries stays under 60,000 cells
    * - timing
@@ -612,7 +613,7 @@ class, and the measured latency exceeds the limit for C384, C1536 and C3072.
    * - bounded wait
      - met in every test. ``top_bounded_wait`` (make test, seed 1, SLICE 2,048, ba2a0d3) saw none of 181 returns of a preempted job over its bound, the worst 2,369 cycles against 2,394, and the assertion ``a_bounded_wait``, which checks every eligible or claimed slot against SLICE + L_MM + 40 in every top-level test, stops no test of make test. A drain waits for at most one CHINV step, which is shorter than an MM. A drain issues a program's final macro-instruction only when the engine finishes it within one MM, which the assertion ``a_drain_within_mm`` checks for every drain, and ``top_bounded_wait_final_pmul`` aims two expiries at the last MM of a C4096 job
    * - fair share within 5% over 2 million cycles
-     - missed, a stated limit of two resident jobs per segment (see below). On ba2a0d3 ``top_fairness`` (make test, seed 1) misses it by 11.3% and ``top_fairness_small`` (make test, seed 1) by 12.9%, where on 9acfd41 they gave 1.8% (met) and 10.1%. Seeds 2 to 8 of ``top_fairness`` (make test-long, ba2a0d3) meet it on seeds 3, 5, 6 and 8 and miss it on seeds 2, 4 and 7, by up to 15.8%. dv/unit/sched_fairness (make test, ba2a0d3) runs the same mix on seeds 1 to 8 and misses on seeds 2, 3 and 8, by at most 6.2%
+     - missed, a stated limit with spilling as without it (see Fair-share bound). On ba2a0d3 ``top_fairness`` (make test, seed 1) misses it by 11.3% and ``top_fairness_small`` (make test, seed 1) by 12.9%, where on 9acfd41 they gave 1.8% (met) and 10.1%. Seeds 2 to 8 of ``top_fairness`` (make test-long, ba2a0d3) meet it on seeds 3, 5, 6 and 8 and miss it on seeds 2, 4 and 7, by up to 15.8%. With spilling, dv/unit/sched_fairness (make test, 833c5ff) misses on seeds 5, 6 and 7 by up to 7.0%, and ``top_fairness_spill`` (26ae174) on seeds 1, 2 and 3 by up to 7.0%
    * - 320 MHz in ASAP7 at the slow corner
      - met before placement on an earlier RTL. The full design had a worst setup slack of +478 ps (make synth, bf8f80f). The lane's layout (make pnr-lane, lane RTL of e3f4534) meets every check at both corners with its measured clock arrivals in the SDC. The DMA unit's layout (make pnr-dma, e3f4534) missed hold at the fast corner by 40.0 ps on its output ports under the earlier SDC. The ring and the scheduler have not been laid out
 
@@ -650,13 +651,48 @@ have C2048 heads, two of them receive nothing until a resident job ends. The
 C2048 work, most of the lane-cycles of the mix, is therefore served a whole job
 at a time, about 1.9 million lane-cycles, which is 12% of a weight-1 queue's
 share over 2 million cycles against its margin of 0.8 million. This holds
-whatever the admission, reservation, refill or run order. The fair-share
-target of the interface document is therefore a stated limit of this release
-and is listed in the known issues. Meeting it needs more than two resident
-jobs per segment. That is what the encrypted context spill (section Context
-spill) lifts: an overdrawn job then leaves a reserved set after at most
-SPILL_HOLD slices and one drain, which replaces J. The spill is specified but
-not built, so the limit of release 1.0 stands on this tree.
+whatever the admission, reservation, refill or run order.
+
+Context spill (section Context spill) cuts the work of an overdrawn job in a
+reserved set to SPILL_HOLD slices and one drain, 284,288 lane-cycles at
+SPILL_HOLD 1, but the waiting job does not take the set at once. From the
+expiry that decides the spill, the leaving job drains, its record is written,
+the waiting job is restored or admitted and loaded, and that job takes its
+segments only at the next expiry after it is ready. All that time the job in
+the other bank of those segments keeps them whatever its D, because no
+eligible job needs them. With C2048 records of about 4,300 cycles each way and
+SLICE 4,096, a restored job takes over at the third expiry after the decision
+and an admitted one at the second. The job beside a restore can therefore run
+64 x 12,288 = 786,432 lane-cycles overdrawn, and more when the transfer waits
+for another one, because wdw_spill moves one record at a time. J becomes at
+least that figure, and the bound for a weight-1 queue at least
+
+   65,536 + 284,288 + 786,432 = 1,136,256
+
+lane-cycles, above its margin of 0.8 million. Which set is reserved only
+decides which of the two resident jobs runs beside the turnover, so no
+reservation order removes the term. The charges and refills take no part:
+every lane-cycle a job holds its segments is charged once, spill and restore
+are not charged, and a queue whose jobs are spilled stays backlogged and
+receives every refill.
+
+The scheduler testbench measures this with SCHED_DUMP set (results document,
+section Fair share). On the seeds that miss, turnovers took 9,429 to 10,976
+cycles on average from the spill decision to the first run of the new job, at
+most 28,918, and the overdrawn jobs beside one took up to 1,037,312
+lane-cycles. Of the 13.9 to 15.2 million lane-cycles of a weight-1 queue only
+2.1 to 3.0 million ran with D > 0, and 5.8 to 7.3 million ran overdrawn beside
+a transfer. The lowest deficit of each queue was between -0.95 and -1.87
+million. For example, on seed 6 the C2048 job of queue 2 (weight 2) in bank 1
+held the segments for all but one slice from cycle 507,910 to 532,486, while
+bank 0 turned over twice, first to a restored job of queue 3 and then, after a
+spill decided at 516,102, to a restored job of queue 1. The deficit of queue 2
+fell from -719,168 to -1,777,984.
+
+The fair-share target of the interface document is therefore a stated limit
+of this release, with spilling as without it, and is listed in the known
+issues. Meeting it in every window needs turnovers of about one slice, which
+transfers of 4,300 cycles each way do not allow at the default slice.
 
 Build options
 -------------

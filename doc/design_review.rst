@@ -89,7 +89,7 @@ ba2a0d3, the RTL of release 1.0.
      - medium
      - the charge is lanes times the cycles the job is active
      - dv/unit/sched_fairness (shares to 5 percent on seeds 1 to 8, seeds 4 and 5 with a weight-1 queue of C256 jobs only), ``top_fairness`` (seed 1 in ``make test``, seeds 2 to 8 in ``make test-long``) and ``top_fairness_small`` (the weight-1 queue sends only C256 jobs)
-     - dv/unit/sched_fairness runs with context spill and misses on seeds 5, 6 and 7 (``unit/sched_fairness/seed5`` to ``seed7``), which are known failures of ``make test`` on this RTL. ``top_fairness`` and ``top_fairness_small`` seed 1 are known failures on this RTL. Of the ``top_fairness`` seeds 2 to 8, seeds 2, 4 and 7 missed by up to 15.8 % in the whole ``make test-long`` of ba2a0d3. The misses without spill are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound), and the cause of the misses with spill has not been traced (``target:fair_share``)
+     - dv/unit/sched_fairness runs with context spill and misses on seeds 5, 6 and 7 (``unit/sched_fairness/seed5`` to ``seed7``), which are known failures of ``make test`` on this RTL. ``top_fairness`` and ``top_fairness_small`` seed 1 are known failures on this RTL. Of the ``top_fairness`` seeds 2 to 8, seeds 2, 4 and 7 missed by up to 15.8 % in the whole ``make test-long`` of ba2a0d3. The misses without spill are cases of the stated limit of two resident jobs per segment (architecture document, section Fair-share bound), and the misses with spill come from the overdrawn job that runs beside a reserved set while it is spilled and restored into, which the same section bounds (``target:fair_share``)
 
    * - DR-10
      - every target was measured outside CI, although the measurements fit in about 3.3 million simulated cycles

@@ -1815,23 +1815,25 @@ freed within one L_MM plus one spill of its largest record after that expiry
 
 Fair share: the deviation bound of the architecture document (section
 Fair-share bound) is WEIGHT x QUANTUM + 64 (SLICE + L_MM + 40) + J, where J
-is the work an overdrawn job does in a reserved set. With spilling, such a job
-is active there for at most SPILL_HOLD slices plus one drain before it leaves
-to be spilled, so J becomes 64 (SPILL_HOLD x SLICE + L_MM + 40). For the
-1:1:2:4 mix with QUANTUM 65,536, SLICE 4,096, SPILL_HOLD 1 and the C2048 L_MM
-of 306 cycles:
+is the work an overdrawn job does in a reserved set or beside it. With
+spilling, such a job is active in a reserved set for at most SPILL_HOLD slices
+plus one drain before it leaves to be spilled. The job resident in the other
+bank of the set's segments keeps them while the set is spilled and the waiting
+job restored, until that job takes them at an expiry. For C2048 at SLICE
+4,096, with about 4,300 cycles for each transfer, that is the third expiry
+after the spill decision. For the 1:1:2:4 mix
+with QUANTUM 65,536, SLICE 4,096, SPILL_HOLD 1 and the C2048 L_MM of 306
+cycles:
 
 * WEIGHT x QUANTUM = 65,536 lane-cycles for a weight-1 queue,
 * 64 (4,096 + 306 + 40) = 284,288 lane-cycles for one slice of the ring,
-* J = 64 (1 x 4,096 + 306 + 40) = 284,288 lane-cycles, against 1.92 million
-  without spilling,
+* J = 64 x 3 x 4,096 = 786,432 lane-cycles beside a restore, against 1.92
+  million without spilling,
 
-which gives 634,112 lane-cycles, below the 5% margin of 0.8 million of a
-weight-1 queue over 2,000,000 cycles (its share is 16 million of 128 million).
-At SPILL_HOLD 2 the bound is 896,256 and exceeds that margin. The bound holds
-while a record is free whenever a reserved set holds an overdrawn job. With
-every record in use such a job runs on as without spilling. No make target
-measures these figures yet.
+which gives 1,136,256 lane-cycles, above the 5% margin of 0.8 million of a
+weight-1 queue over 2,000,000 cycles (its share is 16 million of 128 million),
+so the fair share is not assured with spilling either. With every record in
+use an overdrawn job in a reserved set runs on as without spilling.
 
 Isolation
 ---------

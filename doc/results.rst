@@ -216,7 +216,7 @@ The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 sequencer model in which a C2048 job runs for 25,000 to 35,000 cycles and a
 C256 job for 7,000 to 11,000. It counts the lane-cycles of each running
 context. Seeds 4 and 5 are the small variant. With the spill-aware
-reservation it gave these shares on e28cc5c.
+reservation it gave these shares on e28cc5c, and the same on 833c5ff.
 
 .. list-table:: Scheduler testbench with context spill (``make test``, ``dv/unit/sched_fairness``, e28cc5c)
    :header-rows: 1
@@ -275,6 +275,166 @@ reservation it gave these shares on e28cc5c.
      - 0.2524
      - 0.4967
      - met
+
+The same testbench with SCHED_DUMP set prints a ledger of the window for each
+queue, which the table below gives for the seeds that miss. The lane-cycles
+run are split by the queue's deficit and the reservation at the time, and the
+rest of each row, at most 264,192 lane-cycles, ran overdrawn with no
+reservation. The charges matched the lane-cycles each queue's jobs held their
+segments to within 11,264, the charges pending at the ends of the window.
+Every queue received each of the 218, 224 and 227 refills of the window, and
+no credit was cleared. The shares therefore follow the deficits at the two
+ends of the window. Between 62 and 73 % of the work of a weight-1 queue, and
+30 to 35 % of that of the weight-4 queue, ran overdrawn beside a reserved set.
+The 88 to 90 turnovers of a window took 9,429 to 10,976 cycles on average from
+the spill decision to the first run of the new job, at most 28,918, and the
+overdrawn jobs beside one ran 423,737 to 515,759 lane-cycles on average, at
+most 1,037,312. The architecture document explains the term (section Fair-
+share bound).
+
+.. list-table:: Ledger of the fairness window with spill (``SCHED_DUMP=1``, ``dv/unit/sched_fairness``, bea094c)
+   :header-rows: 1
+
+   * - Seed
+     - Queue (weight)
+     - Lane-cycles run
+     - With D > 0
+     - Overdrawn in the reserved set
+     - Overdrawn beside a transfer
+     - Overdrawn beside otherwise
+     - D at start
+     - D at end
+     - Lowest D
+   * - 5
+     - 0 (1)
+     - 13,885,856
+     - 3,040,416
+     - 1,389,008
+     - 6,322,032
+     - 3,121,584
+     - -246,336
+     - -121,584
+     - -953,888
+   * - 5
+     - 1 (1)
+     - 14,844,192
+     - 2,512,080
+     - 2,238,880
+     - 6,825,216
+     - 3,255,456
+     - -194,368
+     - -1,231,008
+     - -1,592,112
+   * - 5
+     - 2 (2)
+     - 26,875,472
+     - 9,500,512
+     - 4,370,416
+     - 8,751,184
+     - 3,989,168
+     - -587,200
+     - 116,144
+     - -1,212,928
+   * - 5
+     - 3 (4)
+     - 55,302,400
+     - 32,592,496
+     - 5,724,624
+     - 11,586,832
+     - 5,281,648
+     - 74,128
+     - -539,216
+     - -1,462,800
+   * - 6
+     - 0 (1)
+     - 15,013,136
+     - 2,302,160
+     - 1,783,776
+     - 7,298,608
+     - 3,618,576
+     - -44,672
+     - -820,352
+     - -1,872,736
+   * - 6
+     - 1 (1)
+     - 14,461,008
+     - 2,333,888
+     - 3,145,712
+     - 5,848,320
+     - 3,124,544
+     - 1,408
+     - -239,648
+     - -1,486,944
+   * - 6
+     - 2 (2)
+     - 27,869,296
+     - 10,080,496
+     - 4,341,104
+     - 8,977,456
+     - 4,454,848
+     - -881,440
+     - -624,496
+     - -1,792,944
+   * - 6
+     - 3 (4)
+     - 55,566,944
+     - 32,230,640
+     - 4,047,248
+     - 12,723,760
+     - 6,543,312
+     - -602,416
+     - 201,424
+     - -1,678,112
+   * - 7
+     - 0 (1)
+     - 15,227,760
+     - 3,018,400
+     - 2,682,432
+     - 6,116,336
+     - 3,321,248
+     - -182,080
+     - -1,171,824
+     - -1,237,360
+   * - 7
+     - 1 (1)
+     - 14,335,760
+     - 2,136,848
+     - 2,213,472
+     - 6,845,888
+     - 3,129,136
+     - -418,640
+     - -293,952
+     - -1,473,600
+   * - 7
+     - 2 (2)
+     - 27,740,480
+     - 9,258,784
+     - 2,389,664
+     - 10,116,288
+     - 5,880,672
+     - -929,920
+     - 86,256
+     - -1,639,424
+   * - 7
+     - 3 (4)
+     - 57,843,808
+     - 33,371,888
+     - 4,856,624
+     - 12,767,296
+     - 6,824,512
+     - 219,488
+     - -663,760
+     - -1,610,960
+
+Reserving, among the sets without a resident on credit, the one whose most
+overdrawn resident queue has the lowest D, so that the job beside the
+turnover is the less overdrawn, was tried on the RTL of 833c5ff in this
+testbench and not kept. Seeds 2, 5, 6 and 7 then met the figure, seed 1
+missed with 0.1397, 0.1292, 0.2442 and 0.4869 and seed 3 with 0.1323,
+0.1149, 0.2519 and 0.5009, and seeds 4 and 8 were not run. Comparing the
+deficits scaled down by the largest power of two not above each queue's
+weight gave the same shares on seeds 3 and 5 and missed on seed 1 with
+0.1276, 0.1356, 0.2456 and 0.4913.
 
 Without spill (``SCHED_SPILL=0 dv/unit/sched_fairness/run.sh``) the
 testbench gave these shares on ba2a0d3, the same as on 9acfd41, and on

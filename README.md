@@ -67,11 +67,14 @@ of release 1.0. `make acceptance` has not been run on this RTL, and of
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
 
-- The 5 % fair share: without spill it is a stated limit of two resident
-  jobs per segment (`top_fairness` and `top_fairness_small` miss on seed 1).
-  With spill enabled, `dv/unit/sched_fairness` misses on seeds 5, 6 and 7
-  and the top-level `top_fairness_spill` on seeds 1, 2 and 3 (seeds 4 to 8
-  meet it), and the cause has not been traced.
+- The 5 % fair share: without spill it is a stated limit of two resident jobs
+  per segment (`top_fairness` and `top_fairness_small` miss on seed 1). With
+  spill enabled, `dv/unit/sched_fairness` misses on seeds 5, 6 and 7 and the
+  top-level `top_fairness_spill` on seeds 1, 2 and 3 (seeds 4 to 8 meet it).
+  While a reserved bank set is spilled and restored into, the job in the
+  other bank of its segments runs on overdrawn for about three slices, which
+  is about the margin of a weight-1 queue (`doc/architecture.rst`, section
+  Fair-share bound).
 - Context spill: the load of `top_spill_records` no longer spills a C256
   MODEXP job, so that record kind is not shown. The scheduler synthesizes to
   more cells than one layout routes (see Results), and three scheduler
@@ -156,7 +159,7 @@ that no target states are in `doc/results.rst`.
 | fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 12.1 % (shares 0.1323, 0.1099, 0.2481 and 0.5097, 26ae174), missed, a stated limit | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 %, a stated limit (ba2a0d3) | within 5 % | `make test-long`, `top_fairness` |
 | the same with one weight-1 queue of C256 jobs only, seed 1 | worst error 5.5 % (shares 0.1263, 0.1221, 0.2363 and 0.5153, 26ae174), missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
-| the same mix with context spill enabled, top level, seed 1 | worst error 7.0 % (shares 0.1337, 0.1199, 0.2512 and 0.4952, 26ae174), missed, cause not traced | within 5 % | `make test`, `top_fairness_spill` |
+| the same mix with context spill enabled, top level, seed 1 | worst error 7.0 % (shares 0.1337, 0.1199, 0.2512 and 0.4952, 26ae174), missed, a stated limit | within 5 % | `make test`, `top_fairness_spill` |
 | the same, seeds 2 to 8 | met on seeds 4 to 8, missed on seeds 2 and 3 by up to 6.7 % (26ae174) | within 5 % | `make test-long`, `top_fairness_spill` |
 | the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (26ae174) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 26ae174) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
