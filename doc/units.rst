@@ -951,8 +951,11 @@ the cases of one-segment jobs, a ready job on segments with no running or
 draining context must start within 64 cycles. The fairness mix 1:1:2:4 of
 256-bit and 2048-bit exponentiations over 2,000,000 cycles runs in
 dv/unit/sched_fairness (make test), which checks every share to 5% of the
-weight share on seeds 1 to 8. Its shares are given in the results document,
-section Fair share. Every run checks that an eligible job waits no longer
+weight share on seeds 1 to 8. Over the window it also checks that each
+queue's charges match the lane-cycles its jobs held their segments, to
+within 65,536, and that each refill gave every backlogged queue exactly
+WEIGHT x QUANTUM. Its shares are given in the results document, section
+Fair share. Every run checks that an eligible job waits no longer
 than SLICE + 828 + 56 cycles
 with its sequencer model. On commit 10b2432 the longest wait in the cases of
 dv/unit/sched was 4,349 cycles at the default slice of 4,096, and every late

@@ -333,7 +333,7 @@ class Bench {
 
   // per-queue ledger of the fairness window, printed with SCHED_DUMP
   struct Ledger {
-    long run = 0, drain = 0, claim = 0, charged = 0, gain = 0, refills = 0;
+    long run = 0, drain = 0, claim = 0, charged = 0, gain = 0, refills = 0, earned = 0;
     long credit_wait = 0, spilled = 0, spills = 0, restores = 0;
     // running lane-cycles on credit, and overdrawn in the reserved set, beside it during a
     // transfer, beside it otherwise and with no reservation
@@ -342,6 +342,7 @@ class Bench {
   };
   bool ledger_on_ = false;
   Ledger ledger_[4];
+  int refill_pending_ = 0;
   // turnovers of a reserved set, from the spill decision to the first run of another job there
   long turn_since_ = -1, turn_cells_ = 0, turn_beside_ = 0;
   std::vector<uint64_t> turn_cookies_;
@@ -420,6 +421,11 @@ class Bench {
       ledger_[dut_->o_stat_charge_queue].charged += dut_->o_stat_charge_amount;
     if (root->wdw_sched__DOT__u_drr__DOT__refill_start)
       for (int q = 0; q < 4; q++) ledger_[q].refills++;
+    // a refill step is written a cycle after it is seen
+    refill_pending_ = 0;
+    if (root->wdw_sched__DOT__u_drr__DOT__product_valid_r && root->wdw_sched__DOT__u_drr__DOT__product_group_r == 0)
+      refill_pending_ = int(root->wdw_sched__DOT__u_drr__DOT__backlogged_r & 15);
+    for (int q = 0; q < 4; q++) ledger_[q].earned += (refill_pending_ >> q) & 1;
     for (int q = 0; q < 4; q++) {
       Ledger& l = ledger_[q];
       int64_t d = deficit_of(q);
@@ -456,23 +462,40 @@ class Bench {
     std::printf(" decide %d\n", root->wdw_sched__DOT__u_spill__DOT__decide);
   }
 
+  // Each queue is charged the lane-cycles its jobs held their segments, and a refill gives a
+  // backlogged queue WEIGHT x QUANTUM, spilled jobs or not. A charge reaches the deficit up to
+  // 256 cycles late, and a draining and a claiming job hold the same lanes, so the sums may differ
+  // by twice the ring for 256 cycles at each end of the window.
+  void ledger_check() {
+    for (int q = 0; q < 4; q++) {
+      const Ledger& l = ledger_[q];
+      long held = l.run + l.drain + l.claim;
+      if (std::labs(l.charged - held) > 2 * 2 * 64 * 256)
+        fail("queue " + std::to_string(q) + " charged " + std::to_string(l.charged) + " lane-cycles for " +
+             std::to_string(held) + " held");
+      if (l.gain != (l.earned - ((refill_pending_ >> q) & 1)) * weight_[q] * sc_.quantum)
+        fail("queue " + std::to_string(q) + " gained " + std::to_string(l.gain) + " in " + std::to_string(l.earned) +
+             " refills");
+    }
+  }
+
   void ledger_print() const {
-    std::printf("queue       run    drain    claim   charged refills      gain     lost   d-start     d-end     d-low"
-                "    d-high credit-wait spilled spills restores\n");
+    std::printf("queue       run    drain    claim   charged refills earned      gain     lost   d-start     d-end"
+                "     d-low    d-high credit-wait spilled spills restores\n");
     for (int q = 0; q < 4; q++) {
       const Ledger& l = ledger_[q];
       long lost = l.gain - l.charged - long(l.last - l.start);
-      std::printf("%5d %9ld %8ld %8ld %9ld %7ld %9ld %8ld %9ld %9ld %9ld %9ld %11ld %7ld %6ld %8ld\n", q, l.run, l.drain,
-                  l.claim, l.charged, l.refills, l.gain, lost, (long)l.start, (long)l.last, (long)l.low, (long)l.high,
-                  l.credit_wait, l.spilled, l.spills, l.restores);
+      std::printf("%5d %9ld %8ld %8ld %9ld %7ld %6ld %9ld %8ld %9ld %9ld %9ld %9ld %11ld %7ld %6ld %8ld\n", q, l.run,
+                  l.drain, l.claim, l.charged, l.refills, l.earned, l.gain, lost, (long)l.start, (long)l.last,
+                  (long)l.low, (long)l.high, l.credit_wait, l.spilled, l.spills, l.restores);
     }
     std::printf("queue    credit  reserved  transfer    beside      none\n");
     for (int q = 0; q < 4; q++)
       std::printf("%5d %9ld %9ld %9ld %9ld %9ld\n", q, ledger_[q].kind[0], ledger_[q].kind[1], ledger_[q].kind[2],
                   ledger_[q].kind[3], ledger_[q].kind[4]);
     if (turns_)
-      std::printf("turnovers %ld, decision to first run mean %ld most %ld cycles, overdrawn lane-cycles beside mean %ld "
-                  "most %ld\n",
+      std::printf("turnovers %ld, decision to first run mean %ld most %ld cycles, overdrawn lane-cycles beside "
+                  "mean %ld most %ld\n",
                   turns_, turn_cycles_ / turns_, turn_most_, turn_lanes_ / turns_, turn_lanes_most_);
   }
 
@@ -1342,7 +1365,7 @@ bool fairness_case(unsigned seed, int small_queue) {
     if (t == 0 && std::getenv("SCHED_WATCH")) b.ledger_start();
     if (t == 200000) {
       for (int q = 0; q < 4; q++) start_lanes[q] = b.lane_cycles_[q];
-      if (std::getenv("SCHED_DUMP")) b.ledger_start();
+      b.ledger_start();
     }
     if (std::getenv("SCHED_DUMP") && t % 100000 == 0) b.deficits();
     b.run(1000);
@@ -1353,6 +1376,7 @@ bool fairness_case(unsigned seed, int small_queue) {
     got[q] = double(b.lane_cycles_[q] - start_lanes[q]);
     sum += got[q];
   }
+  b.ledger_check();
   bool ok = b.failure_.empty();
   std::string detail;
   for (int q = 0; q < 4; q++) {
