@@ -660,9 +660,10 @@ expiry that decides the spill, the leaving job drains, its record is written,
 the waiting job is restored or admitted and loaded, and that job takes its
 segments only at the next expiry after it is ready. All that time the job in
 the other bank of those segments keeps them whatever its D, because no
-eligible job needs them. With C2048 records of about 4,300 cycles each way and
-SLICE 4,096, a restored job takes over at the third expiry after the decision
-and an admitted one at the second. The job beside a restore can therefore run
+eligible job needs them. With C2048 records of about 4,300 cycles each way (a
+restore took 4,308 cycles in top_restore_rate, results document) and SLICE
+4,096, a restored job takes over at the third expiry after the decision and an
+admitted one at the second. The job beside a restore can therefore run
 64 x 12,288 = 786,432 lane-cycles overdrawn, and more when the transfer waits
 for another one, because wdw_spill moves one record at a time. J becomes at
 least that figure, and the bound for a weight-1 queue at least

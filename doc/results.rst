@@ -53,6 +53,18 @@ Targets
      - missed, a stated limit
      - ``make test-long``, ``top_fairness``
      - ba2a0d3
+   * - the same share with context spill (SPILL_HOLD 1, eight records), ``top_fairness_spill`` seeds 1 to 8
+     - met on seeds 4 to 8, missed on seeds 1, 2 and 3 by up to 7.0 % (queue 50 on seed 1), see `Spill tests of make test-long`_
+     - within 5 % of the weight share
+     - missed, a stated limit
+     - ``make test`` (seed 1), ``make test-long``, ``top_fairness_spill``
+     - 26ae174
+   * - the same share with context spill in the scheduler testbench, seeds 1 to 8
+     - met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (queue 1 on seed 5), see `Fair share`_
+     - within 5 % of the weight share
+     - missed, a stated limit
+     - ``make test``, ``dv/unit/sched_fairness``
+     - 2523613
    * - wait of a preempted job from leaving its segments to running again
      - worst 2,369 cycles against a bound of 2,394, none of 181 returns over the bound, see `Bounded wait`_
      - SLICE + L_MM + 40
@@ -216,7 +228,9 @@ The scheduler testbench (``dv/unit/sched_fairness``, ``make test``) runs
 sequencer model in which a C2048 job runs for 25,000 to 35,000 cycles and a
 C256 job for 7,000 to 11,000. It counts the lane-cycles of each running
 context. Seeds 4 and 5 are the small variant. With the spill-aware
-reservation it gave these shares on e28cc5c, and the same on 833c5ff.
+reservation it gave these shares on e28cc5c, and the same on 833c5ff and
+2523613, where its checks of each queue's charges and refills held on every
+seed.
 
 .. list-table:: Scheduler testbench with context spill (``make test``, ``dv/unit/sched_fairness``, e28cc5c)
    :header-rows: 1
