@@ -7,7 +7,7 @@ import sys
 from collections import defaultdict
 
 UNITS = ["wdw_csr", "wdw_fetch", "wdw_dma", "wdw_sched", "wdw_keys", "wdw_fwd", "wdw_lane",
-         "wdw_ring", "wdw_seq", "wdw_rev"]
+         "wdw_ring", "wdw_seq", "wdw_rev", "wdw_spill"]
 TARGET = 90.0
 EXCLUDED_KINDS = ("unreachable", "other-build")
 KINDS = EXCLUDED_KINDS + ("missing-test",)
