@@ -19,10 +19,11 @@ cd "$root"
 # normal build does not report. The warning is about simulation speed only.
 PATH=$root/dv/coverage/bin:$PATH WDW_COVERAGE_OPTIONS=--coverage-user \
   verilator --cc --exe --top-module wdw_top rtl/lint/waivers.vlt -f rtl/wdw.f \
-  dv/coverage/wdw_cover.sv dv/coverage/wdw_cover_preempt.sv dv/coverage/wdw_cover_bind.sv \
+  dv/coverage/wdw_cover.sv dv/coverage/wdw_cover_preempt.sv dv/coverage/wdw_cover_spill.sv \
+  dv/coverage/wdw_cover_bind.sv \
   dv/coverage/wdw_cover_watch.sv dv/coverage/wdw_spill_check.sv \
   dv/common/wdw_spill_watch.sv \
-  -Wno-UNOPTFLAT --assert --x-assign unique --x-initial unique -O3 \
+  +incdir+dv/coverage -Wno-UNOPTFLAT --assert --x-assign unique --x-initial unique -O3 \
   -GWDW_HAS_4096=$options -GWDW_HAS_X25519=$options \
   -CFLAGS "-std=c++17 -include $root/dv/coverage/save_off.h -I$root/dv/harness -I$root/dv/model -DVL_USER_STOP -DVL_USER_FATAL \
     -DWDW_HAS_4096=$options -DWDW_HAS_X25519=$options" \

@@ -1,3 +1,5 @@
+`include "wdw_cover_bins.svh"
+
 module wdw_cover
   import wdw_pkg::*;
   import wdw_sched_pkg::*;
@@ -88,24 +90,11 @@ module wdw_cover
   covergroup cg_completion with function sample (op_e op, cls_e cls, status_e status);
     cp_op: coverpoint op {
       bins none = {OP_NONE};
-      bins modexp = {OP_MODEXP};
-      bins rsa_pub = {OP_RSA_PUB};
-      bins rsa_sign = {OP_RSA_SIGN};
-      bins ecdsa_sign = {OP_ECDSA_SIGN};
-      bins ecdsa_verify = {OP_ECDSA_VERIFY};
-      bins ecdh = {OP_ECDH};
-      bins x25519 = {OP_X25519};
-      bins key_setup = {OP_KEY_SETUP};
+      `WDW_OP_BINS
       bins key_delete = {OP_KEY_DELETE};
     }
     cp_cls: coverpoint cls {
-      bins c256 = {CLS_256};
-      bins c384 = {CLS_384};
-      bins c1024 = {CLS_1024};
-      bins c1536 = {CLS_1536};
-      bins c2048 = {CLS_2048};
-      bins c3072 = {CLS_3072};
-      bins c4096 = {CLS_4096};
+      `WDW_CLASS_BINS
       bins none = {CLS_NONE};
     }
     cp_status: coverpoint status {

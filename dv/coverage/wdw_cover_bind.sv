@@ -48,3 +48,30 @@ bind wdw_seq_ctx wdw_cover_preempt u_cover_preempt (
     .i_mm_last   (ir_r.last),
     .i_last      (o_last)
 );
+
+bind wdw_top wdw_cover_spill u_cover_spill (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_spill_cfg         (spill_cfg),
+    .i_spill_status      (spill_status),
+    .i_spill_take        (spill_req_valid && spill_req_ready),
+    .i_spill_req         (spill_req),
+    .i_restore_take      (restore_req_valid && restore_req_ready),
+    .i_restore_req       (restore_req),
+    .i_spill_done_valid  (spill_done_valid),
+    .i_spill_done        (spill_done),
+    .i_restore_done_valid(restore_done_valid),
+    .i_restore_done      (restore_done),
+    .i_release_valid     (record_release_valid),
+    .i_reserved          (record_reserved),
+    .i_queue_abort       (queue_abort),
+    .i_swap_now          (u_sched.u_spill.i_swap_now),
+    .i_decide            (u_sched.u_spill.decide),
+    .i_in_set            (u_sched.u_spill.in_set),
+    .i_spillable         (u_sched.u_spill.spillable),
+    .i_records_enough    (u_sched.u_spill.records_enough),
+    .i_decided           (u_sched.u_spill.spill_r),
+    .i_cancel            (u_sched.u_spill.cancel),
+    .i_run               (u_sched.u_spill.i_run),
+    .i_split             (u_sched.u_spill.i_split)
+);
