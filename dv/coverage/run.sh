@@ -12,7 +12,11 @@ list=${WDW_LIST:-$root/dv/tests/list.txt}
 units=${WDW_UNITS:-$(cd "$root/dv/unit" && ls -d */run.sh | cut -d/ -f1)}
 failed=0
 
-rm -rf "$out/data" "$out/runs" "$out/unit" "$out/top/reduced"
+# WDW_COVERAGE_REUSE=1 keeps the models, the data and the results of a schedule that was cut short,
+# so that only the runs and unit testbenches without a result are made
+if [ "${WDW_COVERAGE_REUSE:-0}" != 1 ]; then
+  rm -rf "$out/data" "$out/runs" "$out/unit" "$out/top/reduced"
+fi
 mkdir -p "$out/data/top" "$out/runs" "$out/unit"
 
 # one line per run: cycles build test seed
@@ -71,7 +75,6 @@ SCRIPT
 # The full model is built first, on every job. The reduced model then builds on one job
 # beside the unit testbenches and the full runs. The runs start shortest first, so that a run
 # cut short has covered the most tests.
-# WDW_COVERAGE_REUSE=1 keeps a full model already built in BUILD_DIR/top.
 if [ "${WDW_COVERAGE_REUSE:-0}" = 1 ] && [ -x "$out/top/full/wdw_sim" ]; then
   echo "reusing $out/top/full/wdw_sim"
 else
