@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -35,6 +36,20 @@ class SpillBench {
     expect(tracker.status() & spill::STATUS_KEY_READY, "SPILL_STATUS.KEY_READY is 0 after the boot");
   }
 
+  // A register access ticks the bench through the tracker, so that no spill event is handled after
+  // the transfers that follow it, which the record checks would miss.
+  void write(uint16_t address, uint32_t data) {
+    bench.start_write(address, data, false);
+    while (bench.lite.busy()) tracker.tick(1);
+    bench.finish_write();
+  }
+
+  uint32_t status() {
+    bench.start_read(spill::STATUS, false);
+    while (bench.lite.busy()) tracker.tick(1);
+    return bench.finish_read();
+  }
+
   int mod_key(int queue, uint8_t tenant, int class_code, const BIGNUM* modulus) {
     world.queue(queue, tenant, 1);
     const int handle = next_handle;
@@ -63,6 +78,13 @@ class SpillBench {
     return bn_from_be(secret);
   }
 
+  // eleven queues of tenants of their own with two C256 exponentiations each, QUOTA 2, spill enabled
+  void c256_load() {
+    for (int q = 0; q < 11; q++) add_system_modexp(q, static_cast<uint8_t>(0x20 + q), 2);
+    tracker.program(true, 1);
+    submit(2);
+  }
+
   void submit(int quota = 1) {
     for (const auto& queue : tenants) world.queue(queue.first, queue.second, quota);
     for (const QueuedJob& job : load) tracker.submit(job.queue, job.desc);
@@ -70,13 +92,19 @@ class SpillBench {
     load.clear();
   }
 
-  // one cycle, and the completions it brought checked against the model
+  // One cycle, and the completions it brought checked against the model. A job of an aborted
+  // queue may also end ABORTED, with its output buffer untouched.
   void step() {
     tracker.tick(1);
     Done done;
     for (const auto& queue : tenants)
       while (world.host.poll(queue.first, done)) {
-        world.check(done);
+        if (aborted.count(done.queue) && done.record.status == ST_ABORTED) {
+          if (done.desc.out_len && world.output_of(done.desc) != world.guard[done.desc.out_addr])
+            fail("an aborted job of queue " + std::to_string(done.queue) + " wrote its output buffer");
+        } else {
+          world.check(done);
+        }
         finished.push_back(done);
       }
   }
@@ -91,13 +119,13 @@ class SpillBench {
     }
   }
 
-  void close() {
+  void close(bool check_counters = true) {
     const uint64_t end = bench.cycle() + 20000;
-    while (tracker.status() & spill::STATUS_IN_USE) {
+    while (status() & spill::STATUS_IN_USE) {
       if (bench.cycle() >= end) fail("SPILL_STATUS.IN_USE still set 20,000 cycles after the last completion");
       tracker.tick(64);
     }
-    tracker.finish();
+    tracker.finish(check_counters);
   }
 
   // spills whose tag was stored, by operation and class of the job
@@ -120,6 +148,7 @@ class SpillBench {
   std::vector<QueuedJob> load;
   std::map<int, uint8_t> tenants;
   std::vector<Done> finished;
+  std::set<int> aborted;
   size_t submitted = 0;
   int next_handle = 0;
 };
@@ -239,9 +268,7 @@ WDW_TEST(cover_spill_c4096) { large_case(bench, C4096, true, "cover_spill_c4096"
 WDW_TEST(cover_spill_enable_toggle) {
   bench.watchdog = 4000000;
   SpillBench spill(bench, 256);
-  for (int q = 0; q < 11; q++) spill.add_system_modexp(q, static_cast<uint8_t>(0x20 + q), 2);
-  spill.tracker.program(true, 1);
-  spill.submit(2);
+  spill.c256_load();
 
   bool enabled = true;
   uint64_t change = bench.cycle() + 2000;
@@ -251,10 +278,10 @@ WDW_TEST(cover_spill_enable_toggle) {
     const int in_use = spill.tracker.in_use_count(), held = spill.tracker.held_count();
     met[std::string(enabled ? "clear" : "set") + (in_use == 0 ? " idle" : in_use > held ? " in transfer" : " held")]++;
     enabled = !enabled;
-    bench.write(spill::CTRL, spill::ctrl_value(enabled, 1, 8));
+    spill.write(spill::CTRL, spill::ctrl_value(enabled, 1, 8));
     change = bench.cycle() + 200 + bench.rng.below(enabled ? 6000 : 2000);
   });
-  if (!enabled) bench.write(spill::CTRL, spill::ctrl_value(true, 1, 8));
+  if (!enabled) spill.write(spill::CTRL, spill::ctrl_value(true, 1, 8));
   for (const auto& kind : met) std::printf("ENABLE %s: %d\n", kind.first.c_str(), kind.second);
   spill.close();
   spill.print_spills("cover_spill_enable_toggle");
@@ -262,21 +289,69 @@ WDW_TEST(cover_spill_enable_toggle) {
   print_cycles(bench, "cover_spill_enable_toggle");
 }
 
+// A queue abort of a spilled job, one that meets a spill in transfer and one that meets a restore in
+// transfer, each on a queue of its own. Not shown: which of ABORTED or a failed restore is
+// reported when both apply.
+WDW_TEST(cover_spill_aborts) {
+  bench.watchdog = 4000000;
+  SpillBench spill(bench, 256);
+  spill.c256_load();
+
+  // the events that the aborts are aimed at, taken from the tracker and written in the main loop
+  std::map<int, int> holder;  // record to queue
+  int pending = -1;
+  const char* pending_what = "";
+  std::vector<std::string> met;
+  spill.tracker.on_store = [&](const SpillRecord& record) {
+    holder[record.record] = record.queue;
+    if (met.empty() && pending < 0 && !spill.aborted.count(record.queue)) {
+      pending = record.queue;
+      pending_what = "a spilled job";
+    }
+  };
+  spill.tracker.on_spill_request = [&](int queue) {
+    if (met.size() == 1 && pending < 0 && !spill.aborted.count(queue)) {
+      pending = queue;
+      pending_what = "a spill in transfer";
+    }
+  };
+  size_t seen = spill_events().size();
+  spill.run([&] {
+    for (; seen < spill_events().size(); seen++) {
+      const SpillEvent& event = spill_events()[seen];
+      if (event.kind == SC_RESTORE_REQ && met.size() == 2 && pending < 0 && holder.count(event.record) &&
+          !spill.aborted.count(holder[event.record])) {
+        pending = holder[event.record];
+        pending_what = "a restore in transfer";
+      }
+    }
+    if (pending < 0) return;
+    spill.write(reg::queue(pending, reg::Q_CTRL), reg::QCTRL_ENABLE | reg::QCTRL_ABORT);
+    std::printf("abort of queue %d at cycle %llu, aimed at %s\n", pending, static_cast<unsigned long long>(bench.cycle()),
+                pending_what);
+    spill.aborted.insert(pending);
+    met.push_back(pending_what);
+    pending = -1;
+  });
+  int ended_aborted = 0;
+  for (const Done& done : spill.finished) ended_aborted += done.record.status == ST_ABORTED;
+  std::printf("%zu aborts, %d jobs ended ABORTED\n", met.size(), ended_aborted);
+  spill.close(false);
+  spill.print_spills("cover_spill_aborts");
+  if (met.size() < 3) fail("only " + std::to_string(met.size()) + " of the three aborts found their event");
+  print_cycles(bench, "cover_spill_aborts");
+}
+
 // Reset in the middle of a restore with INTEGRITY set, then in the middle of a spill. After each the
 // status reads 0 with a new key, and a load after the last reset spills and completes correctly.
 WDW_TEST(cover_spill_reset_transfers) {
   bench.watchdog = 6000000;
   Bytes keys[3];
-  auto load = [&](SpillBench& spill) {
-    for (int q = 0; q < 11; q++) spill.add_system_modexp(q, static_cast<uint8_t>(0x20 + q), 2);
-    spill.tracker.program(true, 1);
-    spill.submit(2);
-  };
   auto after_reset = [&](SpillBench& spill, int index) {
     keys[index] = spill.tracker.key;
     for (int earlier = 0; earlier < index; earlier++)
       if (keys[earlier] == keys[index]) fail("the spill key drawn after reset " + std::to_string(index) + " is an earlier one");
-    const uint32_t status = spill.tracker.status();
+    const uint32_t status = spill.status();
     if (status & (spill::STATUS_IN_USE | spill::STATUS_WRITE_ERROR | spill::STATUS_INTEGRITY))
       fail("SPILL_STATUS reads " + hex(status) + " after reset " + std::to_string(index));
   };
@@ -285,7 +360,7 @@ WDW_TEST(cover_spill_reset_transfers) {
   {
     SpillBench spill(bench, 256);
     after_reset(spill, 0);
-    load(spill);
+    spill.c256_load();
     bool flipped = false;
     spill.tracker.on_store = [&](const SpillRecord& record) {
       if (flipped) return;
@@ -294,10 +369,11 @@ WDW_TEST(cover_spill_reset_transfers) {
       flipped = true;
     };
     const uint64_t end = bench.cycle() + 2000000;
-    while (!(spill.tracker.status() & spill::STATUS_INTEGRITY) || !restoring(spill.tracker)) {
+    while (spill.tracker.restores_failed.empty() || !restoring(spill.tracker)) {
       if (bench.cycle() >= end) fail("no restore came after the failed one");
       spill.tracker.tick(1);
     }
+    expect(spill.status() & spill::STATUS_INTEGRITY, "SPILL_STATUS.INTEGRITY is 0 after the failed restore");
     std::printf("reset at cycle %llu with INTEGRITY set and a restore under way\n",
                 static_cast<unsigned long long>(bench.cycle()));
     spill.tracker.finish(false);
@@ -308,7 +384,7 @@ WDW_TEST(cover_spill_reset_transfers) {
   {
     SpillBench spill(bench, 256);
     after_reset(spill, 1);
-    load(spill);
+    spill.c256_load();
     const uint64_t end = bench.cycle() + 2000000;
     while (spill.tracker.spill_starts == 0) {
       if (bench.cycle() >= end) fail("no spill started");
@@ -322,7 +398,7 @@ WDW_TEST(cover_spill_reset_transfers) {
 
   SpillBench spill(bench, 256);
   after_reset(spill, 2);
-  load(spill);
+  spill.c256_load();
   spill.run();
   spill.close();
   spill.print_spills("cover_spill_reset_transfers");
