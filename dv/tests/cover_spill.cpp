@@ -159,7 +159,7 @@ void large_case(Bench& bench, int class_code, bool rsa_pub, const std::string& n
   bench.watchdog = 6000000;
   SpillBench spill(bench, 1024);
   const uint8_t owner = 0x6A;
-  const int queues = class_code == C1536 ? 5 : 3;
+  const int queues = class_code == C1024 || class_code == C1536 ? 5 : 3;
   const int bits = class_info(class_code).bytes * 8;
   Bn modulus = modulus_of_bits(bench, bits);
   const int handle = spill.mod_key(50, owner, class_code, modulus.get());
@@ -259,7 +259,9 @@ WDW_TEST(cover_spill_curves) {
   print_cycles(bench, "cover_spill_curves");
 }
 
+WDW_TEST(cover_spill_c1024) { large_case(bench, C1024, false, "cover_spill_c1024"); }
 WDW_TEST(cover_spill_c1536) { large_case(bench, C1536, false, "cover_spill_c1536"); }
+WDW_TEST(cover_spill_c2048) { large_case(bench, C2048, true, "cover_spill_c2048"); }
 WDW_TEST(cover_spill_c3072) { large_case(bench, C3072, true, "cover_spill_c3072"); }
 WDW_TEST(cover_spill_c4096) { large_case(bench, C4096, true, "cover_spill_c4096"); }
 
