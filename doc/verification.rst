@@ -18,7 +18,11 @@ builds, as the list assigns its tests, and every unit testbench in
 prints it. ``WDW_LIST`` names another top-level list, for example
 ``dv/coverage/short_list.txt``, and ``WDW_UNITS`` names the unit testbenches
 to run, separated by spaces, so that one unit can be measured with the runs
-that reach it. The schedule uses ``JOBS`` cores. The full
+that reach it. With ``WDW_COVERAGE_REUSE=1`` the models, data files and
+results already in ``$(BUILD)/coverage`` are kept and only the runs and unit
+testbenches without a result are made, so a schedule that was cut short can
+be resumed, and the report then covers every run whose data is there. The
+schedule uses ``JOBS`` cores. The full
 model is built first on all of them. The reduced model is then built on one
 job beside the unit testbenches and the runs, and the runs start shortest
 first, so that a schedule cut short has covered the most tests.
@@ -100,10 +104,10 @@ runs alone, and the merged data counts it once.
 Covergroups
 -----------
 
-``dv/coverage/wdw_cover.sv`` is bound to ``wdw_top`` and
-``dv/coverage/wdw_cover_preempt.sv`` to every ``wdw_seq_ctx``. They read the
-scheduler, fetch and sequencer signals named in ``wdw_cover_bind.sv`` and are
-never part of the RTL file lists.
+``dv/coverage/wdw_cover.sv`` and ``dv/coverage/wdw_cover_spill.sv`` are
+bound to ``wdw_top`` and ``dv/coverage/wdw_cover_preempt.sv`` to every
+``wdw_seq_ctx``. They read the scheduler, fetch, sequencer and spill signals
+named in ``wdw_cover_bind.sv`` and are never part of the RTL file lists.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +129,38 @@ never part of the RTL file lists.
    * - ``cg_preempt``
      - the multiplication a preemption meets
      - the run flag of an unfinished context falls while it is not stopped
+   * - ``cg_spill_record``
+     - record (8) x stage (5)
+     - a decision reserves the record, its spill request is taken (writing),
+       its spill ends with the record written (held), its restore request is
+       taken (reading), and its bit of IN_USE falls (freed)
+   * - ``cg_spill_job``
+     - operation (8) x size class (7) x way (2)
+     - a spill ends with its record written, or a restore ends with a
+       matching tag
+   * - ``cg_spill_error``
+     - error (7)
+     - a spill ends abandoned (write error), a restore ends with DMA_READ
+       (read error) or CONTEXT_INVALID (tag failure), a decided spill is
+       dropped before its request because the job finished, failed or was
+       stopped (cancelled), an abort releases the record of a spilled job, or a
+       queue abort meets a spill or a restore in transfer
+   * - ``cg_spill_expiry``
+     - outcome (7)
+     - a slice expiry finds a reserved bank set with resident jobs
+   * - ``cg_spill_decided``
+     - active (2), split (2), slots in the reserved set (3)
+     - a decision, once for each job it spills
+   * - ``cg_spill_enable``
+     - new value of ENABLE (2) x activity (4)
+     - SPILL_CTRL.ENABLE changes
+   * - ``cg_spill_in_use``
+     - records in use (5), all RECORDS in use (2)
+     - SPILL_STATUS.IN_USE changes, decided spills included
+   * - ``cg_spill_reset``
+     - key (3), activity (4), WRITE_ERROR or INTEGRITY set (2)
+     - the first cycle of a reset of a running engine, which still shows the
+       state before it
 
 The job state is taken from the slot of the job:
 
@@ -150,6 +186,19 @@ A preemption meets no multiplication when the context has issued none, the
 first when it has issued exactly one, and the last once the context reports
 its last multiplication accepted by the MM engine (``o_last``). Only MM
 operations count.
+
+The outcome of an expiry is the decision, or else the first of these that
+holds it back: ENABLE clear (disabled), KEY_READY clear (no key),
+WRITE_ERROR set, an earlier decision whose spills are not all requested
+(busy), a resident that is not spillable, and fewer free records than
+residents (records short). A decided job is active when it runs at the
+expiry and leaves its segments for the spill, and in standby otherwise.
+
+The activity at an ENABLE change or a reset is restoring while a restore
+request has been taken and its restore has not ended, spilling likewise for a
+spill, held while IN_USE is not 0 and no transfer runs, and idle otherwise.
+The key at a reset is none while KEY_READY is 0, redrawn when the key was
+drawn after an earlier reset that followed a ready key, and ready otherwise.
 
 Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so the
 covergroups have no ignore bins. The report reads the bins from the data file
@@ -475,23 +524,29 @@ its case. Both are known issues.
 Results
 -------
 
-The figures below come from one whole run of ``make coverage`` (three jobs)
-on commit 1e90c11, whose RTL has the functions of wdw_keys, wdw_seq and
-wdw_mme rewritten with one return and whose coverage bind holds the
-operation and class of a retiring job for its completion record. The run
-took every run of ``dv/tests/list.txt`` in the full and the reduced model
-(110 runs) and all 11 unit testbenches, 2.4 CPU hours in all. The runs that
-fail in ``make test`` failed here as known (``top_fairness``,
-``top_fairness_small`` and ``unit/sched_fairness``) and their data is
-counted. The table was produced by ``dv/coverage/report.py`` from the merged
-data with the exclusions of that commit and two corrections made after the
-run: the two ``default`` arms of wdw_csr that the boot-capture change had
-moved were listed at their new lines, and the elaboration-only functions of
-``wdw_prog_pkg`` (``var_end``, ``vars_in``, ``larger`` and ``family_vars``)
-were given their reason. Without them the report listed these 16 ranges
-without a reason and gave wdw_csr 98.9 % of its lines.
+The last whole run of ``make coverage`` was made on commit 1e90c11, before
+the context spill: every unit met 90 % of its lines and branches, and 363 of
+1,134 covergroup bins were hit, each other bin with a reason.
 
-.. list-table:: Line, branch and toggle coverage per unit (``make coverage``, 1e90c11)
+The figures below come from a partial run on commit 77fb74a, whose
+covergroups include those of the context spill. It was made with
+``WDW_COVERAGE_REUSE=1`` in several schedules on one full model (the
+reduced model was built and not run) and took:
+
+* the 14 spill runs of ``dv/tests/list.txt`` (full build),
+* the 10 tests of ``dv/tests/cover_spill.cpp`` (``make test-long``),
+* five other runs of ``dv/tests/list.txt``: ``rsa_sign_key_checks``,
+  ``top_rsa2048_sign_cycles``, ``ecdsa_verify_p256``, ``top_modexp_edges``
+  and ``top_isolation``,
+* seven unit testbenches: chan, csr, dma, fetch, fwd, keys and rev.
+
+It did not run the other 103 runs of ``dv/tests/list.txt``, the runs of the
+reduced build, or the unit testbenches sched, sched_fairness, seq, spill,
+spill_gcm and spill_rate, which were stopped for lack of time. Of the runs
+made, ``top_fairness_spill`` and ``top_spill_records`` failed as their known
+issues say, and their data is counted.
+
+.. list-table:: Line, branch and toggle coverage per unit (partial run, 77fb74a)
    :header-rows: 1
    :widths: 16 10 10 10 10 10 12 12
 
@@ -504,18 +559,18 @@ without a reason and gave wdw_csr 98.9 % of its lines.
      - Return lines
      - Return branches
    * - wdw_csr
-     - 175
+     - 210
      - 3
      - 100.0
      - 100.0
-     - 93.8
+     - 94.3
      - 0
      - 0
    * - wdw_fetch
      - 196
      - 2
      - 100.0
-     - 100.0
+     - 98.8
      - 77.0
      - 0
      - 0
@@ -528,23 +583,23 @@ without a reason and gave wdw_csr 98.9 % of its lines.
      - 0
      - 0
    * - wdw_sched
-     - 575
+     - 762
      - 1
-     - 96.5
-     - 94.5
-     - 41.2
+     - 97.0
+     - 93.9
+     - 42.4
      - 20
-     - 8
+     - 9
    * - wdw_keys
      - 523
      - 3
      - 100.0
-     - 95.6
+     - 94.6
      - 75.2
      - 0
      - 0
    * - wdw_fwd
-     - 296
+     - 298
      - 6
      - 97.3
      - 100.0
@@ -568,11 +623,11 @@ without a reason and gave wdw_csr 98.9 % of its lines.
      - 0
      - 0
    * - wdw_seq
-     - 639
-     - 276
-     - 99.1
-     - 99.2
-     - 84.6
+     - 658
+     - 277
+     - 95.0
+     - 96.6
+     - not measured
      - 0
      - 0
    * - wdw_rev
@@ -583,6 +638,14 @@ without a reason and gave wdw_csr 98.9 % of its lines.
      - 86.6
      - 32
      - 0
+   * - wdw_spill
+     - 330
+     - 0
+     - 100.0
+     - 99.2
+     - not measured
+     - 0
+     - 0
    * - memories
      - 3
      - 0
@@ -592,37 +655,39 @@ without a reason and gave wdw_csr 98.9 % of its lines.
      - 0
      - 0
    * - packages
-     - 255
+     - 141
      - 19
-     - 82.0
-     - 97.3
-     - 99.2
+     - 67.4
+     - 66.7
+     - not measured
      - 32
      - 2
    * - wdw_top
      - 61
      - 0
      - 100.0
-     - 95.2
+     - 96.2
      - not measured
      - 0
      - 2
 
-Every unit meets 90 % of its lines and branches. The lowest are wdw_rev
-(93.0 % of lines) and wdw_sched (94.5 % of branches), and every uncovered
-line of a unit has its reason or its missing case in
-``dv/coverage/exclusions.txt``. The packages group is at 82.0 % of its lines
-and is not held to the target: its uncovered lines are the ``return`` items
-of the case functions of ``wdw_pkg``, ``wdw_sched_pkg``, ``wdw_rev_pkg``,
-``wdw_lane_pkg`` and ``wdw_fwd_boot``, which Verilator 5.052 does not count,
-and each is listed with the count of calls the runs made.
+Every unit meets 90 % of its lines and branches in this run. wdw_spill is
+reported as a unit of its own. The packages group is not held to the target,
+as before. Uncovered are two spill lines of wdw_sched, each listed with its
+missing case in ``dv/coverage/exclusions.txt``, and 25 lines of
+``wdw_prog_pkg`` (program words and builders of the X25519, ECDH slot and
+C4096 RSA_CRT setup programs) that the runs left out have no listed reason.
+These lines were covered in the whole run of 1e90c11, so the partial run
+does not show whether they still are.
 
-363 of the 1,134 covergroup bins were hit. Each of the 771 bins not hit has
-its reason in ``dv/coverage/holes.txt``. 736 are unreachable by the
-interface specification, and 35 are reached only by cases of
-``make test-long``, which ``make coverage`` does not run. ``cg_fault``
-dma_write x standby is hit, by ``cover_rsa_sign_write_standby``. The run
-predates the context spill, whose RTL has not been run under coverage.
+Of the 233 bins of the spill covergroups, 153 were hit. Of the 80 not hit, 58
+are unreachable and 20 are open: the spill and restore of a key setup of
+C256 to C1536, of an RSA_SIGN of C3072 or C4096, of a P-384 ECDH, a P-256
+ECDSA_VERIFY and a C384 MODEXP, an expiry that finds no key ready and a
+reset before the key is ready. The other two are reached by tests that did
+not run. Each has its reason in ``dv/coverage/holes.txt``. Of all 1,367 bins 255 were hit, and the bins
+of the other covergroups not hit are mostly reached by the runs that were
+left out.
 
 Unit testbenches
 ----------------
@@ -1030,6 +1095,37 @@ the four tamper tests, ``top_spill_enable_clear``,
 ``make test`` passed except ``top_spill_records``, whose load no longer
 spills a C256 MODEXP job, and ``top_fairness_spill``. Both are known issues.
 The same spill tests ran in ``.ci/run`` of 26ae174 with the same verdicts.
+
+The tests of ``dv/tests/cover_spill.cpp`` reach the spill covergroups that
+the tests above leave open. They use the same record checks and run in
+``make test-long``. Every job that ends is checked against the reference
+model, and a job of an aborted queue may instead end ABORTED with its output
+buffer untouched. Register accesses during a load are made cycle by cycle
+through the record checker, because a spill event handled only after the
+access would have its transfers missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Rule and stimulus
+     - Not shown
+   * - ``cover_spill_curves``
+     - ten one-segment jobs of ten tenants at SLICE 256 (ECDSA_SIGN, ECDSA_VERIFY, ECDH and MODEXP at C384 and C256, two X25519), keys in the buffer or system keys: records checked, every result as the model says, and at least one spill
+     - which of the operations is spilled, which the covergroups show
+   * - ``cover_spill_c1024``, ``cover_spill_c1536``, ``cover_spill_c2048``, ``cover_spill_c3072``, ``cover_spill_c4096``
+     - three whole-ring (five two-segment) MODEXP jobs of one tenant with 128-bit exponents on queues of QUOTA 1, a KEY_SETUP of a second MOD key of the class and, at C2048 to C4096, two RSA_PUB jobs with a 64-bit public exponent, beside four C256 jobs. The same checks
+     - RSA_SIGN at C3072 and C4096
+   * - ``cover_spill_enable_toggle``
+     - the C256 load of the tamper tests with SPILL_CTRL.ENABLE cleared and set again every 200 to 6,200 cycles without waiting for IN_USE. The same checks, IN_USE reaches 0 at the end, and at least one clear meets a record in use
+     - a move of the area
+   * - ``cover_spill_aborts``
+     - the same load, with CTRL.ABORT of the queue of the first spilled job, of a queue whose spill request is taken and of a queue whose record's restore request is taken. The jobs of those queues end ABORTED with their outputs untouched or as the model says, and all three aborts must find their event
+     - the counters, which the test leaves unchecked
+   * - ``cover_spill_reset_transfers``
+     - the same load twice, with a reset during a restore after a flipped record has set INTEGRITY, and a reset 200 cycles after the first spill start, then the load a third time to its end. After each reset SPILL_STATUS reads 0 but KEY_READY and the key differs from every earlier one
+     - a reset with WRITE_ERROR set
 
 Built with the RTL of 79a2d7a and the tests of 26ae174 (full build without
 the profile, seed 1), ``top_spill_tamper_swap`` stops on ``a_load_shape``,
