@@ -152,6 +152,7 @@ rm -rf "$out/results"
 rm -f "$out"/unit/*.result
 mkdir -p "$out/results" "$out/unit"
 needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
+profiled=""
 {
   echo "all:"
   for name in $needed; do
@@ -163,6 +164,7 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
     fast=-O1
     cycles=$(awk -v name="$name" '$2 == name { sum += $1 } END { print sum + 0 }' "$out/runs.txt")
     if [ "$profile" = 1 ] && [ "$cycles" -ge "$profile_cycles" ]; then
+      profiled="$profiled $name"
       fast="'-O1 -fprofile-use -fprofile-partial-training -Wno-missing-profile'"
       echo "$out/$name/profile.done: $out/$name/Vwdw_top.mk"
       echo "	+bash $out/profile.sh $out $name"
@@ -192,7 +194,13 @@ needed=$(awk '{ print $2 }' "$out/runs.txt" | sort -u)
       echo "all: $out/unit/$name.result"
     done
   fi
-  sort -k1,1nr -s "$out/runs.txt" | while read -r cycles name test seed snapshot; do
+  # A run's CPU time is taken as its cycles, doubled in a build without the profile, and the
+  # boot-table load for a run that boots.
+  awk -v profiled="$profiled " '{
+      cost = $1 * (index(profiled, " " $2 " ") ? 1 : 2) + ($1 > 0 && $5 == 0 ? 136000 : 0)
+      print cost, $0
+    }' "$out/runs.txt" | sort -k1,1nr -s | cut -d ' ' -f 2- |
+  while read -r cycles name test seed snapshot; do
     target="$out/results/$name.$test.$seed"
     if [ "$snapshot" = 1 ]; then echo "$target: $out/$name/snapshots/$seed.done"
     else echo "$target: $out/$name/wdw_sim"; fi
