@@ -1,13 +1,13 @@
 #!/bin/sh
 # usage: run.sh <build-dir> [--long]
-# WDW_CHAN_OPT sets the testbench's compiler optimization (default -O2)
+# WDW_CHAN_OPT sets the testbench's compiler optimization (default -O1)
 set -e
 here=$(cd "$(dirname "$0")" && pwd)
 rtl=$(cd "$here/../../../rtl" && pwd)
 out=${1:?usage: run.sh <build-dir> [--long]}/chan
 mode=
 [ "$2" = "--long" ] && mode=+long
-opt=${WDW_CHAN_OPT:--O2}
+opt=${WDW_CHAN_OPT:--O1}
 
 build() {
   name=$1

@@ -14,7 +14,7 @@ build() {
     --top-module wdw_fwd -Mdir "$out/$name" -o tb_fwd \
     "$rtl/lint/waivers.vlt" \
     "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" -F "$rtl/f/fwd.f" \
-    "$here/tb_fwd.cpp" -CFLAGS "-I$here -I$here/../../common" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto >"$out/$name/build.log" 2>&1 || {
+    "$here/tb_fwd.cpp" -CFLAGS "-I$here -I$here/../../common" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto >"$out/$name/build.log" 2>&1 || {
     tail -30 "$out/$name/build.log"
     echo "FAIL $name: build"
     exit 1

@@ -10,7 +10,7 @@ verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial u
   --top-module wdw_keys -Mdir "$build/obj" -o keys_tb \
   "$root/rtl/lint/waivers.vlt" "$root/rtl/wdw_primes_pkg.sv" "$root/rtl/wdw_pkg.sv" \
   "$root/rtl/mem/wdw_ram_sp.sv" -F "$root/rtl/f/keys.f" "$here/tb_keys.cpp" \
-  -CFLAGS "-I$here -I$here/../../common" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto >"$build/build.log" 2>&1 ||
+  -CFLAGS "-I$here -I$here/../../common" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL keys: build"; exit 1; }
 
 # One process per case, because the coverage build writes one data file per process and a

@@ -14,7 +14,7 @@ verilator --cc --exe --build -j 2 --threads 1 -Wall -Wno-SYMRSVDWORD --assert \
   --top-module wdw_rev -Mdir "$out" -o tb_rev \
   $waivers \
   "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" "$rtl/mem/wdw_ram_1r1w.sv" -F "$rtl/f/rev.f" \
-  "$here/tb_rev.cpp" -CFLAGS "-I$here/../../common" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lcrypto" >"$out/build.log" 2>&1 || {
+  "$here/tb_rev.cpp" -CFLAGS "-I$here/../../common" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lcrypto" >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"
   echo "FAIL rev: build"
   exit 1

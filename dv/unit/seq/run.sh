@@ -10,7 +10,7 @@ build=$(cd "$build" && pwd)
 verilator --cc --exe --build -j 2 --threads 1 -Wall --assert \
   --x-assign unique --x-initial unique \
   --top-module wdw_seq --Mdir "$build/obj" -o seq_tb \
-  -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto \
+  -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto \
   "$rtl/lint/waivers.vlt" "$here/waivers.vlt" \
   "$rtl/wdw_primes_pkg.sv" "$rtl/wdw_pkg.sv" "$rtl/wdw_dp_pkg.sv" \
   "$rtl/mem/wdw_ram_sp.sv" "$rtl/mem/wdw_ram_1r1w.sv" \
