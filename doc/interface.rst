@@ -1751,7 +1751,10 @@ their spills ended. In the rules of Refill and Admission it counts as the
 queue's waiting head, except that the QUOTA and ENABLE tests do not apply to
 it, it keeps its queue backlogged while the queue is disabled, and its key is
 not checked again. It keeps its place against QUOTA, its completion entry, its
-key use and, for RSA_SIGN, its key lock.
+key use and, for RSA_SIGN, its key lock. When a spilled job comes ahead of a
+head that holds a reservation and needs a bank set of another shape, the
+reservation is given up no later than three cycles after the spill done, and
+a set of the spilled job's shape is reserved as for any waiting head.
 
 Restoring is an admission: the same pointer, reservation and choice of bank
 set, into any free bank set of the job's shape (another bank, and for one and

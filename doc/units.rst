@@ -672,7 +672,10 @@ while other segments stand idle. When no bank set is
 open for the head at the pointer, the unit reserves the bank set of that
 class whose most overdrawn resident queue has the highest coarse deficit
 (three-stage tournament, ties to the lower slot) and admits nothing else
-into it. After each admission or refill the admission waits three cycles so
+into it. The reservation keeps the shape it was made for, and it is dropped
+when the shape of the job its queue presents changes, which a spilled job
+coming ahead of the head does, so that the next cycle reserves a set of the
+new shape. After each admission or refill the admission waits three cycles so
 that the flags it changed have settled. A refill adds WEIGHT x QUANTUM to
 every backlogged queue in a sweep of eight queues per cycle. Each product is
 the sum of four partial products, one for each two bits of the weight, chosen
@@ -1141,7 +1144,9 @@ slot knows no restore (see the known-issues list). The model checks that a
 spill names the parked contexts of one job with its segments and identity,
 that the job has run since its start or restore, that a restore goes into
 free slots of the same shape, that no context runs while its restore is under
-way, that hold and run never meet, and every completion status.
+way, that hold and run never meet, that a reservation has, 8 cycles after any
+change, the shape of the job its queue presents (its oldest spilled job ahead
+of its head), and every completion status.
 ``a_exclusive_banks``, ``a_bounded_wait``, ``a_admission_progress``,
 ``a_hold_not_run``, ``a_transfer_not_running``, ``a_spilled_flags``,
 ``a_number_held``, ``a_spill_banks_owned`` and ``a_restore_banks_owned`` (the
@@ -1194,6 +1199,10 @@ spill request whose record is not reserved.
      - a lone job at two start phases with spilling enabled, never spilled and as long as without it
      - 0
      - 0
+   * - sched_spill_shape
+     - a C2048 job spilled for a queue that then leaves, while its own queue reserves one cell for a C256 head. When the spill ends, the reservation must take the shape of the spilled job within 8 cycles
+     - 16
+     - 16
 
 dv/unit/sched_fairness runs the fairness mix with SPILL_HOLD 1 and eight
 records (``SCHED_SPILL=0`` runs it without spilling). Seeds 4 and 5 give one

@@ -107,6 +107,7 @@ module wdw_sched_drr
   logic res_valid_r;
   logic [QUEUE_BITS-1:0] res_queue_r;
   logic [CELLS-1:0] res_cells_r;
+  need_e res_need_r;
 
   logic sweep_r;
   logic [REFILL_GROUP_W-1:0] sweep_group_r;
@@ -288,23 +289,27 @@ module wdw_sched_drr
   end
 
   // pointer and reservation
+  // A spilled job that comes ahead of the head can need another shape, and the reservation is
+  // then dropped so that the next cycle reserves a set of that shape.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pointer_r   <= '0;
       res_valid_r <= 1'b0;
       res_queue_r <= '0;
       res_cells_r <= '0;
+      res_need_r  <= NEED_NONE;
     end else begin
       if (i_admit_valid && i_admit_first) begin
         pointer_r   <= i_admit_queue + QUEUE_BITS'(1);
         res_valid_r <= 1'b0;
         res_cells_r <= '0;
-      end else if (res_valid_r && !elig_r[res_queue_r]) begin
+      end else if (res_valid_r && (!elig_r[res_queue_r] || need_r[res_queue_r] != res_need_r)) begin
         res_valid_r <= 1'b0;
         res_cells_r <= '0;
       end else if (!res_valid_r && elig_r != '0 && !first_fits && !i_admit_valid) begin
         res_valid_r <= 1'b1;
         res_queue_r <= first_queue;
+        res_need_r  <= need_r[first_queue];
         pointer_r   <= first_queue;
         case (need_r[first_queue])
           NEED_ONE:  res_cells_r <= res_one_r;

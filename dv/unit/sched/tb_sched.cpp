@@ -90,6 +90,7 @@ struct Record {
   RecState state = REC_FREE;
   int job = -1;
   uint64_t cookie = 0;
+  long held_at = 0;
   std::vector<Context> ctx;
 };
 
@@ -281,6 +282,23 @@ class Bench {
   }
 
 
+  // Segments of the job a queue presents to admission: its oldest spilled job, else its head. A
+  // spilled job leaves the queue when its restore is admitted, before the request is taken.
+  int waiting_segs(int q) const {
+    auto* root = dut_->rootp;
+    int restoring = root->wdw_sched__DOT__restore_pending ? int(get_bits(root->wdw_sched__DOT__o_restore_req, 22, 3)) : -1;
+    const Record* oldest = nullptr;
+    for (int r = 0; r < 8; r++) {
+      const Record& rec = rec_[r];
+      if (rec.state == REC_HELD && r != restoring && rec.ctx[0].job.queue == q &&
+          (!oldest || rec.held_at < oldest->held_at))
+        oldest = &rec;
+    }
+    if (oldest) return cls_segs(oldest->ctx[0].job.op, oldest->ctx[0].job.cls);
+    if (!head_seen_[q] || ring_[q].empty()) return 0;
+    return cls_segs(ring_[q].front().op, ring_[q].front().cls);
+  }
+
   bool idle() const {
     for (int q = 0; q < kQueues; q++)
       if (!ring_[q].empty() || outstanding_[q]) return false;
@@ -313,6 +331,15 @@ class Bench {
   int write_pointer_ = 0;
   bool weights_written_ = false;
   long reserve_free_since_ = -1;
+  int shape_miss_ = 0;
+
+ public:
+  // queue of the first job of the last spill decision, and spills that ended while their queue
+  // held a reservation for a job of another shape
+  int decided_queue_ = -1;
+  long shape_turns_ = 0;
+
+ private:
   bool refilling_seen_ = false;
   bool first_refill_checked_ = false;
   int xfer_timer_ = -1;
@@ -621,7 +648,15 @@ class Bench {
         spill_done_now_ = true;
         done_word_ = (rec.job << 4) | (xfer_record_ << 1) | ok;
         if (ok) {
+          auto* root = dut_->rootp;
+          int queue = rec.ctx[0].job.queue;
+          if (root->wdw_sched__DOT__u_drr__DOT__res_valid_r && root->wdw_sched__DOT__u_drr__DOT__res_queue_r == queue &&
+              __builtin_popcount(root->wdw_sched__DOT__u_drr__DOT__res_cells_r) !=
+                  cls_segs(rec.ctx[0].job.op, rec.ctx[0].job.cls) &&
+              waiting_segs(queue) != 0)
+            shape_turns_++;
           rec.state = REC_HELD;
+          rec.held_at = cycle_;
         } else {
           rec = Record();
           write_error_ = true;
@@ -657,6 +692,11 @@ class Bench {
     auto* root = dut_->rootp;
     (void)root;
     decided_idle_ = spill_enable_ && root->wdw_sched__DOT__u_spill__DOT__decide && spill_in_use() == 0;
+    if (root->wdw_sched__DOT__u_spill__DOT__decide) {
+      int in_set = root->wdw_sched__DOT__u_spill__DOT__in_set;
+      for (int s = kSlots - 1; s >= 0; s--)
+        if ((in_set >> s) & 1) decided_queue_ = slot_[s].job.queue;
+    }
 
     // descriptor delivery
     desc_now_ = false;
@@ -930,6 +970,18 @@ class Bench {
       if (cycle_ - reserve_free_since_ > 512) fail("reserved bank set stayed empty for 512 cycles");
     } else {
       reserve_free_since_ = -1;
+    }
+
+    // The reserved set has the shape of the job its queue presents, and a spilled job that comes
+    // ahead of the head changes that shape. The flags reach the reservation a few cycles late.
+    int want = res_valid && !abort_cycle_.count(res_queue) ? waiting_segs(res_queue) : 0;
+    if (want > 0 && __builtin_popcount(res_cells) != want) {
+      if (++shape_miss_ > 8)
+        fail("reservation of queue " + std::to_string(res_queue) + " covers " +
+             std::to_string(__builtin_popcount(res_cells)) + " cells for a job of " + std::to_string(want) +
+             " segments");
+    } else {
+      shape_miss_ = 0;
     }
 
     uint8_t active = run;
@@ -1408,6 +1460,41 @@ bool test_spill_abort() {
   return spill_finish(b, "sched_spill_abort", 3000000);
 }
 
+// A C2048 job is spilled for the reservation of another queue, which then leaves, and its own
+// queue gets a C256 head that reserves one cell while the spill runs. When the spill ends, the
+// spilled job comes ahead of that head, and the reservation must take its shape.
+bool test_spill_shape() {
+  Scenario sc;
+  Bench b(sc, 28);
+  b.reset();
+  valid_key(b, 1, 9, KT_MOD, 0);
+  valid_key(b, 10, 9, KT_MOD, 4);
+  const int weights[3] = {1, 4, 1};
+  for (int q = 0; q < 3; q++) {
+    b.enable_[q] = true;
+    b.tenant_[q] = 9;
+    b.weight_[q] = weights[q];
+  }
+  b.spill_enable_ = true;
+  b.ring_[0].push_back(make_job(0, OP_MODEXP, 4, 10, 200000));
+  b.ring_[2].push_back(make_job(2, OP_MODEXP, 4, 10, 200000));
+  b.run(30000);
+  b.ring_[1].push_back(make_job(1, OP_MODEXP, 4, 10, 20000));
+  for (long t = 0; t < 200000 && b.failure_.empty() && b.decided_queue_ < 0; t++) b.run(1);
+  if (b.failure_.empty() && b.decided_queue_ < 0) b.fail("no spill was decided");
+  int queue = b.decided_queue_ < 0 ? 0 : b.decided_queue_;
+  b.enable_[1] = false;
+  b.ring_[1].clear();
+  b.ring_[queue].push_back(make_job(queue, OP_MODEXP, 0, 1, 8000));
+  b.run(20000);
+  if (b.failure_.empty() && b.shape_turns_ == 0)
+    b.fail("no spill ended while its queue held a reservation of another shape");
+  b.enable_[1] = true;
+  std::printf("sched_spill_shape: queue %d spilled, %ld spills ended under a reservation of another shape\n",
+              queue, b.shape_turns_);
+  return spill_finish(b, "sched_spill_shape", 3000000);
+}
+
 // A spilled job keeps its queue backlogged and is restored while the queue is disabled, and
 // while the queue holds its QUOTA.
 bool test_spill_disabled(bool quota) {
@@ -1820,7 +1907,7 @@ int main(int argc, char** argv) {
                {"spill_faults", test_spill_faults}, {"spill_abort", test_spill_abort},
                {"spill_enable_clear", test_spill_enable_clear},
                {"spill_disabled", test_spill_disabled_queue}, {"spill_quota", test_spill_quota},
-               {"spill_lone_job", test_spill_lone_job}};
+               {"spill_lone_job", test_spill_lone_job}, {"spill_shape", test_spill_shape}};
   // A leading '-' runs every case but the one named, and "spill" runs the spill cases. The build
   // that binds the formal properties leaves the spill cases out, because those properties model
   // a job that enters its slot by a context start only.
