@@ -207,13 +207,13 @@ module wdw_sched_drr
       cell_score_r  <= '{default: '0};
       cell_credit_r <= '0;
     end else begin
-      // cells a smaller build lacks score lowest, so they never win a set
+      // cells a smaller build lacks score lowest and count as holding credit, so they never win
       for (int c = 0; c < NUM_CELLS; c++) begin
         if (c >= CELLS) cell_score_r[c] <= {1'b1, {RANK_W{1'b0}}};
         else if (i_cell_busy[c]) cell_score_r[c] <= (RANK_W + 1)'(signed'(i_cell_rank[c]));
         else cell_score_r[c] <= {2'b01, {(RANK_W - 1) {1'b0}}};
       end
-      cell_credit_r <= NUM_CELLS'(i_cell_busy & i_cell_credit);
+      cell_credit_r <= NUM_CELLS'(i_cell_busy & i_cell_credit) | ~NUM_CELLS'({CELLS{1'b1}});
     end
   end
 

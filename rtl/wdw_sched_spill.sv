@@ -532,6 +532,13 @@ module wdw_sched_spill
       if (aborted_r[QUEUE_BITS'(queue_r[scan_r])]) abort_r[scan_r] <= 1'b1;
       if (i_drop_taken) valid_r[drop_record] <= 1'b0;
       if (i_restore_take) valid_r[restore_record] <= 1'b0;
+      // A spill of the queue can end before the scan reaches every entry of an abort, and the
+      // queue's abort flag is cleared then, so the entries it has not marked yet are marked here.
+      if (out_live && aborted_r[out_queue]) begin
+        for (int f = 0; f < SPILL_RECORDS; f++) begin
+          if (valid_r[f] && QUEUE_BITS'(queue_r[f]) == out_queue) abort_r[f] <= 1'b1;
+        end
+      end
       if (o_out_valid) begin
         valid_r[i_spill_done.record] <= 1'b1;
         abort_r[i_spill_done.record] <= !out_live;
