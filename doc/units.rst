@@ -1138,9 +1138,9 @@ cycle per 16 bytes of the record (8 bytes for a job on one segment), and
 injects write errors, read errors and tag mismatches when a case asks for
 them. Every case that existed before gives the same cycle counts and figures
 as on commit ed0af4b, because the reservation changes only while spilling is
-enabled. The spill cases run in a second build of the testbench
-without the property bind of ``formal/wdw_sched_props.sv``, whose model of a
-slot knows no restore (see the known-issues list). The model checks that a
+enabled. The spill cases run with the property bind of
+``formal/wdw_sched_props.sv``, whose model of a slot covers restores, so its
+lemmas (``a_spill_state`` among them) are checked in them too. The model checks that a
 spill names the parked contexts of one job with its segments and identity,
 that the job has run since its start or restore, that a restore goes into
 free slots of the same shape, that no context runs while its restore is under

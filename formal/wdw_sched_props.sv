@@ -19,7 +19,8 @@ module wdw_sched_props
     localparam int unsigned SLOTS = 2 * SEGS,
     localparam int unsigned CELLS = SLOTS,
     localparam int unsigned SLOT_BITS = $clog2(SLOTS),
-    localparam int unsigned REFILL_CYCLES = (QUEUES < 8 ? QUEUES : 8) + 1
+    localparam int unsigned REFILL_CYCLES = (QUEUES < 8 ? QUEUES : 8) + 1,
+    localparam int unsigned STORE_WORD = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,7 +40,10 @@ module wdw_sched_props
     input logic        [    SLOTS-1:0][ SEGS-1:0] i_slot_masks,
     input logic        [    SLOTS-1:0]            i_slot_split,
 
-    // contexts
+    // contexts, loaded by a start or a restore
+    input logic                     i_restore_take,
+    input spill_sec_t [1:0]         i_restore_sec,
+    input logic                     i_restore_done,
     input logic                     i_job_start_valid,
     input logic      [  SLOT_W-1:0] i_start_slot,
     input logic      [NUM_SEGS-1:0] i_start_mask,
@@ -83,6 +87,9 @@ module wdw_sched_props
     // heads
     input logic  [    QUEUES-1:0]            i_head_valid,
     input need_e [    QUEUES-1:0]            i_need,
+    input need_e [    QUEUES-1:0]            i_head_need,
+    // queues that presented a spilled job in this cycle or one of the two before
+    input logic  [    QUEUES-1:0]            i_spilled_recent,
     input logic  [    QUEUES-1:0]            i_took,
     input logic  [QUEUE_BITS-1:0]            i_adm_queue,
     input logic                              i_adm_lost,
@@ -103,6 +110,33 @@ module wdw_sched_props
     input logic [SLOTS-1:0] i_expiry_pend,
     input logic [SLOTS-1:0] i_charge_pend,
     input logic             i_expiry,
+
+    // spill module state
+    input logic [SLOTS-1:0]                                    i_spill_decided,
+    input logic [SLOTS-1:0]                                    i_spill_out,
+    input logic [SLOTS-1:0]                                    i_spill_restoring,
+    input logic [SLOTS-1:0]                                    i_spill_failed,
+    input logic [2:0]                                          i_send_state,
+    input logic [SLOT_BITS-1:0]                                i_send_slot,
+    input spill_req_t                                          i_spill_req,
+    input logic                                                i_restore_pend,
+    input restore_req_t                                        i_restore_req,
+    input logic [SPILL_RECORDS-1:0]                            i_record_reserved,
+    input logic [SPILL_RECORDS-1:0]                            i_entry_valid,
+    input logic [SPILL_RECORDS-1:0]                            i_entry_abort,
+    input logic [SPILL_RECORDS-1:0][QUEUE_W-1:0]               i_entry_queue,
+    input need_e [SPILL_RECORDS-1:0]                           i_entry_need,
+    input logic [SPILL_RECORDS-1:0][SPILL_RECORDS-1:0]         i_entry_older,
+    input logic [STORE_WORD-1:0]                               i_entry_word[SPILL_RECORDS],
+    input logic                                                i_store_read_valid,
+    input logic [SPILL_RECORD_W-1:0]                           i_store_read_record,
+    input logic [STORE_WORD-1:0]                               i_store_word,
+    input need_e [QUEUES-1:0]                                  i_spilled_need,
+    input logic [QUEUES-1:0]                                   i_spill_aborted,
+    input logic [SLOTS-1:0][JOB_W-1:0]                         i_slot_number,
+    input key_type_e                                           i_slot_key_type[SLOTS],
+    input logic [JOB_ENTRIES-1:0]                              i_job_used,
+    input logic [SPILL_RECORDS-1:0][JOB_W-1:0]                 i_entry_job,
 
     // deficit stage and refill sweep
     input logic       i_sweep,
@@ -127,10 +161,15 @@ module wdw_sched_props
   assign start_slot  = SLOT_BITS'(i_start_slot);
   assign start_cells = CELLS'(mask_cells(i_start_mask, start_slot[0]));
 
+  // A restore writes the banks of its slots from its request on, and the sequencer holds them from
+  // its answer on, with a context or, after a failed restore, empty until they retire.
+  logic [SLOTS-1:0] ctx_restoring_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_cells_r  <= '0;
-      ctx_loaded_r <= '0;
+      ctx_cells_r     <= '0;
+      ctx_loaded_r    <= '0;
+      ctx_restoring_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (i_ctx_retire[s]) begin
@@ -141,6 +180,20 @@ module wdw_sched_props
       if (i_job_start_valid) begin
         ctx_cells_r[start_slot]  <= start_cells;
         ctx_loaded_r[start_slot] <= 1'b1;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_restore_done && ctx_restoring_r[s]) begin
+          ctx_loaded_r[s]    <= 1'b1;
+          ctx_restoring_r[s] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (i_restore_take && i_restore_sec[i].seg_mask != '0) begin
+          ctx_cells_r[SLOT_BITS'(i_restore_sec[i].slot)] <= CELLS'(mask_cells(
+              i_restore_sec[i].seg_mask, i_restore_sec[i].slot[0]
+          ));
+          ctx_restoring_r[SLOT_BITS'(i_restore_sec[i].slot)] <= 1'b1;
+        end
       end
     end
   end
@@ -192,7 +245,7 @@ module wdw_sched_props
   assign adm_cells = CELLS'(mask_cells(NUM_SEGS'(i_adm_mask), i_adm_slot[0]));
   assign cand_cells = CELLS'(mask_cells(NUM_SEGS'(i_cand_mask), i_cand_slot[0]));
   assign adm_taking = ((i_adm_state == ADM_READ || i_adm_state == ADM_CHECK || i_admit_valid)
-      && i_adm_kind == KIND_ADMIT
+      && (i_adm_kind == KIND_ADMIT || i_adm_kind == KIND_RESTORE)
       && !i_adm_fail && !i_adm_bankless) || i_sys_ready;
   assign adm_set_free = (adm_cells & i_cell_busy) == '0 && adm_cells[i_adm_slot]
       && i_slot_state[i_adm_slot] == SLOT_FREE;
@@ -225,13 +278,14 @@ module wdw_sched_props
           && (!i_start_pend[s] || owner_state[s] == SLOT_RUN)
           && (!i_slot_started[s]
               || owner_state[s] inside {SLOT_RUN, SLOT_END, SLOT_FINISH, SLOT_RETIRE});
-      loaded_flags[s] = (ctx_cells_r[s] == '0 || ctx_loaded_r[s])
+      loaded_flags[s] = (ctx_cells_r[s] == '0 || ctx_loaded_r[s] || ctx_restoring_r[s])
+          && !(ctx_loaded_r[s] && ctx_restoring_r[s])
           && ctx_loaded_r[s] == (i_slot_started[s]
               && !(i_job_start_valid && i_start_slot == SLOT_W'(s))
               && !(owner_state[s] == SLOT_RETIRE && owner_wait[s] != '0));
       peer_free[s] = !i_slot_split[s] || i_slot_state[SLOT_BITS'(s)^PEER] == SLOT_FREE;
       lead_cell[s] = i_slot_state[s] == SLOT_FREE || i_slot_cells[s][s];
-      ctx_record[s] = ctx_cells_r[s] == '0 || (i_slot_started[s]
+      ctx_record[s] = ctx_cells_r[s] == '0 || ((i_slot_started[s] || ctx_restoring_r[s])
           && (((ctx_cells_r[s] & ~i_slot_cells[s]) == '0 && i_slot_state[s] != SLOT_FREE)
           || (s >= SLOTS / 2 && i_slot_split[SLOT_BITS'(s)^PEER]
           && (ctx_cells_r[s] & ~i_slot_cells[SLOT_BITS'(s)^PEER]) == '0)));
@@ -257,9 +311,9 @@ module wdw_sched_props
   logic adm_matches_head;
   logic cand_matches_head;
 
-  assign adm_need = i_need[i_adm_queue];
+  assign adm_need = i_head_need[i_adm_queue];
   assign cand_need = i_need[i_cand_queue];
-  assign encodings_valid = i_adm_state <= ADM_READ && i_adm_kind <= KIND_UNMARK
+  assign encodings_valid = i_adm_state <= ADM_READ
       && (i_adm_kind != KIND_ADMIT || !i_adm_bankless)
       && (!(i_adm_state inside {ADM_READ, ADM_CHECK}) || !i_adm_fail);
   assign adm_matches_head = !((i_adm_state == ADM_CHECK || i_adm_state == ADM_READ)
@@ -270,6 +324,7 @@ module wdw_sched_props
   ));
   assign cand_matches_head = !(i_adm_state == ADM_IDLE && i_adm_settle == '0 && i_cand_valid)
       || !i_head_valid[i_cand_queue] || !i_head_valid_r[i_cand_queue] || i_took[i_cand_queue]
+      || i_spilled_recent[i_cand_queue]
       || set_fits(
       cand_need, NUM_SEGS'(i_cand_mask), i_cand_slot
   );
@@ -432,7 +487,7 @@ module wdw_sched_props
   assign admit_blocked = !i_cpl_space || !i_engine_ready || i_sys_req_valid || i_unmark_pending;
 
   always_comb begin
-    res_shape = !i_res_valid || !i_res_eligible;
+    res_shape = !i_res_valid;
     for (int c = 0; c < CELLS; c++) begin
       logic [SEG_W-1:0] lead;
       logic [NUM_SEGS-1:0] segs;
@@ -465,6 +520,140 @@ module wdw_sched_props
       admit_wait_r <= '0;
     end else if (admit_wait_r != '1) begin
       admit_wait_r <= admit_wait_r + 10'd1;
+    end
+  end
+
+  // Spill state. A decided slot runs its started job until it is spilled, a spilled or failed one
+  // waits to retire, and a restoring one holds a job that has not started. The request names the
+  // job of its slot, the reserved records match the decided jobs, and every queue flag shows the
+  // shape of the oldest live entry of its queue, whose stored fields give that shape.
+  logic [SLOTS-1:0] spill_slot_ok;
+  logic spill_send_ok;
+  logic spill_send_idle;
+  logic spill_records_ok;
+  logic spill_entries_ok;
+  logic [SPILL_RECORDS-1:0] entry_live;
+  logic [QUEUES-1:0] queue_flag_ok;
+
+  // the sections of a transfer are those of the job in its lead slot
+  function automatic logic sections_fit(spill_sec_t [1:0] sec, logic [SLOT_BITS-1:0] lead);
+    if (i_slot_split[lead])
+      return sec[0].seg_mask == NUM_SEGS'(2'b11) && sec[1].seg_mask == NUM_SEGS'(4'b1100)
+          && sec[1].slot == SLOT_W'(lead ^ PEER);
+    return sec[0].seg_mask == i_slot_job[lead].seg_mask && sec[1].seg_mask == '0;
+  endfunction
+
+  function automatic spill_entry_t entry_fields(logic [STORE_WORD-1:0] word);
+    return spill_entry_t'(word[$bits(spill_entry_t)-1:0]);
+  endfunction
+
+  // Every job in a slot that is neither free nor retiring nor left by its spill, and every spilled
+  // job, holds a job number of its own, and the used numbers are exactly those.
+  logic numbers_ok;
+
+  always_comb begin
+    logic [SLOTS+SPILL_RECORDS-1:0] held;
+    logic [SLOTS+SPILL_RECORDS-1:0][JOB_W-1:0] number;
+    numbers_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      held[s]   = !(i_slot_state[s] inside {SLOT_FREE, SLOT_RETIRE}) && !i_spill_out[s];
+      number[s] = i_slot_number[s];
+    end
+    for (int e = 0; e < SPILL_RECORDS; e++) begin
+      held[SLOTS+e]   = i_entry_valid[e];
+      number[SLOTS+e] = i_entry_job[e];
+    end
+    for (int j = 0; j < JOB_ENTRIES; j++) begin
+      logic holder;
+      holder = 1'b0;
+      for (int h = 0; h < SLOTS + SPILL_RECORDS; h++) begin
+        if (held[h] && number[h] == JOB_W'(j)) holder = 1'b1;
+      end
+      if (i_job_used[j] != holder) numbers_ok = 1'b0;
+    end
+    for (int h = 0; h < SLOTS + SPILL_RECORDS; h++) begin
+      for (int g = 0; g < h; g++) begin
+        if (held[h] && held[g] && number[h] == number[g]) numbers_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      spill_slot_ok[s] = $countones({i_spill_decided[s], i_spill_out[s], i_spill_restoring[s],
+                                     i_spill_failed[s]}) <= 1
+          && {1'b0, i_slot_job[s].queue} < (QUEUE_W + 1)'(QUEUES)
+          && (i_slot_state[s] == SLOT_FREE || i_slot_job[s].sys || set_fits(
+              head_need(i_slot_job[s].op, i_slot_job[s].cls, i_slot_key_type[s]),
+              i_slot_job[s].seg_mask, SLOT_BITS'(s)
+          ))
+          && (i_slot_state[s] == SLOT_FREE || i_slot_split[s] == crt_split(
+              i_slot_job[s].op, i_slot_job[s].cls, i_slot_key_type[s]
+          ))
+          && (!i_spill_decided[s] || (i_slot_state[s] == SLOT_RUN && i_slot_started[s]
+              && !i_slot_job[s].sys))
+          && (!(i_spill_out[s] || i_spill_failed[s])
+              || i_slot_state[s] inside {SLOT_FINISH, SLOT_RETIRE, SLOT_FREE})
+          && (!i_spill_restoring[s] || (i_slot_state[s] == SLOT_RUN && !i_slot_started[s]
+              && !i_start_pend[s] && (!i_slot_split[s] || (!i_start_pend[SLOT_BITS'(s)^PEER]
+              && !i_slot_started[SLOT_BITS'(s)^PEER]))));
+    end
+    spill_send_idle = i_send_state == 3'd0 || (!i_swap_run[i_send_slot] && !i_drain[i_send_slot]);
+    spill_send_ok = i_send_state <= 3'd4 && (!(i_send_state inside {3'd3, 3'd4})
+        || (i_spill_decided[i_send_slot] && i_spill_req.job == i_slot_number[i_send_slot]
+            && i_spill_req.split == i_slot_split[i_send_slot]
+            && SLOT_BITS'(i_spill_req.sec[0].slot) == i_send_slot
+            && {1'b0, i_spill_req.sec[0].slot} < (SLOT_W + 1)'(SLOTS)
+            && sections_fit(i_spill_req.sec, i_send_slot)
+            && i_spill_req.split == crt_split(
+                i_spill_req.ident.op, i_spill_req.ident.cls, i_spill_req.ident.key_type)
+            && i_spill_req.ident.queue == i_slot_job[i_send_slot].queue
+            && i_spill_req.ident.op == i_slot_job[i_send_slot].op
+            && i_spill_req.ident.cls == i_slot_job[i_send_slot].cls
+            && i_spill_req.ident.key_type == i_slot_key_type[i_send_slot]
+            && i_record_reserved[i_spill_req.record]
+            && (i_record_reserved & ((SPILL_RECORDS'(1) << i_spill_req.record) - 1)) == '0))
+        && (!i_restore_pend || (i_spill_restoring[SLOT_BITS'(i_restore_req.sec[0].slot)]
+            && {1'b0, i_restore_req.sec[0].slot} < (SLOT_W + 1)'(SLOTS)
+            && i_slot_number[SLOT_BITS'(i_restore_req.sec[0].slot)] == i_restore_req.job
+            && sections_fit(i_restore_req.sec, SLOT_BITS'(i_restore_req.sec[0].slot))));
+    spill_records_ok = $countones(i_record_reserved) == $countones(i_spill_decided)
+        && (i_record_reserved & i_entry_valid) == '0;
+    spill_entries_ok = !i_store_read_valid
+        || i_store_word == i_entry_word[i_store_read_record];
+    for (int e = 0; e < SPILL_RECORDS; e++) begin
+      spill_entry_t word;
+      word = entry_fields(i_entry_word[e]);
+      entry_live[e] = i_entry_valid[e] && !i_entry_abort[e];
+      if (i_entry_valid[e] && (i_entry_need[e] == NEED_NONE || {1'b0, i_entry_queue[e]} >= (QUEUE_W + 1)'(QUEUES)
+          || head_need(word.op, word.cls, word.key_type) != i_entry_need[e]
+          || word.split != crt_split(word.op, word.cls, word.key_type)
+          || i_entry_older[e][e]))
+        spill_entries_ok = 1'b0;
+      for (int f = 0; f < SPILL_RECORDS; f++) begin
+        if (e != f && i_entry_valid[e] && i_entry_valid[f]
+            && i_entry_older[e][f] == i_entry_older[f][e])
+          spill_entries_ok = 1'b0;
+      end
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      logic found;
+      found = 1'b0;
+      queue_flag_ok[q] = 1'b1;
+      for (int e = 0; e < SPILL_RECORDS; e++) begin
+        logic first;
+        first = entry_live[e] && QUEUE_BITS'(i_entry_queue[e]) == QUEUE_BITS'(q)
+            && {1'b0, i_entry_queue[e]} < (QUEUE_W + 1)'(QUEUES);
+        for (int f = 0; f < SPILL_RECORDS; f++) begin
+          if (entry_live[f] && i_entry_older[e][f] && i_entry_queue[f] == i_entry_queue[e])
+            first = 1'b0;
+        end
+        if (first && !i_spill_aborted[q]) begin
+          found = 1'b1;
+          if (i_spilled_need[q] != i_entry_need[e]) queue_flag_ok[q] = 1'b0;
+        end
+      end
+      if (!found && i_spilled_need[q] != NEED_NONE) queue_flag_ok[q] = 1'b0;
     end
   end
 
@@ -516,6 +705,14 @@ module wdw_sched_props
       assert (partial == '0);
       assert (hold_flags == '1);
       assert (claim_clear == '1);
+`endif
+`ifdef CHECK_SPILL
+      assert (spill_slot_ok == '1);
+      assert (spill_send_ok && spill_send_idle);
+      assert (spill_records_ok);
+      assert (spill_entries_ok);
+      assert (queue_flag_ok == '1);
+      assert (numbers_ok);
 `endif
 `ifdef CHECK_WAIT
       assert (waited == '0);
@@ -573,6 +770,12 @@ module wdw_sched_props
   a_start_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_clash)
   else $error("wdw_sched_props: context loaded onto a held bank");
+
+  a_spill_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spill_slot_ok == '1 && spill_send_ok && spill_send_idle && spill_records_ok && spill_entries_ok
+      && queue_flag_ok == '1 && numbers_ok)
+  else $error("wdw_sched_props: spill flags, requests or entries out of step with the slots");
 
   a_record_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_stable == '1)
@@ -651,6 +854,9 @@ bind wdw_sched wdw_sched_props #(
     .i_slot_cells     (slot_cells),
     .i_slot_masks     (slot_masks),
     .i_slot_split     (slot_split),
+    .i_restore_take   (o_restore_req_valid && i_restore_req_ready),
+    .i_restore_sec    (o_restore_req.sec),
+    .i_restore_done   (i_restore_done_valid),
     .i_job_start_valid(o_job_start_valid),
     .i_start_slot     (o_job_start.slot),
     .i_start_mask     (o_job_start.seg_mask),
@@ -682,14 +888,16 @@ bind wdw_sched wdw_sched_props #(
     .i_res_cells      (res_cells),
     .i_cell_busy      (cell_busy),
     .i_res_eligible   (u_drr.elig_r[u_drr.res_queue_r]),
-    .i_res_need       (u_drr.need_r[u_drr.res_queue_r]),
+    .i_res_need       (u_drr.res_need_r),
     .i_cpl_space      (cpl_space),
     .i_engine_ready   (i_engine_ready),
     .i_sys_req_valid  (i_sys_req_valid),
     .i_unmark_pending (unmark_pending),
     .i_bankless_idle  (bl_idle),
     .i_head_valid     (i_head_valid),
-    .i_need           (need_r),
+    .i_need           (need_now),
+    .i_head_need      (need_r),
+    .i_spilled_recent (spilled | u_admit.spilled_r | u_admit.spilled_rr),
     .i_took           (took_r),
     .i_adm_queue      (adm_queue_r),
     .i_adm_lost       (u_admit.adm_lost_r),
@@ -705,6 +913,31 @@ bind wdw_sched wdw_sched_props #(
     .i_expiry_pend    (u_slices.u_swap.expiry_pend_r),
     .i_charge_pend    (charge_pend),
     .i_expiry         (expiry),
+    .i_spill_decided  (u_spill.spill_r),
+    .i_spill_out      (u_spill.out_r),
+    .i_spill_restoring(u_spill.restoring_r),
+    .i_spill_failed   (u_spill.failed_r),
+    .i_send_state     (3'(u_spill.send_state_r)),
+    .i_send_slot      (u_spill.send_slot_r),
+    .i_spill_req      (u_spill.spill_req_r),
+    .i_restore_pend   (u_spill.o_restore_req_valid),
+    .i_restore_req    (u_spill.restore_req_r),
+    .i_record_reserved(u_spill.reserved_r),
+    .i_entry_valid    (u_spill.valid_r),
+    .i_entry_abort    (u_spill.abort_r),
+    .i_entry_queue    (u_spill.queue_r),
+    .i_entry_need     (u_spill.need_r),
+    .i_entry_older    (u_spill.older_r),
+    .i_entry_word     (u_spill.u_entries.mem[0:SPILL_RECORDS-1]),
+    .i_store_read_valid(u_spill.store_read_valid_r),
+    .i_store_read_record(u_spill.store_read_record_r),
+    .i_store_word     (u_spill.store_word),
+    .i_spilled_need   (u_spill.spilled_need_r),
+    .i_spill_aborted  (u_spill.aborted_r),
+    .i_slot_number    (slot_number),
+    .i_slot_key_type  (slot_key_type),
+    .i_job_used       (job_used),
+    .i_entry_job      (u_spill.job_r),
     .i_sweep          (u_drr.sweep_r),
     .i_sweep_group    (3'(u_drr.sweep_group_r)),
     .i_product        (u_drr.product_valid_r),

@@ -9,8 +9,7 @@ build=$(mkdir -p "${1:-build/unit/sched}" && cd "${1:-build/unit/sched}" && pwd)
 # The scheduler's bounded-wait assertion runs here with an 800-cycle swap allowance, which with the
 # smallest L_MM matches the bench's own check of SLICE + 828 + 56, because the sequencer model drains
 # up to 20 cycles past the MM latency and claimed jobs here wait longer than the spec's 40 cycles.
-# The spill cases and the fairness case run in a second build without the formal property bind,
-# whose model of a slot knows no restore.
+# The fairness case runs in a second build without the formal property bind.
 compile() {
   verilator --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
     --public-flat-rw --top-module wdw_sched -GWAIT_SWAP_CYCLES=800 -Mdir "$build/$1" -o sched_tb \
@@ -26,9 +25,7 @@ run() {
 case "${1:-}" in
   "") compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
       # the fairness case has its own verdict in dv/unit/sched_fairness
-      run obj -fairness
-      compile obj_spill
-      run obj_spill spill ;;
+      run obj -fairness ;;
   fairness) compile obj_spill
       # One process and one verdict per seed. A miss of the share ends its seed with the FAIL
       # line of the bench, and a stop of the simulation leaves none.
@@ -52,8 +49,6 @@ case "${1:-}" in
         fi
       done
       exit $status ;;
-  spill*) compile obj_spill
-      run obj_spill "$1" ;;
   *) compile obj "$root/formal/wdw_sched_props.sv" -DSCHED_PROPS
      run obj "$1" ;;
 esac

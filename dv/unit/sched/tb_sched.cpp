@@ -1908,18 +1908,13 @@ int main(int argc, char** argv) {
                {"spill_enable_clear", test_spill_enable_clear},
                {"spill_disabled", test_spill_disabled_queue}, {"spill_quota", test_spill_quota},
                {"spill_lone_job", test_spill_lone_job}, {"spill_shape", test_spill_shape}};
-  // A leading '-' runs every case but the one named, and "spill" runs the spill cases. The build
-  // that binds the formal properties leaves the spill cases out, because those properties model
-  // a job that enters its slot by a context start only.
+  // A leading '-' runs every case but the one named, and "spill" runs the spill cases.
   bool except = !only.empty() && only[0] == '-';
   for (auto& t : tests) {
     std::string name = t.name;
     bool spill = name.rfind("spill_", 0) == 0;
     bool pick = only.empty() || (except ? only.substr(1) != name : only == name);
     if (only == "spill") pick = spill;
-#ifdef SCHED_PROPS
-    if (spill && only != name) pick = false;
-#endif
     if (pick) ok = t.fn() && ok;
   }
   return ok ? 0 : 1;
