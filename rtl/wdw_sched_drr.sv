@@ -107,6 +107,7 @@ module wdw_sched_drr
   logic res_valid_r;
   logic [QUEUE_BITS-1:0] res_queue_r;
   logic [CELLS-1:0] res_cells_r;
+  need_e res_need_r;
 
   logic sweep_r;
   logic [REFILL_GROUP_W-1:0] sweep_group_r;
@@ -206,13 +207,13 @@ module wdw_sched_drr
       cell_score_r  <= '{default: '0};
       cell_credit_r <= '0;
     end else begin
-      // cells a smaller build lacks score lowest, so they never win a set
+      // cells a smaller build lacks score lowest and count as holding credit, so they never win
       for (int c = 0; c < NUM_CELLS; c++) begin
         if (c >= CELLS) cell_score_r[c] <= {1'b1, {RANK_W{1'b0}}};
         else if (i_cell_busy[c]) cell_score_r[c] <= (RANK_W + 1)'(signed'(i_cell_rank[c]));
         else cell_score_r[c] <= {2'b01, {(RANK_W - 1) {1'b0}}};
       end
-      cell_credit_r <= NUM_CELLS'(i_cell_busy & i_cell_credit);
+      cell_credit_r <= NUM_CELLS'(i_cell_busy & i_cell_credit) | ~NUM_CELLS'({CELLS{1'b1}});
     end
   end
 
@@ -288,23 +289,27 @@ module wdw_sched_drr
   end
 
   // pointer and reservation
+  // A spilled job that comes ahead of the head can need another shape, and the reservation is
+  // then dropped so that the next cycle reserves a set of that shape.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pointer_r   <= '0;
       res_valid_r <= 1'b0;
       res_queue_r <= '0;
       res_cells_r <= '0;
+      res_need_r  <= NEED_NONE;
     end else begin
       if (i_admit_valid && i_admit_first) begin
         pointer_r   <= i_admit_queue + QUEUE_BITS'(1);
         res_valid_r <= 1'b0;
         res_cells_r <= '0;
-      end else if (res_valid_r && !elig_r[res_queue_r]) begin
+      end else if (res_valid_r && (!elig_r[res_queue_r] || need_r[res_queue_r] != res_need_r)) begin
         res_valid_r <= 1'b0;
         res_cells_r <= '0;
       end else if (!res_valid_r && elig_r != '0 && !first_fits && !i_admit_valid) begin
         res_valid_r <= 1'b1;
         res_queue_r <= first_queue;
+        res_need_r  <= need_r[first_queue];
         pointer_r   <= first_queue;
         case (need_r[first_queue])
           NEED_ONE:  res_cells_r <= res_one_r;
