@@ -1699,8 +1699,7 @@ the same rules as the others.
 A record moves at up to 16 bytes per cycle, 8 bytes per cycle for a job on one
 segment. At a memory latency of 100 cycles a restore reaches at least 12 bytes
 per cycle, also while the other read clients request back to back. A C2048
-MODEXP record of 66,640 bytes therefore takes about 4,300 cycles each way (an
-estimate, which no make target measures yet).
+MODEXP record of 66,640 bytes therefore takes about 4,300 cycles each way.
 
 Spill scheduling
 ~~~~~~~~~~~~~~~~

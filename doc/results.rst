@@ -968,12 +968,12 @@ PDK and times it at the slow corner before placement, at 320 MHz
      - ``make synth-ring``
      - f3b22d9
    * - wdw_sched
-     - 62,899
+     - 63,377
      - 17
-     - 11,671
-     - +271.3 ps
+     - not recorded
+     - +99.6 ps
      - ``make synth-sched``
-     - 26ae174
+     - 9236319
    * - wdw_dma
      - 27,791
      - 4
@@ -1152,13 +1152,24 @@ first command that needs a ``-scene`` argument once there are two modes.
 
 Of the six units, the lane, the ring segment, the DMA unit and one half of
 the spill AES pipeline have been laid out with these budgets and modes, and
-all four meet every check. The
+all four meet every check. The DMA unit's read arbitration has changed since
+its layout (restore beside job reads) and has not been laid out again. The
 scheduler's layout below was made with an output minimum delay of -20 ps and
 with the slow corner's ``io_clock`` latency in every flow step, so its hold
 figures do not show whether it meets the current budgets. The scheduler with
-context spill (62,899 cells in ``make synth-sched`` on 26ae174) is over the
-60,000 cells that one layout routes on the build machine and has not been
-laid out. The spill GHASH multiplier has not been laid out.
+context spill and the spill GHASH multiplier have no finished layout.
+
+Two runs of ``make pnr-sched`` were made on the scheduler RTL of 833c5ff
+(62,899 cells after synthesis). The first stopped in the power grid step
+(PDN-0179), because the macro placer left a channel of 1.1 um between RAM
+macros with a 2 um halo that no strap fits. The second, with the 4 um halo
+that ``syn/config.mk`` now sets for the scheduler, placed the 17 macros and
+the cells, built the clock tree and routed globally, and the repair after
+global routing found no setup or hold violation. Detailed routing left
+22,803 violations after its first pass, which took 34 minutes on four threads
+and peaked at 20.7 GB, and the run was then stopped for time. The scheduler
+RTL has changed since (63,377 cells and +99.6 ps in ``make synth-sched`` on
+9236319).
 
 The lane of this tree (its RTL is unchanged since 1e90c11) was laid out with
 the current budgets by ``make pnr-lane`` on the tree of d48768e. The flow

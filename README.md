@@ -75,17 +75,18 @@ reason each. The main ones are:
   other bank of its segments runs on overdrawn for about three slices, which
   is about the margin of a weight-1 queue (`doc/architecture.rst`, section
   Fair-share bound).
-- Context spill: the load of `top_spill_records` no longer spills a C256
-  MODEXP job, so that record kind is not shown. The scheduler synthesizes to
-  more cells than one layout routes (see Results), and three scheduler
-  proofs are undecided (UNKNOWN) with spill.
+- Context spill: the scheduler synthesizes to more cells than one layout
+  routes (see Results), and three scheduler proofs are undecided (UNKNOWN)
+  with spill. With spilling enabled and the spill lemmas, `banks_spill` and
+  `segments_spill` pass their base case and had no verdict on the induction
+  step in 30 minutes, and `admit_spill` has not been run to a verdict.
 - Layout: the lane, the ring segment, the DMA unit and one half of the spill
   AES pipeline are laid out with the current port budgets and meet every
-  check. The scheduler was laid out with the former output minimum delay and
-  before context spill, and the scheduler with context spill and the spill
-  GHASH multiplier have not been laid out.
-- `make coverage` last ran whole on 1e90c11, before context spill, whose
-  RTL has not been run under coverage.
+  check, and the DMA unit's read arbitration has changed since. The scheduler
+  with context spill and the spill GHASH multiplier have no finished layout.
+- `make coverage` has not run whole since context spill. A partial run
+  (`doc/verification.rst`) met 90 % of lines and branches in every unit it
+  reached, wdw_spill included.
 - While a restore is busy, the job read clients hold one read in flight
   between them and get about 2 bytes per cycle together (`dv/unit/dma`),
   also during a one-segment restore that takes only 8 bytes per cycle.
@@ -166,13 +167,13 @@ that no target states are in `doc/results.rst`.
 | wait of a preempted job | worst 2,371 cycles against 2,394, 0 of 182 returns over the bound, met (26ae174) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3), not run on this RTL | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f, before context spill), not run with wdw_spill | 0 or more | `make synth` |
-| scheduler synthesis | 62,899 cells, 17 RAM macros and +271.3 ps setup slack with context spill (26ae174), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
-| layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e) | no negative slack | `make pnr-dma` |
+| scheduler synthesis | 63,377 cells, 17 RAM macros and +99.6 ps setup slack with context spill (9236319), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
+| layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e), not laid out since the change of its read arbitration | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
 | layout of the lane | all nets routed, 0 DRC, setup +254.3 and +1,088.6 ps, hold +73.8 and +19.3 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (lane RTL of 1e90c11, d48768e) | no negative slack | `make pnr-lane` |
 | layout of one half of the spill AES pipeline | all nets routed, 0 DRC, setup +1,200.7 and +1,809.7 ps, hold +100.2 and +47.8 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed on the routed netlist (RTL of 223c60e, d48768e) | no negative slack | `make pnr-spill_aes_rounds` |
-| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps; not laid out with context spill | no negative slack | `make pnr-sched` |
-| line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill) | 90 % | `make coverage` |
+| layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps. With context spill (833c5ff) a run stopped in the power grid step and a second had 22,803 violations after the first pass of detailed routing when it was stopped for time | no negative slack | `make pnr-sched` |
+| line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill). A partial run with context spill (77fb74a) met 90 % in every unit it reached, wdw_spill at 100.0 % of lines and 99.2 % of branches, and hit 153 of 233 spill bins | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30) passed; exclusive bank ownership, all-or-none segments and admission progress undecided (UNKNOWN) with the spill module (26ae174) | proved | `make formal`, in `.ci/run` |
 | one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived; all 49 that must be killed were killed in `.ci/run` on 26ae174, where the lines of the 4 equivalent ones were checked and not run | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI time on two cores | 110.5 minutes (6,627 s), passed, missed (26ae174): `make test` 143 passed, 0 failed and 7 known, with lint, elab and the proofs beside it, then `make mutants`, measured while other cores ran layouts | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
