@@ -54,11 +54,11 @@ Targets
      - ``make test-long``, ``top_fairness``
      - ba2a0d3
    * - the same share with context spill (SPILL_HOLD 1, eight records), ``top_fairness_spill`` seeds 1 to 8
-     - met on seeds 4 to 8, missed on seeds 1, 2 and 3 by up to 7.0 % (queue 50 on seed 1), see `Spill tests of make test-long`_
+     - met on seed 1 (1.29 %, .ci/run on 5f1e27b) and seed 2 (4.17 %, 7ed7e92), missed on seed 3 by 6.26 % (7ed7e92). On 26ae174, before the restore priority of the DMA read arbitration, seeds 4 to 8 met it and seeds 1, 2 and 3 missed by up to 7.0 %, see `Spill tests of make test-long`_
      - within 5 % of the weight share
      - missed, a stated limit
      - ``make test`` (seed 1), ``make test-long``, ``top_fairness_spill``
-     - 26ae174
+     - 5f1e27b, 7ed7e92
    * - the same share with context spill in the scheduler testbench, seeds 1 to 8
      - met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (queue 1 on seed 5), see `Fair share`_
      - within 5 % of the weight share

@@ -59,10 +59,10 @@ Release 1.0 is commit 0b9b5ac. Its RTL is that of commit ba2a0d3, on which
 tests (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds 2, 4
 and 7 missed as known.
 
-This tree is not a release. Its RTL is that of commit 223c60e, which adds
+This tree is not a release. Its RTL is that of commit 5f1e27b, which adds
 encrypted context spill, a narrower scheduler boundary and fixes to the RTL
 of release 1.0. `make acceptance` has not been run on this RTL, and of
-`make test-long` only its spill tests have (26ae174, `doc/results.rst`).
+`make test-long` only some spill tests have (`doc/results.rst`).
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
 reason each. The main ones are:
@@ -70,7 +70,7 @@ reason each. The main ones are:
 - The 5 % fair share: without spill it is a stated limit of two resident jobs
   per segment (`top_fairness` and `top_fairness_small` miss on seed 1). With
   spill enabled, `dv/unit/sched_fairness` misses on seeds 5, 6 and 7 and the
-  top-level `top_fairness_spill` on seeds 1, 2 and 3 (seeds 4 to 8 meet it).
+  top-level `top_fairness_spill` on seed 3 of seeds 1 to 3 run on this RTL.
   While a reserved bank set is spilled and restored into, the job in the
   other bank of its segments runs on overdrawn for about three slices, which
   is about the margin of a weight-1 queue (`doc/architecture.rst`, section
@@ -147,24 +147,26 @@ is synthesized and timed by `make synth`.
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
 and test that measured it and the commit. The RTL of this tree is that of
-223c60e, and the rows of 26ae174 were measured on it by `.ci/run`. Rows of
-ba2a0d3 give the RTL of release 1.0. The measurement details and the figures
+5f1e27b, and the rows of 5f1e27b were measured on it by `.ci/run`. Rows of
+26ae174 give the RTL of 223c60e, before the restore priority of the DMA read
+arbitration and the scheduler's reservation fix, and rows of ba2a0d3 the RTL
+of release 1.0. The measurement details and the figures
 that no target states are in `doc/results.rst`.
 
 | quantity | result | target | measured by |
 | --- | --- | --- | --- |
-| RSA-2048 CRT sign, doorbell to completion record | 246,924 cycles, halves concurrent (26ae174) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
-| P-256 ECDSA sign on one segment | 370,540 cycles (26ae174) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
-| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (26ae174) | at most 5 % | `make test`, `top_p256_sign_x4` |
-| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 12.1 % (shares 0.1323, 0.1099, 0.2481 and 0.5097, 26ae174), missed, a stated limit | within 5 % | `make test`, `top_fairness` |
+| RSA-2048 CRT sign, doorbell to completion record | 246,924 cycles, halves concurrent (5f1e27b) | at most 300,000, halves concurrent | `make test`, `top_rsa2048_sign_cycles` |
+| P-256 ECDSA sign on one segment | 370,540 cycles (5f1e27b) | at most 450,000 | `make test`, `top_p256_sign_cycles` |
+| four P-256 ECDSA signs at once, slowdown of the slowest | 0.62 % (5f1e27b) | at most 5 % | `make test`, `top_p256_sign_x4` |
+| fair share of four queues (1:1:2:4) over 2 million cycles, top level, seed 1 | worst error 12.1 % (shares 0.1323, 0.1099, 0.2481 and 0.5097, 5f1e27b), missed, a stated limit | within 5 % | `make test`, `top_fairness` |
 | the same, seeds 2 to 8 | met on seeds 3, 5, 6 and 8, missed on seeds 2, 4 and 7 by up to 15.8 %, a stated limit (ba2a0d3) | within 5 % | `make test-long`, `top_fairness` |
-| the same with one weight-1 queue of C256 jobs only, seed 1 | worst error 5.5 % (shares 0.1263, 0.1221, 0.2363 and 0.5153, 26ae174), missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
-| the same mix with context spill enabled, top level, seed 1 | worst error 7.0 % (shares 0.1337, 0.1199, 0.2512 and 0.4952, 26ae174), missed, a stated limit | within 5 % | `make test`, `top_fairness_spill` |
-| the same, seeds 2 to 8 | met on seeds 4 to 8, missed on seeds 2 and 3 by up to 6.7 % (26ae174) | within 5 % | `make test-long`, `top_fairness_spill` |
-| the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (26ae174) | within 5 % | `make test`, `dv/unit/sched_fairness` |
+| the same with one weight-1 queue of C256 jobs only, seed 1 | worst error 5.5 % (shares 0.1263, 0.1221, 0.2363 and 0.5153, 5f1e27b), missed, a case of the same limit | within 5 % | `make test`, `top_fairness_small` |
+| the same mix with context spill enabled, top level, seed 1 | worst error 1.29 % (shares 0.1246, 0.1241, 0.2532 and 0.4980, 5f1e27b), met | within 5 % | `make test`, `top_fairness_spill` |
+| the same, seeds 2 to 8 | met on seed 2 (4.17 %), missed on seed 3 (6.26 %), a stated limit (7ed7e92, the DMA read arbitration of this RTL). Seeds 4 to 8 met it on 26ae174 and have not been run on this RTL | within 5 % | `make test-long`, `top_fairness_spill` |
+| the same mix with spill in the scheduler testbench, seeds 1 to 8 | met on seeds 1 to 4 and 8, missed on seeds 5, 6 and 7 by up to 7.0 % (5f1e27b) | within 5 % | `make test`, `dv/unit/sched_fairness` |
 | restore at a memory latency of 100 cycles beside four job read clients that read back to back, DMA testbench | 14.10 bytes per cycle, 13.49 when the memory answers job beats first (7ed7e92) | at least 12 bytes per cycle | `make test`, `dv/unit/dma` |
-| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 26ae174, the same on 7ed7e92) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
-| wait of a preempted job | worst 2,371 cycles against 2,394, 0 of 182 returns over the bound, met (26ae174) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
+| restore of a C2048 record at a memory latency of 100 cycles, top level | 15.47 bytes per cycle (66,640 bytes in 4,308 cycles, 5f1e27b) | at least 12 bytes per cycle | `make test`, `top_restore_rate` |
+| wait of a preempted job | worst 2,371 cycles against 2,394, 0 of 182 returns over the bound, met (5f1e27b) | SLICE + L_MM + 40 | `make test`, `top_bounded_wait` |
 | acceptance, 24 keys per signing operation and size | 120 of 120 keys passed, each kind in a fixed number of cycles (ba2a0d3), not run on this RTL | all 120 pass | `make acceptance` |
 | worst setup slack of the full design at 320 MHz, slow corner | +478 ps (bf8f80f, before context spill), not run with wdw_spill | 0 or more | `make synth` |
 | scheduler synthesis | 63,377 cells, 17 RAM macros and +99.6 ps setup slack with context spill (9236319), above the 60,000 cells that one layout routes on the build machine | no target stated | `make synth-sched` |
