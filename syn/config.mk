@@ -74,7 +74,7 @@ endif
 # 140 um of die edge at the default pin pitch. A core of its 55,600 cells and 16 register files at
 # the common utilization has about 750 um, so it is sized for its cells like the other units.
 # With 17 RAM macros and a 2 um halo the macro placer left a 1.1 um channel that the power grid
-# could not strap (PDN-0179), so the scheduler's macros keep 4 um apart from their neighbours.
+# could not strap (PDN-0179), so the scheduler's macros get a 4 um halo.
 ifeq ($(WDW_BLOCK),sched)
   export CORE_UTILIZATION = 40
   export MACRO_PLACE_HALO = 4 4
