@@ -6,6 +6,16 @@ export PLATFORM = asap7
 export DESIGN_NAME = wdw_$(WDW_BLOCK)
 export DESIGN_NICKNAME = $(WDW_BLOCK)
 
+# A unit past the 40,000 cells that one layout takes is laid out at a reduced size or in parts.
+# Such a block names its module and the parameters that set its size.
+WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
+
+WDW_PART := $(WDW_PART_$(WDW_BLOCK))
+ifneq ($(WDW_PART),)
+  export DESIGN_NAME = wdw_$(firstword $(WDW_PART))
+  export VERILOG_TOP_PARAMS = $(subst =, ,$(wordlist 2,$(words $(WDW_PART)),$(WDW_PART)))
+endif
+
 # file lists
 wdw_list = $(abspath $(addprefix $(dir $(1)),$(shell sed -e 's://.*::' $(1))))
 WDW_SHARED := $(filter-out %/wdw_top.sv,$(addprefix $(WDW_ROOT)/,$(shell sed -e 's://.*::' -e '/^ *-/d' $(WDW_ROOT)/rtl/wdw.f)))
