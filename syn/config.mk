@@ -100,6 +100,12 @@ ifeq ($(WDW_BLOCK),dma)
   export CORE_UTILIZATION = 35
 endif
 
+# The GHASH multiplier's clock tree is about 30 ps faster at the fast corner once routed than the
+# estimate that clock tree synthesis repairs hold against, so its hold repair aims 15 ps above zero.
+ifeq ($(WDW_BLOCK),spill_ghash)
+  export HOLD_SLACK_MARGIN = 15
+endif
+
 # The full design is synthesized bottom-up. Every unit is mapped on its own and the top level is
 # read with the units as black boxes, so the 64 lanes share one lane netlist and memory stays
 # bounded.

@@ -20,6 +20,10 @@ switch -- $::env(WDW_BLOCK) {
     dict set io_latency WC 335.9
     dict set io_latency BC 193.1
   }
+  spill_ghash {
+    dict set io_latency WC 160.2
+    dict set io_latency BC 88.7
+  }
   spill_aes_rounds {
     dict set io_latency WC 193.3
     dict set io_latency BC 108.1
