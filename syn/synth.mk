@@ -3,8 +3,9 @@ BUILD ?= build
 SYN_BUILD := $(abspath $(BUILD))/syn
 SYN_CORES ?= 3
 SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr spill
-# the spill cipher and GHASH are synthesized and laid out on their own too
-SPILL_BLOCKS := spill_aes spill_aes_rounds spill_ghash spill_gcm
+# the submodules of the spill unit are synthesized on their own too, and laid out where they fit
+SPILL_BLOCKS := spill_aes spill_aes_rounds spill_ghash spill_gcm spill_key spill_keyexp \
+  spill_table spill_ctrl spill_block
 # blocks that are a unit laid out at a reduced size or one part of a unit (syn/config.mk)
 PNR_PARTS := spill_aes_back
 PNR_UNITS := lane ring_seg sched dma keys rev spill_aes_rounds spill_aes_back spill_ghash
