@@ -193,10 +193,10 @@ module tb_gate;
 
     // first ciphertext beat to the cipher
     i_rd_valid <= 1'b1;
-    i_rd_data <= {CIPHERTEXT, 2'b00};
+    i_rd_data  <= {CIPHERTEXT, 2'b00};
     @(negedge i_clk);
     i_rd_valid <= 1'b0;
-    i_rd_data <= 130'd0;
+    i_rd_data  <= 130'd0;
     if (o_in_valid !== 1'b1 || o_in_data !== CIPHERTEXT || o_read_error !== 1'b0) begin
       fail("ciphertext beat");
     end
@@ -204,10 +204,10 @@ module tb_gate;
     // first plaintext block to the slot's context, with the slot's new generation
     if (o_out_ready !== 1'b1) fail("plaintext not taken");
     i_out_valid <= 1'b1;
-    i_out_data <= PLAINTEXT;
+    i_out_data  <= PLAINTEXT;
     @(negedge i_clk);
     i_out_valid <= 1'b0;
-    i_out_data <= 128'd0;
+    i_out_data  <= 128'd0;
     if (o_load_valid !== 1'b1 || o_load_slot !== SLOT || o_load_gen !== GEN ||
         o_load_word !== PLAINTEXT || o_wr_valid !== 1'b0) begin
       fail("context load");
@@ -217,10 +217,10 @@ module tb_gate;
 
     // a failed beat marks the run
     i_rd_valid <= 1'b1;
-    i_rd_data <= {CIPHERTEXT, 2'b01};
+    i_rd_data  <= {CIPHERTEXT, 2'b01};
     @(negedge i_clk);
     i_rd_valid <= 1'b0;
-    i_rd_data <= 130'd0;
+    i_rd_data  <= 130'd0;
     if (o_read_error !== 1'b1 || o_busy !== 1'b1) fail("read error");
 
     $display("spill_block: restore beats reach the cipher and slot %0d, read error kept", SLOT);

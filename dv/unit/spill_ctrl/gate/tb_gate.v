@@ -82,13 +82,7 @@ module tb_gate;
   };
 
   wire [45:0] control = {
-    quiet,
-    o_free_ok,
-    o_run_restore,
-    o_start_decrypt,
-    o_spill_done,
-    o_restore_done,
-    o_record
+    quiet, o_free_ok, o_run_restore, o_start_decrypt, o_spill_done, o_restore_done, o_record
   };
 
   // every input idle and known, every flop starting as X

@@ -61,10 +61,10 @@ module tb_gate;
   reg [255:0] expected;
 
   initial begin
-    word[0] = 64'h0001020304050607;
-    word[1] = 64'h08090a0b0c0d0e0f;
-    word[2] = 64'h1011121314151617;
-    word[3] = 64'h18191a1b1c1d1e1f;
+    word[0]  = 64'h0001020304050607;
+    word[1]  = 64'h08090a0b0c0d0e0f;
+    word[2]  = 64'h1011121314151617;
+    word[3]  = 64'h18191a1b1c1d1e1f;
     expected = 256'h1f1e1d1c1b1a191817161514131211100f0e0d0c0b0a09080706050403020100;
   end
 
@@ -94,7 +94,7 @@ module tb_gate;
     i_scrubbing <= 1'b0;
 
     // four words
-    taken = 0;
+    taken  = 0;
     cycles = 0;
     while (taken < 4 && cycles < WAIT_CYCLES) begin
       i_ent_data <= word[taken];

@@ -96,8 +96,10 @@ module tb_gate;
     repeat (4) @(negedge i_clk);
 
     i_key_valid <= 1'b1;
-    i_key <= {block_of(128'h101112131415161718191a1b1c1d1e1f),
-              block_of(128'h000102030405060708090a0b0c0d0e0f)};
+    i_key <= {
+      block_of(128'h101112131415161718191a1b1c1d1e1f),
+      block_of(128'h000102030405060708090a0b0c0d0e0f)
+    };
     @(negedge i_clk);
     i_key_valid <= 1'b0;
     i_key <= 256'd0;
@@ -108,8 +110,8 @@ module tb_gate;
     while (!o_hash_valid && cycles < WAIT_CYCLES) begin
       if (o_round_key_write === 1'b1) begin
         if (o_round_key_index !== written || o_round_key !== round_key[written]) begin
-          $display("round key %0d: %h, expected %0d: %h", o_round_key_index,
-                   block_of(o_round_key), written, block_of(round_key[written]));
+          $display("round key %0d: %h, expected %0d: %h", o_round_key_index, block_of(o_round_key),
+                   written, block_of(round_key[written]));
           fail("round key");
         end
         written = written + 1;
@@ -131,8 +133,7 @@ module tb_gate;
     i_hash_done <= 1'b0;
     if (o_ready !== 1'b1 || o_round_key_write !== 1'b0) fail("ready after the hash key");
 
-    $display("spill_keyexp: FIPS 197 C.3 round keys 0 to 14 match, ready %0d cycles after the key",
-             cycles + 4);
+    $display("spill_keyexp: FIPS 197 C.3 round keys 0 to 14 match, hash key handshake done");
   end
 
 endmodule

@@ -124,17 +124,17 @@ module tb_gate;
 
     // spill written, tag stored and counted
     i_held_valid <= 1'b1;
-    i_held_tag <= TAG;
+    i_held_tag   <= TAG;
     @(negedge i_clk);
     i_held_valid <= 1'b0;
-    i_held_tag <= 128'd0;
+    i_held_tag   <= 128'd0;
     if (o_read_tag !== TAG) fail("stored tag");
     if (o_event_valid !== 1'b1 || o_event !== {SPILL_EVENT, 6'h2a}) fail("spill event");
     @(negedge i_clk);
     if (o_event_valid !== 1'b0 || o_record_free !== 8'h3b) fail("held record");
 
     // released by the scheduler
-    i_release_valid <= 1'b1;
+    i_release_valid  <= 1'b1;
     i_release_record <= RECORD;
     @(negedge i_clk);
     i_release_valid <= 1'b0;
