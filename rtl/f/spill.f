@@ -4,6 +4,7 @@
 ../wdw_spill_aes_rounds.sv
 ../wdw_spill_aes.sv
 ../wdw_spill_ghash.sv
+../wdw_spill_gcm_mode.sv
 ../wdw_spill_gcm.sv
 ../wdw_spill_key.sv
 ../wdw_spill_table.sv

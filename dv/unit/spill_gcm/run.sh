@@ -8,7 +8,7 @@ mkdir -p "$out"
 
 # the engine alone, without the control modules that the unit's list also holds
 engine=""
-for name in pkg keyexp aes_rounds aes ghash gcm; do
+for name in pkg keyexp aes_rounds aes ghash gcm_mode gcm; do
   engine="$engine $rtl/wdw_spill_$name.sv"
 done
 
