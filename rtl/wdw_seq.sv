@@ -2,8 +2,9 @@ module wdw_seq
   import wdw_pkg::*;
   import wdw_dp_pkg::*;
 #(
-    parameter bit WDW_HAS_4096   = 1'b1,
-    parameter bit WDW_HAS_X25519 = 1'b1
+    parameter bit          WDW_HAS_4096   = 1'b1,
+    parameter bit          WDW_HAS_X25519 = 1'b1,
+    parameter int unsigned SEGS           = NUM_SEGS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -100,22 +101,29 @@ module wdw_seq
     input  xfer_req_t [NUM_SEGS-1:0] i_spill
 );
 
+  // A build of fewer segments keeps the ports of all four and ties off those it leaves out.
+  localparam int unsigned SLOTS = SEGS * NUM_BANKS;
+
+  if (SEGS != 1 && SEGS != 2 && SEGS != NUM_SEGS) begin : g_segs_check
+    $error("wdw_seq: SEGS must be 1, 2 or %0d", NUM_SEGS);
+  end
+
   logic                      [                  NUM_SLOTS-1:0]                start;
-  logic                      [                  NUM_SLOTS-1:0]                resident;
-  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
-  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
-  logic                      [                   NUM_SEGS-1:0][NUM_BANKS-1:0] zero_pending;
+  logic                      [                      SLOTS-1:0]                resident;
+  logic                      [                      SLOTS-1:0][ NUM_SEGS-1:0] seg_mask;
+  logic                      [                      SLOTS-1:0][ NUM_SEGS-1:0] zero_mask_r;
+  logic                      [                       SEGS-1:0][NUM_BANKS-1:0] zero_pending;
   logic                                                                       scrubbing;
 
-  logic                      [                  NUM_SLOTS-1:0]                ld_valid;
-  ld_req_t                   [                  NUM_SLOTS-1:0]                ld;
-  logic                      [                  NUM_SLOTS-1:0]                ld_grant;
-  logic                      [                  NUM_SLOTS-1:0]                rev_valid;
-  rev_req_t                  [                  NUM_SLOTS-1:0]                rev;
-  logic                      [                  NUM_SLOTS-1:0]                rev_grant;
-  logic                      [                  NUM_SLOTS-1:0]                key_valid;
-  key_req_t                  [                  NUM_SLOTS-1:0]                key;
-  logic                      [                  NUM_SLOTS-1:0]                key_grant;
+  logic                      [                      SLOTS-1:0]                ld_valid;
+  ld_req_t                   [                      SLOTS-1:0]                ld;
+  logic                      [                      SLOTS-1:0]                ld_grant;
+  logic                      [                      SLOTS-1:0]                rev_valid;
+  rev_req_t                  [                      SLOTS-1:0]                rev;
+  logic                      [                      SLOTS-1:0]                rev_grant;
+  logic                      [                      SLOTS-1:0]                key_valid;
+  key_req_t                  [                      SLOTS-1:0]                key;
+  logic                      [                      SLOTS-1:0]                key_grant;
 
   logic                      [                  NUM_SLOTS-1:0]                ld_done_valid;
   logic                      [                  NUM_SLOTS-1:0]                key_done_valid;
@@ -126,39 +134,39 @@ module wdw_seq
   logic                                                                       key_bits_take;
   logic                                                                       rev_bits_take;
 
-  dp_uop_t                   [                   NUM_SEGS-1:0]                core_uop;
-  dp_ringctl_t               [                   NUM_SEGS-1:0]                core_ring_ctl;
-  logic                      [                   NUM_SEGS-1:0][ NUM_SEGS-1:0] active_mask;
-  logic                      [                   NUM_SEGS-1:0]                active_bank;
-  logic                      [                   NUM_SEGS-1:0]                core_port_free;
-  logic                      [                   NUM_SEGS-1:0]                seg_active;
-  logic                      [                   NUM_SEGS-1:0]                seg_bank;
-  logic                      [                   NUM_SEGS-1:0]                seg_port_free;
-  dp_uop_t                   [                   NUM_SEGS-1:0]                seg_uop_r;
-  dp_ringctl_t               [                   NUM_SEGS-1:0]                ring_ctl_r;
+  dp_uop_t                   [                       SEGS-1:0]                core_uop;
+  dp_ringctl_t               [                       SEGS-1:0]                core_ring_ctl;
+  logic                      [                       SEGS-1:0][ NUM_SEGS-1:0] active_mask;
+  logic                      [                       SEGS-1:0]                active_bank;
+  logic                      [                       SEGS-1:0]                core_port_free;
+  logic                      [                       SEGS-1:0]                seg_active;
+  logic                      [                       SEGS-1:0]                seg_bank;
+  logic                      [                       SEGS-1:0]                seg_port_free;
+  dp_uop_t                   [                       SEGS-1:0]                seg_uop_r;
+  dp_ringctl_t               [                       SEGS-1:0]                ring_ctl_r;
 
-  logic                      [                  NUM_SLOTS-1:0]                hold;
-  logic                      [                  NUM_SLOTS-1:0]                parked;
-  logic                      [                  NUM_SLOTS-1:0]                quiet;
-  logic                      [                  NUM_SLOTS-1:0]                loading;
-  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] restore_mask;
-  logic                      [                  NUM_SLOTS-1:0][ NUM_SEGS-1:0] retire_mask;
-  wdw_prog_pkg::ctx_regs_t   [                  NUM_SLOTS-1:0]                ctx_regs;
-  wdw_prog_pkg::bits_regs_t  [                  NUM_SLOTS-1:0]                buffer_regs;
-  wdw_prog_pkg::ctx_parked_t [                  NUM_SLOTS-1:0]                parked_op;
-  logic                      [                  NUM_SLOTS-1:0]                save_rd_en;
+  logic                      [                      SLOTS-1:0]                hold;
+  logic                      [                      SLOTS-1:0]                parked;
+  logic                      [                      SLOTS-1:0]                quiet;
+  logic                      [                      SLOTS-1:0]                loading;
+  logic                      [                      SLOTS-1:0][ NUM_SEGS-1:0] restore_mask;
+  logic                      [                      SLOTS-1:0][ NUM_SEGS-1:0] retire_mask;
+  wdw_prog_pkg::ctx_regs_t   [                      SLOTS-1:0]                ctx_regs;
+  wdw_prog_pkg::bits_regs_t  [                      SLOTS-1:0]                buffer_regs;
+  wdw_prog_pkg::ctx_parked_t [                      SLOTS-1:0]                parked_op;
+  logic                      [                      SLOTS-1:0]                save_rd_en;
   logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                save_rd_addr;
-  logic                      [                  NUM_SLOTS-1:0][         63:0] save_rd_data;
-  logic                      [                  NUM_SLOTS-1:0]                load;
+  logic                      [                      SLOTS-1:0][         63:0] save_rd_data;
+  logic                      [                      SLOTS-1:0]                load;
   wdw_prog_pkg::ctx_regs_t                                                    load_regs;
   wdw_prog_pkg::bits_regs_t                                                   load_buffer_regs;
   wdw_prog_pkg::ctx_parked_t                                                  load_parked_op;
-  logic                      [                  NUM_SLOTS-1:0]                load_wr_en;
+  logic                      [                      SLOTS-1:0]                load_wr_en;
   logic                      [wdw_prog_pkg::BUFFER_ADDR_W-1:0]                load_wr_addr;
   logic                      [                           63:0]                load_wr_data;
 
   // a context being loaded is held until its bit buffer is written
-  assign hold = i_ctx_hold | loading;
+  assign hold = i_ctx_hold[SLOTS-1:0] | loading;
 
   // job start and completions by slot
   always_comb begin
@@ -201,15 +209,15 @@ module wdw_seq
   // never counts as done for the other, which the scheduler then stops.
   localparam int unsigned PEER_SLOTS = 2 * NUM_BANKS;
 
-  logic [NUM_SLOTS-1:0] peer_done;
+  logic [SLOTS-1:0] peer_done;
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       peer_done[slot] = o_ctx_done[slot^PEER_SLOTS] && o_ctx_status[slot^PEER_SLOTS] == ST_OK;
     end
   end
 
-  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_core
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_core
     localparam int unsigned BASE = seg * NUM_BANKS;
 
     wdw_seq_core #(
@@ -277,7 +285,9 @@ module wdw_seq
   end
 
   // context save and load
-  wdw_seq_save u_save (
+  wdw_seq_save #(
+      .SLOTS(SLOTS)
+  ) u_save (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_save_valid        (i_save_valid),
@@ -299,9 +309,9 @@ module wdw_seq
       .i_restore_done_valid(i_restore_done_valid),
       .i_restore_done_ok   (i_restore_done_ok),
       .i_restore_job       (i_restore_job),
-      .i_retire            (i_ctx_retire),
-      .i_parked            (o_ctx_parked),
-      .i_free              (o_ctx_free),
+      .i_retire            (i_ctx_retire[SLOTS-1:0]),
+      .i_parked            (o_ctx_parked[SLOTS-1:0]),
+      .i_free              (o_ctx_free[SLOTS-1:0]),
       .i_regs              (ctx_regs),
       .i_buffer_regs       (buffer_regs),
       .i_parked_op         (parked_op),
@@ -319,13 +329,13 @@ module wdw_seq
       .o_restore_mask      (restore_mask)
   );
 
-  assign o_ctx_parked = parked & ~loading;
-  assign o_ctx_quiet  = quiet & ~loading;
+  assign o_ctx_parked[SLOTS-1:0] = parked & ~loading;
+  assign o_ctx_quiet[SLOTS-1:0]  = quiet & ~loading;
 
   // request ports
   wdw_seq_arb #(
       .PAYLOAD_T (ld_req_t),
-      .REQUESTERS(NUM_SLOTS)
+      .REQUESTERS(SLOTS)
   ) u_ld_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -339,7 +349,7 @@ module wdw_seq
 
   wdw_seq_arb #(
       .PAYLOAD_T (rev_req_t),
-      .REQUESTERS(NUM_SLOTS)
+      .REQUESTERS(SLOTS)
   ) u_rev_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -353,7 +363,7 @@ module wdw_seq
 
   wdw_seq_arb #(
       .PAYLOAD_T (key_req_t),
-      .REQUESTERS(NUM_SLOTS)
+      .REQUESTERS(SLOTS)
   ) u_key_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -370,8 +380,8 @@ module wdw_seq
     seg_active    = '0;
     seg_bank      = '0;
     seg_port_free = '1;
-    for (int seg = 0; seg < NUM_SEGS; seg++) begin
-      for (int core = 0; core < NUM_SEGS; core++) begin
+    for (int seg = 0; seg < SEGS; seg++) begin
+      for (int core = 0; core < SEGS; core++) begin
         if (active_mask[core][seg]) begin
           seg_active[seg]    = 1'b1;
           seg_bank[seg]      = active_bank[core];
@@ -386,10 +396,10 @@ module wdw_seq
       seg_uop_r  <= '0;
       ring_ctl_r <= '0;
     end else begin
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         seg_uop_r[seg]  <= '0;
         ring_ctl_r[seg] <= '0;
-        for (int core = 0; core < NUM_SEGS; core++) begin
+        for (int core = 0; core < SEGS; core++) begin
           if (active_mask[core][seg]) begin
             seg_uop_r[seg]  <= core_uop[core];
             ring_ctl_r[seg] <= core_ring_ctl[core];
@@ -399,18 +409,20 @@ module wdw_seq
     end
   end
 
-  assign o_seg_uop  = seg_uop_r;
-  assign o_ring_ctl = ring_ctl_r;
+  assign o_seg_uop[SEGS-1:0]  = seg_uop_r;
+  assign o_ring_ctl[SEGS-1:0] = ring_ctl_r;
 
   // a slot still waiting for its restore has no context and is cleared by the restore's bank set
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       retire_mask[slot] = loading[slot] ? restore_mask[slot] : seg_mask[slot];
     end
   end
 
   // bank zeroize at retirement and after reset
-  wdw_seq_xfer u_xfer (
+  wdw_seq_xfer #(
+      .SEGS(SEGS)
+  ) u_xfer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_fwd_valid     (i_fwd_xfer_valid),
@@ -422,16 +434,16 @@ module wdw_seq
       .i_rev_valid     (i_rev_xfer_valid),
       .o_rev_ready     (o_rev_xfer_ready),
       .i_rev           (i_rev_xfer),
-      .i_spill_valid   (i_spill_valid),
-      .o_spill_ready   (o_spill_ready),
-      .i_spill         (i_spill),
-      .i_zero_start    (i_ctx_retire),
+      .i_spill_valid   (i_spill_valid[SEGS-1:0]),
+      .o_spill_ready   (o_spill_ready[SEGS-1:0]),
+      .i_spill         (i_spill[SEGS-1:0]),
+      .i_zero_start    (i_ctx_retire[SLOTS-1:0]),
       .i_zero_mask     (retire_mask),
       .i_active        (seg_active),
       .i_active_bank   (seg_bank),
       .i_port_free     (seg_port_free),
-      .o_seg_xfer_valid(o_seg_xfer_valid),
-      .o_seg_xfer      (o_seg_xfer),
+      .o_seg_xfer_valid(o_seg_xfer_valid[SEGS-1:0]),
+      .o_seg_xfer      (o_seg_xfer[SEGS-1:0]),
       .o_zero_pending  (zero_pending),
       .o_scrubbing     (scrubbing)
   );
@@ -441,16 +453,17 @@ module wdw_seq
     if (!i_rst_n) begin
       zero_mask_r <= '0;
     end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_ctx_retire[slot]) zero_mask_r[slot] <= retire_mask[slot];
       end
     end
   end
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    o_ctx_free = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
       o_ctx_free[slot] = !resident[slot] && !scrubbing && !loading[slot];
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         if ((zero_mask_r[slot][seg] || seg == slot / NUM_BANKS)
             && zero_pending[seg][slot%NUM_BANKS])
           o_ctx_free[slot] = 1'b0;
@@ -459,6 +472,23 @@ module wdw_seq
   end
 
   assign o_scrubbing = scrubbing;
+
+  // slots and segments left out
+  if (SEGS < NUM_SEGS) begin : g_unbuilt
+    assign o_ctx_done[NUM_SLOTS-1:SLOTS]       = '0;
+    assign o_ctx_status[NUM_SLOTS-1:SLOTS]     = {(NUM_SLOTS - SLOTS) {ST_OK}};
+    assign o_ctx_drained[NUM_SLOTS-1:SLOTS]    = '0;
+    assign o_ctx_ready[NUM_SLOTS-1:SLOTS]      = '0;
+    assign o_ctx_last[NUM_SLOTS-1:SLOTS]       = '0;
+    assign o_ctx_last_taken[NUM_SLOTS-1:SLOTS] = '0;
+    assign o_ctx_parked[NUM_SLOTS-1:SLOTS]     = '0;
+    assign o_ctx_quiet[NUM_SLOTS-1:SLOTS]      = '0;
+    assign o_seg_xfer_valid[NUM_SEGS-1:SEGS]   = '0;
+    assign o_seg_xfer[NUM_SEGS-1:SEGS]         = '0;
+    assign o_seg_uop[NUM_SEGS-1:SEGS]          = '0;
+    assign o_ring_ctl[NUM_SEGS-1:SEGS]         = '0;
+    assign o_spill_ready[NUM_SEGS-1:SEGS]      = '0;
+  end
 
 `ifndef SYNTHESIS
   a_start_into_free_slot :
@@ -471,17 +501,17 @@ module wdw_seq
       i_job_start_valid |-> i_job_start.seg_mask[i_job_start.slot[SLOT_W-1:1]])
   else $error("wdw_seq: job does not hold its lead segment");
 
-  a_one_engine_per_segment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {active_mask[3][0], active_mask[2][0], active_mask[1][0], active_mask[0][0]}
-  ) && $onehot0(
-      {active_mask[3][1], active_mask[2][1], active_mask[1][1], active_mask[0][1]}
-  ) && $onehot0(
-      {active_mask[3][2], active_mask[2][2], active_mask[1][2], active_mask[0][2]}
-  ) && $onehot0(
-      {active_mask[3][3], active_mask[2][3], active_mask[1][3], active_mask[0][3]}
-  ))
-  else $error("wdw_seq: two engines drive one segment");
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_engine_checks
+    logic [SEGS-1:0] engines;
+
+    for (genvar core = 0; core < SEGS; core++) begin : g_engine
+      assign engines[core] = active_mask[core][seg];
+    end
+
+    a_one_engine_per_segment :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(engines))
+    else $error("wdw_seq: two engines drive segment %0d", seg);
+  end
 
   a_class_built :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -495,14 +525,14 @@ module wdw_seq
   else $error("wdw_seq: job started into a slot whose context is being loaded");
 
   // a spill moves the bank of a held slot, or of a free slot whose zeroize has ended
-  logic        [NUM_SEGS-1:0] spill_bank_owned;
-  int unsigned                spill_limit      [NUM_SEGS];
+  logic        [SEGS-1:0] spill_bank_owned;
+  int unsigned            spill_limit      [SEGS];
 
   always_comb begin
-    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+    for (int seg = 0; seg < SEGS; seg++) begin
       spill_bank_owned[seg] = zero_pending[seg][i_spill[seg].bank];
       spill_limit[seg]      = BANK_WORDS;
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         if (resident[slot] && seg_mask[slot][seg] && slot % NUM_BANKS == int'(i_spill[seg].bank))
         begin
           if (!hold[slot]) spill_bank_owned[seg] = 1'b1;
@@ -519,7 +549,7 @@ module wdw_seq
   end
 
   // a spill of a held slot stays inside the bank words of its job's program and class
-  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_spill_checks
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_spill_checks
     a_spill_within_job :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_spill_valid[seg] |-> int'(i_spill[seg].addr) < spill_limit[seg])
@@ -538,15 +568,15 @@ module wdw_seq
 
   // a slot given to a restore has no job and issues nothing until the matched record loads it,
   // and if it retires first it is cleared by exactly the bank set of the restore
-  logic [NUM_SLOTS-1:0]               given_r;
-  logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
+  logic [SLOTS-1:0]               given_r;
+  logic [SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       given_r      <= '0;
       given_mask_r <= '0;
     end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         if (load[slot] || i_ctx_retire[slot]) given_r[slot] <= 1'b0;
       end
       for (int section = 0; section < 2; section++) begin
@@ -558,7 +588,7 @@ module wdw_seq
     end
   end
 
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_restore_checks
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_restore_checks
     a_restore_slot_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         given_r[slot] |-> !resident[slot] && !ld_valid[slot] && !rev_valid[slot]

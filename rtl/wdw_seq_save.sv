@@ -1,7 +1,9 @@
 module wdw_seq_save
   import wdw_pkg::*;
   import wdw_prog_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,37 +18,37 @@ module wdw_seq_save
     output logic [DATA_W-1:0] o_save_word,
 
     // load of a saved context into the slots of a restore
-    input  logic                                  i_load_valid,
-    output logic                                  o_load_ready,
-    input  logic       [   SLOT_W-1:0]            i_load_slot,
-    input  logic       [    GEN_W-1:0]            i_load_gen,
-    input  logic       [   DATA_W-1:0]            i_load_word,
-    input  logic                                  i_restore_valid,
-    input  spill_sec_t [          1:0]            i_restore_sec,
-    input  logic       [          1:0][GEN_W-1:0] i_restore_gen,
-    input  logic                                  i_restore_done_valid,
-    input  logic                                  i_restore_done_ok,
-    input  job_t                                  i_restore_job,
-    input  logic       [NUM_SLOTS-1:0]            i_retire,
+    input  logic                               i_load_valid,
+    output logic                               o_load_ready,
+    input  logic       [SLOT_W-1:0]            i_load_slot,
+    input  logic       [ GEN_W-1:0]            i_load_gen,
+    input  logic       [DATA_W-1:0]            i_load_word,
+    input  logic                               i_restore_valid,
+    input  spill_sec_t [       1:0]            i_restore_sec,
+    input  logic       [       1:0][GEN_W-1:0] i_restore_gen,
+    input  logic                               i_restore_done_valid,
+    input  logic                               i_restore_done_ok,
+    input  job_t                               i_restore_job,
+    input  logic       [ SLOTS-1:0]            i_retire,
 
     // contexts
-    input  logic        [    NUM_SLOTS-1:0]               i_parked,
-    input  logic        [    NUM_SLOTS-1:0]               i_free,
-    input  ctx_regs_t   [    NUM_SLOTS-1:0]               i_regs,
-    input  bits_regs_t  [    NUM_SLOTS-1:0]               i_buffer_regs,
-    input  ctx_parked_t [    NUM_SLOTS-1:0]               i_parked_op,
-    output logic        [    NUM_SLOTS-1:0]               o_save_rd_en,
+    input  logic        [        SLOTS-1:0]               i_parked,
+    input  logic        [        SLOTS-1:0]               i_free,
+    input  ctx_regs_t   [        SLOTS-1:0]               i_regs,
+    input  bits_regs_t  [        SLOTS-1:0]               i_buffer_regs,
+    input  ctx_parked_t [        SLOTS-1:0]               i_parked_op,
+    output logic        [        SLOTS-1:0]               o_save_rd_en,
     output logic        [BUFFER_ADDR_W-1:0]               o_save_rd_addr,
-    input  logic        [    NUM_SLOTS-1:0][        63:0] i_save_rd_data,
-    output logic        [    NUM_SLOTS-1:0]               o_load,
+    input  logic        [        SLOTS-1:0][        63:0] i_save_rd_data,
+    output logic        [        SLOTS-1:0]               o_load,
     output ctx_regs_t                                     o_load_regs,
     output bits_regs_t                                    o_load_buffer_regs,
     output ctx_parked_t                                   o_load_parked_op,
-    output logic        [    NUM_SLOTS-1:0]               o_load_wr_en,
+    output logic        [        SLOTS-1:0]               o_load_wr_en,
     output logic        [BUFFER_ADDR_W-1:0]               o_load_wr_addr,
     output logic        [             63:0]               o_load_wr_data,
-    output logic        [    NUM_SLOTS-1:0]               o_loading,
-    output logic        [    NUM_SLOTS-1:0][NUM_SEGS-1:0] o_restore_mask
+    output logic        [        SLOTS-1:0]               o_loading,
+    output logic        [        SLOTS-1:0][NUM_SEGS-1:0] o_restore_mask
 );
 
   localparam logic [CTX_INDEX_W-1:0] LAST_WORD = CTX_INDEX_W'(CTX_WORDS - 1);
@@ -227,9 +229,9 @@ module wdw_seq_save
   logic              [   SECTIONS-1:0]               staged_r;
   logic              [   SECTIONS-1:0]               commit_r;
   logic              [   SECTIONS-1:0][  SLOT_W-1:0] commit_slot_r;
-  logic              [  NUM_SLOTS-1:0]               waiting_r;
-  logic              [  NUM_SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
-  logic              [  NUM_SLOTS-1:0][   GEN_W-1:0] given_gen_r;
+  logic              [      SLOTS-1:0]               waiting_r;
+  logic              [      SLOTS-1:0][NUM_SEGS-1:0] given_mask_r;
+  logic              [      SLOTS-1:0][   GEN_W-1:0] given_gen_r;
   // the saved slot, generation, mask and reserved bits are dropped at the load, and of the
   // record table's job only the identity is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -257,7 +259,7 @@ module wdw_seq_save
   logic                                              unload;
   logic                                              unload_section;
   logic              [     SLOT_W-1:0]               unload_slot;
-  logic              [  NUM_SLOTS-1:0]               section_hit;
+  logic              [      SLOTS-1:0]               section_hit;
 
   assign o_load_ready = i_rst_n && !load_low_r;
   assign load_take = i_load_valid && o_load_ready;
@@ -354,7 +356,7 @@ module wdw_seq_save
       end
 
       // a slot given to a restore waits until its context is loaded or it retires
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         if (o_load[slot] || i_retire[slot]) waiting_r[slot] <= 1'b0;
         if (section_hit[slot]) waiting_r[slot] <= 1'b1;
       end
@@ -435,7 +437,7 @@ module wdw_seq_save
   assign o_loading = waiting_r;
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       o_restore_mask[slot] = waiting_r[slot] ? given_mask_r[slot] : '0;
     end
   end
@@ -497,8 +499,8 @@ module wdw_seq_save
 
   a_retire_after_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_retire & ((section_r[0] ? (NUM_SLOTS'(1) << section_slot_r[0]) : '0)
-                   | (section_r[1] ? (NUM_SLOTS'(1) << section_slot_r[1]) : '0))) == '0)
+      (i_retire & ((section_r[0] ? (SLOTS'(1) << section_slot_r[0]) : '0)
+                   | (section_r[1] ? (SLOTS'(1) << section_slot_r[1]) : '0))) == '0)
   else $error("wdw_seq_save: slot retired during its restore");
 
   // A record that matched was saved by this job, so its own words agree with the record table

@@ -1,36 +1,39 @@
 module wdw_seq_xfer
   import wdw_pkg::*;
-(
+#(
+    parameter  int unsigned SEGS  = NUM_SEGS,
+    localparam int unsigned SLOTS = SEGS * NUM_BANKS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // sources
-    input  logic                     i_fwd_valid,
-    output logic                     o_fwd_ready,
-    input  xfer_req_t                i_fwd,
-    input  logic                     i_keys_valid,
-    output logic                     o_keys_ready,
-    input  xfer_req_t                i_keys,
-    input  logic                     i_rev_valid,
-    output logic                     o_rev_ready,
-    input  xfer_req_t                i_rev,
-    input  logic      [NUM_SEGS-1:0] i_spill_valid,
-    output logic      [NUM_SEGS-1:0] o_spill_ready,
-    input  xfer_req_t [NUM_SEGS-1:0] i_spill,
+    input  logic                 i_fwd_valid,
+    output logic                 o_fwd_ready,
+    input  xfer_req_t            i_fwd,
+    input  logic                 i_keys_valid,
+    output logic                 o_keys_ready,
+    input  xfer_req_t            i_keys,
+    input  logic                 i_rev_valid,
+    output logic                 o_rev_ready,
+    input  xfer_req_t            i_rev,
+    input  logic      [SEGS-1:0] i_spill_valid,
+    output logic      [SEGS-1:0] o_spill_ready,
+    input  xfer_req_t [SEGS-1:0] i_spill,
 
     // bank zeroize after retirement
-    input logic [NUM_SLOTS-1:0]               i_zero_start,
-    input logic [NUM_SLOTS-1:0][NUM_SEGS-1:0] i_zero_mask,
+    input logic [SLOTS-1:0]               i_zero_start,
+    input logic [SLOTS-1:0][NUM_SEGS-1:0] i_zero_mask,
 
     // running bank of each segment
-    input logic [NUM_SEGS-1:0] i_active,
-    input logic [NUM_SEGS-1:0] i_active_bank,
-    input logic [NUM_SEGS-1:0] i_port_free,
+    input logic [SEGS-1:0] i_active,
+    input logic [SEGS-1:0] i_active_bank,
+    input logic [SEGS-1:0] i_port_free,
 
-    output logic      [NUM_SEGS-1:0]                o_seg_xfer_valid,
-    output xfer_req_t [NUM_SEGS-1:0]                o_seg_xfer,
-    output logic      [NUM_SEGS-1:0][NUM_BANKS-1:0] o_zero_pending,
-    output logic                                    o_scrubbing
+    output logic      [SEGS-1:0]                o_seg_xfer_valid,
+    output xfer_req_t [SEGS-1:0]                o_seg_xfer,
+    output logic      [SEGS-1:0][NUM_BANKS-1:0] o_zero_pending,
+    output logic                                o_scrubbing
 );
 
   localparam int unsigned SOURCES = 4;
@@ -39,32 +42,32 @@ module wdw_seq_xfer
   localparam int unsigned SRC_REV = 2;
   localparam int unsigned SRC_SEQ = 3;
 
-  logic      [NUM_SEGS-1:0][NUM_BANKS-1:0]                  pending_r;
-  logic      [NUM_SEGS-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] zero_addr_r;
+  logic      [    SEGS-1:0][NUM_BANKS-1:0]                  pending_r;
+  logic      [    SEGS-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] zero_addr_r;
   logic                                                     scrubbing_r;
-  logic      [NUM_SEGS-1:0][          1:0]                  pointer_r;
-  logic      [NUM_SEGS-1:0]                                 out_valid_r;
-  xfer_req_t [NUM_SEGS-1:0]                                 out_r;
+  logic      [    SEGS-1:0][          1:0]                  pointer_r;
+  logic      [    SEGS-1:0]                                 out_valid_r;
+  xfer_req_t [    SEGS-1:0]                                 out_r;
 
   logic      [ SOURCES-1:0]                                 src_valid;
   xfer_req_t [ SOURCES-1:0]                                 src_req;
-  logic      [NUM_SEGS-1:0][  SOURCES-1:0]                  wants;
+  logic      [    SEGS-1:0][  SOURCES-1:0]                  wants;
   logic      [NUM_SEGS-1:0]                                 seg_ok;
-  logic      [NUM_SEGS-1:0][  SOURCES-1:0]                  seg_grant;
+  logic      [    SEGS-1:0][  SOURCES-1:0]                  seg_grant;
   logic      [NUM_SEGS-1:0]                                 cwrite_owned;
   logic      [ SOURCES-1:0]                                 cwrite_grant;
   logic      [ SOURCES-1:0]                                 granted;
-  logic      [NUM_SEGS-1:0]                                 zero_bank;
-  xfer_req_t [NUM_SEGS-1:0]                                 zero_req;
-  logic      [NUM_SEGS-1:0]                                 zero_take;
-  logic      [NUM_SEGS-1:0]                                 zero_wants;
-  logic      [NUM_SEGS-1:0]                                 spill_wants;
-  logic      [NUM_SEGS-1:0]                                 spill_pick;
-  logic      [NUM_SEGS-1:0]                                 spill_turn_r;
-  xfer_req_t [NUM_SEGS-1:0]                                 spill_req;
+  logic      [    SEGS-1:0]                                 zero_bank;
+  xfer_req_t [    SEGS-1:0]                                 zero_req;
+  logic      [    SEGS-1:0]                                 zero_take;
+  logic      [    SEGS-1:0]                                 zero_wants;
+  logic      [    SEGS-1:0]                                 spill_wants;
+  logic      [    SEGS-1:0]                                 spill_pick;
+  logic      [    SEGS-1:0]                                 spill_turn_r;
+  xfer_req_t [    SEGS-1:0]                                 spill_req;
 
   // own zeroize request of each segment, bank 0 first
-  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_zero
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_zero
     assign zero_bank[seg] = !pending_r[seg][0];
 
     always_comb begin
@@ -89,7 +92,8 @@ module wdw_seq_xfer
 
   // a transfer to the running bank waits for a free bank port
   always_comb begin
-    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+    seg_ok = '1;
+    for (int seg = 0; seg < SEGS; seg++) begin
       seg_ok[seg] = !i_active[seg] || i_port_free[seg];
       zero_wants[seg] = (pending_r[seg] != '0)
           && (!i_active[seg] || i_active_bank[seg] != zero_bank[seg] || i_port_free[seg]);
@@ -122,7 +126,7 @@ module wdw_seq_xfer
   end
 
   always_comb begin
-    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+    for (int seg = 0; seg < SEGS; seg++) begin
       seg_grant[seg] = '0;
       if (!cwrite_owned[seg]) begin
         for (int offset = SOURCES - 1; offset >= 0; offset--) begin
@@ -137,7 +141,7 @@ module wdw_seq_xfer
 
   always_comb begin
     granted = cwrite_grant;
-    for (int seg = 0; seg < NUM_SEGS; seg++) granted |= seg_grant[seg];
+    for (int seg = 0; seg < SEGS; seg++) granted |= seg_grant[seg];
   end
 
   assign o_fwd_ready  = granted[SRC_FWD];
@@ -147,7 +151,7 @@ module wdw_seq_xfer
   // Each segment has its own spill port, which shares the sequencer's turn of that bus with the
   // zeroize, and the two alternate when both wait. Spill reads answer with src XS_SEQ, which no
   // zeroize uses.
-  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_take
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_take
     always_comb begin
       spill_req[seg]     = i_spill[seg];
       spill_req[seg].src = XS_SEQ;
@@ -162,7 +166,7 @@ module wdw_seq_xfer
     if (!i_rst_n) begin
       spill_turn_r <= '0;
     end else begin
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         if (seg_grant[seg][SRC_SEQ]) spill_turn_r[seg] <= !spill_pick[seg];
       end
     end
@@ -175,7 +179,7 @@ module wdw_seq_xfer
       out_r       <= '0;
       pointer_r   <= '0;
     end else begin
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         out_valid_r[seg] <= 1'b0;
         if (cwrite_owned[seg]) begin
           out_valid_r[seg] <= 1'b1;
@@ -204,12 +208,12 @@ module wdw_seq_xfer
       zero_addr_r <= '0;
       scrubbing_r <= 1'b1;
     end else begin
-      for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int seg = 0; seg < SEGS; seg++) begin
         if (zero_take[seg]) begin
           zero_addr_r[seg][zero_bank[seg]] <= zero_addr_r[seg][zero_bank[seg]] + 1'b1;
           if (zero_addr_r[seg][zero_bank[seg]] == '1) pending_r[seg][zero_bank[seg]] <= 1'b0;
         end
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
           if (i_zero_start[slot] && i_zero_mask[slot][seg]) pending_r[seg][slot%NUM_BANKS] <= 1'b1;
         end
       end
@@ -248,7 +252,7 @@ module wdw_seq_xfer
   ))
   else $error("wdw_seq_xfer: rev request changed before it was taken");
 
-  for (genvar seg = 0; seg < NUM_SEGS; seg++) begin : g_spill_checks
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_spill_checks
     a_spill_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_spill_valid[seg] && !o_spill_ready[seg] |=> i_spill_valid[seg] && $stable(
