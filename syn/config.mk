@@ -9,6 +9,7 @@ export DESIGN_NICKNAME = $(WDW_BLOCK)
 # A unit past the 40,000 cells that one layout takes is laid out at a reduced size or in parts.
 # Such a block names its module and the parameters that set its size.
 WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
+WDW_PART_seq_reduced = seq SEGS=1
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)
@@ -78,6 +79,17 @@ endif
 # fewer than 1,800 pin positions, so its core is sized for the pins.
 ifeq ($(WDW_BLOCK),ring_seg)
   export CORE_UTILIZATION = 12
+endif
+
+# The whole ring has 10,605 ports, 3.9 times those of a segment for 4 times its cells, so its
+# die edge must be 3.9 times as long and its core is sized at 3 %.
+ifeq ($(WDW_BLOCK),ring)
+  export CORE_UTILIZATION = 3
+endif
+
+# The spill controller has 1,494 ports for 3,555 cells, so its core is sized for the pins too.
+ifeq ($(WDW_BLOCK),spill_ctrl)
+  export CORE_UTILIZATION = 20
 endif
 
 # The scheduler reads head summaries and queue registers by queue, so its 1,404 ports need about

@@ -5,10 +5,11 @@ SYN_CORES ?= 3
 SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr spill
 # the submodules of the spill unit are synthesized on their own too, and laid out where they fit
 SPILL_BLOCKS := spill_aes spill_aes_rounds spill_ghash spill_gcm spill_key spill_keyexp \
-  spill_table spill_ctrl spill_block
+  spill_table spill_ctrl spill_block spill_gcm_mode
 # blocks that are a unit laid out at a reduced size or one part of a unit (syn/config.mk)
-PNR_PARTS := spill_aes_back
-PNR_UNITS := lane ring_seg sched dma keys rev spill_aes_rounds spill_aes_back spill_ghash
+PNR_PARTS := spill_aes_back seq_reduced
+PNR_UNITS := lane ring ring_seg sched dma keys rev seq_reduced spill_aes_rounds spill_aes_back spill_ghash \
+  spill_key spill_keyexp spill_table spill_ctrl spill_block spill_gcm_mode
 SYN_BLOCKS := $(SYN_UNITS) ring_seg ram_sp ram_1r1w $(SPILL_BLOCKS) $(PNR_PARTS)
 GATE_UNITS := $(patsubst dv/unit/%/gate/tb_gate.v,%,$(wildcard dv/unit/*/gate/tb_gate.v))
 
