@@ -2,8 +2,11 @@ module wdw_fetch
   import wdw_pkg::*;
   import wdw_fetch_pkg::*;
 #(
-    parameter bit WDW_HAS_4096   = 1'b1,
-    parameter bit WDW_HAS_X25519 = 1'b1
+    parameter bit WDW_HAS_4096 = 1'b1,
+    parameter bit WDW_HAS_X25519 = 1'b1,
+    // queues built, fewer only for a layout at reduced size
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned BUILT_QUEUE_W = $clog2(QUEUES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,88 +66,92 @@ module wdw_fetch
 );
 
   // per-queue state
-  slot_e      [NUM_QUEUES-1:0]                 slot_r;
-  status_e    [NUM_QUEUES-1:0]                 status_r;
-  head_info_t [NUM_QUEUES-1:0]                 info_r;
-  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] head_r;
-  logic       [NUM_QUEUES-1:0][   COUNT_W-1:0] outstanding_r;
-  logic       [NUM_QUEUES-1:0]                 enable_r;
-  logic       [NUM_QUEUES-1:0]                 fetch_fail_r;
-  logic       [NUM_QUEUES-1:0]                 cpl_fail_r;
-  logic       [NUM_QUEUES-1:0]                 in_range_r;
-  logic       [NUM_QUEUES-1:0]                 enable_rise;
-  logic       [NUM_QUEUES-1:0]                 eligible;
-  logic       [NUM_QUEUES-1:0]                 local_taken;
-  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] local_count;
-  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] stored_count;
-  logic       [NUM_QUEUES-1:0]                 fetch_error;
+  slot_e      [       QUEUES-1:0]                 slot_r;
+  status_e    [       QUEUES-1:0]                 status_r;
+  head_info_t [       QUEUES-1:0]                 info_r;
+  logic       [       QUEUES-1:0][   INDEX_W-1:0] head_r;
+  logic       [       QUEUES-1:0][   COUNT_W-1:0] outstanding_r;
+  logic       [       QUEUES-1:0]                 enable_r;
+  logic       [       QUEUES-1:0]                 fetch_fail_r;
+  logic       [       QUEUES-1:0]                 cpl_fail_r;
+  logic       [       QUEUES-1:0]                 in_range_r;
+  logic       [       QUEUES-1:0]                 enable_rise;
+  logic       [       QUEUES-1:0]                 eligible;
+  logic       [       QUEUES-1:0]                 local_taken;
+  logic       [       QUEUES-1:0][LOCAL_SLOT_W:0] local_count;
+  logic       [       QUEUES-1:0][LOCAL_SLOT_W:0] stored_count;
+  logic       [       QUEUES-1:0]                 fetch_error;
 
   // issue
-  logic                                        pick_valid;
-  logic       [   QUEUE_W-1:0]                 pick_queue;
-  logic                                        pick_fire;
-  logic                                        issue_r;
-  logic                                        issue_cancel;
-  logic       [NUM_QUEUES-1:0]                 issue_stop;
-  logic       [   QUEUE_W-1:0]                 issue_queue_r;
-  logic                                        req_valid_r;
-  dma_req_t                                    req_r;
+  logic                                           pick_valid;
+  logic       [BUILT_QUEUE_W-1:0]                 pick_index;
+  logic       [      QUEUE_W-1:0]                 pick_queue;
+  logic                                           pick_fire;
+  logic                                           issue_r;
+  logic                                           issue_cancel;
+  logic       [       QUEUES-1:0]                 issue_stop;
+  logic       [      QUEUE_W-1:0]                 issue_queue_r;
+  logic       [BUILT_QUEUE_W-1:0]                 issue_index;
+  logic                                           req_valid_r;
+  dma_req_t                                       req_r;
 
   // return and check pipeline
-  logic       [           1:0]                 beat_r;
-  logic       [DESC_BEATS-2:0][    DATA_W-1:0] beats_r;
-  logic                                        beat_err_r;
-  logic                                        rd_fire;
-  logic       [   QUEUE_W-1:0]                 rd_queue;
-  logic                                        check_valid_r;
-  logic       [   QUEUE_W-1:0]                 check_queue_r;
-  logic                                        check_err_r;
-  desc_t                                       check_desc_r;
-  status_e                                     check_status;
-  head_info_t                                  check_info;
-  logic                                        write_valid_r;
-  logic       [   QUEUE_W-1:0]                 write_queue_r;
-  logic                                        write_err_r;
-  status_e                                     write_status_r;
-  head_info_t                                  write_info_r;
-  desc_t                                       write_desc_r;
-  logic                                        write_fire;
-  logic                                        write_free;
-  logic                                        check_free;
+  logic       [              1:0]                 beat_r;
+  logic       [   DESC_BEATS-2:0][    DATA_W-1:0] beats_r;
+  logic                                           beat_err_r;
+  logic                                           rd_fire;
+  logic       [      QUEUE_W-1:0]                 rd_queue;
+  logic                                           check_valid_r;
+  logic       [      QUEUE_W-1:0]                 check_queue_r;
+  logic                                           check_err_r;
+  desc_t                                          check_desc_r;
+  status_e                                        check_status;
+  head_info_t                                     check_info;
+  logic                                           write_valid_r;
+  logic       [      QUEUE_W-1:0]                 write_queue_r;
+  logic                                           write_err_r;
+  status_e                                        write_status_r;
+  head_info_t                                     write_info_r;
+  desc_t                                          write_desc_r;
+  logic                                           write_fire;
+  logic                                           write_free;
+  logic                                           check_free;
 
   // head buffer RAM
-  logic                                        scrub_r;
-  logic       [   QUEUE_W-1:0]                 scrub_row_r;
-  logic                                        ram_en;
-  logic                                        ram_wr_en;
-  logic       [   QUEUE_W-1:0]                 ram_addr;
-  logic       [    DESC_W-1:0]                 ram_rd_data;
-  desc_t                                       ram_desc;
-  logic                                        cpl_ram_req;
-  logic       [   QUEUE_W-1:0]                 cpl_ram_queue;
-  logic                                        cpl_ram_grant;
+  logic                                           scrub_r;
+  logic       [      QUEUE_W-1:0]                 scrub_row_r;
+  logic                                           ram_en;
+  logic                                           ram_wr_en;
+  logic       [      QUEUE_W-1:0]                 ram_addr;
+  logic       [       DESC_W-1:0]                 ram_rd_data;
+  desc_t                                          ram_desc;
+  logic                                           cpl_ram_req;
+  logic       [      QUEUE_W-1:0]                 cpl_ram_queue;
+  logic                                           cpl_ram_grant;
 
   // admission
-  logic                                        admit_r;
-  logic       [   INDEX_W-1:0]                 admit_index_r;
-  logic                                        desc_valid_r;
-  desc_t                                       desc_r;
-  logic       [   INDEX_W-1:0]                 desc_index_r;
+  logic                                           admit_r;
+  logic       [      INDEX_W-1:0]                 admit_index_r;
+  logic                                           desc_valid_r;
+  desc_t                                          desc_r;
+  logic       [      INDEX_W-1:0]                 desc_index_r;
+  logic                                           head_built;
+  logic       [BUILT_QUEUE_W-1:0]                 head_index;
 
   // completion writer
-  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] cpl_tail;
-  logic       [NUM_QUEUES-1:0][   COUNT_W-1:0] ring_free;
-  logic       [NUM_QUEUES-1:0]                 local_moved;
-  logic       [NUM_QUEUES-1:0]                 local_stored;
-  logic                                        pop_valid;
-  logic       [   QUEUE_W-1:0]                 pop_queue;
-  logic                                        pop_grant;
-  local_rec_t                                  pop_record;
-  logic       [NUM_QUEUES-1:0]                 record_done;
-  logic       [NUM_QUEUES-1:0]                 write_fail;
+  logic       [       QUEUES-1:0][   INDEX_W-1:0] cpl_tail;
+  logic       [       QUEUES-1:0][   COUNT_W-1:0] ring_free;
+  logic       [       QUEUES-1:0]                 local_moved;
+  logic       [       QUEUES-1:0]                 local_stored;
+  logic                                           pop_valid;
+  logic       [      QUEUE_W-1:0]                 pop_queue;
+  logic                                           pop_grant;
+  local_rec_t                                     pop_record;
+  logic       [       QUEUES-1:0]                 record_done;
+  logic       [       QUEUES-1:0]                 write_fail;
 
   // per-queue control
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     logic                  halted;
     logic                  stop_fetch;
     logic                  drop_head;
@@ -307,20 +314,22 @@ module wdw_fetch
 
   // descriptor read issue
   wdw_fetch_rr #(
-      .WIDTH(NUM_QUEUES)
+      .WIDTH(QUEUES)
   ) u_fetch_rr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(eligible),
       .i_advance(pick_fire),
       .o_valid  (pick_valid),
-      .o_index  (pick_queue)
+      .o_index  (pick_index)
   );
 
+  assign pick_queue = QUEUE_W'(pick_index);
   assign pick_fire = pick_valid && !issue_r && !req_valid_r;
+  assign issue_index = BUILT_QUEUE_W'(issue_queue_r);
 
   // a queue that stopped since its pick sends no read, and its head buffer is freed again
-  assign issue_cancel = issue_r && issue_stop[issue_queue_r];
+  assign issue_cancel = issue_r && issue_stop[issue_index];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,11 +345,11 @@ module wdw_fetch
   always_ff @(posedge i_clk) begin
     if (pick_fire) issue_queue_r <= pick_queue;
     if (issue_r) begin
-      req_r.addr <= i_queue_cfg[issue_queue_r].ring_base + ADDR_W'(
-          {head_r[issue_queue_r] & ~(INDEX_W'(16'hffff) << i_queue_cfg[issue_queue_r].ring_size),
+      req_r.addr <= i_queue_cfg[issue_index].ring_base + ADDR_W'(
+          {head_r[issue_index] & ~(INDEX_W'(16'hffff) << i_queue_cfg[issue_index].ring_size),
            6'd0});
       req_r.nbytes <= DMA_LEN_W'(DESC_BYTES);
-      req_r.rid <= i_queue_cfg[issue_queue_r].rid;
+      req_r.rid <= i_queue_cfg[issue_index].rid;
       req_r.tag <= '{is_job: 1'b0, slot: {1'b0, issue_queue_r[5:4]}, gen: issue_queue_r[3:0]};
     end
   end
@@ -415,7 +424,7 @@ module wdw_fetch
       scrub_row_r <= '0;
     end else if (scrub_r) begin
       scrub_row_r <= scrub_row_r + QUEUE_W'(1);
-      if (scrub_row_r == QUEUE_W'(NUM_QUEUES - 1)) scrub_r <= 1'b0;
+      if (scrub_row_r == QUEUE_W'(QUEUES - 1)) scrub_r <= 1'b0;
     end
   end
 
@@ -426,6 +435,8 @@ module wdw_fetch
   assign ram_addr      = scrub_r ? scrub_row_r : i_admit_valid ? i_admit_queue :
       write_fire ? write_queue_r : cpl_ram_queue;
 
+  // The buffer keeps the depth of its macro when fewer queues are built. Only the rows of built
+  // queues are addressed, and only those are scrubbed.
   wdw_ram_sp #(
       .DEPTH(NUM_QUEUES),
       .WIDTH(DESC_W)
@@ -452,7 +463,7 @@ module wdw_fetch
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_admit_valid) admit_index_r <= head_r[i_admit_queue];
+    if (i_admit_valid) admit_index_r <= head_r[BUILT_QUEUE_W'(i_admit_queue)];
     if (admit_r) begin
       desc_r       <= ram_desc;
       desc_index_r <= admit_index_r;
@@ -466,16 +477,20 @@ module wdw_fetch
   assign o_head_write_op       = write_info_r.op;
   assign o_head_write_cls      = write_info_r.cls;
   assign o_head_write_key_type = write_info_r.key_type;
-  assign o_head_info           = info_r[i_head_queue];
-  assign o_head_tenant         = i_queue_cfg[i_head_queue].tenant;
-  assign o_head_rid            = i_queue_cfg[i_head_queue].rid;
+  assign head_built            = {1'b0, i_head_queue} < (QUEUE_W + 1)'(QUEUES);
+  assign head_index            = BUILT_QUEUE_W'(i_head_queue);
+  assign o_head_info           = head_built ? info_r[head_index] : '0;
+  assign o_head_tenant         = head_built ? i_queue_cfg[head_index].tenant : '0;
+  assign o_head_rid            = head_built ? i_queue_cfg[head_index].rid : '0;
 
   assign o_desc_valid          = desc_valid_r;
   assign o_desc                = desc_r;
   assign o_desc_index          = desc_index_r;
 
   // records of descriptors that fetch completes itself
-  wdw_fetch_records u_records (
+  wdw_fetch_records #(
+      .QUEUES(QUEUES)
+  ) u_records (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_taken     (local_taken),
@@ -495,10 +510,12 @@ module wdw_fetch
   );
 
   // completion records
-  wdw_fetch_cpl u_cpl (
+  wdw_fetch_cpl #(
+      .QUEUES(QUEUES)
+  ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_queue_cfg   (i_queue_cfg),
+      .i_queue_cfg   (i_queue_cfg[QUEUES-1:0]),
       .i_enable_rise (enable_rise),
       .i_drop        (cpl_fail_r),
       .i_local_count (local_count),
@@ -508,7 +525,7 @@ module wdw_fetch
       .o_pop_queue   (pop_queue),
       .i_pop_grant   (pop_grant),
       .i_pop_record  (pop_record),
-      .o_cpl_space   (o_cpl_space),
+      .o_cpl_space   (o_cpl_space[QUEUES-1:0]),
       .i_cpl_valid   (i_cpl_valid),
       .o_cpl_ready   (o_cpl_ready),
       .i_cpl         (i_cpl),
@@ -524,8 +541,21 @@ module wdw_fetch
       .o_ring_free   (ring_free),
       .o_record_done (record_done),
       .o_write_fail  (write_fail),
-      .o_irq_cpl     (o_irq_cpl)
+      .o_irq_cpl     (o_irq_cpl[QUEUES-1:0])
   );
+
+  // queues that are not built never have a head, a completion or an interrupt
+  for (genvar q = QUEUES; q < NUM_QUEUES; q++) begin : g_absent
+    assign o_queue_state[q] = '0;
+    assign o_head_valid[q]  = 1'b0;
+    assign o_cpl_space[q]   = 1'b0;
+    assign o_irq_cpl[q]     = 1'b0;
+    assign o_irq_err[q]     = 1'b0;
+  end
+
+  if (QUEUES < 2 || QUEUES > NUM_QUEUES || (QUEUES & (QUEUES - 1)) != 0) begin : g_bad_queues
+    $error("wdw_fetch: QUEUES must be a power of two from 2 to %0d", NUM_QUEUES);
+  end
 
 `ifndef SYNTHESIS
   a_scrub_alone :
@@ -549,7 +579,8 @@ module wdw_fetch
 
   a_beat_is_descriptor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_fire |-> !i_rd_data.tag.is_job && slot_r[rd_queue] inside {SLOT_FETCH, SLOT_DISCARD})
+    rd_fire |-> !i_rd_data.tag.is_job && {1'b0, rd_queue} < (QUEUE_W + 1)'(QUEUES) &&
+      slot_r[BUILT_QUEUE_W'(rd_queue)] inside {SLOT_FETCH, SLOT_DISCARD})
   else $error("wdw_fetch: read beat for a queue without a fetch in flight");
 
   a_request_stable :

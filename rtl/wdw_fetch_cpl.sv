@@ -1,28 +1,31 @@
 module wdw_fetch_cpl
   import wdw_pkg::*;
   import wdw_fetch_pkg::*;
-(
+#(
+    parameter  int unsigned QUEUES        = NUM_QUEUES,
+    localparam int unsigned BUILT_QUEUE_W = $clog2(QUEUES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input queue_cfg_t [NUM_QUEUES-1:0] i_queue_cfg,
-    input logic       [NUM_QUEUES-1:0] i_enable_rise,
-    input logic       [NUM_QUEUES-1:0] i_drop,
+    input queue_cfg_t [QUEUES-1:0] i_queue_cfg,
+    input logic       [QUEUES-1:0] i_enable_rise,
+    input logic       [QUEUES-1:0] i_drop,
 
     // records of descriptors that fetch completes itself
-    input  logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] i_local_count,
-    input  logic       [NUM_QUEUES-1:0]                 i_local_stored,
-    input  logic       [NUM_QUEUES-1:0][   INDEX_W-1:0] i_head,
-    output logic                                        o_pop_valid,
-    output logic       [   QUEUE_W-1:0]                 o_pop_queue,
-    input  logic                                        i_pop_grant,
-    input  local_rec_t                                  i_pop_record,
+    input  logic       [ QUEUES-1:0][LOCAL_SLOT_W:0] i_local_count,
+    input  logic       [ QUEUES-1:0]                 i_local_stored,
+    input  logic       [ QUEUES-1:0][   INDEX_W-1:0] i_head,
+    output logic                                     o_pop_valid,
+    output logic       [QUEUE_W-1:0]                 o_pop_queue,
+    input  logic                                     i_pop_grant,
+    input  local_rec_t                               i_pop_record,
 
     // records from the scheduler
-    output logic     [NUM_QUEUES-1:0] o_cpl_space,
-    input  logic                      i_cpl_valid,
-    output logic                      o_cpl_ready,
-    input  cpl_req_t                  i_cpl,
+    output logic     [QUEUES-1:0] o_cpl_space,
+    input  logic                  i_cpl_valid,
+    output logic                  o_cpl_ready,
+    input  cpl_req_t              i_cpl,
 
     // completion writes
     output logic       o_wr_req_valid,
@@ -34,11 +37,11 @@ module wdw_fetch_cpl
     input  logic       i_wr_rsp_valid,
     input  dma_wrsp_t  i_wr_rsp,
 
-    output logic [NUM_QUEUES-1:0][INDEX_W-1:0] o_cpl_tail,
-    output logic [NUM_QUEUES-1:0][COUNT_W-1:0] o_ring_free,
-    output logic [NUM_QUEUES-1:0]              o_record_done,
-    output logic [NUM_QUEUES-1:0]              o_write_fail,
-    output logic [NUM_QUEUES-1:0]              o_irq_cpl
+    output logic [QUEUES-1:0][INDEX_W-1:0] o_cpl_tail,
+    output logic [QUEUES-1:0][COUNT_W-1:0] o_ring_free,
+    output logic [QUEUES-1:0]              o_record_done,
+    output logic [QUEUES-1:0]              o_write_fail,
+    output logic [QUEUES-1:0]              o_irq_cpl
 );
 
   typedef enum logic [2:0] {
@@ -52,14 +55,18 @@ module wdw_fetch_cpl
   } cpl_state_e;
 
   cpl_state_e                                  state_r;
-  logic       [   NUM_QUEUES-1:0]              busy_r;
-  logic       [   NUM_QUEUES-1:0]              full_r;
-  logic       [   NUM_QUEUES-1:0][COUNT_W-1:0] free_r;
-  logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_r;
-  logic       [   NUM_QUEUES-1:0][INDEX_W-1:0] tail_nxt;
-  logic       [   NUM_QUEUES-1:0]              local_go;
+  logic       [       QUEUES-1:0]              busy_r;
+  logic       [       QUEUES-1:0]              full_r;
+  logic       [       QUEUES-1:0][COUNT_W-1:0] free_r;
+  logic       [       QUEUES-1:0][INDEX_W-1:0] tail_r;
+  logic       [       QUEUES-1:0][INDEX_W-1:0] tail_nxt;
+  logic       [       QUEUES-1:0]              local_go;
   logic                                        local_valid;
+  logic       [BUILT_QUEUE_W-1:0]              local_index;
   logic       [      QUEUE_W-1:0]              local_queue;
+  logic                                        cpl_built;
+  logic       [BUILT_QUEUE_W-1:0]              cpl_index;
+  logic                                        cpl_drop;
   logic                                        sched_go;
   logic                                        take_sched;
   logic                                        take_local;
@@ -69,22 +76,23 @@ module wdw_fetch_cpl
 
   // record under way
   logic       [      QUEUE_W-1:0]              queue_r;
+  logic       [BUILT_QUEUE_W-1:0]              queue_index;
   logic       [      INDEX_W-1:0]              index_r;
   logic       [             63:0]              cookie_r;
   logic       [LOCAL_INDEX_W-1:0]              stored_index_r;
   status_e                                     status_r;
   logic       [       ADDR_W-1:0]              addr_r;
   logic                                        phase_r;
-  logic       [   NUM_QUEUES-1:0]              taken;
-  logic       [   NUM_QUEUES-1:0]              dropped;
-  logic       [   NUM_QUEUES-1:0]              answered;
+  logic       [       QUEUES-1:0]              taken;
+  logic       [       QUEUES-1:0]              dropped;
+  logic       [       QUEUES-1:0]              answered;
   cpl_rec_t                                    record;
 
   assign rsp_queue = {i_wr_rsp.tag.slot[1:0], i_wr_rsp.tag.gen};
   assign rsp_fail  = i_wr_rsp_valid && i_wr_rsp.err;
 
   // ring occupancy against the tail it will have next cycle
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_ring
+  for (genvar q = 0; q < QUEUES; q++) begin : g_ring
     logic [INDEX_W-1:0] used;
     logic [  INDEX_W:0] entries;
     logic               full;
@@ -130,28 +138,35 @@ module wdw_fetch_cpl
 
   // pick between the scheduler and the queues' own records
   wdw_fetch_rr #(
-      .WIDTH(NUM_QUEUES)
+      .WIDTH(QUEUES)
   ) u_local_rr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(local_go),
       .i_advance(take_local),
       .o_valid  (local_valid),
-      .o_index  (local_queue)
+      .o_index  (local_index)
   );
+
+  assign local_queue = QUEUE_W'(local_index);
+
+  // a record for a queue that is not built is taken and dropped
+  assign cpl_built = {1'b0, i_cpl.queue} < (QUEUE_W + 1)'(QUEUES);
+  assign cpl_index = BUILT_QUEUE_W'(i_cpl.queue);
+  assign cpl_drop = !cpl_built || i_drop[cpl_index];
 
   // The scheduler presents a record only for a queue that showed space the cycle before, so the
   // ring had room and no own record of the queue was owed. Own records that arrive later wait
   // behind it. The ring is not checked again, because a record held here would stall every queue.
-  assign sched_go = i_cpl_valid && !busy_r[i_cpl.queue];
+  assign sched_go = i_cpl_valid && (!cpl_built || !busy_r[cpl_index]);
   assign take_sched = i_rst_n && state_r == CPL_IDLE && sched_go && (!local_valid || !prefer_local_r);
   assign take_local = i_rst_n && state_r == CPL_IDLE && local_valid && !take_sched;
   assign o_cpl_ready = take_sched;
 
   always_comb begin
     taken = '0;
-    if (take_sched && !i_drop[i_cpl.queue]) taken[i_cpl.queue] = 1'b1;
-    if (take_local) taken[local_queue] = 1'b1;
+    if (take_sched && !cpl_drop) taken[cpl_index] = 1'b1;
+    if (take_local) taken[local_index] = 1'b1;
   end
 
   // record sequencing
@@ -164,14 +179,14 @@ module wdw_fetch_cpl
         CPL_IDLE: begin
           if (take_sched) begin
             prefer_local_r <= 1'b1;
-            if (!i_drop[i_cpl.queue]) state_r <= CPL_ADDR;
+            if (!cpl_drop) state_r <= CPL_ADDR;
           end else if (take_local) begin
             prefer_local_r <= 1'b0;
             state_r        <= CPL_POP;
           end
         end
         CPL_POP:    if (i_pop_grant) state_r <= CPL_RECORD;
-        CPL_RECORD: state_r <= i_drop[queue_r] ? CPL_IDLE : CPL_INDEX;
+        CPL_RECORD: state_r <= i_drop[queue_index] ? CPL_IDLE : CPL_INDEX;
         CPL_INDEX:  state_r <= CPL_ADDR;
         CPL_ADDR:   state_r <= CPL_REQ;
         CPL_REQ:    if (i_wr_req_ready) state_r <= CPL_DATA;
@@ -198,24 +213,25 @@ module wdw_fetch_cpl
 
     // the stored index keeps only low bits, the head is never that far ahead of a stored record
     if (state_r == CPL_INDEX) begin
-      index_r <= i_head[queue_r] -
-          INDEX_W'(LOCAL_INDEX_W'(i_head[queue_r][LOCAL_INDEX_W-1:0] - stored_index_r));
+      index_r <= i_head[queue_index] -
+          INDEX_W'(LOCAL_INDEX_W'(i_head[queue_index][LOCAL_INDEX_W-1:0] - stored_index_r));
     end
     if (state_r == CPL_ADDR) begin
-      addr_r <= i_queue_cfg[queue_r].cpl_base +
-          ADDR_W'({tail_r[queue_r] & ~(INDEX_W'(16'hffff) << i_queue_cfg[queue_r].cpl_size), 4'd0});
-      phase_r <= !tail_r[queue_r][i_queue_cfg[queue_r].cpl_size];
+      addr_r <= i_queue_cfg[queue_index].cpl_base + ADDR_W'(
+          {tail_r[queue_index] & ~(INDEX_W'(16'hffff) << i_queue_cfg[queue_index].cpl_size), 4'd0});
+      phase_r <= !tail_r[queue_index][i_queue_cfg[queue_index].cpl_size];
     end
   end
 
+  assign queue_index = BUILT_QUEUE_W'(queue_r);
   assign o_pop_valid = state_r == CPL_POP;
   assign o_pop_queue = queue_r;
 
   // a record for a queue halted by a failed completion write is dropped
   always_comb begin
     dropped = '0;
-    if (take_sched && i_drop[i_cpl.queue]) dropped[i_cpl.queue] = 1'b1;
-    if (state_r == CPL_RECORD && i_drop[queue_r]) dropped[queue_r] = 1'b1;
+    if (take_sched && cpl_built && i_drop[cpl_index]) dropped[cpl_index] = 1'b1;
+    if (state_r == CPL_RECORD && i_drop[queue_index]) dropped[queue_index] = 1'b1;
   end
 
   assign o_record_done = dropped | answered;
@@ -233,7 +249,7 @@ module wdw_fetch_cpl
 
     o_wr_req.addr   = addr_r;
     o_wr_req.nbytes = DMA_LEN_W'(CPL_BYTES);
-    o_wr_req.rid    = i_queue_cfg[queue_r].rid;
+    o_wr_req.rid    = i_queue_cfg[queue_index].rid;
     o_wr_req.tag    = '{is_job: 1'b0, slot: {1'b0, queue_r[5:4]}, gen: queue_r[3:0]};
 
     o_wr_data.data  = record;
@@ -244,30 +260,31 @@ module wdw_fetch_cpl
   assign o_wr_valid     = state_r == CPL_DATA;
 
 `ifndef SYNTHESIS
-  logic [NUM_QUEUES-1:0] cpl_space_r;
+  logic [QUEUES-1:0] cpl_space_r;
 
   always_ff @(posedge i_clk) cpl_space_r <= o_cpl_space;
 
   a_sched_had_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && !$past(
       i_cpl_valid && !o_cpl_ready
-  ) |-> cpl_space_r[i_cpl.queue])
+  ) |-> cpl_built && cpl_space_r[cpl_index])
   else $error("wdw_fetch_cpl: scheduler record for a queue that showed no space");
 
   a_sched_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && !$past(
       i_cpl_valid && !o_cpl_ready
-  ) |-> !busy_r[i_cpl.queue])
+  ) |-> !cpl_built || !busy_r[cpl_index])
   else $error("wdw_fetch_cpl: scheduler record behind a record of its queue in flight");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_rsp_valid |-> busy_r[rsp_queue] && !i_wr_rsp.tag.is_job)
+    i_wr_rsp_valid |-> {1'b0, rsp_queue} < (QUEUE_W + 1)'(QUEUES) &&
+      busy_r[BUILT_QUEUE_W'(rsp_queue)] && !i_wr_rsp.tag.is_job)
   else $error("wdw_fetch_cpl: completion write response without a record in flight");
 
   a_no_write_to_full_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == CPL_POP |-> !full_r[queue_r] || i_drop[queue_r])
+    state_r == CPL_POP |-> !full_r[queue_index] || i_drop[queue_index])
   else $error("wdw_fetch_cpl: own record written into a full completion ring");
 
   a_request_stable :

@@ -1,15 +1,18 @@
 module wdw_fetch_records
   import wdw_pkg::*;
   import wdw_fetch_pkg::*;
-(
+#(
+    parameter  int unsigned QUEUES        = NUM_QUEUES,
+    localparam int unsigned BUILT_QUEUE_W = $clog2(QUEUES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // descriptors taken with a failed check, waiting in the head buffer
-    input  logic    [NUM_QUEUES-1:0]              i_taken,
-    input  status_e [NUM_QUEUES-1:0]              i_status,
-    input  logic    [NUM_QUEUES-1:0][INDEX_W-1:0] i_head,
-    output logic    [NUM_QUEUES-1:0]              o_moved,
+    input  logic    [QUEUES-1:0]              i_taken,
+    input  status_e [QUEUES-1:0]              i_status,
+    input  logic    [QUEUES-1:0][INDEX_W-1:0] i_head,
+    output logic    [QUEUES-1:0]              o_moved,
 
     // cookie read from the head buffer
     output logic               o_ram_req,
@@ -18,12 +21,12 @@ module wdw_fetch_records
     input  logic [       63:0] i_ram_cookie,
 
     // stored records, oldest first per queue
-    output logic       [NUM_QUEUES-1:0]                 o_stored,
-    output logic       [NUM_QUEUES-1:0][LOCAL_SLOT_W:0] o_count,
-    input  logic                                        i_pop_valid,
-    input  logic       [   QUEUE_W-1:0]                 i_pop_queue,
-    output logic                                        o_pop_grant,
-    output local_rec_t                                  o_pop_record
+    output logic       [ QUEUES-1:0]                 o_stored,
+    output logic       [ QUEUES-1:0][LOCAL_SLOT_W:0] o_count,
+    input  logic                                     i_pop_valid,
+    input  logic       [QUEUE_W-1:0]                 i_pop_queue,
+    output logic                                     o_pop_grant,
+    output local_rec_t                               o_pop_record
 );
 
   typedef enum logic [1:0] {
@@ -32,32 +35,33 @@ module wdw_fetch_records
     MOVE_WRITE
   } move_state_e;
 
-  // two tall 2048 x 39 macros hold a 78-bit record, of which the low 1024 rows are used
+  // two tall 2048 x 39 macros hold a 78-bit record in 16 rows per queue
   localparam int unsigned STORE_DEPTH = 2048;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned TILE_W = 39;
   localparam int unsigned TILES = 2;
 
-  move_state_e                                      move_state_r;
-  logic        [     QUEUE_W-1:0]                   move_queue_r;
-  logic                                             move_valid;
-  logic        [     QUEUE_W-1:0]                   move_pick;
-  local_rec_t                                       move_record;
-  logic                                             push;
-  logic        [  NUM_QUEUES-1:0][LOCAL_SLOT_W-1:0] write_slot_r;
-  logic        [  NUM_QUEUES-1:0][LOCAL_SLOT_W-1:0] read_slot_r;
-  logic        [  NUM_QUEUES-1:0][  LOCAL_SLOT_W:0] count_r;
-  logic                                             scrub_r;
-  logic        [STORE_ADDR_W-1:0]                   scrub_row_r;
-  logic                                             ram_en;
-  logic                                             ram_wr_en;
-  logic        [STORE_ADDR_W-1:0]                   ram_addr;
-  logic        [TILES*TILE_W-1:0]                   ram_wr_data;
-  logic        [TILES*TILE_W-1:0]                   ram_rd_data;
+  move_state_e                                       move_state_r;
+  logic        [BUILT_QUEUE_W-1:0]                   move_queue_r;
+  logic                                              move_valid;
+  logic        [BUILT_QUEUE_W-1:0]                   move_pick;
+  local_rec_t                                        move_record;
+  logic                                              push;
+  logic        [BUILT_QUEUE_W-1:0]                   pop_index;
+  logic        [       QUEUES-1:0][LOCAL_SLOT_W-1:0] write_slot_r;
+  logic        [       QUEUES-1:0][LOCAL_SLOT_W-1:0] read_slot_r;
+  logic        [       QUEUES-1:0][  LOCAL_SLOT_W:0] count_r;
+  logic                                              scrub_r;
+  logic        [ STORE_ADDR_W-1:0]                   scrub_row_r;
+  logic                                              ram_en;
+  logic                                              ram_wr_en;
+  logic        [ STORE_ADDR_W-1:0]                   ram_addr;
+  logic        [ TILES*TILE_W-1:0]                   ram_wr_data;
+  logic        [ TILES*TILE_W-1:0]                   ram_rd_data;
 
   // move a taken record out of the head buffer, so the queue can fetch its next descriptor
   wdw_fetch_rr #(
-      .WIDTH(NUM_QUEUES)
+      .WIDTH(QUEUES)
   ) u_move_rr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -85,7 +89,7 @@ module wdw_fetch_records
   end
 
   assign o_ram_req   = move_state_r == MOVE_READ;
-  assign o_ram_queue = move_queue_r;
+  assign o_ram_queue = QUEUE_W'(move_queue_r);
   assign push        = move_state_r == MOVE_WRITE;
 
   // the head has already advanced past the taken descriptor
@@ -102,12 +106,13 @@ module wdw_fetch_records
 
   // per-queue ring of stored records, pushes go before pops
   assign o_pop_grant = i_rst_n && i_pop_valid && !push && !scrub_r;
+  assign pop_index   = BUILT_QUEUE_W'(i_pop_queue);
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     logic pushed;
     logic popped;
 
-    assign pushed = push && move_queue_r == QUEUE_W'(q);
+    assign pushed = push && move_queue_r == BUILT_QUEUE_W'(q);
     assign popped = o_pop_grant && i_pop_queue == QUEUE_W'(q);
 
     always_ff @(posedge i_clk) begin
@@ -133,7 +138,7 @@ module wdw_fetch_records
       scrub_row_r <= '0;
     end else if (scrub_r) begin
       scrub_row_r <= scrub_row_r + STORE_ADDR_W'(1);
-      if (scrub_row_r == STORE_ADDR_W'(NUM_QUEUES * LOCAL_SLOTS - 1)) scrub_r <= 1'b0;
+      if (scrub_row_r == STORE_ADDR_W'(QUEUES * LOCAL_SLOTS - 1)) scrub_r <= 1'b0;
     end
   end
 
@@ -144,7 +149,7 @@ module wdw_fetch_records
   always_comb begin
     if (scrub_r) ram_addr = scrub_row_r;
     else if (push) ram_addr = STORE_ADDR_W'({move_queue_r, write_slot_r[move_queue_r]});
-    else ram_addr = STORE_ADDR_W'({i_pop_queue, read_slot_r[i_pop_queue]});
+    else ram_addr = STORE_ADDR_W'({pop_index, read_slot_r[pop_index]});
   end
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
@@ -165,7 +170,8 @@ module wdw_fetch_records
 
 `ifndef SYNTHESIS
   a_pop_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_grant |-> o_stored[i_pop_queue])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_grant |-> {1'b0, i_pop_queue} < (QUEUE_W + 1)'(QUEUES) && o_stored[pop_index])
   else $error("wdw_fetch_records: pop of a queue with no stored record");
 
   a_store_bound :
