@@ -9,6 +9,8 @@ export DESIGN_NICKNAME = $(WDW_BLOCK)
 # A unit past the 40,000 cells that one layout takes is laid out at a reduced size or in parts.
 # Such a block names its module and the parameters that set its size.
 WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
+# fetch has 108,576 cells with all 64 queues and 40,004 with 16, so it is laid out with eight
+WDW_PART_fetch_reduced = fetch QUEUES=8
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)
