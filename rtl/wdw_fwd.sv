@@ -3,6 +3,9 @@ module wdw_fwd
 #(
     parameter bit WDW_HAS_4096 = 1'b1,
     parameter int unsigned UNITS = 9,
+    // A converter that holds fewer channels than the largest class converts only the classes
+    // that fit. Such a build is laid out in place of the full unit.
+    parameter int unsigned CHANNELS = MAX_CHANNELS,
     parameter int unsigned LD_DEPTH = 4
 ) (
     input logic i_clk,
@@ -421,7 +424,8 @@ module wdw_fwd
   );
 
   wdw_fwd_conv #(
-      .UNITS(UNITS)
+      .UNITS   (UNITS),
+      .CHANNELS(CHANNELS)
   ) u_conv (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

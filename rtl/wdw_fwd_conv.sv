@@ -2,7 +2,8 @@ module wdw_fwd_conv
   import wdw_pkg::*;
   import wdw_primes_pkg::*;
 #(
-    parameter int unsigned UNITS = 9
+    parameter int unsigned UNITS = 9,
+    parameter int unsigned CHANNELS = MAX_CHANNELS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,9 +30,9 @@ module wdw_fwd_conv
     output xfer_req_t o_xfer
 );
 
-  localparam int unsigned ROWS = (MAX_CHANNELS + UNITS - 1) / UNITS;
+  localparam int unsigned ROWS = (CHANNELS + UNITS - 1) / UNITS;
   localparam int unsigned ROW_W = $clog2(ROWS);
-  localparam int unsigned UNIT_W = $clog2(UNITS);
+  localparam int unsigned UNIT_W = (UNITS > 1) ? $clog2(UNITS) : 1;
   localparam int unsigned ACC_W = WORD_W + 1;
   localparam int unsigned CHANNEL_W = $clog2(MAX_CHANNELS + 1);
   localparam int unsigned JOB_LANE_W = $clog2(NUM_LANES);
@@ -233,8 +234,9 @@ module wdw_fwd_conv
   // channel units
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
     wdw_fwd_unit #(
-        .UNIT (u),
-        .UNITS(UNITS)
+        .UNIT    (u),
+        .UNITS   (UNITS),
+        .CHANNELS(CHANNELS)
     ) u_unit (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -359,6 +361,11 @@ module wdw_fwd_conv
   a_class_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_cls != CLS_NONE)
   else $error("wdw_fwd_conv: load without a class");
+
+  a_class_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> cls_channels(i_cls) <= CHANNELS)
+  else $error("wdw_fwd_conv: load of a class with more channels than the converter holds");
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module wdw_fwd_unit
 #(
     parameter  int unsigned UNIT  = 0,
     parameter  int unsigned UNITS = 9,
-    localparam int unsigned ROWS  = (MAX_CHANNELS + UNITS - 1) / UNITS,
+    parameter  int unsigned CHANNELS = MAX_CHANNELS,
+    localparam int unsigned ROWS  = (CHANNELS + UNITS - 1) / UNITS,
     localparam int unsigned ROW_W = $clog2(ROWS),
     localparam int unsigned ACC_W = WORD_W + 1
 ) (
