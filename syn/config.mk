@@ -9,6 +9,7 @@ export DESIGN_NICKNAME = $(WDW_BLOCK)
 # A unit past the 40,000 cells that one layout takes is laid out at a reduced size or in parts.
 # Such a block names its module and the parameters that set its size.
 WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
+WDW_PART_fwd_reduced = fwd UNITS=1 CHANNELS=15
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)
