@@ -208,42 +208,51 @@ module tb_gate;
 
   integer draw;
   integer cycles;
+  reg taking;
 
   // The reset checker ends the run CHECK_CYCLES cycles after reset, so the load is bounded to
-  // end, or stop the run, before that.
+  // end, or stop the run, before that. o_ld_ready and o_ent_ready do not depend on the valid
+  // inputs, so each shows mid-cycle whether the next edge takes the request or the word.
   initial begin
     @(posedge i_rst_n);
     repeat (8) @(negedge i_clk);
 
+    // request
+    cycles = 0;
+    taking = 1'b0;
     i_ld_valid <= 1'b1;
     i_ld <= {SLOT, 4'd0, CLS_256, 4'b0010, DST, LS_ENTROPY, 1'b0, 64'd0, 16'd32, 16'd0, 2'd0,
              7'd0, 3'd0, 1'b0};
-    @(negedge i_clk);
-    while (o_ld_ready !== 1'b1) @(negedge i_clk);
-    @(negedge i_clk);
+    while (!taking && cycles < WAIT_CYCLES) begin
+      taking = (o_ld_ready === 1'b1);
+      @(negedge i_clk);
+      cycles = cycles + 1;
+    end
     i_ld_valid <= 1'b0;
     i_ld <= 133'd0;
 
-    // o_ent_ready does not depend on i_ent_valid, so it shows mid-cycle whether the word goes
-    cycles = 0;
+    // four 64-bit draws
     draw = 0;
     i_ent_valid <= 1'b1;
     i_ent_data <= entropy[0];
     while (draw < 4 && cycles < WAIT_CYCLES) begin
+      taking = (o_ent_ready === 1'b1);
       @(negedge i_clk);
-      if (o_ent_ready === 1'b1) begin
-        @(negedge i_clk);
-        draw = draw + 1;
-        i_ent_data <= (draw < 4) ? entropy[draw] : 64'd0;
-        if (draw == 4) i_ent_valid <= 1'b0;
-      end
       cycles = cycles + 1;
+      if (taking) begin
+        draw = draw + 1;
+        i_ent_valid <= (draw < 4);
+        i_ent_data <= (draw < 4) ? entropy[draw] : 64'd0;
+      end
     end
 
     while (dones == 0 && cycles < WAIT_CYCLES) begin
       @(negedge i_clk);
       cycles = cycles + 1;
     end
+
+    // nothing follows the done
+    repeat (16) @(negedge i_clk);
 
     if (dones != 1 || writes != CHANNELS || errors != 0) begin
       $display("FAIL gate fwd_reduced: %0d draws, %0d bank writes and %0d dones in %0d cycles",
