@@ -363,8 +363,9 @@ module wdw_fwd_conv
   else $error("wdw_fwd_conv: load without a class");
 
   a_class_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> cls_channels(i_cls) <= CHANNELS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> cls_channels(
+      i_cls
+  ) <= CHANNELS)
   else $error("wdw_fwd_conv: load of a class with more channels than the converter holds");
 `endif
 

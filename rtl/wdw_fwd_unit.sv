@@ -2,10 +2,10 @@ module wdw_fwd_unit
   import wdw_pkg::*;
   import wdw_primes_pkg::*;
 #(
-    parameter  int unsigned UNIT  = 0,
-    parameter  int unsigned UNITS = 9,
-    parameter  int unsigned CHANNELS = MAX_CHANNELS,
-    localparam int unsigned ROWS  = (CHANNELS + UNITS - 1) / UNITS,
+    parameter int unsigned UNIT = 0,
+    parameter int unsigned UNITS = 9,
+    parameter int unsigned CHANNELS = MAX_CHANNELS,
+    localparam int unsigned ROWS = (CHANNELS + UNITS - 1) / UNITS,
     localparam int unsigned ROW_W = $clog2(ROWS),
     localparam int unsigned ACC_W = WORD_W + 1
 ) (
