@@ -5,7 +5,7 @@ module tb_gate;
   localparam integer PERIOD = 3125;
   localparam integer CHECK_CYCLES = 200;
   localparam integer WAIT_CYCLES = 160;
-  localparam integer CHANNELS = 9;
+  localparam integer CLASS_CHANNELS = 9;
 
   // load request: a 256-bit entropy load into variable 5 of slot 3 (segment 1, bank 1)
   localparam [2:0] SLOT = 3'd3;
@@ -130,7 +130,7 @@ module tb_gate;
   // The moduli are the largest primes below 2^32 in descending order, and channel e uses
   // primes 2e and 2e + 1 (Wadowice-PKE interface, Boot table). They are found here by trial
   // division.
-  reg [31:0] prime[0:2*CHANNELS-1];
+  reg [31:0] prime[0:2*CLASS_CHANNELS-1];
 
   function is_prime(input [31:0] value);
     reg [31:0] divisor;
@@ -143,7 +143,7 @@ module tb_gate;
 
   // the operand, most significant word first
   reg [63:0] entropy[0:3];
-  reg [63:0] expected[0:CHANNELS-1];
+  reg [63:0] expected[0:CLASS_CHANNELS-1];
 
   function [31:0] residue(input [31:0] modulus);
     reg [63:0] partial;
@@ -168,14 +168,14 @@ module tb_gate;
     entropy[3] = 64'ha784_d904_5190_cfef;
 
     found = 0;
-    for (candidate = 32'hffff_ffff; found < 2 * CHANNELS; candidate = candidate - 2) begin
+    for (candidate = 32'hffff_ffff; found < 2 * CLASS_CHANNELS; candidate = candidate - 2) begin
       if (is_prime(candidate)) begin
         prime[found] = candidate;
         found = found + 1;
       end
     end
 
-    for (channel = 0; channel < CHANNELS; channel = channel + 1)
+    for (channel = 0; channel < CLASS_CHANNELS; channel = channel + 1)
       expected[channel] = {residue(prime[2*channel+1]), residue(prime[2*channel])};
   end
 
@@ -186,7 +186,7 @@ module tb_gate;
 
   always @(negedge i_clk) begin
     if (i_rst_n === 1'b1 && o_xfer_valid === 1'b1) begin
-      if (writes >= CHANNELS) begin
+      if (writes >= CLASS_CHANNELS) begin
         $display("FAIL gate fwd_reduced: bank write %0d after the last channel", writes);
         errors = errors + 1;
       end else if (o_xfer !== {XF_WRITE, SEG, 4'b0010, SLOT[0], 4'(writes), 11'(DST), 2'b11,
@@ -198,7 +198,7 @@ module tb_gate;
       writes = writes + 1;
     end
     if (i_rst_n === 1'b1 && o_ld_done_valid === 1'b1) begin
-      if (o_ld_done !== {SLOT, DST, 1'b0} || writes != CHANNELS) begin
+      if (o_ld_done !== {SLOT, DST, 1'b0} || writes != CLASS_CHANNELS) begin
         $display("FAIL gate fwd_reduced: done %h after %0d bank writes", o_ld_done, writes);
         errors = errors + 1;
       end
@@ -254,7 +254,7 @@ module tb_gate;
     // nothing follows the done
     repeat (16) @(negedge i_clk);
 
-    if (dones != 1 || writes != CHANNELS || errors != 0) begin
+    if (dones != 1 || writes != CLASS_CHANNELS || errors != 0) begin
       $display("FAIL gate fwd_reduced: %0d draws, %0d bank writes and %0d dones in %0d cycles",
                draw, writes, dones, cycles);
       $fatal(1);
