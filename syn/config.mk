@@ -12,6 +12,8 @@ WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
 WDW_PART_seq_reduced = seq SEGS=1
 # fetch has 108,576 cells with all 64 queues and 40,004 with 16, so it is laid out with eight
 WDW_PART_fetch_reduced = fetch QUEUES=8
+# fwd keeps the accumulators of all 129 channels in flops, so it is laid out as one 15-row unit
+WDW_PART_fwd_reduced = fwd UNITS=1 CHANNELS=15
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)
