@@ -345,8 +345,8 @@ module wdw_fwd
   always_comb begin
     next_want = want_slot_r;
     for (int step = NUM_SLOTS - 1; step >= 1; step--) begin
-      if (park_valid_r[SLOT_W'(int'(want_slot_r)+step)])
-        next_want = SLOT_W'(int'(want_slot_r) + step);
+      if (park_valid_r[want_slot_r+SLOT_W'(step)])
+        next_want = want_slot_r + SLOT_W'(step);
     end
   end
 

@@ -29,9 +29,9 @@ module wdw_seq_arb #(
     found  = 1'b0;
     winner = pointer_r;
     for (int offset = 0; offset < REQUESTERS; offset++) begin
-      if (!found && i_valid[INDEX_W'(int'(pointer_r)+offset)]) begin
+      if (!found && i_valid[pointer_r+INDEX_W'(offset)]) begin
         found  = 1'b1;
-        winner = INDEX_W'(int'(pointer_r) + offset);
+        winner = pointer_r + INDEX_W'(offset);
       end
     end
   end

@@ -130,9 +130,9 @@ module wdw_seq_xfer
       seg_grant[seg] = '0;
       if (!cwrite_owned[seg]) begin
         for (int offset = SOURCES - 1; offset >= 0; offset--) begin
-          if (wants[seg][2'(int'(pointer_r[seg])+offset)]) begin
+          if (wants[seg][pointer_r[seg] + 2'(offset)]) begin
             seg_grant[seg] = '0;
-            seg_grant[seg][2'(int'(pointer_r[seg])+offset)] = 1'b1;
+            seg_grant[seg][pointer_r[seg] + 2'(offset)] = 1'b1;
           end
         end
       end
