@@ -2,8 +2,11 @@ module wdw_csr
   import wdw_pkg::*;
   import wdw_csr_pkg::*;
 #(
-    parameter bit WDW_HAS_4096   = 1'b1,
-    parameter bit WDW_HAS_X25519 = 1'b1
+    parameter  bit          WDW_HAS_4096   = 1'b1,
+    parameter  bit          WDW_HAS_X25519 = 1'b1,
+    // fewer only in the block that is laid out at a reduced size
+    parameter  int unsigned QUEUES         = NUM_QUEUES,
+    localparam int unsigned INDEX_W        = $clog2(QUEUES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,24 +31,24 @@ module wdw_csr
     output logic [ 1:0] o_axil_rresp,
 
     // configuration
-    output global_cfg_t                  o_global_cfg,
-    output logic                         o_boot_start,
-    output boot_cfg_t                    o_boot_cfg,
-    output queue_cfg_t  [NUM_QUEUES-1:0] o_queue_cfg,
-    output logic        [NUM_QUEUES-1:0] o_queue_abort,
-    output logic                         o_weight_valid,
-    output logic        [   QUEUE_W-1:0] o_weight_queue,
-    output logic        [           7:0] o_weight,
+    output global_cfg_t               o_global_cfg,
+    output logic                      o_boot_start,
+    output boot_cfg_t                 o_boot_cfg,
+    output queue_cfg_t  [ QUEUES-1:0] o_queue_cfg,
+    output logic        [ QUEUES-1:0] o_queue_abort,
+    output logic                      o_weight_valid,
+    output logic        [QUEUE_W-1:0] o_weight_queue,
+    output logic        [        7:0] o_weight,
 
     // status
-    input queue_state_t [NUM_QUEUES-1:0] i_queue_state,
-    input logic         [NUM_QUEUES-1:0] i_irq_cpl,
-    input logic         [NUM_QUEUES-1:0] i_irq_err,
-    input boot_status_t                  i_boot_status,
-    input logic                          i_scrubbing,
-    input logic                          i_sys_ready,
-    input logic                          i_sys_error,
-    input stat_events_t                  i_stat_events,
+    input queue_state_t [QUEUES-1:0] i_queue_state,
+    input logic         [QUEUES-1:0] i_irq_cpl,
+    input logic         [QUEUES-1:0] i_irq_err,
+    input boot_status_t              i_boot_status,
+    input logic                      i_scrubbing,
+    input logic                      i_sys_ready,
+    input logic                      i_sys_error,
+    input stat_events_t              i_stat_events,
 
     // context spill
     output spill_cfg_t                        o_spill_cfg,
@@ -55,11 +58,11 @@ module wdw_csr
     input  logic                              i_spill_event_valid,
     input  spill_event_t                      i_spill_event,
 
-    output logic [NUM_QUEUES-1:0] o_irq
+    output logic [QUEUES-1:0] o_irq
 );
 
   localparam logic [31:0] BUILD_VALUE = {
-    16'h0000, 8'(NUM_QUEUES - 1), 6'b000000, WDW_HAS_X25519, WDW_HAS_4096
+    16'h0000, 8'(QUEUES - 1), 6'b000000, WDW_HAS_X25519, WDW_HAS_4096
   };
 
   typedef enum logic [1:0] {
@@ -78,65 +81,67 @@ module wdw_csr
   } rd_state_e;
 
   // register state
-  global_cfg_t                        global_r;
-  queue_cfg_t   [NUM_QUEUES-1:0]      queue_r;
-  logic         [NUM_QUEUES-1:0][1:0] irq_status_r;
-  logic         [NUM_QUEUES-1:0]      abort_r;
-  logic         [NUM_QUEUES-1:0]      cpl_fail_r;
-  logic                               boot_start_r;
-  logic                               boot_pending_r;
-  logic                               boot_accept;
-  boot_cfg_t                          boot_cfg_r;
-  logic                               boot_busy;
-  logic         [NUM_QUEUES-1:0]      queue_busy;
+  global_cfg_t                     global_r;
+  queue_cfg_t   [ QUEUES-1:0]      queue_r;
+  logic         [ QUEUES-1:0][1:0] irq_status_r;
+  logic         [ QUEUES-1:0]      abort_r;
+  logic         [ QUEUES-1:0]      cpl_fail_r;
+  logic                            boot_start_r;
+  logic                            boot_pending_r;
+  logic                            boot_accept;
+  boot_cfg_t                       boot_cfg_r;
+  logic                            boot_busy;
+  logic         [ QUEUES-1:0]      queue_busy;
 
   // write channel
-  wr_state_e                          wr_state_r;
-  logic                               aw_held_r;
+  wr_state_e                       wr_state_r;
+  logic                            aw_held_r;
   // byte-lane bits 1:0 of both addresses are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [          15:0]      aw_addr_r;
-  logic         [          15:0]      ar_addr_r;
+  logic         [       15:0]      aw_addr_r;
+  logic         [       15:0]      ar_addr_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               w_held_r;
-  logic         [          31:0]      w_data_r;
-  logic         [           3:0]      w_strb_r;
-  area_e                              wr_area;
-  logic         [   QUEUE_W-1:0]      wr_queue;
-  queue_reg_e                         wr_reg;
-  logic                               wr_legal;
-  logic                               wr_store;
-  logic                               wr_store_r;
-  logic                               wr_spill_guard;
-  logic                               wr_spill_guard_r;
-  area_e                              wr_area_r;
-  logic         [   QUEUE_W-1:0]      wr_queue_r;
-  queue_reg_e                         wr_reg_r;
-  logic         [          11:0]      wr_offset_r;
-  logic         [           1:0]      bresp_r;
-  logic                               bvalid_r;
+  logic                            w_held_r;
+  logic         [       31:0]      w_data_r;
+  logic         [        3:0]      w_strb_r;
+  area_e                           wr_area;
+  logic         [QUEUE_W-1:0]      wr_queue;
+  logic         [INDEX_W-1:0]      wr_index;
+  queue_reg_e                      wr_reg;
+  logic                            wr_legal;
+  logic                            wr_store;
+  logic                            wr_store_r;
+  logic                            wr_spill_guard;
+  logic                            wr_spill_guard_r;
+  area_e                           wr_area_r;
+  logic         [QUEUE_W-1:0]      wr_queue_r;
+  queue_reg_e                      wr_reg_r;
+  logic         [       11:0]      wr_offset_r;
+  logic         [        1:0]      bresp_r;
+  logic                            bvalid_r;
 
   // read channel
-  rd_state_e                          rd_state_r;
-  logic                               ar_held_r;
-  queue_cfg_t                         sel_cfg_r;
-  queue_state_t                       sel_state_r;
-  logic         [           1:0]      sel_irq_r;
-  logic         [          31:0]      rdata_r;
-  logic         [           1:0]      rresp_r;
-  logic                               rvalid_r;
-  logic         [          31:0]      global_rdata;
-  logic         [          31:0]      queue_rdata;
-  area_e                              rd_area;
-  logic         [          31:0]      status_value;
-  logic         [          31:0]      boot_status_value;
+  rd_state_e                       rd_state_r;
+  logic                            ar_held_r;
+  queue_cfg_t                      sel_cfg_r;
+  queue_state_t                    sel_state_r;
+  logic         [        1:0]      sel_irq_r;
+  logic         [       31:0]      rdata_r;
+  logic         [        1:0]      rresp_r;
+  logic                            rvalid_r;
+  logic         [       31:0]      global_rdata;
+  logic         [       31:0]      queue_rdata;
+  area_e                           rd_area;
+  logic         [INDEX_W-1:0]      rd_index;
+  logic         [       31:0]      status_value;
+  logic         [       31:0]      boot_status_value;
 
   // statistics
-  logic                               stats_clear_r;
-  logic                               stats_read_done;
-  logic         [          31:0]      stats_read_data;
+  logic                            stats_clear_r;
+  logic                            stats_read_done;
+  logic         [       31:0]      stats_read_data;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_busy
+  for (genvar q = 0; q < QUEUES; q++) begin : g_busy
     assign queue_busy[q] = i_queue_state[q].busy;
   end
 
@@ -173,9 +178,17 @@ module wdw_csr
   logic                           spill_refused;
   logic [      SPILL_RECORDS-1:0] spill_in_use;
 
+  // The block of a queue that is not built decodes as no register. Its queue id can then
+  // alias a built queue in the index, which is harmless because nothing is stored or read.
+  function automatic area_e area_of(logic [15:6] address);
+    return (address[15:12] == 4'h1 && int'(address[11:6]) >= QUEUES) ? AREA_NONE :
+        decode_area(address[15:8]);
+  endfunction
+
   // write decode
-  assign wr_area  = decode_area(aw_addr_r[15:8]);
+  assign wr_area  = area_of(aw_addr_r[15:6]);
   assign wr_queue = aw_addr_r[11:6];
+  assign wr_index = wr_queue[INDEX_W-1:0];
   assign wr_reg   = queue_reg_e'(aw_addr_r[5:2]);
 
   always_comb begin
@@ -193,16 +206,16 @@ module wdw_csr
         wr_store = 1'b1;
         case (wr_reg)
           QR_RING_BASE_LO, QR_RING_BASE_HI, QR_CPL_BASE_LO, QR_CPL_BASE_HI:
-          wr_legal = !queue_r[wr_queue].enable && !queue_busy[wr_queue];
+          wr_legal = !queue_r[wr_index].enable && !queue_busy[wr_index];
           QR_RING_SIZE, QR_CPL_SIZE:
-          wr_legal = !queue_r[wr_queue].enable && !queue_busy[wr_queue] &&
+          wr_legal = !queue_r[wr_index].enable && !queue_busy[wr_index] &&
               w_data_r[3:0] >= RING_SIZE_MIN && w_data_r[3:0] <= RING_SIZE_MAX;
           QR_TENANT:
-          wr_legal = !queue_r[wr_queue].enable && !queue_busy[wr_queue] &&
+          wr_legal = !queue_r[wr_index].enable && !queue_busy[wr_index] &&
               w_data_r[7:0] != SYSTEM_TAG;
           QR_WEIGHT: wr_legal = w_data_r[7:0] != 8'd0;
           QR_QUOTA: wr_legal = w_data_r[4:0] != 5'd0 && w_data_r[4:0] <= QUOTA_MAX;
-          QR_CTRL: wr_legal = !(w_data_r[0] && !queue_r[wr_queue].enable && queue_busy[wr_queue]);
+          QR_CTRL: wr_legal = !(w_data_r[0] && !queue_r[wr_index].enable && queue_busy[wr_index]);
           default: wr_legal = 1'b1;
         endcase
       end
@@ -365,7 +378,7 @@ module wdw_csr
       {w_data_r[2], w_data_r[1]} : 2'b00;
 
   // queue registers
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     logic hit;
     logic enable_write;
 
@@ -493,14 +506,15 @@ module wdw_csr
 
   always_ff @(posedge i_clk) begin
     if (rd_state_r == RD_SELECT) begin
-      sel_cfg_r   <= queue_r[ar_addr_r[11:6]];
-      sel_state_r <= i_queue_state[ar_addr_r[11:6]];
-      sel_irq_r   <= irq_status_r[ar_addr_r[11:6]];
+      sel_cfg_r   <= queue_r[rd_index];
+      sel_state_r <= i_queue_state[rd_index];
+      sel_irq_r   <= irq_status_r[rd_index];
     end
   end
 
   // read data
-  assign rd_area = decode_area(ar_addr_r[15:8]);
+  assign rd_area = area_of(ar_addr_r[15:6]);
+  assign rd_index = ar_addr_r[6+:INDEX_W];
   assign status_value = {
     26'd0,
     i_sys_error,
@@ -607,7 +621,9 @@ module wdw_csr
     else stats_clear_r <= wr_store_r && wr_area_r == AREA_STATS && w_data_r[0];
   end
 
-  wdw_csr_stats u_stats (
+  wdw_csr_stats #(
+      .QUEUES(QUEUES)
+  ) u_stats (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (stats_clear_r),
@@ -620,6 +636,10 @@ module wdw_csr
       .o_read_done  (stats_read_done),
       .o_read_data  (stats_read_data)
   );
+
+  if (QUEUES < 2 || QUEUES > NUM_QUEUES) begin : g_queues_legal
+    $error("wdw_csr: QUEUES must be 2 to %0d", NUM_QUEUES);
+  end
 
 `ifndef SYNTHESIS
   a_bvalid_stable :
@@ -661,8 +681,9 @@ module wdw_csr
 
   a_queue_ranges :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    queue_r[wr_queue_r].quota inside {[5'd1 : QUOTA_MAX]} && queue_r[wr_queue_r].weight != 8'd0 &&
-    queue_r[wr_queue_r].ring_size inside {[RING_SIZE_MIN : RING_SIZE_MAX]})
+    queue_r[wr_queue_r[INDEX_W-1:0]].quota inside {[5'd1 : QUOTA_MAX]} &&
+    queue_r[wr_queue_r[INDEX_W-1:0]].weight != 8'd0 &&
+    queue_r[wr_queue_r[INDEX_W-1:0]].ring_size inside {[RING_SIZE_MIN : RING_SIZE_MAX]})
   else $error("wdw_csr: queue register out of range");
 
 `endif

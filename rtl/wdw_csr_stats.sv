@@ -1,7 +1,9 @@
 module wdw_csr_stats
   import wdw_pkg::*;
   import wdw_csr_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -44,6 +46,12 @@ module wdw_csr_stats
   logic                                    fails_clearing;
   logic                                    clearing;
 
+  // The counter RAMs keep the depth of every queue, because these are the shapes that have
+  // macros. Events of a queue that is not built are dropped, so its counters read as 0.
+  function automatic logic built(logic [QUEUE_W-1:0] queue);
+    return int'(queue) < QUEUES;
+  endfunction
+
   assign clearing = lanes_clearing || jobs_clearing || spills_clearing || fails_clearing;
   assign count_en = !i_scrubbing && !clearing;
 
@@ -68,6 +76,7 @@ module wdw_csr_stats
   logic          [      3:0]             counter_ready;
   logic          [      3:0]             counter_valid;
   logic          [      3:0][STAT_W-1:0] counter_value;
+  logic                                  spill_kept;
   logic                                  spill_add;
   logic                                  fail_add;
   logic                                  pend_r;
@@ -86,7 +95,7 @@ module wdw_csr_stats
       .i_rst_n      (i_rst_n),
       .i_clear      (i_clear),
       .o_clearing   (lanes_clearing),
-      .i_add_valid  (i_events.charge_valid && count_en),
+      .i_add_valid  (i_events.charge_valid && count_en && built(i_events.charge_queue)),
       .i_add_addr   (i_events.charge_queue),
       .i_add_amount (i_events.charge_amount),
       .i_read_valid (counter_read[SC_LANES]),
@@ -103,7 +112,7 @@ module wdw_csr_stats
       .i_rst_n      (i_rst_n),
       .i_clear      (i_clear),
       .o_clearing   (jobs_clearing),
-      .i_add_valid  (i_events.record_valid && count_en),
+      .i_add_valid  (i_events.record_valid && count_en && built(i_events.record_queue)),
       .i_add_addr   ({i_events.record_queue, !i_events.record_ok}),
       .i_add_amount (STAT_AMOUNT_W'(1)),
       .i_read_valid (counter_read[SC_JOBS]),
@@ -114,9 +123,10 @@ module wdw_csr_stats
   );
 
   // spills and restores share one RAM, the restore failures have their own
-  assign spill_add = i_spill_valid && count_en &&
+  assign spill_kept = i_spill_valid && count_en && built(i_spill_event.queue);
+  assign spill_add = spill_kept &&
       (i_spill_event.kind == SPE_SPILL || i_spill_event.kind == SPE_RESTORE);
-  assign fail_add = i_spill_valid && count_en && i_spill_event.kind == SPE_RESTORE_FAIL;
+  assign fail_add = spill_kept && i_spill_event.kind == SPE_RESTORE_FAIL;
 
   wdw_csr_count #(
       .DEPTH(2 * NUM_QUEUES)
