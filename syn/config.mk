@@ -9,6 +9,9 @@ export DESIGN_NICKNAME = $(WDW_BLOCK)
 # A unit past the 40,000 cells that one layout takes is laid out at a reduced size or in parts.
 # Such a block names its module and the parameters that set its size.
 WDW_PART_spill_aes_back = spill_aes_rounds FIRST_ROUND=8 LAST_ROUND=14
+# Each queue of the register unit adds about 1,400 cells and 246 ports, so its block keeps 12 of
+# the 64 queues (25,462 cells and 3,561 ports) to leave die edge for the pins.
+WDW_PART_csr_reduced = csr QUEUES=12
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)

@@ -6,7 +6,7 @@ SYN_UNITS := lane ring sched dma seq rev fwd keys fetch csr spill
 # the spill cipher and GHASH are synthesized and laid out on their own too
 SPILL_BLOCKS := spill_aes spill_aes_rounds spill_ghash spill_gcm
 # blocks that are a unit laid out at a reduced size or one part of a unit (syn/config.mk)
-PNR_PARTS := spill_aes_back
+PNR_PARTS := spill_aes_back csr_reduced
 PNR_UNITS := lane ring_seg sched dma keys rev spill_aes_rounds spill_aes_back spill_ghash
 SYN_BLOCKS := $(SYN_UNITS) ring_seg ram_sp ram_1r1w $(SPILL_BLOCKS) $(PNR_PARTS)
 GATE_UNITS := $(patsubst dv/unit/%/gate/tb_gate.v,%,$(wildcard dv/unit/*/gate/tb_gate.v))
