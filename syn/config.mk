@@ -14,6 +14,9 @@ WDW_PART_seq_reduced = seq SEGS=1
 WDW_PART_fetch_reduced = fetch QUEUES=8
 # fwd keeps the accumulators of all 129 channels in flops, so it is laid out as one 15-row unit
 WDW_PART_fwd_reduced = fwd UNITS=1 CHANNELS=15
+# Each queue of the register unit adds about 1,400 cells and 246 ports, so its block keeps 12 of
+# the 64 queues (25,462 cells and 3,561 ports) to leave die edge for the pins.
+WDW_PART_csr_reduced = csr QUEUES=12
 
 WDW_PART := $(WDW_PART_$(WDW_BLOCK))
 ifneq ($(WDW_PART),)
