@@ -39,6 +39,12 @@ and drives ``o_irq``. The statistics counters are in its submodule
 ``wdw_csr_stats``. The register map and its access rules are in the interface
 document.
 
+The parameter ``QUEUES`` (64 by default) sets how many queues' registers are
+built. It exists for the reduced layout of ``make pnr`` (12 queues). There, a
+queue block at or above ``QUEUES`` decodes as an unmapped address, so it
+answers SLVERR and reads as zero, its statistics events are dropped and BUILD
+bits 15:8 report ``QUEUES`` - 1.
+
 A write waits until both its address and its data have been taken, then
 passes through a decode cycle and an apply cycle before ``o_axil_bvalid``
 rises. A read selects the queue row in one cycle and the field in the next.
@@ -201,6 +207,12 @@ the free entries of the completion ring (counted to 31), the ring-range flag
 and the two halt flags. A descriptor is taken only while the outstanding
 count is below both QUOTA and the free entries, so every job has an entry
 kept for its record.
+
+The parameter ``QUEUES`` (64 by default, a power of two) sets how many
+queues' logic is built, for the reduced layout of ``make pnr`` (eight
+queues). A queue at or above ``QUEUES`` never fetches or shows a head, space
+or an interrupt, and a completion record for it is dropped. The head buffer
+and record store keep their full-size macros.
 
 A round-robin picker chooses among the queues that may fetch (enabled, not
 halted, engine enabled, head buffer empty, 0 < TAIL - HEAD <= 2^RING_SIZE)
@@ -1434,7 +1446,10 @@ wdw_fwd
 
 wdw_fwd turns binary operands into residues and writes them into a bank
 over the transfer bus. It also loads the boot table into the constant slices
-of the lanes.
+of the lanes. The parameters ``UNITS`` (nine) and ``CHANNELS`` (129) set the
+number of conversion units and of channels the converter holds. A build with
+fewer channels converts only the classes that fit, which ``a_class_fits``
+checks. The reduced layout of ``make pnr`` has one unit of 15 rows.
 
 A load request from a sequencer enters a queue of four. Its source is the
 input buffer (through ``RD_OPERAND``), the entropy port, or binary words from
@@ -1773,7 +1788,9 @@ wdw_seq
 -------
 
 wdw_seq holds four sequencer cores, one per segment, with two job contexts
-each, one per bank. The context of slot s lives in core s[2:1] at bank s[0].
+each, one per bank. The parameter ``SEGS`` (four by default, or one or two)
+sets how many cores are built, for the reduced layout of ``make pnr``. The
+outputs of the segments left out are zero and their slots never read free. The context of slot s lives in core s[2:1] at bank s[0].
 The core of a job's lead segment runs its program and feeds its own
 multiplication engine, and the micro-operations of that engine go to every
 segment of the job. The other cores leave that bank's context unused.
@@ -2861,10 +2878,12 @@ from ``i_restore_req_valid`` through the request choice to
 ``o_spill_req_ready``, and every path that ends at a flop has at least
 1,535 ps.
 One layout run routes at most 60,000 cells on the build machine, so make pnr
-takes each half of the AES pipeline (seven rounds, 31,461 cells) and the
-GHASH multiplier as units of their own, and the scheduler with its 16 job
-entries must stay under 60,000 cells. The control of wdw_spill has not been
-laid out.
+lays the unit out in parts: each half of the AES pipeline (seven rounds), the
+GHASH multiplier, the key expansion, the key (``wdw_spill_key``), the record
+table, the controller, the block assembly (``wdw_spill_block``) and the GCM
+mode logic (``wdw_spill_gcm_mode``). wdw_spill, wdw_spill_gcm and
+wdw_spill_aes hold only instances. The scheduler with its 16 job entries must
+stay under 60,000 cells.
 
 wdw_spill_gcm
 ~~~~~~~~~~~~~
@@ -2874,7 +2893,9 @@ SP 800-38D, Recommendation for Block Cipher Modes of Operation:
 Galois/Counter Mode) and computes its tag. It contains the key expansion
 (``wdw_spill_keyexp``), a cipher pipeline of 14 round stages
 (``wdw_spill_aes``, built from two halves of seven rounds in
-``wdw_spill_aes_rounds``) and a GHASH accumulator (``wdw_spill_ghash``).
+``wdw_spill_aes_rounds``), a GHASH accumulator (``wdw_spill_ghash``) and the
+mode logic (``wdw_spill_gcm_mode``: counter blocks, GHASH input choice, output
+register and tag).
 Byte k of every key, IV, AAD, data and tag port is bits 8k+7:8k, which is the
 AXI byte lane order, so the memory image of a block is the GCM byte string.
 
@@ -3010,10 +3031,10 @@ the 3.125 ns clock.
      - 1,736
 
 The whole cipher pipeline is past the 60,000 cells that one layout run
-routes, so ``make pnr`` lays out ``wdw_spill_aes_rounds`` with its default
-parameters (the larger half) and ``wdw_spill_ghash``. Neither has been laid
-out yet. The gate-level check of each synthesized netlist passes
-(``make gate-spill_aes_rounds`` and ``make gate-spill_ghash``).
+routes, so ``make pnr`` lays out each half of ``wdw_spill_aes_rounds``
+(blocks ``spill_aes_rounds`` and ``spill_aes_back``, 31,461 and 36,877
+cells), ``wdw_spill_ghash`` and ``wdw_spill_gcm_mode`` as blocks of their
+own. The results document gives which of them have been laid out.
 
 Not built
 ---------
