@@ -222,4 +222,4 @@ ba2a0d3, the RTL of release 1.0.
      - medium
      - make pnr takes the AES pipeline and the GHASH multiplier as units of their own, each under 60,000 cells, and the scheduler stays under 60,000 cells
      - make synth of each of the three, and make pnr of both spill units and of the scheduler
-     - ``make synth-spill`` gives 134,889 cells for the whole unit on 500f632, and ``make synth-spill_aes`` and ``make synth-spill_ghash`` give 68,509 cells for the AES pipeline and 40,145 for the GHASH multiplier on f979e1c. ``make pnr`` takes one seven-round half of the pipeline (31,461 cells on f979e1c) and the GHASH multiplier, and neither has been laid out. ``make synth-sched`` gives 62,569 cells on c5d6e5e, over the 60,000, so the scheduler part of the fix is not met (``target:sched_cells``)
+     - ``make synth-spill`` gives 134,889 cells for the whole unit on 500f632, and ``make synth-spill_aes`` and ``make synth-spill_ghash`` give 68,509 cells for the AES pipeline and 40,145 for the GHASH multiplier on f979e1c. ``make pnr`` takes each seven-round half of the pipeline (31,461 and 36,877 cells) and the GHASH multiplier as blocks of their own. The GHASH multiplier is laid out and meets every check (5cd1ef3), the first half met every check on d48768e, and the second half has no finished layout (``target:pnr``). ``make synth-sched`` gives 62,569 cells on c5d6e5e, over the 60,000, so the scheduler part of the fix is not met (``target:sched_cells``)

@@ -77,12 +77,12 @@ Targets
      - met before context spill, not run since
      - ``make synth``
      - bf8f80f
-   * - layout of the lane, a ring segment, the scheduler, the DMA unit and the two spill cipher blocks, every net routed, no DRC violation, no negative slack at either corner
-     - the lane, the ring segment, the DMA unit with its spill clients and the spill AES half pipeline meet every check with the current port budgets. The scheduler (before context spill) met every check with the former output minimum delay of -20 ps and has not been laid out with the current one. The spill GHASH multiplier is not laid out, see `Layout`_
+   * - layout of the 20 blocks of ``make pnr``, every net routed, no DRC violation, no negative slack at either corner
+     - on this RTL, the GHASH multiplier, key, key expansion, controller, record table and GCM mode logic of the spill unit meet every check with the routed clock arrivals in the SDC. The key store, the reverse converter, the second AES half, the spill block assembly and the reduced register unit stopped in detailed routing, the ring in clock tree synthesis, and the reduced sequencer, fetch and forward converter blocks before it. The lane, the ring segment, the DMA unit (before its current read arbitration) and the first AES half met every check on earlier commits, see `Layout`_
      - as stated
-     - met for the lane, the ring segment, the DMA unit and the AES half pipeline, not shown for the scheduler and the GHASH multiplier
-     - ``make pnr-lane``, ``make pnr-ring_seg``, ``make pnr-dma``, ``make pnr-spill_aes_rounds``, ``make pnr-sched``
-     - d48768e, 6e804c1, d48768e, d48768e, 1de2cb9
+     - missed: ``make pnr`` does not pass
+     - ``make pnr``, ``make pnr-<block>``
+     - 5cd1ef3 for the spill blocks, earlier commits in `Layout`_
    * - 24 OpenSSL keys per signing operation and size, verified and constant in cycles
      - 120 of 120 keys passed, each kind in a fixed number of cycles, see `Acceptance`_
      - 24 keys each
@@ -1114,28 +1114,46 @@ logic of wdw_rev and wdw_seq on the way.
 Layout
 ------
 
-``make pnr`` runs the stock OpenROAD flow on the lane, a ring segment, the
-scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
-the spill GHASH multiplier, one at a time, from the config and SDC of
-synthesis, because the full design is far past 40,000 cells. The ring unit
-``wdw_ring`` holds four ``wdw_ring_seg`` and the return registers of the
-joined rings, and the segment is laid out on its own (``make pnr-ring_seg``),
-because the whole ring has 10,605 ports, more than the edge of a die sized
-for its cells can hold. ``make pnr-<unit>`` places and routes one unit, times
-it at both corners with the parasitics extracted from its routing, reads the
+``make pnr`` runs the stock OpenROAD flow on 20 blocks one at a time, from
+the config and SDC of synthesis, because the full design is far past 40,000
+cells. The lane, the ring, a ring segment, the scheduler, the DMA unit, the
+key store and the reverse converter are laid out whole. Four units are laid
+out at a reduced size that their parameters set (``WDW_PART_<block>`` in
+``syn/config.mk``): the sequencer unit with one of its four segment cores
+(``seq_reduced``, ``SEGS=1``, 46,714 cells), the descriptor fetch unit with 8
+of its 64 queues (``fetch_reduced``, ``QUEUES=8``, 26,283 cells), the forward
+converter with one conversion unit of 15 rows (``fwd_reduced``, ``UNITS=1``
+and ``CHANNELS=15``, 28,158 cells) and the register unit with 12 of its 64
+queues (``csr_reduced``, ``QUEUES=12``, 25,462 cells). Every queue, core and
+unit that is left out has the same logic as one that is built. The context
+spill unit is laid out in parts: the two seven-round halves of its AES
+pipeline (``spill_aes_rounds`` and ``spill_aes_back``), its GHASH multiplier,
+key expansion, key, record table, controller, block assembly and GCM mode
+logic. wdw_spill, wdw_spill_gcm and wdw_spill_aes hold only instances.
+
+The whole ring has 10,605 ports, so its core is sized at 3 % utilization to
+give its die edge room for the pins, and a ring segment is also laid out on
+its own at 12 %. ``make pnr-<block>`` places and routes one block, times it
+at both corners with the parasitics extracted from its routing, reads the
 resulting report with ``syn/report.py`` and runs the gate-level check on the
 routed netlist. ``syn/report.py`` prints cells, macros, area, utilization, the
 worst and total negative setup and hold slack per corner, whether every net is
 routed and the number of DRC violations left by the router. It fails when a
 report or a line of one is missing or not a number, when a slack is negative,
 when a net is unrouted or when a DRC violation remains. ``make pnr`` ends by
-reading the reports of all six units in the same way.
+reading the reports of all 20 blocks in the same way.
 
 The port delays are referenced to the virtual clock ``io_clock``, whose
 source latency stands for the insertion delay of the capturing flops in the
-neighbouring units. ``syn/io_latency.tcl`` gives it, per unit and corner, the
-mean clock arrival at the unit's own flops and macros in its routed layout,
-and 250 ps where a unit has not been measured. Every input has a minimum
+neighbouring units. ``syn/io_latency.tcl`` gives it, per block and corner,
+the mean clock arrival at the block's own flops and macros in its routed
+layout. A block with no finished layout carries the mean arrival after clock
+tree synthesis where that step has run, and 250 ps otherwise. With 250 ps, the
+hold repair of clock tree synthesis stopped at its buffer limit (RSZ-0060) in
+the spill controller, the record table and the GCM mode logic, whose trees
+are far shorter than that, so that every output path needed repair. The ring
+stopped there with 250 ps and with 200 and 110 ps, with 3,176 endpoints in
+violation, and its tree has not been measured. Every input has a minimum
 delay of 50 ps and every output one of -50 ps, both set from ``port_hold``
 in ``syn/constraint.sdc``, so an output holds its data for as long as the
 inputs of the next unit assume.
@@ -1150,14 +1168,109 @@ arrival of each corner into the report, from which the figures are taken. The
 flow's metrics report (``report_metrics``) is skipped, because it stops on the
 first command that needs a ``-scene`` argument once there are two modes.
 
-Of the six units, the lane, the ring segment, the DMA unit and one half of
-the spill AES pipeline have been laid out with these budgets and modes, and
-all four meet every check. The DMA unit's read arbitration has changed since
-its layout (restore beside job reads) and has not been laid out again. The
-scheduler's layout below was made with an output minimum delay of -20 ps and
-with the slow corner's ``io_clock`` latency in every flow step, so its hold
-figures do not show whether it meets the current budgets. The scheduler with
-context spill and the spill GHASH multiplier have no finished layout.
+Blocks laid out on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the blocks whose layouts were made on the RTL of this tree.
+Each was routed by a flow that carried, as ``io_clock`` latency, the mean
+clock arrival of its own tree after clock tree synthesis, with placement
+parasitics, except ``spill_keyexp``, which carried an estimate of 140 and
+65 ps. The routed tree is faster than that estimate at the fast corner
+(by 6 to 32 ps in these blocks), so an output launched by the block then
+reaches its port earlier than the estimate lets it, and four of the blocks
+missed fast-corner hold on output ports at the flow's own sign-off (second
+column). The routed arrivals, which the model of ``syn/io_latency.tcl``
+calls for, were entered in the SDC and the sign-off step was run again on
+the same routed layout (remaining columns). With them every block in the
+table meets every check, and the gate-level check passes on every routed
+netlist. None has been laid out again from the start with the committed
+figures. The GHASH multiplier's hold repair aims 15 ps above zero
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which its first run on this
+tree already used. The peak memory is that of detailed routing.
+
+.. list-table:: Layouts of this tree (``make pnr-<block>``, ``syn/report.py``)
+   :header-rows: 1
+
+   * - Block
+     - Hold, fast corner, at the flow's sign-off
+     - Cells and utilization
+     - Setup slack, slow and fast corner
+     - Hold slack, slow and fast corner
+     - Routed tree mean, slow and fast corner
+     - Peak memory
+   * - ``spill_ghash``
+     - -0.8 ps
+     - 36,748, 38.8 %
+     - +1,639.8 and +2,059.2 ps
+     - +91.5 and +31.1 ps
+     - 160.2 and 88.7 ps
+     - 12.0 GB
+   * - ``spill_table``
+     - -17.2 ps
+     - 12,521, 41.4 %
+     - +691.4 and +1,109.5 ps
+     - +12.5 and +6.0 ps
+     - 170.9 and 88.5 ps
+     - 4.3 GB
+   * - ``spill_gcm_mode``
+     - -0.2 ps
+     - 4,569, 46.4 %
+     - +921.2 and +1,229.2 ps
+     - +68.7 and +13.5 ps
+     - 151.4 and 69.8 ps
+     - 1.6 GB
+   * - ``spill_ctrl``
+     - -8.8 ps
+     - 4,157, 22.4 %
+     - +1,111.9 and +1,344.6 ps
+     - +63.2 and +12.6 ps
+     - 121.7 and 62.2 ps
+     - 2.1 GB
+   * - ``spill_keyexp``
+     - +13.0 ps (with 140 and 65 ps estimated)
+     - 3,510, 42.7 %
+     - +1,156.0 and +1,784.4 ps
+     - +75.9 and +15.3 ps
+     - 130.4 and 62.7 ps
+     - 1.5 GB
+   * - ``spill_key``
+     - +7.3 ps
+     - 2,070, 44.7 %
+     - +1,409.8 and +1,491.8 ps
+     - +72.1 and +13.5 ps
+     - 129.6 and 61.3 ps
+     - 1.2 GB
+
+Every net is routed and no DRC violation is left in any of them.
+
+The blocks below have no finished layout on this tree. The known-issues list
+(``target:pnr``) gives what stopped each run. Runs of the key store
+(36,684 cells and six RAM macros after synthesis) and the reverse converter
+(55,951 cells and eight RAM macros) were stopped in detailed routing, where
+the key store had grown to 16.2 GB at 30 % of the first pass, because the
+build machine's 24 GB could not hold them beside the other runs.
+The detailed routing of the second AES half (``spill_aes_back``, 36,877
+cells) was ended twice by the kernel's out-of-memory killer, the first time
+at 60 % of the first pass with 998 violations, and a third run was stopped
+for memory. The first pass of detailed routing of the spill
+block assembly (``spill_block``, 31,195 cells) ended with 4,277 violations
+after 44 minutes on one thread at 8.2 GB, and that of the register unit at
+its reduced size (``csr_reduced``, 25,462 cells and 3,561 ports) with 7,588
+after 32 minutes on two threads at 8.8 GB. Both runs were then stopped for
+time.
+The whole ring stopped in clock tree synthesis at the buffer limit of the
+hold repair, with hold violations down to -396 ps on 3,176 endpoints,
+because its clock tree on a 3 % core is far from the ``io_clock``
+latency the flow carried. The runs of ``seq_reduced``, ``fwd_reduced`` and
+``fetch_reduced`` were stopped for memory before clock tree synthesis. The
+lane, the ring segment, the scheduler, the DMA unit and the first half of the
+AES pipeline were not laid out again on this tree, whose changes leave their
+RTL as it was on 2569a2c. The scheduler with context spill has no finished
+layout, and the DMA unit has none since its read arbitration changed. The
+scheduler's layout below predates context spill and was made with an output
+minimum delay of -20 ps and with the slow corner's ``io_clock`` latency in
+every flow step.
+
 
 Two runs of ``make pnr-sched`` were made on the scheduler RTL of 833c5ff
 (62,899 cells after synthesis). The first stopped in the power grid step

@@ -80,10 +80,18 @@ reason each. The main ones are:
   with spill. With spilling enabled and the spill lemmas, `banks_spill` and
   `segments_spill` pass their base case and had no verdict on the induction
   step in 30 minutes, and `admit_spill` has not been run to a verdict.
-- Layout: the lane, the ring segment, the DMA unit and one half of the spill
-  AES pipeline are laid out with the current port budgets and meet every
-  check, and the DMA unit's read arbitration has changed since. The scheduler
-  with context spill and the spill GHASH multiplier have no finished layout.
+- Layout: `make pnr` does not pass. Of its 20 blocks, six of the spill unit
+  (its GHASH multiplier, key, key expansion, controller, record table and GCM
+  mode logic) were laid out on this RTL and meet every check with the clock
+  arrivals that the SDC now holds. The key store, the reverse converter, the
+  second AES half, the spill block assembly and the reduced register unit
+  stopped in detailed routing, for memory or time on the build machine (24
+  GB), the whole ring stopped in clock tree synthesis at the buffer limit of
+  its hold repair, and the reduced sequencer, fetch and forward converter
+  blocks were stopped before it. The lane, the ring segment, the scheduler,
+  the DMA unit and the first half of the spill AES pipeline were not laid out
+  again, and the scheduler with context spill and the DMA unit with its
+  current read arbitration have no finished layout.
 - `make coverage` has not run whole since context spill. A partial run
   (`doc/verification.rst`) met 90 % of lines and branches in every unit it
   reached, wdw_spill included.
@@ -114,8 +122,8 @@ full default and the build without the 4096 class and X25519.
 | `make formal` | SymbiYosys proofs of wdw_sched at two segments and four queues (`formal/README.rst`) | yes |
 | `make mutant-proofs` | the proofs of surviving mutants that are equivalent (eqy, and SymbiYosys for mutant 35) | no |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of the full design or of one unit | no |
-| `make pnr`, `make pnr-<unit>` | layout of the lane, a ring segment, the scheduler, the DMA unit, one half of the spill AES pipeline and the spill GHASH multiplier, unit by unit, with the gate-level check of each routed netlist | no |
-| `make gate-<unit>` | a synthesized netlist in Icarus from X through reset (DMA unit, lane, ring, ring segment, scheduler and the two spill cipher blocks), and for the lane, the ring segment, the scheduler and the DMA unit a replay of `modexp_basic` with every output compared | no |
+| `make pnr`, `make pnr-<block>` | layout of every unit, whole, at a reduced size or in parts (below), with the gate-level check of each routed netlist | no |
+| `make gate-<block>` | a synthesized netlist of a block of `make pnr` in Icarus from X through reset, and for the lane, the ring segment, the scheduler and the DMA unit a replay of `modexp_basic` with every output compared | no |
 
 CI runs `.ci/run`, which installs the packages and calls `make ci`. It fails
 when lint, elab, test, a proof or mutants fails. `make test` ends with a line
@@ -137,10 +145,17 @@ It also holds the context spill cases that take too long for CI
 `top_spill_rsa4096_halves` and the spill variants of the sign-cycle,
 fairness and isolation tests).
 
-`make pnr` runs the stock OpenROAD flow on the lane, a ring segment, the
-scheduler, the DMA unit, one seven-round half of the spill AES pipeline and
-the spill GHASH multiplier one at a time, from one config and SDC, because the
-full design is far past 40,000 cells. The full design, wdw_spill included,
+`make pnr` runs the stock OpenROAD flow on 20 blocks one at a time, from one
+config and SDC, because the full design is far past 40,000 cells. The lane,
+the ring, a ring segment, the scheduler, the DMA unit, the key store and the
+reverse converter are laid out whole. The sequencer unit, the descriptor
+fetch unit, the forward converter and the register unit are laid out at a
+reduced size set by their parameters in `syn/config.mk`: one of four segment
+cores (`seq_reduced`), 8 of 64 queues (`fetch_reduced`), one conversion unit
+of 15 rows (`fwd_reduced`) and 12 of 64 queues (`csr_reduced`). The context
+spill unit is laid out in parts: the two halves of its AES pipeline, its
+GHASH multiplier, key expansion, key, record table, controller, block
+assembly and GCM mode logic. The full design, wdw_spill included,
 is synthesized and timed by `make synth`.
 
 ## Results
@@ -173,6 +188,8 @@ that no target states are in `doc/results.rst`.
 | layout of the DMA unit | all nets routed, 0 DRC, setup +678.8 and +1,107.9 ps, hold +64.4 and +12.9 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (DMA RTL of 223c60e, d48768e), not laid out since the change of its read arbitration | no negative slack | `make pnr-dma` |
 | layout of a ring segment | all nets routed, 0 DRC, setup +1,056.0 and +1,335.4 ps, hold +69.6 and +11.4 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed (6e804c1, sign-off step of eeb6cb8) | no negative slack | `make pnr-ring_seg` |
 | layout of the lane | all nets routed, 0 DRC, setup +254.3 and +1,088.6 ps, hold +73.8 and +19.3 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check and replay passed on the routed netlist (lane RTL of 1e90c11, d48768e) | no negative slack | `make pnr-lane` |
+| layout of six blocks of the spill unit (GHASH multiplier, key, key expansion, controller, record table and GCM mode logic) | all nets routed, 0 DRC, worst setup +691.4 ps and worst hold +6.0 ps (record table, slow and fast corner) with the routed clock arrivals in the SDC (5cd1ef3), gate-level check passed on every routed netlist. Routed with the arrivals of clock tree synthesis, four of them missed fast-corner hold on outputs by up to 17.2 ps, see `doc/results.rst` | no negative slack | `make pnr-spill_ghash` and the other five |
+| layout of the other new blocks of `make pnr` (key store, reverse converter, ring, reduced sequencer, fetch, forward converter and register units, second AES half, spill block assembly) | not finished, see `target:pnr` in the known-issues list | no negative slack | `make pnr` |
 | layout of one half of the spill AES pipeline | all nets routed, 0 DRC, setup +1,200.7 and +1,809.7 ps, hold +100.2 and +47.8 ps at the slow and fast corner with the current port budgets and its routed clock arrivals in the SDC, gate-level check passed on the routed netlist (RTL of 223c60e, d48768e) | no negative slack | `make pnr-spill_aes_rounds` |
 | layout of the scheduler | all nets routed, 0 DRC, setup +437.7 and +1,265.1 ps, hold +65.4 and +26.3 ps at the slow and fast corner, gate-level check passed (scheduler RTL of 1de2cb9 before context spill), with the former output minimum delay of -20 ps. With context spill (833c5ff) a run stopped in the power grid step and a second had 22,803 violations after the first pass of detailed routing when it was stopped for time | no negative slack | `make pnr-sched` |
 | line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill). A partial run with context spill (77fb74a) met 90 % in every unit it reached, wdw_spill at 100.0 % of lines and 99.2 % of branches, and hit 153 of 233 spill bins | 90 % | `make coverage` |
