@@ -59,9 +59,9 @@ Release 1.0 is commit 0b9b5ac. Its RTL is that of commit ba2a0d3, on which
 tests (6e5d151): 55 runs passed, none failed, and `top_fairness` seeds 2, 4
 and 7 missed as known.
 
-This tree is not a release. Its RTL is that of commit 5f1e27b, which adds
+This tree is not a release. Its RTL is that of commit e19e2e7, which adds
 encrypted context spill, a narrower scheduler boundary and fixes to the RTL
-of release 1.0. `make acceptance` has not been run on this RTL, and of
+of release 1.0, and size parameters for the reduced layouts. `make acceptance` has not been run on this RTL, and of
 `make test-long` only some spill tests have (`doc/results.rst`).
 
 The known issues are listed in `dv/tests/known_issues.txt`, one line and a
@@ -161,8 +161,12 @@ is synthesized and timed by `make synth`.
 ## Results
 
 Figures are cycles of `i_clk` unless stated, and each names the make target
-and test that measured it and the commit. The RTL of this tree is that of
-5f1e27b, and the rows of 5f1e27b were measured on it by `.ci/run`. Rows of
+and test that measured it and the commit. The rows of 5f1e27b were
+measured by `.ci/run` on that commit. The RTL of this tree differs from it in
+size parameters that build the same logic at their defaults, in the GCM mode
+logic moved into a module of its own and in three round-robin indices that
+Verilator already computed as the fix does, and `.ci/run` on 5cd1ef3 gave the
+same verdicts (`make test` 145 passed, 0 failed, 5 known). Rows of
 26ae174 give the RTL of 223c60e, before the restore priority of the DMA read
 arbitration and the scheduler's reservation fix, and rows of ba2a0d3 the RTL
 of release 1.0. The measurement details and the figures
@@ -195,7 +199,7 @@ that no target states are in `doc/results.rst`.
 | line and branch coverage per unit | every unit at 90 % of lines and branches or more, lowest wdw_rev at 93.0 % of lines and wdw_sched at 94.5 % of branches; 363 of 1,134 covergroup bins hit and every other bin given its reason (1e90c11, before context spill). A partial run with context spill (77fb74a) met 90 % in every unit it reached, wdw_spill at 100.0 % of lines and 99.2 % of branches, and hit 153 of 233 spill bins | 90 % | `make coverage` |
 | scheduler proofs at two segments and four queues | bounded wait proved by k-induction at depth 40 and the bounded check (abc, depth 30, spilling enabled) passed; exclusive bank ownership, all-or-none segments and admission progress undecided (UNKNOWN) with the spill module (5f1e27b) | proved | `make formal`, in `.ci/run` |
 | one-line RTL faults | 53 faults: 49 killed, 4 proved equivalent (three by eqy, mutant 35 by a SymbiYosys induction), none waived; all 49 that must be killed were killed in `.ci/run` on 5f1e27b, where the lines of the 4 equivalent ones were checked and not run | every fault killed or proved equivalent, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI time on two cores | 110.5 minutes (6,627 s), passed, missed (26ae174): `make test` 143 passed, 0 failed and 7 known, with lint, elab and the proofs beside it, then `make mutants`, measured while other cores ran layouts. On all eight cores of the build machine `.ci/run` passed on 5f1e27b in 35.5 minutes (2,131 s), `make test` 145 passed, 0 failed and 5 known; not measured on two cores on this RTL | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
+| CI time on two cores | 110.5 minutes (6,627 s), passed, missed (26ae174): `make test` 143 passed, 0 failed and 7 known, with lint, elab and the proofs beside it, then `make mutants`, measured while other cores ran layouts. On all eight cores of the build machine `.ci/run` passed on 5cd1ef3 in 50.3 minutes (3,019 s) beside `make synth` on two cores, `make test` 145 passed, 0 failed and 5 known, `make mutants` 53 passed; not measured on two cores on this RTL | an aim of half an hour | `make ci` through `.ci/run`, on a clean clone pinned to two cores |
 
 ## Documents
 
